@@ -1,0 +1,14 @@
+`verilator_config
+
+// The assertion macros disable on !rst_ni, which Verilator counts as a
+// synchronous use of the reset that the flops take asynchronously. The
+// synchronizer flops drive every rst_ni below the top.
+lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*: '*rst_ni'"
+lint_off -rule SYNCASYNCNET -file "*rtl/sgi_rst_sync.sv" -match "*: '*u_rst_sync.sync_q'"
+
+// The channel takes whole set-up and status structs; each unit inside it
+// reads only its own fields, and the register file reads the rest.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'glob_cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'fetch_status_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'log_status_i'*"
