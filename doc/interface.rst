@@ -1,0 +1,990 @@
+=============================
+Sweetgum-IST interface
+=============================
+
+Sweetgum-IST is a structural test controller for sixteen IEEE 1500-wrapped
+cores. You program it through an APB4 register target, it fetches each
+channel's scan program over a 128-bit AXI4 manager, and it drives one wrapper
+per channel on a schedule that memory timing cannot move. Responses are
+compacted in a MISR or compared bit by bit, and results come back in
+registers, through one interrupt and in a fail log in memory.
+
+This document specifies everything that can be seen at the ports and in the
+registers. It is the reference for verification: the reference model and the
+tests are written from it alone. Sizes are given for the full build. The
+small build used for proofs has the sizes of `Build parameters`_.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Clock, reset and build parameters
+=================================
+
+Everything runs on ``clk_i`` (320 MHz in the reference flow) and every port
+is synchronous to it. ``rst_ni`` is active low, asserted asynchronously and
+released through a two-flop synchronizer, so the block leaves reset on the
+second rising edge of ``clk_i`` after ``rst_ni`` rises. The integrator resets
+the AXI interconnect and the memory together with the block, as AXI
+requires.
+
+While the block is in reset:
+
+* ``pready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``, ``m_axi_awvalid_o``,
+  ``m_axi_wvalid_o``, ``m_axi_bready_o`` and ``irq_o`` are low, so no port
+  accepts or starts a transfer;
+* every ``wrstn_o`` is low (wrapper reset asserted), and ``wrck_o``,
+  ``selectwir_o``, ``shiftwr_o``, ``capturewr_o``, ``updatewr_o``, ``wsi_o``,
+  ``wpi_o`` and ``occ_req_o`` are low;
+* ``prm_quiesce_req_o`` and ``prm_isolate_req_o`` are low.
+
+An APB transfer whose setup phase falls in reset or in the first cycle after
+reset is held with ``pready_o`` low until the block has left reset and then
+completes normally with the reset values. Every register returns its reset
+value until it is written. The block has one clock domain, so there is no
+partial reset.
+
+Build parameters
+----------------
+
+============================= ============ =================
+Parameter                     Full build   Small build
+============================= ============ =================
+NUM_CHANNELS                  16           2
+RING_LINES (128-bit lines)    64           8
+NUM_BANKS                     4            1
+NUM_SLOTS (read bursts)       16           4
+MAX_BURST_BEATS               16           4
+MAX_PORT_W (wrapper lanes)    32           4
+FILL_SLOTS                    4            2
+START_LEVEL_MAX               48           4
+============================= ============ =================
+
+The small build is selected by the ``SGI_SMALL`` define. Its ports keep the
+widths of the full build. Lanes at or above MAX_PORT_W are driven low and
+their inputs are ignored.
+
+Ports
+=====
+
+Host side
+---------
+
+=================== ===== ====== =========================================
+Port                Dir   Width  Use
+=================== ===== ====== =========================================
+clk_i               in    1      system clock
+rst_ni              in    1      asynchronous reset, active low
+psel_i              in    1      APB4 select
+penable_i           in    1      APB4 enable
+pwrite_i            in    1      APB4 write
+paddr_i             in    13     byte address
+pwdata_i            in    32     write data
+pstrb_i             in    4      write strobes, must be all ones
+pprot_i             in    3      ignored
+prdata_o            out   32     read data
+pready_o            out   1      transfer done
+pslverr_o           out   1      transfer refused
+irq_o               out   1      interrupt, level, active high
+=================== ===== ====== =========================================
+
+Every APB transfer has exactly one wait state. In the first cycle of the
+access phase ``pready_o`` is low. In the second it is high, with
+``prdata_o`` and ``pslverr_o`` valid. A write takes effect on the rising edge
+that ends the second cycle, and a refused write changes nothing.
+``prdata_o`` is zero for writes and for refused reads.
+
+Memory side
+-----------
+
+The AXI4 manager has one read and one write channel set, with 40-bit
+addresses and 128-bit data.
+
+======================== ===== ===== ==========================================
+Port                     Dir   Width Value or use
+======================== ===== ===== ==========================================
+m_axi_arvalid_o          out   1
+m_axi_arready_i          in    1
+m_axi_arid_o             out   4     read slot number
+m_axi_araddr_o           out   40    16-byte aligned
+m_axi_arlen_o            out   8     beats minus one, at most 15
+m_axi_arsize_o           out   3     4 (16 bytes)
+m_axi_arburst_o          out   2     1 (INCR)
+m_axi_arcache_o          out   4     4'b0011
+m_axi_arprot_o           out   3     3'b000
+m_axi_rvalid_i           in    1
+m_axi_rready_o           out   1     high whenever the block is out of reset
+m_axi_rid_i              in    4
+m_axi_rdata_i            in    128
+m_axi_rresp_i            in    2     SLVERR or DECERR is a bus error
+m_axi_rlast_i            in    1
+m_axi_awvalid_o          out   1
+m_axi_awready_i          in    1
+m_axi_awid_o             out   4     always 0
+m_axi_awaddr_o           out   40    16-byte aligned
+m_axi_awlen_o            out   8     records minus one, at most 15
+m_axi_awsize_o           out   3     4
+m_axi_awburst_o          out   2     1 (INCR)
+m_axi_awcache_o          out   4     4'b0011
+m_axi_awprot_o           out   3     3'b000
+m_axi_wvalid_o           out   1
+m_axi_wready_i           in    1
+m_axi_wdata_o            out   128   one fail record
+m_axi_wstrb_o            out   16    all ones
+m_axi_wlast_o            out   1
+m_axi_bvalid_i           in    1
+m_axi_bready_o           out   1     high whenever the block is out of reset
+m_axi_bid_i              in    4
+m_axi_bresp_i            in    2     SLVERR or DECERR stops the log
+======================== ===== ===== ==========================================
+
+Read bursts never cross a 4 KB boundary and write bursts never cross a 4 KB
+boundary or the end of the log ring. The block issues at most one AR per
+cycle. Read data may return in any order across IDs, with beats of
+different IDs interleaved. Beats of one ID return in order, as AXI
+requires. Address and data of a valid request stay stable until it is
+accepted.
+
+Wrapper side
+------------
+
+Each channel ``c`` has one IEEE 1500 wrapper group. Every output comes
+straight from a flop clocked by ``clk_i``.
+
+=================== ===== ====== =========================================
+Port                Dir   Width  Use
+=================== ===== ====== =========================================
+wrck_o[c]           out   1      WRCK, a registered divide of clk_i
+wrstn_o[c]          out   1      WRSTN, wrapper reset, active low
+selectwir_o[c]      out   1      SelectWIR
+shiftwr_o[c]        out   1      ShiftWR
+capturewr_o[c]      out   1      CaptureWR
+updatewr_o[c]       out   1      UpdateWR
+wsi_o[c]            out   1      serial input WSI
+wso_i[c]            in    1      serial output WSO
+wpi_o[c]            out   32     parallel input WPI, lane 0 at bit 0
+wpo_i[c]            in    32     parallel output WPO
+occ_req_o[c]        out   1      at-speed capture request
+occ_ack_i[c]        in    1      at-speed capture acknowledge
+occ_pulses_o[c]     out   2      capture pulses minus one
+occ_spacing_o[c]    out   8      pulse spacing, passed to the OCC as is
+occ_los_o[c]        out   1      1 for launch-off-shift, 0 for LOC
+prm_quiesce_req_o   out   1      quiesce request to the PRM
+prm_quiesce_ack_i   in    1      quiesce acknowledge
+prm_isolate_req_o   out   1      isolate request to the PRM
+prm_isolate_ack_i   in    1      isolate acknowledge
+=================== ===== ====== =========================================
+
+WRCK, SelectWIR, ShiftWR, CaptureWR, UpdateWR and ``occ_req_o`` are called
+the strobes below.
+
+Register map
+============
+
+The global page is at 0x000. The page of channel ``c`` is at
+0x100 × (c + 1). Every register is 32 bits wide at a 4-byte aligned
+address. Reserved bits read as zero and are ignored on write.
+
+Global page
+-----------
+
+====== ============= ====== =========== ============================================
+Offset Name          Access Reset       Fields
+====== ============= ====== =========== ============================================
+0x000  ID            RO     0x53474901  block identity and version
+0x004  CONFIG        RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
+                                        [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
+0x008  BUDGET        RW     0xFFF       [11:0] power budget
+0x00C  ADMITTED      RO     0           [11:0] sum of admitted weights
+0x010  PREP_LEAD     RW     0x1000      [31:0] cycles a timed job is prepared early
+0x014  HS_TIMEOUT    RW     0x4000      [23:0] PRM and drain handshake timeout, cycles
+0x018  TIMER_LO      RO     0           [31:0] timer, low half; latches TIMER_HI
+0x01C  TIMER_HI      RO     0           [31:0] high half latched by the last TIMER_LO read
+0x020  IRQ_STATUS    RO     0           bit c: channel c has an enabled pending cause
+0x030  LOG_BASE_LO   RW     0           [31:4] log ring base, bits 31:4
+0x034  LOG_BASE_HI   RW     0           [7:0] log ring base, bits 39:32
+0x038  LOG_CTRL      RW     0           [0] EN, [12:8] SIZE_LOG2 (4 to 20)
+0x03C  LOG_WPTR      RO     0           [31:0] records written and acknowledged
+0x040  LOG_RPTR      RW     0           [31:0] records read by software
+0x044  LOG_STATUS    W1C    0           [0] ERROR, write error seen, log stopped
+====== ============= ====== =========== ============================================
+
+The timer is 64 bits wide. It is zero in the first cycle after reset and
+counts every cycle. A read of TIMER_LO returns the timer value of the first
+cycle of its access phase and copies the high half of that same value into
+the register that TIMER_HI returns.
+
+Channel page
+------------
+
+====== ================ ====== ========= =================================================
+Offset Name             Access Reset     Fields
+====== ================ ====== ========= =================================================
+0x00   CTRL             RW/W1  0         [0] START (W1), [1] ABORT (W1), [2] TIMED_EN,
+                                         [3] PERIODIC
+0x04   STATUS           RO     0         [2:0] STATE, [5:4] OUTCOME, [7:6] VERDICT,
+                                         [12:8] CAUSE, [16] TRUNCATED
+0x08   CAUSE            W1C    0         one bit per cause, see `Causes`_
+0x0C   CAUSE_EN         RW     0         interrupt enable per cause bit
+0x10   PROG_BASE_LO     RW     0         [31:2] program base, bits 31:2
+0x14   PROG_BASE_HI     RW     0         [7:0] program base, bits 39:32
+0x18   PROG_LEN         RW     0         [23:2] program length in bytes
+0x1C   MODE             RW     0         [1:0] resolution: 0 core, 1 pattern, 2 bit
+0x20   POWER            RW     0         [7:0] WEIGHT, [19:16] PRIORITY
+0x24   START_TIME_LO    RW     0         [31:0] start time, low half
+0x28   START_TIME_HI    RW     0         [31:0] start time, high half
+0x2C   PERIOD           RW     0         [31:0] period of a periodic job, cycles
+0x30   START_LEVEL      RW     24 [#]_   [5:0] pattern start level, lines
+0x34   LOG_CAP          RW     0xFFFF    [15:0] records logged per job at most
+0x38   PC               RO     0         [23:0] byte offset of the latest decoded
+                                         instruction
+0x3C   START_STAMP_LO   RO     0         timer value at dispatch, low half
+0x40   START_STAMP_HI   RO     0         high half
+0x44   END_STAMP_LO     RO     0         timer value when the outcome was posted, low
+0x48   END_STAMP_HI     RO     0         high half
+0x4C   SIG_LO           RO     0         MISR signature, low half
+0x50   SIG_HI           RO     0         high half
+0x54   FAIL_COUNT       RO     0         failures found in the job
+0x58   OVERFLOW_COUNT   RO     0         fail records of the job that were not logged
+0x5C   BWAIT_COUNT      RO     0         cycles waited at pattern boundaries in the job
+0x60   UNDERRUN_COUNT   RO     0         jobs of this channel ended by UNDERRUN
+0x64   MISSED_COUNT     RW     0         periodic occurrences missed; a write clears it
+====== ================ ====== ========= =================================================
+
+.. [#] The small build resets START_LEVEL to its START_LEVEL_MAX of 4.
+
+STATUS.STATE encodes IDLE 0, WAIT 1, PREP 2, ARMED 3, RUN 4, DRAIN 5 and
+RELEASE 6. STATUS.OUTCOME encodes NONE 0, DONE 1, ABORTED 2 and MISSED 3.
+STATUS.VERDICT encodes NONE 0, PASS 1 and FAIL 2. STATUS.CAUSE holds the
+cause code of the outcome. OUTCOME, VERDICT, CAUSE and TRUNCATED are cleared
+when a job enters WAIT and are set when its outcome is posted.
+
+Writing START_TIME_LO or START_TIME_HI sets that half of the start time.
+Reads return the start time the scheduler is using, which a periodic job
+advances.
+
+The set-up registers are PROG_BASE_LO, PROG_BASE_HI, PROG_LEN, MODE, POWER,
+START_TIME_LO, START_TIME_HI, PERIOD, START_LEVEL and LOG_CAP. The counters
+PC, FAIL_COUNT, OVERFLOW_COUNT, BWAIT_COUNT, SIG and TRUNCATED are cleared
+when a job is admitted (enters PREP) and hold their values after the job
+ends. While a job runs, PC moves ahead of the schedule, because the
+interpreter decodes ahead. After the job it holds the offset of END, or of
+the instruction that caused ILLEGAL_INSTR or LENGTH_ERROR, or PROG_LEN for a
+program that ran past its end without END.
+
+Refused accesses
+----------------
+
+A transfer completes with ``pslverr_o`` high, and changes nothing, in
+exactly these cases:
+
+* the address is not in the map: a reserved offset, a page of a channel at
+  or above NUM_CHANNELS, or ``paddr_i[1:0]`` not zero;
+* a write whose ``pstrb_i`` is not 4'b1111;
+* a write to a set-up register of a channel whose STATE is not IDLE;
+* a write to CTRL with START set while the channel's STATE is not IDLE
+  (ABORT, TIMED_EN and PERIODIC of that write are not applied either);
+* a write to BUDGET of a value below the current ADMITTED;
+* a write to START_LEVEL of a value above START_LEVEL_MAX;
+* a write to LOG_BASE_LO, LOG_BASE_HI or LOG_CTRL while any channel's
+  STATE is not IDLE, or of a SIZE_LOG2 outside 4 to 20.
+
+A write to a read-only register is ignored without an error. A CTRL write
+with both START and ABORT set is a START followed by an ABORT of the new
+job: the job enters WAIT and leaves it at once, ABORTED with HOST_ABORT.
+
+Causes
+------
+
+CAUSE has one sticky bit per cause. A bit is set when its event is posted
+and cleared by writing one to it. When a set and a clear meet in one cycle,
+the set wins. ``irq_o`` is high in the cycle after any channel has a CAUSE
+bit set together with its CAUSE_EN bit, and low in the cycle after none
+has.
+
+==== ================= ==================================================================
+Bit  Name              Posted when
+==== ================= ==================================================================
+0    DONE              a job executed END and finished RELEASE
+1    HOST_ABORT        a job aborted by an ABORT write has finished
+2    START_MISSED      a timed occurrence was missed
+3    WEIGHT_ERROR      a job was dropped because its weight exceeds BUDGET
+4    BUS_ERROR         a program read returned SLVERR or DECERR
+5    ILLEGAL_INSTR     the program reached an illegal instruction
+6    LENGTH_ERROR      the program ran past PROG_LEN
+7    CAPTURE_TIMEOUT   an at-speed handshake did not close within its window
+8    QUIESCE_TIMEOUT   the quiesce acknowledge did not rise within HS_TIMEOUT
+9    ISOLATE_TIMEOUT   the isolate acknowledge did not rise within HS_TIMEOUT
+10   RELEASE_TIMEOUT   a release or drain wait exceeded HS_TIMEOUT (the wait goes on)
+11   ISOLATION_LOST    the PRM dropped an acknowledge while its request was high
+12   UNDERRUN          a shift cycle inside a pattern found no data
+13   FAIL              a job finished with verdict FAIL (set together with DONE)
+14   LOG_TRUNCATED     a finished job has at least one fail record that was not logged
+15   LOG_ERROR         a finished job lost a record because the log had stopped after
+                       a write error
+==== ================= ==================================================================
+
+The cause of a job's outcome (STATUS.CAUSE) is DONE, START_MISSED,
+WEIGHT_ERROR or the first abort cause. When several abort causes occur in
+one cycle, the one with the lowest code is the job's cause. Only the job's
+cause, FAIL, LOG_TRUNCATED and LOG_ERROR are posted with the outcome.
+RELEASE_TIMEOUT is posted when it occurs, and so is START_MISSED for a timed
+occurrence that finds the channel busy with another job.
+
+Channel lifecycle
+=================
+
+Each channel is in exactly one state.
+
+======== ==================================================== =============================
+State    Meaning                                              Leaves when
+======== ==================================================== =============================
+IDLE     no job, WRSTN asserted, the core belongs to the SoC  a start is accepted
+WAIT     in the scheduler's waiting set                       admitted, aborted or dropped
+PREP     weight counted, PRM handshakes and first fill run    ARMED, START_MISSED or abort
+ARMED    isolated, WRSTN released, fill done, steps decoded   dispatch, START_MISSED or abort
+RUN      the port engine executes the schedule                END executed or abort
+DRAIN    WRSTN asserted, weight released, waits to finish     capture handshake closed,
+                                                              responses done, records acked
+RELEASE  isolate and quiesce requests dropped in turn         both acknowledges low
+======== ==================================================== =============================
+
+Starting a job
+--------------
+
+A job is started in one of two ways.
+
+* A queued job is started by writing CTRL with START set while the channel
+  is IDLE. It enters WAIT in the cycle after the write completes.
+* A timed job is armed by setting CTRL.TIMED_EN. While the channel is IDLE
+  it enters WAIT in the first cycle in which timer + PREP_LEAD ≥ START_TIME.
+  A one-shot job (PERIODIC clear) clears TIMED_EN as it enters WAIT.
+
+A START write and a timed entry in the same cycle start one queued job, and
+the timed occurrence then finds the channel busy. A timed occurrence that
+finds the channel busy until the timer reaches its START_TIME is missed: it
+posts START_MISSED without changing STATUS, adds one to MISSED_COUNT, and
+clears TIMED_EN if the job is a one-shot.
+
+Scheduling and power admission
+------------------------------
+
+The waiting set holds at most one job per channel. It is ordered by
+PRIORITY, higher first, and within one priority by the cycle in which the
+job entered WAIT, older first. Jobs that enter in the same cycle are ordered
+by channel number, lower first. Only the head of the set can be admitted,
+and at most one job is admitted per cycle.
+
+* The head is admitted when WEIGHT ≤ BUDGET − ADMITTED. ADMITTED rises by
+  WEIGHT as the job enters PREP.
+* A head whose WEIGHT exceeds BUDGET is dropped. The job ends with OUTCOME
+  ABORTED and cause WEIGHT_ERROR and the channel returns to IDLE.
+* Otherwise the head waits, and so does everything behind it, so that a
+  heavy job is never starved by lighter ones.
+* ADMITTED falls by the job's weight at the end of the channel's first
+  DRAIN cycle, so the freed weight can admit a job from the next cycle.
+* No job is admitted in the cycle in which BUDGET is written. A head whose
+  weight exceeds BUDGET can still be dropped in that cycle.
+
+A job can be admitted in its first cycle in WAIT and then shows PREP from
+the next cycle, so STATUS may never show it in WAIT. A job that leaves WAIT
+without admission shows its outcome in the same cycle as IDLE.
+
+ADMITTED never exceeds BUDGET. This is one of the block's proved
+invariants.
+
+Preparation
+-----------
+
+In PREP three things run at once.
+
+* The PRM handshakes: quiesce, then isolate (see `Handshakes`_). WRSTN is
+  released in the cycle after the isolate acknowledge is seen high.
+* The first fill of the channel's ring from memory. It is complete when
+  every burst requested has returned and the ring has no room for the next
+  burst, or when the whole program is in the ring, and the line buffer in
+  front of the interpreter is full or holds every committed line.
+* The interpreter decodes ahead until the first timed step and its data are
+  queued.
+
+The channel enters ARMED when all three are done.
+
+Dispatch and start timing
+-------------------------
+
+A queued job dispatches in its first cycle in ARMED. A timed job dispatches
+in the cycle in which the timer equals START_TIME while it is ARMED. The
+timer value of the dispatch cycle is stored in START_STAMP.
+
+The first step of the program begins exactly T_START = 4 cycles after the
+dispatch cycle. Its outputs are seen in the cycle whose timer value is
+START_STAMP + 4. For a program whose first step is a SHIFT, a CAPTURE, an
+at-speed capture or a SelectWIR change, that cycle is the cycle of the first
+wrapper strobe. This holds for every job, on every run.
+
+A timed occurrence is missed when the timer reaches START_TIME (timer ≥
+START_TIME) while the job is in WAIT or PREP, or when the channel is still
+busy with an earlier job. A missed occurrence ends with OUTCOME MISSED and
+cause START_MISSED. From WAIT the channel returns to IDLE directly. From
+PREP or ARMED it goes through DRAIN and RELEASE, which give back what the
+job acquired.
+
+Periodic jobs
+-------------
+
+With PERIODIC and TIMED_EN set, START_TIME advances by PERIOD after every
+occurrence: when the occurrence dispatches, and when it ends without
+dispatching for any reason (missed, aborted or dropped). The advance repeats,
+one PERIOD per cycle, until START_TIME is above the timer, and every
+occurrence skipped this way adds one to MISSED_COUNT. No timed entry into
+WAIT happens in a cycle that advances START_TIME. A PERIOD of zero makes the
+job behave as a one-shot. An occurrence whose start time comes while the
+channel is still busy with another job adds one to MISSED_COUNT and posts
+START_MISSED. An occurrence that was itself in WAIT or PREP when its start
+time came ends MISSED and does not count in MISSED_COUNT. A host ABORT
+clears TIMED_EN, and the aborted occurrence still advances START_TIME once.
+
+A write of one half of START_TIME keeps the other half of the value in use.
+A write of MISSED_COUNT in a cycle in which a miss is counted clears the
+earlier count and keeps the new one.
+
+Running
+-------
+
+In RUN the port engine executes the steps of the program back to back, as
+`Timing schedule`_ describes. The job leaves RUN when the port engine
+reaches END, or on an abort.
+
+Ending a job
+------------
+
+END moves the channel to DRAIN. In DRAIN the wrapper is held in reset, the
+weight has been released and the channel waits until the at-speed handshake
+has closed, every response has been compacted and compared, and every fail
+record of the job that was accepted by the log has been acknowledged by a B
+response. It then enters RELEASE, drops the isolate request, waits for its
+acknowledge to fall, drops the quiesce request and waits for that
+acknowledge to fall. In the cycle after that the outcome is posted: STATUS,
+END_STAMP, the verdict and the CAUSE bits. STATUS shows IDLE from the cycle
+after the posting, together with the outcome. So when software sees DONE,
+every fail record of the job is in memory and the core has been handed
+back. DRAIN ends only after two cycles in a row in which nothing is left to
+wait for.
+
+Every exit from PREP, ARMED or RUN (END, an abort or START_MISSED) discards
+the channel's outstanding reads and empties its ring, so that data of one
+job can never reach the next job.
+
+Aborts
+------
+
+A job is aborted by a write of CTRL.ABORT, a PRM handshake timeout, the loss
+of isolation, a bus error on a program read, an illegal instruction, a
+program that runs past PROG_LEN, an at-speed capture timeout or an underrun.
+
+============ ===================================================================
+State        Effect of an abort
+============ ===================================================================
+IDLE         an ABORT write clears TIMED_EN and does nothing else
+WAIT         the job leaves the waiting set and the channel returns to IDLE;
+             OUTCOME ABORTED with HOST_ABORT is posted in the next cycle
+PREP, ARMED  the channel enters DRAIN and then RELEASE, and the outcome
+             ABORTED is posted when RELEASE completes
+RUN          the strobes are parked at once, then as for PREP
+DRAIN,       the job has already left RUN; an abort after END does not change
+RELEASE      the outcome, and an abort after an earlier abort does not change
+             the cause
+============ ===================================================================
+
+An ABORT write always clears TIMED_EN, in every state, so an aborted timed
+job cannot enter WAIT again. For an abort in RUN, every strobe is low and
+``wrck_o`` is parked low no later than 4 cycles after the abort cycle, and
+``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
+ABORT write is the second access-phase cycle of the write. The requirement
+is 64 cycles at most, which the top-level tests measure.
+
+Events that meet in one cycle
+-----------------------------
+
+================================= ===================================================
+Events in the same cycle          Outcome
+================================= ===================================================
+ABORT and admission of the        the abort wins: the job is not admitted, no weight
+same channel                      is counted, and it ends ABORTED from WAIT
+ABORT and a timed entry           the entry is cancelled and TIMED_EN is cleared
+START and a timed entry           one queued job; the timed occurrence is busy
+ABORT and END reached             the abort wins: OUTCOME ABORTED
+abort cause and START_MISSED      the lower cause code wins
+in PREP
+BUDGET write and admission        no admission in that cycle
+START_TIME reached and ARMED      dispatch; the job is not missed
+reached in the same cycle
+dispatch and an abort             START_STAMP takes the timer value, and the job
+                                  ends ABORTED without running
+END and a cap or log error        records are counted as in `Fail log`_; the
+                                  outcome is DONE
+RLAST of a burst and the job's    the burst's data is discarded; it never reaches
+exit                              the next job
+two channels admitted in one      only the head is admitted; the next head can be
+cycle                             admitted in the next cycle
+================================= ===================================================
+
+Handshakes
+==========
+
+Every handshake with the PRM and the OCC is four-phase and keeps these
+rules in every state and after a reset of the block.
+
+1. A request is raised only in a cycle after one in which its acknowledge
+   was seen low.
+2. Only a rising acknowledge that follows the rising request counts.
+3. A request is never dropped before its acknowledge has been seen high.
+4. The request is dropped in the cycle after the acknowledge is seen high,
+   except the PRM requests, which stay high until RELEASE.
+
+PRM
+---
+
+In PREP the channel raises ``prm_quiesce_req_o``. When ``prm_quiesce_ack_i``
+is seen high it raises ``prm_isolate_req_o``. When ``prm_isolate_ack_i`` is
+seen high the channel is isolated and WRSTN is released in the next cycle.
+Each wait is limited by HS_TIMEOUT cycles. The quiesce wait starts in the
+first cycle of PREP, so an acknowledge left high from earlier that holds the
+request back counts against it. The isolate wait starts in the cycle after
+the quiesce acknowledge is seen. A wait whose first cycle is w times out in
+cycle w + HS_TIMEOUT, and an acknowledge seen in that cycle is late. A wait
+that runs out aborts the job with QUIESCE_TIMEOUT or ISOLATE_TIMEOUT. The handshake itself goes
+on, so a late acknowledge is still taken, and dropped in RELEASE.
+
+If ``prm_quiesce_ack_i`` or ``prm_isolate_ack_i`` falls while its request is
+high and after it was seen high, the job is aborted with ISOLATION_LOST.
+
+In RELEASE the channel drops ``prm_isolate_req_o`` (once its acknowledge
+has been seen high) and waits for ``prm_isolate_ack_i`` low, then drops
+``prm_quiesce_req_o`` and waits for ``prm_quiesce_ack_i`` low. A wait in
+DRAIN or RELEASE that exceeds HS_TIMEOUT posts RELEASE_TIMEOUT once and goes
+on waiting. The DRAIN wait, the isolate release and the quiesce release are
+three waits, so a job can post RELEASE_TIMEOUT up to three times. STATUS
+shows the channel held in DRAIN or RELEASE, and only that channel is held,
+because its weight was released on entry to DRAIN.
+
+Strobe gating
+-------------
+
+A strobe output of a channel is high only in a cycle that follows a cycle in
+which both ``prm_isolate_req_o`` and ``prm_isolate_ack_i`` of that channel
+were high. No strobe therefore reaches a core whose isolation is not
+acknowledged. This is one of the block's proved invariants.
+
+OCC
+---
+
+An at-speed capture step raises ``occ_req_o`` in its first cycle, with
+``occ_pulses_o``, ``occ_spacing_o`` and ``occ_los_o`` valid while the
+request is high. The OCC must raise ``occ_ack_i``, and lower it again, within
+the step's window. The request is dropped in the cycle after the acknowledge
+is seen high. The handshake is closed when the acknowledge is seen low after
+it was seen high. If it is not closed by the last cycle of the window the
+job is aborted with CAPTURE_TIMEOUT in the next cycle. The window ends at its
+programmed length in any case, so the next step starts on time.
+
+After an abort, a request already raised stays high until its acknowledge
+has been seen high. DRAIN waits until the handshake has closed, limited by
+HS_TIMEOUT as above. The strobe gating wins over these rules: when
+isolation is lost, ``occ_req_o`` falls at once like every other strobe.
+
+Timing schedule
+===============
+
+The program is turned into steps, each of an exact length in clk cycles.
+The port engine runs them back to back with no gap. In the formulas below D
+is the WRCK divide of the step, and a WRCK period of D cycles has
+L = D − ⌊D/2⌋ low cycles followed by H = ⌊D/2⌋ high cycles.
+
+=================== ================= ===============================================
+Step                Length (cycles)   Outputs
+=================== ================= ===============================================
+SHIFT of N cycles   N × D             ShiftWR high; WRCK toggles; stimulus period p on
+                                      WSI/WPI during period p
+CAPTURE             D                 CaptureWR high; WRCK toggles once
+UPDATE              2 × D             WRCK toggles twice; UpdateWR high from cycle L
+                                      to cycle D + L − 1 of the step
+IDLE of N cycles    N                 WRCK low, ShiftWR, CaptureWR and UpdateWR low
+at-speed capture    window            WRCK low; LOC: CaptureWR high; LOS: ShiftWR
+                                      high with the launch stimulus on WSI/WPI;
+                                      ``occ_req_o`` raised in the first cycle
+pattern boundary    0, or the wait    all as IDLE while waiting
+END                 —                 all strobes low; the channel enters DRAIN
+=================== ================= ===============================================
+
+SelectWIR takes the value of the latest SELECT instruction from the first
+cycle of the next step. WSI and WPI hold their last values in steps that
+drive no stimulus. Before dispatch and from DRAIN on, every strobe, WSI and
+WPI are low.
+
+WRCK phases
+-----------
+
+Within a WRCK step, cycle k of period p (k from 0 to D − 1) is cycle
+p × D + k of the step. WRCK is low for k < L and high for k ≥ L. The
+outputs are launched half a WRCK period from the edge that uses them:
+
+* WSI, WPI, ShiftWR, CaptureWR and SelectWIR change only in cycles with
+  k = 0, the cycle in which WRCK falls (or stays low), so they are stable
+  when WRCK rises.
+* UpdateWR changes only in cycles with k = L, in which WRCK rises, so it is
+  high across exactly one falling edge of WRCK. SelectWIR never changes
+  while UpdateWR is high.
+* The response of period p is the value of ``wso_i`` or ``wpo_i`` in cycle
+  k = L − 1 of that period, sampled on the clock edge at which WRCK rises.
+  The wrapper is expected to update WSO and WPO after a falling WRCK edge.
+
+==== === === ========================
+D    L   H   WRCK rises in cycle k
+==== === === ========================
+2    1   1   1
+3    2   1   2
+4    2   2   2
+5    3   2   3
+6    3   3   3
+7    4   3   4
+8    4   4   4
+9    5   4   5
+10   5   5   5
+11   6   5   6
+12   6   6   6
+13   7   6   7
+14   7   7   7
+15   8   7   8
+16   8   8   8
+==== === === ========================
+
+The SDC declares each ``wrck_o`` as a clock generated from ``clk_i`` by the
+fastest divide, 2.
+
+Pattern boundaries
+------------------
+
+A PATTERN instruction is the only place where the schedule may wait. Let P
+be the index of the program line (0 for the line that holds the byte at
+PROG_BASE) that holds the PATTERN word, L_p the line count in the
+instruction, N the number of lines of the program and C the number of lines
+committed to the ring in this job. The pattern starts when
+
+   C − P ≥ min(L_p, START_LEVEL, N − P).
+
+If the condition holds by the time the port engine reaches the boundary,
+the boundary takes no cycle. Otherwise the port engine waits with WRCK low,
+each cycle of the wait adds one to BWAIT_COUNT, and the rest of the
+schedule moves as a whole. The last pattern of a program therefore always
+starts.
+
+Underrun
+--------
+
+Inside a pattern the schedule never waits. If a shift cycle is due and its
+stimulus or expected data has not reached the port engine, or the next step
+has not been decoded, the job is aborted with UNDERRUN, UNDERRUN_COUNT rises
+by one, and no verdict is posted. Under the delivery figures below this
+never happens.
+
+Delivery figures
+----------------
+
+A channel whose SHIFT records carry B streamed bits per shift cycle (the
+sum of W for each streamed field) at divide D needs B / D bits per cycle
+from memory. The block sustains 8 bits per cycle per channel on eight
+channels at once with read latencies up to 300 cycles. Choose
+D ≥ max(2, ⌈B / 8⌉) to stay within it, for example D = 2 for a 16-lane
+stimulus-only scan, and D = 6 for 16 lanes with streamed stimulus, expected
+and mask data.
+
+The interpreter keeps up to eight steps queued. With data in hand it spends
+one cycle on every instruction (two on MISR) and one more on every shift
+cycle of a SHIFT and on the record of an LOS capture. A SHIFT of N cycles
+runs for N × D ≥ 2N cycles and a CAPTURE for D ≥ 2, so these steps pay for
+their own decode. PORT, SELECT, MASK, PATTERN and CHECK (one cycle each) and
+MISR (two) take decode time without adding run time. The port engine never
+waits for a step as long as, in every run of consecutive instructions, these
+extra cycles are covered by the spare run time of the steps of that run and
+of the up to eight steps queued before it. A SHIFT near the end of the
+program needs five cycles from its decode to the next.
+
+Program format
+==============
+
+A program is a sequence of 32-bit little-endian words at a 4-byte aligned
+PROG_BASE, PROG_LEN bytes long. It is fetched as 16-byte lines, so its first
+and last lines can be partly used. Execution starts at the word at
+PROG_BASE.
+
+An instruction word has the opcode in bits 31:24 and an operand in bits
+23:0. Some instructions are followed by extension words, and SHIFT and an
+LOS at-speed capture by data words. Reserved operand bits must be zero.
+
+========= ====== ===================================== ===================================
+Name      Opcode Operand                               Words that follow
+========= ====== ===================================== ===================================
+PORT      0x01   [4:0] W − 1, [5] PAR, [11:8] D − 1    none
+SELECT    0x02   [0] SelectWIR value                   none
+MASK      0x03   0                                     static lane mask
+SHIFT     0x10   [0] STIM, [1] EXP, [3:2] MASK mode,   count N; fill value if STIM = 1;
+                 [4] RSP                               data words
+CAPTURE   0x11   0                                     none
+UPDATE    0x12   0                                     none
+ATSPEED   0x13   [1:0] pulses − 1, [2] LOS,            window; one data word if LOS = 1
+                 [15:8] spacing
+IDLE      0x14   [23:0] cycles N                       none
+PATTERN   0x20   [23:0] pattern index                  line count L_p in [15:0]
+MISR      0x30   0                                     taps low, taps high, seed low,
+                                                       seed high
+CHECK     0x31   0                                     expected signature low, high
+END       0x3F   0                                     none
+========= ====== ===================================== ===================================
+
+PORT
+   Sets the port for the following steps. PAR = 0 selects the serial pair
+   WSI and WSO and needs W = 1. PAR = 1 selects W lanes of WPI and WPO, W
+   from 1 to MAX_PORT_W. D is the WRCK divide, 2 to 16. A job starts with
+   the serial port, W = 1, D = 2 and SelectWIR low.
+SELECT
+   Sets SelectWIR for the following steps. A WIR opcode is loaded by a
+   SHIFT with SelectWIR high, followed by an UPDATE, so every core's own
+   opcodes come from its program.
+MASK
+   Sets the static lane mask used by SHIFT with MASK mode 1. A set bit masks
+   its lane. The mask is zero at the start of a job.
+SHIFT
+   Shifts N cycles, N from 1 to 2\ :sup:`24` − 1 (bits 31:24 of the count
+   word must be zero). STIM = 0 streams the stimulus, STIM = 1 drives the
+   fill value's low W bits in every cycle. EXP = 1 streams expected data.
+   MASK mode 0 masks nothing, 1 uses the static mask, 2 streams a mask and
+   3 masks every lane. RSP = 1 samples the responses and sends them to the
+   MISR and compare, and RSP = 0 ignores them.
+CAPTURE and UPDATE
+   One capture through WRCK, and one update, as `Timing schedule`_ gives.
+ATSPEED
+   Requests 1 to 4 capture pulses from the OCC with the given spacing code,
+   launch-off-capture (LOS = 0) or launch-off-shift (LOS = 1). The window
+   word gives the step length in cycles in bits 15:0, from 4 to 65535. For
+   LOS, one data word follows that holds the W-bit launch stimulus in its
+   low bits. The block holds ShiftWR high and drives that stimulus for the
+   whole window. The OCC drives the core's own at-speed shift enable, which
+   overrides ShiftWR and CaptureWR inside the wrapper during the window, so
+   that the launch pulse shifts and the following pulses capture. The bit
+   that the launch pulse shifts out is not sampled.
+IDLE
+   Waits N cycles, N ≥ 1.
+PATTERN
+   Marks a pattern boundary, sets the pattern index reported with
+   failures, and gives L_p, the lines from the line holding this PATTERN
+   word up to and including the line holding the next PATTERN or END word.
+MISR
+   Loads the MISR taps and seeds the signature, in order with the
+   responses: every earlier response has been compacted before it.
+CHECK
+   Compares the signature with the expected value, in order with the
+   responses.
+END
+   Ends the program.
+
+An instruction with an unknown opcode, a reserved bit set, or a field out
+of range (a W above MAX_PORT_W, a serial port with W above 1, D below 2, a
+zero count, a count word with bits 31:24 set, or a window below 4) aborts
+the job with ILLEGAL_INSTR. An instruction, or any of its extension or data
+words, that lies beyond PROG_LEN aborts the job with LENGTH_ERROR, and so
+does a program without END. Both take effect at the point of the schedule
+where the instruction would have run: every step before it runs in full.
+Each instruction is checked in this order, and the first check that fails
+gives the cause:
+
+#. the instruction word lies beyond PROG_LEN (LENGTH_ERROR);
+#. the opcode, a reserved operand bit or an operand field (ILLEGAL_INSTR);
+#. an extension word lies beyond PROG_LEN (LENGTH_ERROR);
+#. an extension word is out of range (ILLEGAL_INSTR);
+#. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR).
+
+Bits 31:16 of the window and line-count words, and the bits of the fill
+value and of the LOS launch word at or above W, are ignored.
+
+Shift records
+-------------
+
+Each shift cycle has a record of the streamed fields, in the order
+stimulus, expected, mask, each W bits wide with lane 0 at the least
+significant bit. The records of one SHIFT are packed back to back from bit 0
+of the first data word: bit j of the data is bit j mod 32 of data word
+⌊j / 32⌋. The last data word is padded with zeros, and the next instruction
+starts at the next word. A record can straddle word and line boundaries.
+With B streamed bits per record, a SHIFT has ⌈N × B / 32⌉ data words.
+
+Worked example
+--------------
+
+A program at PROG_BASE 0x8000_0004 that loads the WIR of a core with the
+5-bit opcode 0b10110, then shifts two 3-lane parallel cycles with streamed
+stimulus and expected data at D = 2 into a pattern, and checks the
+signature:
+
+====== ============ ================================================
+Offset Word         Meaning
+====== ============ ================================================
+0x00   0x0200_0001  SELECT 1
+0x04   0x1000_0000  SHIFT, STIM streamed, RSP = 0, no mask
+0x08   0x0000_0005  N = 5
+0x0C   0x0000_0016  stimulus 10110, bit 0 shifted first
+0x10   0x1200_0000  UPDATE
+0x14   0x0200_0000  SELECT 0
+0x18   0x0100_0122  PORT W = 3, PAR = 1, D = 2
+0x1C   0x3000_0000  MISR
+0x20   0x0000_001B  taps low
+0x24   0x0000_0000  taps high
+0x28   0x0000_0000  seed low
+0x2C   0x0000_0000  seed high
+0x30   0x2000_0007  PATTERN 7
+0x34   0x0000_0003  L_p = 3 (lines 3 to 5)
+0x38   0x1000_0012  SHIFT, STIM streamed, EXP = 1, RSP = 1
+0x3C   0x0000_0002  N = 2
+0x40   0x0000_0E5D  records: stim 101, exp 011; stim 001, exp 111
+0x44   0x3100_0000  CHECK
+0x48   E_LO         expected signature low
+0x4C   E_HI         expected signature high
+0x50   0x3F00_0000  END
+====== ============ ================================================
+
+Each record is 6 bits: stimulus 101 (lanes 2 to 0) in bits 2:0, expected
+011 in bits 5:3, then the second record in bits 11:6. The word at offset
+0x40 is therefore 0b111_001_011_101 = 0xE5D. The program's first byte is at
+offset 4 of line 0, so the PATTERN word is in line 3 and END in line 5.
+E_LO and E_HI come from the program generator's simulation of the good
+core.
+
+Response compaction and diagnosis
+=================================
+
+Every sampled response cycle (a shift cycle of a SHIFT with RSP = 1) is
+sent, in order, to the MISR and the compare logic with its expected data
+and mask. MISR and CHECK are response operations and act in order with the
+responses. A program must place at most eight response operations (a MISR
+counts two, a CHECK one) between two response cycles. A job starts with
+taps and signature zero. The effective mask of a cycle is the static mask, the streamed
+mask, all ones or zero, by MASK mode, with every lane at or above W masked
+too. With m the effective mask and r the response, the MISR update is
+
+   s ← (s << 1) ⊕ (s[63] ? taps : 0) ⊕ zero_extend(r ∧ ¬m)
+
+on 64 bits, so masked lanes enter as zero and a fully masked cycle still
+advances the register. SIG_LO and SIG_HI read the signature at any time.
+
+MODE selects the resolution.
+
+========== ================================== ==========================================
+Resolution Program contains                   Result
+========== ================================== ==========================================
+core       a CHECK at the end                 verdict PASS or FAIL; signature readable
+pattern    a CHECK at each pattern's unload   one PATTERN fail record per failing
+                                              CHECK; after every CHECK the signature
+                                              is reloaded with the last seed
+bit        streamed expected and mask data    one BIT fail record per shift cycle with a
+                                              failing lane
+========== ================================== ==========================================
+
+A CHECK that mismatches counts one failure in every mode. In bit mode each
+cycle with streamed expected data is also compared, and a cycle whose
+failing lanes f = (r ⊕ e) ∧ ¬m are not all zero counts one failure. The
+verdict of a job that reaches END is FAIL if FAIL_COUNT is not zero, and
+PASS otherwise.
+
+Fail records
+------------
+
+A fail record is one 128-bit beat, stored little-endian.
+
+========= ============== ==================================================
+Bits      Field          Value
+========= ============== ==================================================
+23:0      PATTERN        index of the latest PATTERN instruction (0 before
+                         any)
+27:24     CHANNEL        channel number
+31:28     KIND           1 pattern, 2 bit
+55:32     POSITION       bit: shift cycle within its SHIFT, from 0;
+                         pattern: 0
+63:56     —              0
+127:64    PAYLOAD        bit: failing lanes f in 95:64, response r in
+                         127:96; pattern: the signature before the reload
+========= ============== ==================================================
+
+Fail log
+========
+
+The log is a ring of 2\ :sup:`SIZE_LOG2` records at LOG_BASE, which must be
+aligned to the ring's size. Record n of the log, counting from zero since
+the log was enabled, is written at LOG_BASE + 16 × (n mod 2\ :sup:`SIZE_LOG2`).
+LOG_WPTR counts the records written and acknowledged. Software owns
+LOG_RPTR and writes it as the count of records it has read. Both counts run
+freely and wrap at 2\ :sup:`32`.
+
+Each channel has a staging register for one record. Staged records move,
+round robin over the channels, into one record queue, and each one reserves
+its place in the ring as it moves. The writer sends bursts of up to 16
+records in the order the records were reserved, with up to 16 bursts
+outstanding, and advances LOG_WPTR by the records of each burst as its B
+response arrives.
+
+A channel's record is dropped, and counted in OVERFLOW_COUNT, when
+
+* the job has already logged LOG_CAP records,
+* the channel's staging register is still full,
+* the ring has no free place (reserved − LOG_RPTR = 2\ :sup:`SIZE_LOG2`), or
+* the log has stopped after a write error.
+
+After its first dropped record a channel logs nothing more in that job, sets
+TRUNCATED, and counts every later record in OVERFLOW_COUNT. A channel's log
+is therefore always an exact prefix of its sequence of failures, whatever
+the bus timing. The test never waits for the log and an accepted record
+never waits for software.
+
+With LOG_CTRL.EN clear no record is logged or counted as dropped, and
+FAIL_COUNT still counts. A B response with SLVERR or DECERR sets
+LOG_STATUS.ERROR and stops the log: every record queued or staged is then
+dropped and counted, each job that loses a record this way posts LOG_ERROR
+with its outcome, and no further AW is issued. Writing one to LOG_STATUS.ERROR, once no write is
+outstanding, restarts the log at the next record.
+
+Memory reads and reordering
+===========================
+
+Each channel's program is fetched into its ring of RING_LINES lines.
+Bursts are the smallest of 16 beats, the lines left in the program and the
+lines up to the next 4 KB boundary. A channel may have bursts outstanding
+up to its free ring space. Channels in RUN are served before channels in
+PREP and ARMED, and channels in PREP and ARMED together hold at most
+FILL_SLOTS of the NUM_SLOTS read IDs, so that first fills cannot starve
+running channels. Returned data is committed to the ring in program order,
+whatever the return order.
+
+On every exit of a job from PREP, ARMED or RUN, every read of the channel
+still outstanding, including one still waiting for ARREADY, is discarded:
+its beats are accepted and dropped and a SLVERR or DECERR on it is ignored.
+The channel starts fetching for a new job only after its discarded reads
+have all returned. A bus error on a read of the current job aborts the job
+with BUS_ERROR.
+
+Targets
+=======
+
+============================= ===================================================
+Target                        Requirement
+============================= ===================================================
+Sustained delivery            eight channels, 16 parallel lanes, D = 2, core
+                              mode, read latency 100 to 300 cycles: no pause
+                              inside a pattern and at least 95% of the
+                              programmed rate over 20,000 cycles
+Start timing                  first strobe exactly T_START = 4 cycles after the
+                              dispatch cycle, every run and seed
+Abort latency                 WRSTN asserted at most 64 cycles after an ABORT
+                              write or a handshake timeout
+============================= ===================================================
+
+Measured figures are listed in the README with the make target that
+measured them.

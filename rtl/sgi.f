@@ -1,0 +1,36 @@
++incdir+.
+sgi_pkg.sv
+
+// Common pieces
+sgi_fifo.sv
+sgi_rr_arb.sv
+sgi_rst_sync.sv
+sgi_ram_1rw.sv
+
+// Host target and scheduler
+sgi_regs_chan.sv
+sgi_regs.sv
+sgi_sched_time.sv
+sgi_sched.sv
+
+// Fetch path
+sgi_axi_rd.sv
+sgi_prefetch_bank.sv
+sgi_prefetch_chan.sv
+sgi_prefetch.sv
+sgi_fetch.sv
+
+// Channel
+sgi_interp_extract.sv
+sgi_interp_out.sv
+sgi_interp.sv
+sgi_wport.sv
+sgi_capseq.sv
+sgi_misr.sv
+sgi_cmp.sv
+sgi_iso.sv
+sgi_chan.sv
+
+// Fail log and top
+sgi_faillog.sv
+sgi_top.sv
