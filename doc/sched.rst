@@ -1,0 +1,218 @@
+=========
+Scheduler
+=========
+
+The scheduler (``sgi_sched``) owns the block's timer, the live start time of
+every channel, the waiting set and the power account. One ``sgi_sched_time``
+per channel handles start times and periodic advance. The waiting set and the
+admission logic are shared. The register file (``sgi_regs``) feeds it START,
+ABORT, the set-up and a pulse for each BUDGET and START_TIME write, and shows
+its state in the registers.
+
+Timer
+=====
+
+The timer is two 32-bit halves. The low half counts every cycle. Its carry
+into the high half is decoded one cycle early from a copy of the next cycle's
+low half, and the high half keeps a copy of itself plus one, so no stage holds
+more than a 32-bit add. The timer is zero in the first cycle after reset.
+
+Waiting set
+===========
+
+Each channel has one WAIT flag. Age is kept as one bit per pair of channels
+(120 bits for 16 channels) that says which of the two entered first. When
+channels enter in the same cycle, the lower channel number counts as older.
+
+A waiting job beats another when its PRIORITY is higher, or equal and it is
+older. The head is the waiting job that beats every other waiting job. This is
+one level of 4-bit compares and a 16-input AND, so the head is taken straight
+from the flops in the cycle it is used, with no registered stage and no lag
+after an entry or an exit.
+
+In each cycle the set is resolved in this order, and at most one job leaves
+it by admission:
+
+1. A waiting job with ABORT this cycle leaves with OUTCOME ABORTED and cause
+   HOST_ABORT.
+2. A timed job whose start time is reached (timer >= START_TIME) leaves with
+   OUTCOME MISSED and cause START_MISSED.
+3. If the head is still there and its WEIGHT exceeds BUDGET, it is dropped
+   with OUTCOME ABORTED and cause WEIGHT_ERROR.
+4. Otherwise the head is admitted when ADMITTED + WEIGHT <= BUDGET and BUDGET
+   is not written in this cycle.
+
+A head that does not fit blocks every job behind it. When the head leaves by
+abort, miss or drop, the next head can be admitted in the following cycle.
+
+Power account
+=============
+
+ADMITTED is one 12-bit register. It rises by the head's WEIGHT at the end of
+the admission cycle and falls by the stored weight of every channel whose
+``drain_enter_i`` is high, at the end of that cycle. The weight is stored per
+channel at admission, so the release always matches what was added. All
+releases of one cycle go through one adder tree.
+
+ADMITTED <= BUDGET holds in every cycle. If you write BUDGET below ADMITTED,
+the register file refuses the write in its completing cycle, and the scheduler
+admits nothing in that cycle, so ADMITTED can only fall before the new budget
+applies. ``dv/unit/sched/formal/sched_budget.sby`` proves the invariant on the
+small build by k-induction (induction depth 6, unbounded result), with the
+register file, the scheduler, free APB traffic and a free-running model of
+the channel lifecycle. The same property is the concurrent assertion
+``admitted_in_budget_a``, which every simulation checks.
+
+Start times
+===========
+
+Each channel keeps its live START_TIME, which START_TIME_LO and START_TIME_HI
+read. A write of one half completes in cycle w. The register file then holds
+the new value, with the other half copied from the live start time, and
+pulses ``start_time_write_o`` in cycle w + 1. In that cycle the scheduler
+already compares against the new value and loads it, so the written start
+time governs from cycle w + 1 on.
+
+Write START_TIME before you set TIMED_EN, because an armed channel may
+already enter WAIT on the old start time. Three compares are made per channel in
+every cycle:
+
+=============== ================================ ==================================
+Compare         Use                              Implementation
+=============== ================================ ==================================
+reached         timer >= START_TIME              two 32-bit compares
+lead reached    timer + PREP_LEAD >= START_TIME  see below
+hit             timer == START_TIME              registered, from the next cycle's
+                                                 timer a cycle ahead
+=============== ================================ ==================================
+
+The lead compare never builds a 65-bit sum. The low halves give
+timer_lo + PREP_LEAD − start_lo + 2\ :sup:`32`, whose bits 33:32 (0 to 2)
+give the carry into the high half, plus one. The result then
+selects one of three parallel compares of the high halves: timer_hi >
+start_hi, timer_hi >= start_hi, or timer_hi + 1 >= start_hi. Nothing can
+overflow or underflow. The precomputed hit is exact because the start time of
+a timed job in ARMED cannot change: set-up writes are refused outside IDLE and
+no advance happens while the job owns its occurrence.
+
+Occurrences
+-----------
+
+A job started by its timed occurrence owns that occurrence until it
+dispatches, is missed, leaves WAIT or enters DRAIN. Periodic below means
+PERIODIC set and PERIOD not zero. Everything else is one-shot.
+
+======================================== ==================================================
+Situation in a cycle                     Action
+======================================== ==================================================
+IDLE, TIMED_EN, lead reached, no ABORT   enter WAIT and own the occurrence; a one-shot job
+or START, no catch-up step               also pulses ``timed_clear_o``
+owned, in WAIT, reached                  leave WAIT with OUTCOME MISSED
+owned, PREP, reached                     ``missed_o``
+owned, ARMED, hit                        ``dispatch_o``
+queued job, ARMED                        ``dispatch_o`` (first cycle in ARMED)
+not IDLE, not owned, TIMED_EN, reached,  busy occurrence: START_MISSED on ``cause_set_o``;
+no advance in the previous cycle         periodic: advance and count it, one-shot:
+                                         ``timed_clear_o``
+owned occurrence ends without dispatch,  periodic: advance
+or dispatches
+advance in the previous cycle, TIMED_EN, catch-up step: advance and count it
+periodic, reached
+======================================== ==================================================
+
+An advance adds PERIOD to START_TIME (a 32-bit add with the high half
+carry-selected). Counted occurrences go to the channel's 32-bit missed
+counter.
+
+Output timing
+=============
+
+Cycle n is the cycle in which an input is seen. Outputs marked comb. depend
+on the inputs of the same cycle, every other output comes from a flop.
+
+==================== ====== ==========================================================
+Output               Kind   Timing
+==================== ====== ==========================================================
+``timer_o``          flop   counts every cycle from zero
+``in_wait_o``        flop   high from n + 1 after ``start_i`` or a timed entry in n,
+                            low from n + 1 after the job leaves in n
+``admit_o``          comb.  one channel at most; the channel is in PREP from n + 1
+``admitted_o``       flop   includes an admission of n, and excludes a release of n,
+                            from n + 1
+``dispatch_o``       comb.  ARMED and (queued job, or timer == START_TIME)
+``missed_o``         comb.  owned occurrence reached in PREP
+``end_o``            comb.  valid in the cycle the job leaves WAIT without
+                            admission; the register file posts it at the end of n,
+                            so STATUS shows the outcome together with IDLE in n + 1
+``cause_set_o``      comb.  START_MISSED of a busy occurrence
+``timed_clear_o``    comb.  TIMED_EN reads zero from n + 1
+``start_time_o``     flop   START_TIME in force; an advance of n shows from n + 1
+``missed_count_o``   flop   raw count; see MISSED_COUNT below
+==================== ====== ==========================================================
+
+A START write that completes in cycle w gives ``start_o`` in w, WAIT from
+w + 1 and, at the earliest, admission in w + 1 and PREP from w + 2.
+
+Register-file side
+==================
+
+MISSED_COUNT cannot be cleared in the scheduler, which has no clear input.
+The register file keeps a copy of ``missed_count_o`` taken at the last
+MISSED_COUNT write and reads the difference, so the register reads zero
+after a write. An occurrence counted in the cycle of the write still counts
+one.
+
+Every refusal rule that depends on state (channel STATE, ADMITTED) is
+checked in the second access cycle, the cycle in which a write takes effect.
+``pready_o`` and ``prdata_o`` come from flops. ``pslverr_o`` is the flop of the
+address and strobe checks ORed with these state checks.
+
+A CTRL write with START and ABORT both set gives ``start_o`` in the completing
+cycle and ``abort_o`` in the next, so the job spends one cycle in WAIT and then
+ends ABORTED with HOST_ABORT. TIMED_EN is written as zero by any CTRL write
+with ABORT set. When a CTRL write that sets TIMED_EN meets ``timed_clear_i``
+in the same cycle, the clear wins.
+
+Rules not fixed by the interface specification
+==============================================
+
+The behaviour below follows from the implementation and is checked by the
+unit testbench. The interface specification does not state it.
+
+* No timed entry happens in a cycle that makes a catch-up step. The entry is
+  decided against the advanced start time in a later cycle.
+* MISSED_COUNT counts catch-up steps and busy occurrences of periodic jobs.
+  A job's own missed occurrence, which ends with OUTCOME MISSED, is not
+  counted.
+* The advance after an owned occurrence ends depends on PERIODIC and PERIOD,
+  not on TIMED_EN. A periodic job aborted by the host therefore advances its
+  start time once, while its catch-up stops because TIMED_EN is clear.
+* A set-up write that completes in the cycle in which a timed entry happens
+  is accepted (the channel was IDLE) and applies to the waiting job.
+* A head is dropped against the BUDGET in force in the cycle, also in a cycle
+  that writes BUDGET.
+* The weight of a channel that enters DRAIN in cycle n is free for admission
+  from cycle n + 1.
+* A queued or timed job in ARMED gets ``dispatch_o``, and START_STAMP is
+  taken, even when an abort reaches the channel in the same cycle.
+
+Verification
+============
+
+The unit testbenches are in ``dv/unit/sched`` and run in the simulator and
+in Verilator.
+
+==================== ======================================================================
+Test                 What it checks
+==================== ======================================================================
+``sched_random``     ``sgi_sched`` against a cycle model written from the specification,
+``sched_random_s2``  every output on every cycle. Phases: queued jobs, timed and periodic
+``sched_small``      jobs, aborts and budget writes, heavy jobs, short periods with
+                     catch-up, PREP_LEAD near 2\ :sup:`32`, a carry out of the timer's low
+                     half and reset in mid-traffic. The test fails unless every listed
+                     same-cycle case was reached at least once.
+``regs_random``      ``sgi_regs`` through APB against a register model: read data,
+``regs_random_s2``   PSLVERR, one wait state, pulses, set-up outputs and ``irq_o`` on every
+``regs_small``       cycle, with random channel-side events and resets with a transfer
+                     held across them.
+==================== ======================================================================

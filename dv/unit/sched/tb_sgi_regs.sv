@@ -1,0 +1,532 @@
+// Register file testbench
+
+interface regs_if (
+    input logic clk
+);
+  import sgi_pkg::*;
+
+  logic                                         rst_n;
+  logic                                         psel;
+  logic                                         penable;
+  logic                                         pwrite;
+  logic         [  APB_ADDR_W-1:0]              paddr;
+  logic         [  APB_DATA_W-1:0]              pwdata;
+  logic         [             3:0]              pstrb;
+  logic         [  APB_DATA_W-1:0]              prdata;
+  logic                                         pready;
+  logic                                         pslverr;
+  logic                                         irq;
+  glob_cfg_t                                    glob_cfg;
+  chan_cfg_t    [NUM_CHANNELS-1:0]              chan_cfg;
+  logic                                         budget_write;
+  logic         [NUM_CHANNELS-1:0]              start_time_write;
+  logic         [NUM_CHANNELS-1:0]              start;
+  logic         [NUM_CHANNELS-1:0]              host_abort;
+  logic         [     TIMER_W-1:0]              timer;
+  logic         [    BUDGET_W-1:0]              admitted;
+  chan_state_e  [NUM_CHANNELS-1:0]              chan_state;
+  logic         [NUM_CHANNELS-1:0][TIMER_W-1:0] start_time;
+  logic         [NUM_CHANNELS-1:0][COUNT_W-1:0] missed_count;
+  logic         [NUM_CHANNELS-1:0]              timed_clear;
+  logic         [NUM_CHANNELS-1:0]              dispatch;
+  job_end_t     [NUM_CHANNELS-1:0]              sched_end;
+  cause_vec_t   [NUM_CHANNELS-1:0]              sched_cause;
+  job_end_t     [NUM_CHANNELS-1:0]              chan_end;
+  cause_vec_t   [NUM_CHANNELS-1:0]              cause_set;
+  chan_result_t [NUM_CHANNELS-1:0]              result;
+  log_status_t  [NUM_CHANNELS-1:0]              log_status;
+  logic         [            31:0]              log_wptr;
+  logic                                         log_error;
+endinterface
+
+package regs_tb_pkg;
+  import sgi_pkg::*;
+
+  `include "regs_model.svh"
+
+  // Drives the APB target and the channel side, and checks every cycle
+  class regs_bench;
+    virtual regs_if  vif;
+    regs_model       model;
+    regs_side        side;
+    regs_expect      expected;
+    apb_transfer     current;
+    apb_transfer     queue                                           [$];
+    int unsigned     phase_of_transfer;  // 0 idle, 1 setup, 2 access
+    int unsigned     errors;
+    int unsigned     checks;
+    int unsigned     transfers;
+    longint unsigned cycle;
+    int unsigned     hits[string];
+    int unsigned     event_permille;
+
+    function new(virtual regs_if vif);
+      this.vif       = vif;
+      model          = new();
+      side           = new();
+      expected       = new();
+      event_permille = 20;
+      reset_side();
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors <= 20) $error("cycle %0d: %s", cycle, text);
+    endfunction
+
+    function void reset_side();
+      side.admitted  = 0;
+      side.timer     = 0;
+      side.log_wptr  = 0;
+      side.log_error = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        side.state[c]        = CH_IDLE;
+        side.start_time[c]   = 0;
+        side.missed_count[c] = 0;
+        side.result[c]       = '0;
+        side.log_status[c]   = '0;
+        side.timed_clear[c]  = 0;
+        side.dispatch[c]     = 0;
+        side.sched_end[c]    = '0;
+        side.chan_end[c]     = '0;
+        side.sched_cause[c]  = '0;
+        side.cause_set[c]    = '0;
+      end
+    endfunction
+
+    function bit chance(int unsigned permille);
+      return $urandom_range(999) < permille;
+    endfunction
+
+    // Random channel-side events for this cycle
+    function void make_side();
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        side.timed_clear[c] = chance(event_permille / 2);
+        side.dispatch[c]    = chance(event_permille / 2);
+        side.sched_end[c]   = '0;
+        side.chan_end[c]    = '0;
+        side.sched_cause[c] = '0;
+        side.cause_set[c]   = '0;
+        if (chance(event_permille)) begin
+          job_end_t end_info;
+          end_info.valid   = 1;
+          end_info.outcome = outcome_e'($urandom_range(3));
+          end_info.verdict = verdict_e'($urandom_range(2));
+          end_info.cause   = cause_e'($urandom_range(15));
+          if ($urandom_range(1)) side.sched_end[c] = end_info;
+          else side.chan_end[c] = end_info;
+        end
+        if (chance(event_permille / 2)) side.sched_cause[c][CAUSE_START_MISSED] = 1;
+        if (chance(event_permille / 2)) side.cause_set[c][$urandom_range(15)] = 1;
+        if (chance(50)) begin
+          // Mostly IDLE, so that set-up writes and START are accepted often
+          side.state[c] = $urandom_range(2) != 0 ? CH_IDLE : chan_state_e'($urandom_range(6));
+        end
+        if (chance(30)) side.start_time[c] = {$urandom(), $urandom()};
+        if (chance(30)) side.missed_count[c] += $urandom_range(3);
+        if (chance(30)) begin
+          side.result[c].pc          = $urandom();
+          side.result[c].signature   = {$urandom(), $urandom()};
+          side.result[c].fail_count  = $urandom();
+          side.result[c].bwait_count = $urandom();
+        end
+        if (chance(30)) begin
+          side.log_status[c].truncated      = $urandom_range(1);
+          side.log_status[c].error_drop     = $urandom_range(1);
+          side.log_status[c].pending        = $urandom_range(1);
+          side.log_status[c].overflow_count = $urandom();
+        end
+      end
+      // Put a channel into WAIT just as its STATUS is read
+      if (phase_of_transfer == 1 && !current.write && (current.addr & 8'hFF) == 'h04 &&
+          (current.addr >> 8) > 0 && (current.addr >> 8) <= NUM_CHANNELS && $urandom_range(
+              1
+          )) begin
+        int ch;
+        ch = int'(current.addr >> 8) - 1;
+        if (side.state[ch] != CH_WAIT && model.outcome[ch] != 0)
+          hits["status_read_entering_wait"]++;
+        side.state[ch] = CH_WAIT;
+      end
+      if (chance(100)) side.log_wptr = $urandom();
+      if (chance(20)) side.log_error = $urandom_range(1);
+
+      // ADMITTED stays within the budget that the model holds for this cycle
+      if (chance(100)) side.admitted = BUDGET_W'($urandom_range(int'(model.budget)));
+    endfunction
+
+    // A random address, mostly mapped
+    function bit [APB_ADDR_W-1:0] pick_address();
+      int unsigned kind;
+      kind = $urandom_range(99);
+      if (kind < 60) begin
+        return
+            APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | ($urandom_range(25) * 4));
+      end else if (kind < 85) begin
+        int unsigned words[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 13, 14, 15, 16, 17};
+        return APB_ADDR_W'(words[$urandom_range(words.size()-1)] * 4);
+      end else if (kind < 90) begin
+        return APB_ADDR_W'(($urandom_range(31, NUM_CHANNELS + 1) << 8) | ($urandom_range(25) * 4));
+      end else if (kind < 94) begin
+        return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | ($urandom_range(63, 26) * 4));
+      end else if (kind < 97) begin
+        return APB_ADDR_W'($urandom_range(11, 9) * 4);
+      end
+      return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | $urandom_range(255)) | 1;
+    endfunction
+
+    function apb_transfer make_transfer();
+      apb_transfer t;
+      int offset;
+      t       = new();
+      t.addr  = pick_address();
+      t.write = $urandom_range(1);
+      t.strb  = ($urandom_range(19) == 0) ? 4'($urandom_range(14)) : 4'hF;
+      t.wdata = $urandom();
+      // Clear every cause of a channel now and then
+      if ($urandom_range(9) == 0) begin
+        t.addr  = APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | 'h08);
+        t.write = 1;
+        t.strb  = 4'hF;
+      end
+      offset = int'(t.addr & 8'hFF);
+      if ((t.addr >> 8) == 0) begin
+        case (offset)
+          'h08:
+          t.wdata = $urandom_range(1) ? 32'(side.admitted) + $urandom_range(8) - 4 :
+              32'($urandom_range(4095));
+          'h38:
+          t.wdata = {
+            $urandom_range(65535), 3'b0, 5'($urandom_range(31)), 7'b0, 1'($urandom_range(1))
+          };
+          default: ;
+        endcase
+      end else begin
+        case (offset)
+          'h00: t.wdata = 32'($urandom_range(15)) | ($urandom_range(3) == 0 ? 32'hF0 : 0);
+          'h08: t.wdata = $urandom_range(1) ? 32'hFFFF : $urandom();
+          'h30: t.wdata = 32'($urandom_range(63));
+          default: ;
+        endcase
+      end
+      return t;
+    endfunction
+
+    // APB master: one transfer at a time, random gaps
+    function void drive_bus();
+      if (phase_of_transfer == 0) begin
+        if (queue.size() == 0 && $urandom_range(2) == 0) queue.push_back(make_transfer());
+        if (queue.size() > 0 && $urandom_range(3) != 0) begin
+          current           = queue.pop_front();
+          phase_of_transfer = 1;
+        end
+      end else if (phase_of_transfer == 1) begin
+        phase_of_transfer = 2;
+      end
+      vif.psel    = (phase_of_transfer != 0);
+      vif.penable = (phase_of_transfer == 2);
+      if (phase_of_transfer != 0) begin
+        vif.pwrite = current.write;
+        vif.paddr  = current.addr;
+        vif.pwdata = current.wdata;
+        vif.pstrb  = current.strb;
+      end else begin
+        vif.pwrite = $urandom_range(1);
+        vif.paddr  = $urandom();
+        vif.pwdata = $urandom();
+        vif.pstrb  = $urandom();
+      end
+    endfunction
+
+    function void apply_side();
+      vif.timer     = side.timer;
+      vif.admitted  = side.admitted;
+      vif.log_wptr  = side.log_wptr;
+      vif.log_error = side.log_error;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        vif.chan_state[c]   = side.state[c];
+        vif.start_time[c]   = side.start_time[c];
+        vif.missed_count[c] = side.missed_count[c];
+        vif.timed_clear[c]  = side.timed_clear[c];
+        vif.dispatch[c]     = side.dispatch[c];
+        vif.sched_end[c]    = side.sched_end[c];
+        vif.sched_cause[c]  = side.sched_cause[c];
+        vif.chan_end[c]     = side.chan_end[c];
+        vif.cause_set[c]    = side.cause_set[c];
+        vif.result[c]       = side.result[c];
+        vif.log_status[c]   = side.log_status[c];
+      end
+    endfunction
+
+    // Set-up outputs must match the model's registers
+    function void compare_config();
+      checks++;
+      if (vif.glob_cfg.budget !== model.budget || vif.glob_cfg.prep_lead !== model.prep_lead ||
+          vif.glob_cfg.hs_timeout !== model.hs_timeout || vif.glob_cfg.log_en !== model.log_en ||
+          vif.glob_cfg.log_size_log2 !== model.log_size ||
+          vif.glob_cfg.log_base !== {model.log_base_hi, model.log_base_lo[31:4], 4'b0} ||
+          vif.glob_cfg.log_rptr !== model.log_rptr) begin
+        fail("global set-up differs from the model");
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        chan_cfg_t cfg;
+        cfg = vif.chan_cfg[c];
+        checks++;
+        if (cfg.prog_base !== {model.prog_base_hi[c], model.prog_base_lo[c][31:2], 2'b0} ||
+            cfg.prog_len !== model.prog_len[c][23:0] >> 2 << 2 ||
+            cfg.mode !== model.mode[c] || cfg.weight !== model.weight[c] ||
+            cfg.priority_level !== model.priority_level[c] ||
+            cfg.timed_en !== model.timed_en[c] || cfg.periodic !== model.periodic[c] ||
+            cfg.start_time !== model.start_time[c] || cfg.period !== model.period[c] ||
+            cfg.start_level !== model.start_level[c] || cfg.log_cap !== model.log_cap[c]) begin
+          fail($sformatf("channel %0d set-up differs from the model", c));
+        end
+      end
+    endfunction
+
+    function void compare();
+      checks++;
+      if (vif.pready !== expected.pready) begin
+        fail($sformatf("pready %b, expected %b", vif.pready, expected.pready));
+      end
+      if (expected.pready) begin
+        checks++;
+        if (vif.prdata !== expected.prdata || vif.pslverr !== expected.pslverr) begin
+          fail($sformatf(
+               "%s %h: prdata %h pslverr %b, expected %h %b",
+               current.write ? "write" : "read",
+               current.addr,
+               vif.prdata,
+               vif.pslverr,
+               expected.prdata,
+               expected.pslverr
+               ));
+        end
+      end
+      checks += 5;
+      if (vif.irq !== expected.irq) fail($sformatf("irq %b, expected %b", vif.irq, expected.irq));
+      if (vif.budget_write !== expected.budget_write) fail("budget_write differs");
+      if (vif.start !== expected.start)
+        fail($sformatf("start %b, expected %b", vif.start, expected.start));
+      if (vif.host_abort !== expected.abort) begin
+        fail($sformatf("abort %b, expected %b", vif.host_abort, expected.abort));
+      end
+      if (vif.start_time_write !== expected.start_time_write) fail("start_time_write differs");
+    endfunction
+
+    // Tally what this cycle exercised
+    function void count_cases();
+      if (expected.pready) begin
+        int offset;
+        offset = int'(current.addr & 8'hFF);
+        transfers++;
+        if (expected.pslverr) hits[current.write?"write_refused" : "read_refused"]++;
+        else hits[current.write?"write_done" : "read_done"]++;
+        if (current.write && expected.pslverr && current.strb != 4'hF) hits["refused_strobe"]++;
+        if (current.write && (current.addr >> 8) == 0 && offset == 'h08) begin
+          hits[expected.pslverr?"budget_refused" : "budget_written"]++;
+        end
+        if (current.write && (current.addr >> 8) > 0 && (current.addr >> 8) <= NUM_CHANNELS &&
+            current.strb == 4'hF) begin
+          if (offset == 'h00 && current.wdata[0])
+            hits[expected.pslverr?"start_refused" : "start_done"]++;
+          if (offset >= 'h10 && offset <= 'h34 && expected.pslverr) hits["setup_refused_busy"]++;
+          if (offset == 'h30 && current.wdata[5:0] > START_LEVEL_MAX) hits["start_level_refused"]++;
+        end
+        if (!current.write && current.addr == 'h1C) hits["timer_hi_read"]++;
+        if ((current.addr >> 8) > 0 && (current.addr >> 8) <= NUM_CHANNELS && !expected.pslverr) begin
+          int ch;
+          ch = int'(current.addr >> 8) - 1;
+          if (current.write && offset == 'h08) begin
+            bit [15:0] set;
+            set = side.sched_cause[ch] | side.cause_set[ch];
+            if (side.sched_end[ch].valid) set[side.sched_end[ch].cause] = 1;
+            if (side.chan_end[ch].valid) set[side.chan_end[ch].cause] = 1;
+            if ((set & current.wdata[15:0]) != 0) hits["cause_set_meets_clear"]++;
+          end
+          if (current.write && offset == 'h64) hits["missed_count_cleared"]++;
+          if (current.write && (offset == 'h24 || offset == 'h28)) hits["start_time_written"]++;
+          if (!current.write && offset == 'h04 && side.state[ch] == CH_WAIT)
+            hits["status_read_in_wait"]++;
+        end
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (expected.start[c] && current.wdata[1]) hits["start_with_abort"]++;
+        if (expected.abort[c]) hits["abort"]++;
+      end
+      if (expected.irq) hits["irq_high"]++;
+    endfunction
+
+    task automatic pulse_reset(bit hold_transfer);
+      $display("[%0t] reset%s", $time, hold_transfer ? " with a transfer held across it" : "");
+      @(negedge vif.clk);
+      #2 vif.rst_n = 1'b0;
+      model.reset();
+      reset_side();
+      repeat ($urandom_range(
+          4, 1
+      )) begin
+        @(negedge vif.clk);
+        apply_side();
+        #1;
+        checks += 2;
+        if (vif.pready !== 1'b0) fail("pready high in reset");
+        if (vif.irq !== 1'b0) fail("irq high in reset");
+      end
+      if (!hold_transfer) begin
+        phase_of_transfer = 0;
+        vif.psel          = 0;
+        vif.penable       = 0;
+      end else begin
+        // The transfer waits in its access phase across the reset
+        if (phase_of_transfer == 0) begin
+          current = make_transfer();
+        end
+        phase_of_transfer = 2;
+        vif.psel          = 1;
+        vif.penable       = 1;
+        vif.pwrite        = current.write;
+        vif.paddr         = current.addr;
+        vif.pwdata        = current.wdata;
+        vif.pstrb         = current.strb;
+        hits["transfer_across_reset"]++;
+      end
+      @(posedge vif.clk);
+      #1 vif.rst_n = 1'b1;
+    endtask
+
+    task automatic run(int unsigned cycles);
+      for (int unsigned n = 0; n < cycles; n++) begin
+        @(negedge vif.clk);
+        make_side();
+        apply_side();
+        drive_bus();
+        #1;
+        compare_config();
+        model.step(vif.psel ? current : null, vif.psel, vif.penable, side, expected);
+        compare();
+        count_cases();
+        if (vif.pready === 1'b1) phase_of_transfer = 0;
+        side.timer++;
+        cycle++;
+      end
+    endtask
+  endclass
+
+endpackage
+
+module tb_sgi_regs;
+  import sgi_pkg::*;
+  import regs_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  regs_if vif (.clk(clk));
+
+  sgi_regs dut (
+      .clk_i             (clk),
+      .rst_ni            (vif.rst_n),
+      .psel_i            (vif.psel),
+      .penable_i         (vif.penable),
+      .pwrite_i          (vif.pwrite),
+      .paddr_i           (vif.paddr),
+      .pwdata_i          (vif.pwdata),
+      .pstrb_i           (vif.pstrb),
+      .pprot_i           (3'b000),
+      .prdata_o          (vif.prdata),
+      .pready_o          (vif.pready),
+      .pslverr_o         (vif.pslverr),
+      .irq_o             (vif.irq),
+      .glob_cfg_o        (vif.glob_cfg),
+      .chan_cfg_o        (vif.chan_cfg),
+      .budget_write_o    (vif.budget_write),
+      .start_time_write_o(vif.start_time_write),
+      .start_o           (vif.start),
+      .abort_o           (vif.host_abort),
+      .timer_i           (vif.timer),
+      .admitted_i        (vif.admitted),
+      .chan_state_i      (vif.chan_state),
+      .start_time_i      (vif.start_time),
+      .missed_count_i    (vif.missed_count),
+      .timed_clear_i     (vif.timed_clear),
+      .dispatch_i        (vif.dispatch),
+      .sched_end_i       (vif.sched_end),
+      .sched_cause_i     (vif.sched_cause),
+      .chan_end_i        (vif.chan_end),
+      .cause_set_i       (vif.cause_set),
+      .result_i          (vif.result),
+      .log_status_i      (vif.log_status),
+      .log_wptr_i        (vif.log_wptr),
+      .log_error_i       (vif.log_error)
+  );
+
+  initial begin
+    regs_bench bench;
+    string     required[$];
+    bit        missing;
+
+    bench = new(vif);
+    $display("[%0t] register file test, %0d channels", $time, NUM_CHANNELS);
+    vif.psel    = 0;
+    vif.penable = 0;
+    vif.rst_n   = 0;
+    bench.apply_side();
+    repeat (3) @(posedge clk);
+    #1 vif.rst_n = 1;
+
+    // Random traffic with quiet and busy channel sides
+    for (int phase = 0; phase < 8; phase++) begin
+      bench.event_permille = (phase % 2 == 0) ? 5 : 60;
+      $display("[%0t] phase %0d, channel events %0d per mille", $time, phase, bench.event_permille);
+      bench.run(6000);
+      bench.pulse_reset(phase % 2 == 0);
+    end
+    bench.run(2000);
+
+    required = '{
+        "read_done",
+        "write_done",
+        "read_refused",
+        "write_refused",
+        "refused_strobe",
+        "budget_refused",
+        "budget_written",
+        "start_done",
+        "start_refused",
+        "setup_refused_busy",
+        "start_level_refused",
+        "timer_hi_read",
+        "start_with_abort",
+        "abort",
+        "irq_high",
+        "transfer_across_reset",
+        "cause_set_meets_clear",
+        "missed_count_cleared",
+        "start_time_written",
+        "status_read_in_wait",
+        "status_read_entering_wait"
+    };
+    missing = 0;
+    foreach (bench.hits[name]) $display("  %-24s %0d", name, bench.hits[name]);
+    foreach (required[i]) begin
+      if (!bench.hits.exists(required[i])) begin
+        $error("case never reached: %s", required[i]);
+        missing = 1;
+      end
+    end
+    $display("%0d transfers, %0d checks, %0d errors", bench.transfers, bench.checks, bench.errors);
+    if (bench.errors == 0 && !missing && bench.transfers > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (200000) @(posedge clk);
+    $error("watchdog: test did not finish");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

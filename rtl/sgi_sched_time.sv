@@ -1,0 +1,165 @@
+// Scheduler start time of one channel
+
+`include "sgi_assert.svh"
+
+module sgi_sched_time
+  import sgi_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Timer halves, with the carries precomputed
+    input logic [31:0] timer_lo_i,
+    input logic [31:0] timer_hi_i,
+    input logic [32:0] timer_hi_inc_i,
+    input logic [31:0] next_lo_i,
+    input logic [31:0] next_hi_i,
+
+    // Set-up
+    input logic [       31:0] prep_lead_i,
+    input logic               timed_en_i,
+    input logic               periodic_i,
+    input logic [       31:0] period_i,
+    input logic [TIMER_W-1:0] start_time_i,
+    input logic               start_time_write_i,
+
+    // Channel
+    input logic        idle_i,
+    input chan_state_e iso_state_i,
+    input logic        start_i,
+    input logic        abort_i,
+    input logic        release_i,
+
+    // Events of this cycle
+    output logic entry_o,
+    output logic own_due_o,
+    output logic dispatch_o,
+    output logic missed_o,
+    output logic busy_missed_o,
+    output logic timed_clear_o,
+
+    output logic [TIMER_W-1:0] start_time_o,
+    output logic [COUNT_W-1:0] missed_count_o
+);
+
+  logic [TIMER_W-1:0] start_time_q;
+  logic [TIMER_W-1:0] start_time;
+  logic [TIMER_W-1:0] start_time_next;
+  logic [COUNT_W-1:0] missed_count_q;
+  logic               owned_q;
+  logic               catchup_q;
+  logic               hit_q;
+
+  logic               hi_gt;
+  logic               hi_eq;
+  logic               hi_ge_dec;
+  logic               lo_ge;
+  logic [       31:0] start_lo_inv;
+  logic [        1:0] lead_carry;
+  logic               reached;
+  logic               lead_reached;
+
+  logic               periodic;
+  logic               periodic_on;
+  logic               own_end;
+  logic               skip;
+  logic               busy;
+  logic               advance;
+  logic [       32:0] advance_low;
+  logic [       31:0] start_hi_inc;
+
+  // Take a fresh START_TIME in the cycle after its write
+  assign start_time = start_time_write_i ? start_time_i : start_time_q;
+
+  // Compare timer >= START_TIME by halves
+  assign hi_gt = timer_hi_i > start_time[63:32];
+  assign hi_eq = timer_hi_i == start_time[63:32];
+  assign lo_ge = timer_lo_i >= start_time[31:0];
+  assign reached = hi_gt || (hi_eq && lo_ge);
+
+  // Compare timer + PREP_LEAD >= START_TIME
+  // The low sum is timer_lo + PREP_LEAD - start_lo + 2^32, so its bits 33:32
+  // (0 to 2) are the carry into the high half plus one. The high half then
+  // needs timer_hi >= start_hi + 1 - carry, taken from three parallel compares.
+  assign start_lo_inv = ~start_time[31:0];
+  assign lead_carry = 2'((34'(timer_lo_i) + 34'(prep_lead_i) + 34'(start_lo_inv) + 34'd1) >> 32);
+  assign hi_ge_dec = timer_hi_inc_i >= {1'b0, start_time[63:32]};
+
+  always_comb begin
+    unique case (lead_carry)
+      2'd0:    lead_reached = hi_gt;
+      2'd1:    lead_reached = hi_gt || hi_eq;
+      default: lead_reached = hi_ge_dec;
+    endcase
+  end
+
+  // Classify the occurrence
+  assign periodic = periodic_i && (period_i != '0);
+  assign periodic_on = timed_en_i && periodic;
+
+  assign own_due_o = owned_q && reached;
+  assign dispatch_o = (iso_state_i == CH_ARMED) && (!owned_q || hit_q);
+  assign missed_o   = owned_q && reached &&
+                      ((iso_state_i == CH_PREP) || ((iso_state_i == CH_ARMED) && !hit_q));
+  assign own_end = owned_q && (dispatch_o || missed_o || release_i);
+
+  assign skip = catchup_q && reached && periodic_on;
+  assign busy = !idle_i && !owned_q && !catchup_q && timed_en_i && reached;
+
+  assign entry_o = idle_i && timed_en_i && lead_reached && !skip && !abort_i && !start_i;
+  assign busy_missed_o = busy;
+  assign timed_clear_o = (entry_o || busy) && !periodic;
+
+  // Advance by one PERIOD, high half carry-selected
+  assign advance = (own_end && periodic) || skip || (busy && periodic);
+  assign advance_low = {1'b0, start_time[31:0]} + {1'b0, period_i};
+  assign start_hi_inc = start_time[63:32] + 32'd1;
+
+  assign start_time_next = advance ?
+                           {(advance_low[32] ? start_hi_inc : start_time[63:32]), advance_low[31:0]} :
+                           start_time;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_time_q   <= '0;
+      missed_count_q <= '0;
+      owned_q        <= 1'b0;
+      catchup_q      <= 1'b0;
+      hit_q          <= 1'b0;
+    end else begin
+      start_time_q <= start_time_next;
+      catchup_q    <= advance;
+
+      // Count skipped and busy occurrences
+      if (skip || (busy && periodic)) begin
+        missed_count_q <= missed_count_q + 1'b1;
+      end
+
+      // Track the occurrence the job was started for
+      if (entry_o) begin
+        owned_q <= 1'b1;
+      end else if (own_end) begin
+        owned_q <= 1'b0;
+      end
+
+      // Precompute timer == START_TIME for the next cycle
+      hit_q <= ({next_hi_i, next_lo_i} == start_time);
+    end
+  end
+
+  assign start_time_o   = start_time_q;
+  assign missed_count_o = missed_count_q;
+
+  `SGI_ASSERT(catchup_not_owned_a, !(catchup_q && owned_q))
+  `SGI_ASSERT(entry_from_idle_a, entry_o |-> idle_i && !owned_q)
+  `SGI_ASSERT(dispatch_armed_a, dispatch_o |-> iso_state_i == CH_ARMED)
+  `SGI_ASSERT(missed_before_run_a,
+              missed_o |-> (iso_state_i == CH_PREP) || (iso_state_i == CH_ARMED))
+  `SGI_ASSERT(not_both_a, !(dispatch_o && missed_o))
+  `SGI_ASSERT(armed_time_stable_a,
+              owned_q && (iso_state_i == CH_ARMED) |-> !start_time_write_i && $stable(start_time_q))
+  `SGI_ASSERT(
+      hit_exact_a,
+      owned_q && (iso_state_i == CH_ARMED) |-> hit_q == ({timer_hi_i, timer_lo_i} == start_time))
+
+endmodule
