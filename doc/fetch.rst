@@ -1,0 +1,307 @@
+==========
+Fetch path
+==========
+
+The fetch path reads each channel's program from memory over the AXI4 read
+channel and hands it to the channel's interpreter as 128-bit lines, in
+program order and exactly once. It consists of ``sgi_fetch``, which only
+connects two units:
+
+* ``sgi_axi_rd``, the read manager: it chooses the next burst among the
+  channels, holds the table of read slots (ARID = slot), issues AR, looks
+  every R beat up by its ID and reports bus errors;
+* ``sgi_prefetch``, the prefetch buffer: one ``sgi_prefetch_chan`` per
+  channel keeps the fetch address, the ring pointers, the in-order list of
+  outstanding bursts and the line buffer, and one ``sgi_prefetch_bank`` per
+  RAM bank arbitrates the bank between beat writes and line reads.
+
+::
+
+   ctl_i, chan_cfg_i --> sgi_prefetch_chan (x NUM_CHANNELS) --> line_valid_o/line_data_o
+                           |  burst request        ^ ring read
+                           v                       |
+                        sgi_axi_rd  --- beat --> sgi_prefetch_bank (x NUM_BANKS)
+                           ^   |                   1RW RAM 256 x 128
+                        R  |   v AR
+
+Ports
+=====
+
+=================== ===== ================================================================
+Port                Dir   Use
+=================== ===== ================================================================
+clk_i, rst_ni       in    clock and active-low asynchronous reset
+chan_cfg_i[c]       in    only ``prog_base`` and ``prog_len``, read in the cycle of a start
+ctl_i[c].start      in    one-cycle pulse: a new job begins
+ctl_i[c].flush      in    one-cycle pulse: the job exits (END, any abort, START_MISSED)
+ctl_i[c].run        in    level: the channel is in RUN
+ctl_i[c].fill       in    level: the channel is in PREP or ARMED
+status_o[c]         out   ``first_fill_done``, ``committed``, ``bus_error``, ``discard_busy``
+line_valid_o[c]     out   a program line is offered
+line_data_o[c]      out   the line, as the AXI data of its beat
+line_ready_i[c]     in    the line is taken in a cycle with ``line_valid_o`` high
+m_axi_ar*           out   AXI4 read address, one AR per cycle at most
+m_axi_r*            in    AXI4 read data; ``m_axi_rready_o`` is high out of reset
+=================== ===== ================================================================
+
+Every output comes from flops, with no path from an input to an output in
+the same cycle.
+
+Normal operation
+================
+
+Starting a job
+--------------
+
+A start pulse loads the channel's fetch line (``prog_base`` >> 4) and its
+line count. The count is ⌈(``prog_base`` mod 16 + ``prog_len``) / 16⌉, or
+zero for an empty program. A start also clears the ring, the in-order list,
+the line buffer and the status, exactly as an exit does.
+
+Bursts
+------
+
+The next burst of a channel is the smallest of MAX_BURST_BEATS, the lines
+left and the lines up to the next 4 KB boundary. It is sized from registers
+in the cycle after any change of the fetch line, and the channel asks for it
+one cycle later, so a channel can issue one burst every three cycles. With
+ARREADY high, the first AR of a job is on the bus 4 cycles after the start
+cycle. A channel asks for a burst only when all of these hold:
+
+* its job has started and the channel is in PREP, ARMED or RUN;
+* its credit, the unallocated ring space, covers the burst;
+* its in-order list has a free entry;
+* none of its discarded slots is still outstanding.
+
+``sgi_axi_rd`` grants one request per cycle while a slot is free. Channels
+in RUN are served first, round robin among themselves, and channels in PREP
+or ARMED round robin after them. Slots taken by a first fill are counted
+until their RLAST, and first fills get no further slot while FILL_SLOTS of
+them are held. The grant takes the lowest free slot at once, and the AR
+waits in a two-entry queue for ARREADY. A request that waits there already
+owns its slot, so a job exit reaches it like any burst in flight.
+
+======================= =================================================
+Slot field              Use
+======================= =================================================
+busy                    taken at the grant, freed by RLAST
+discard                 set by the channel's exit or start, or by an error
+fill                    taken by a first fill, for the FILL_SLOTS count
+channel                 owning channel
+ring line               ring line of the next beat
+list entry              entry of the burst in the channel's in-order list
+beats left              for the RLAST and range assertions
+======================= =================================================
+
+Read data
+---------
+
+RREADY is high in every cycle out of reset, so R is never held. A beat is
+registered, then looked up by RID in the next cycle, and its line and list
+entry are registered again with the data. The bank is written in the third
+cycle, in which the entry's done bit is also set if the beat carried RLAST.
+The slot is freed in the lookup cycle, so a slot can be granted again before
+its burst has committed, and the list entry, not the slot, carries the
+completion.
+
+Each channel commits done entries from the head of its list, one entry per
+cycle, and ``committed`` counts the lines committed since the start.
+``committed`` shows a burst 4 cycles after its RLAST is on the bus, and its
+first line can be offered 7 cycles after RLAST.
+
+The in-order list has LIST_DEPTH entries, 8 in the full build and 4 in the
+small one. A channel never has more than RING_LINES lines uncommitted, and a
+burst is short only at a 4 KB boundary or at the program's end, so at most
+five bursts are listed (three in the small build) and the free-entry
+condition never holds a request back at these sizes. It stays because
+completed entries remain listed behind an unfinished head while their slots
+are reused, which could overflow a smaller list.
+
+Ring RAM and line reads
+-----------------------
+
+Line i of the ring of channel c is row (RING_LINES / NUM_BANKS) × c +
+i / NUM_BANKS of bank i mod NUM_BANKS. Each bank is one ``sgi_ram_1rw`` of
+256 × 128 in the full build and 16 × 128 in the small build. In each cycle a
+bank either takes the R beat that falls into it or reads one line for one of
+the channels whose next line lies in it, round robin. A line read is granted
+in one cycle, leaves the RAM in the next and reaches the line buffer in the
+one after, since the bank's read data is registered.
+
+A channel reads its committed lines in ring order into a line buffer of
+BUFFER_LINES = 4 lines and offers the oldest one on ``line_valid_o``. A read
+is requested only while the buffer has room for it and for the reads in
+flight. A line leaves the ring, and adds to the credit, when it is read.
+
+Line buffer size
+----------------
+
+Successive beats of one burst write successive banks, so in a run of writes
+to one bank every slot appears at most once, and the longest run is
+NUM_SLOTS = 16 cycles. A channel whose next line is in that bank then waits
+for the run, for up to NUM_CHANNELS − 1 = 15 other channels ahead of it in
+the bank's round robin, and for the 2 cycles of the read, 33 cycles at
+most. At the delivery target a channel takes one line every 16 cycles.
+Right after it takes a line, a buffer of 4 lines still holds 3, which last
+48 cycles and cover the worst wait with 15 cycles to spare. A buffer of 3
+lines would hold 32 cycles of data, one cycle short.
+
+First fill
+----------
+
+``first_fill_done`` rises when all of these hold, and stays high until the
+next exit or start:
+
+* every burst requested by the job has committed;
+* the ring has no room for the next burst (its credit is below the next
+  burst's size), or no line of the program is left to request;
+* the line buffer is full, or every committed line has been read into it.
+
+The last condition keeps the first line reads after dispatch from meeting a
+bank that is busy with a neighbour's fill. A program of zero lines is filled
+two cycles after its start.
+
+Job exit and restart
+====================
+
+A flush pulse (or a start) marks every busy slot of the channel discard,
+including a slot whose AR still waits in the queue or for ARREADY, and
+resets the ring pointers, the in-order list, the line buffer and the
+status. ``committed`` and ``first_fill_done`` read zero from the next cycle.
+Beats of a discarded slot are taken and dropped. They write nothing, set no
+done bit and raise no error, and RLAST frees the slot. ``discard_busy`` is
+high from the cycle after the exit while a discarded slot is outstanding,
+and falls 2 cycles after the last such RLAST is on the bus. The new job
+asks for its first burst only once ``discard_busy`` is low, so no beat of
+the old job can reach the new ring.
+
+Events on the same edge have this outcome:
+
+======================================== ==============================================
+Events in one cycle                      Outcome
+======================================== ==============================================
+exit and a grant to the channel          the slot is taken with its discard bit set
+exit with a beat on the bus              the beat is dropped
+exit one cycle after a beat              the beat is dropped at its lookup
+exit two cycles after a beat             the beat is written on the exit edge, into the
+                                         exiting job's ring, and its done bit is lost
+exit and the error report of a beat      no ``bus_error``
+exit and a line taken                    the line belongs to the exiting job
+exit and start                           the ring is cleared and the new job begins
+======================================== ==============================================
+
+Bus errors
+==========
+
+A beat with SLVERR or DECERR on a slot that is not discarded marks that slot
+discard, so the rest of the burst is dropped and its list entry is never
+done. The channel commits nothing from that burst on and ``discard_busy``
+is high until its RLAST. ``bus_error`` pulses for one cycle, 3 cycles after
+the beat is on the bus, once per job. An error on a discarded slot, and one
+reported in a cycle with an exit or a start, are ignored.
+
+Reset
+=====
+
+While ``rst_ni`` is low, ``m_axi_arvalid_o`` and ``m_axi_rready_o`` are low,
+every channel is idle and every slot is free. ``m_axi_rready_o`` rises with
+the first clock edge after ``rst_ni`` rises, and a start in that first cycle
+is taken. The interconnect must be reset together with the block, because
+beats of bursts issued before the reset would find free slots.
+
+Assertions
+==========
+
+The RTL carries concurrent assertions on:
+
+* AR: ARVALID held and the payload stable until ARREADY, at most
+  MAX_BURST_BEATS beats, no burst across 4 KB, and a busy slot behind every
+  queued request;
+* slots: grants one-hot and to requesting channels, RUN first, only free
+  slots granted, the first-fill count equal to the slots it counts and never
+  above FILL_SLOTS, discard held until RLAST, every beat on a busy slot
+  within its burst, RLAST on the burst's last beat;
+* ring: read ≤ commit ≤ alloc, at most RING_LINES allocated, the credit never
+  negative and covering every burst granted;
+* in-order list: at most LIST_DEPTH entries, a done bit set once and only on
+  a listed entry, an empty list with no uncommitted line;
+* writes only into lines allocated and not yet committed;
+* the line buffer never overfilled, offered lines stable until taken,
+  ``committed`` never falling within a job, ``first_fill_done`` held;
+* known read data out of every bank and one access per bank and cycle.
+
+Verification
+============
+
+The unit testbench ``dv/unit/fetch/tb_sgi_fetch.sv`` drives ``sgi_fetch``
+alone. Its classes are an AXI memory model (latency 100 to 300 cycles by
+default, reordering across IDs, beat interleaving at random or in lockstep,
+error injection, held bursts), a line consumer per channel (random, or one
+line every N cycles), and a checker whose expected values come from the
+memory contents: every line holds its own address and a hash of it, and
+every job sits at its own address, so a stale or misplaced line never
+matches. The checker follows each job through its ARs, beats and lines and
+checks that:
+
+* every AR is the next burst of exactly one job, sized by the burst rule,
+  on an ID with no burst outstanding, and held stable until ARREADY;
+* every program line reaches its channel exactly once, in order, and no line
+  is offered without a job;
+* ``committed`` never runs ahead of the bursts returned in order, never
+  falls, and catches up within 8 cycles;
+* ``first_fill_done`` rises only as the first fill rule above allows;
+* ``bus_error`` pulses once for an error of the current job, within 8
+  cycles, and never for an error of a discarded burst;
+* ``discard_busy`` is high while a discarded burst is outstanding and low
+  once none is;
+* a new job issues no AR while a burst of an earlier job is outstanding;
+* first fills together never hold more than FILL_SLOTS bursts;
+* in RUN, a consumer that takes a line every 16 cycles never waits once its
+  first fill is done.
+
+A cycle watchdog ends a test that hangs. Each test prints ``TEST PASSED``
+only if every check passed and its own events (stale beats, error pulses,
+4 KB splits and so on) occurred. Run them with ``make test
+TESTS=fetch_``. The testbench also builds with Verilator (``--binary
+--timing``) from the same file list.
+
+======================= ====================================================================
+Test (``+TEST=``)       Case
+======================= ====================================================================
+unaligned_start         programs from any word of any line
+end_mid_burst           programs of 0 to 90 words that end inside a burst
+page_split              programs that start up to 40 lines before a 4 KB boundary
+all_channels            every channel at once, with aborts
+flush_pending_ar        exit while the channel's AR waits for ARREADY, then restart
+flush_in_flight         exit with bursts in flight, restart in the same cycle or later
+restart_stale           restart while the old job's bursts are held back, then released
+rlast_flush_edge        exit 3 cycles before to 4 cycles after RLAST, half with an error
+stale_error             error response of an exited job after the restart, then live errors
+bank_runs               4 channels at the delivery rate while 12 fill, beats in lockstep
+delivery                8 channels at one line per 16 cycles, latency 300
+delivery_spread         the same at latency 100 to 300
+reset                   reset in mid-traffic and a start in the first cycle after it
+random                  random latency, gaps, errors and aborts on every channel
+======================= ====================================================================
+
+``fetch.f`` builds the full build and ``fetch_small.f`` the small build;
+the test list runs every case but ``bank_runs`` and the two delivery tests
+on both.
+
+Results
+=======
+
+========================================= ======================= =============
+Figure                                    Measured                Make target
+========================================= ======================= =============
+delivery, 8 channels, latency 300         1250 lines per channel  ``make test``
+                                          in 20,000 cycles (100%) (fetch_delivery)
+delivery, 8 channels, latency 100 to 300  1250 lines per channel  ``make test``
+                                          in 20,000 cycles (100%) (fetch_delivery_spread)
+========================================= ======================= =============
+
+The delivery tests fail below 95% of the rate, and fail at once if a
+consumer waits. The tests have not reached the worst case of the line
+buffer analysis: the longest run of writes to one bank seen in
+``bank_runs`` on seeds 1 to 4 is 5 to 8 beats, against 16 in the analysis,
+so the 4-line size rests on the analysis above.

@@ -1,0 +1,42 @@
+// Line consumer of one channel
+
+class fetch_consumer;
+  int unsigned ready_percent;
+  int unsigned period;
+  int unsigned fixed_period;
+  int unsigned prep_budget;
+  longint      next_due;
+
+  // Take a few lines ahead in PREP, like the decoder does
+  function void new_job(fetch_knobs knobs);
+    ready_percent = knobs.ready_percent;
+    period        = (fixed_period != 0) ? fixed_period : knobs.period;
+    prep_budget   = $urandom_range(knobs.prep_lines_max);
+  endfunction
+
+  function void run_start(longint cycle);
+    next_due = cycle;
+  endfunction
+
+  // A periodic consumer wants a line every period cycles from RUN on
+  function bit due(longint cycle);
+    return (period != 0) && (cycle >= next_due);
+  endfunction
+
+  function bit ready(longint cycle, bit fill, bit run);
+    if (run) begin
+      if (period != 0) return due(cycle);
+      return $urandom_range(99) < ready_percent;
+    end
+    if (fill) return (prep_budget != 0) && ($urandom_range(1) == 1);
+    return $urandom_range(1) == 1;
+  endfunction
+
+  function void taken(bit run);
+    if (run && (period != 0)) begin
+      next_due += period;
+    end else if (!run && (prep_budget != 0)) begin
+      prep_budget--;
+    end
+  endfunction
+endclass

@@ -1,0 +1,381 @@
+// Fetch path environment: drives the channels and the memory every cycle
+
+class fetch_env;
+  virtual fetch_if                  vif;
+  fetch_knobs                       knobs;
+  fetch_mem                         mem;
+  fetch_checker                     check;
+  fetch_consumer                    consumer      [NUM_CHANNELS];
+  longint                           cycle;
+
+  // Commands from the test, applied at the next step
+  bit                               cmd_start     [NUM_CHANNELS];
+  fetch_job                         cmd_job       [NUM_CHANNELS];
+  bit                               cmd_flush     [NUM_CHANNELS];
+  bit                               cmd_run       [NUM_CHANNELS];
+
+  // Channel levels and delayed edges
+  bit                               fill_level    [NUM_CHANNELS];
+  bit                               run_level     [NUM_CHANNELS];
+  bit                               fill_next     [NUM_CHANNELS];
+  bit                               drop_next     [NUM_CHANNELS];
+  fetch_job                         abort_job     [NUM_CHANNELS];
+  longint                           abort_cycle   [NUM_CHANNELS];
+
+  // Bus state
+  bit                               in_reset;
+  longint                           reset_release;
+  bit                               ar_waiting;
+  logic            [  AXI_ID_W-1:0] ar_id_q;
+  logic            [AXI_ADDR_W-1:0] ar_addr_q;
+  logic            [           7:0] ar_len_q;
+  longint                           ar_seen_cycle;
+  longint unsigned                  next_page;
+
+  function new(virtual fetch_if vif);
+    this.vif = vif;
+    knobs    = new();
+    mem      = new(knobs);
+    check    = new();
+    foreach (consumer[c]) consumer[c] = new();
+    next_page = 64'h0800_0000 + longint'($urandom_range(16'hFFFF)) * 16;
+  endfunction
+
+  // Inputs at their idle values
+  function void drive_idle();
+    vif.arready    = 1'b0;
+    vif.rvalid     = 1'b0;
+    vif.rid        = '0;
+    vif.rdata      = '0;
+    vif.rresp      = '0;
+    vif.rlast      = 1'b0;
+    vif.ctl        = '0;
+    vif.line_ready = '0;
+    foreach (consumer[c]) begin
+      vif.chan_cfg[c] = '0;
+    end
+  endfunction
+
+  // A new job on its own pages
+  function fetch_job new_job(int unsigned len_min, int unsigned len_max, int unsigned page_min = 0,
+                             int unsigned page_max = PAGE_LINES - 1, int unsigned word_min = 0,
+                             int unsigned word_max = 3);
+    fetch_job job;
+    job = new();
+    if (!job.randomize() with {
+          len_words inside {[len_min : len_max]};
+          page_offset inside {[page_min : page_max]};
+          word_offset inside {[word_min : word_max]};
+        }) begin
+      check.fail("job randomization failed");
+    end
+    job.place(next_page);
+    next_page += job.pages() + 1 + $urandom_range(3);
+    return job;
+  endfunction
+
+  // One cycle, at the falling edge: check the outputs, then drive the inputs
+  function void step();
+    cycle++;
+    check.cycle = cycle;
+    if (!vif.rst_ni) begin
+      step_reset();
+      return;
+    end
+    in_reset = 1'b0;
+    watch_status();
+    watch_ar();
+    drive_r();
+    drive_lines();
+    check.fill_share(fill_level);
+    apply_commands();
+  endfunction
+
+  // Reset: nothing is accepted, and the memory forgets its bursts
+  function void step_reset();
+    if (vif.arvalid !== 1'b0) check.fail("ARVALID not low in reset");
+    if (vif.rready !== 1'b0) check.fail("RREADY not low in reset");
+    if (!in_reset) begin
+      in_reset = 1'b1;
+      mem.reset();
+      check.reset_all();
+      foreach (consumer[c]) begin
+        cmd_start[c]  = 1'b0;
+        cmd_flush[c]  = 1'b0;
+        cmd_run[c]    = 1'b0;
+        fill_level[c] = 1'b0;
+        run_level[c]  = 1'b0;
+        fill_next[c]  = 1'b0;
+        drop_next[c]  = 1'b0;
+        abort_job[c]  = null;
+      end
+      ar_waiting = 1'b0;
+    end
+    reset_release = cycle + 1;
+    drive_idle();
+  endfunction
+
+  function void watch_status();
+    bit ar_quiet;
+    ar_quiet = (cycle > ar_seen_cycle + 3);
+    foreach (consumer[c]) begin
+      if (check.status(c, vif.status[c], ar_quiet)) begin
+        // Abort on a bus error, mostly a few cycles later as the channel
+        // does, sometimes late to show that the failed burst never commits
+        abort_job[c] = check.current[c];
+        if (abort_job[c].abort_late || ($urandom_range(99) < knobs.late_abort_percent)) begin
+          abort_cycle[c] = cycle + longint'($urandom_range(300, 10));
+        end else begin
+          abort_cycle[c] = cycle + longint'($urandom_range(3));
+        end
+      end
+    end
+  endfunction
+
+  // Read address: hold until accepted, then hand the burst to the memory
+  function void watch_ar();
+    fetch_burst burst;
+    bit         ready;
+    if (ar_waiting && (!vif.arvalid || (vif.arid !== ar_id_q) || (vif.araddr !== ar_addr_q)
+                       || (vif.arlen !== ar_len_q))) begin
+      check.fail("AR changed before ARREADY");
+    end
+    ready       = mem.arready();
+    vif.arready = ready;
+    if (vif.arvalid) ar_seen_cycle = cycle;
+    if (vif.arvalid && ready) begin
+      burst = check.check_ar(
+          int'(vif.arid),
+          vif.araddr,
+          vif.arlen,
+          vif.arsize,
+          vif.arburst,
+          vif.arcache,
+          vif.arprot,
+          (int'(vif.arid) < NUM_SLOTS) && (mem.by_id[vif.arid] != null)
+      );
+      if (burst != null) void'(mem.ar_box.try_put(burst));
+    end
+    ar_waiting = vif.arvalid && !ready;
+    ar_id_q    = vif.arid;
+    ar_addr_q  = vif.araddr;
+    ar_len_q   = vif.arlen;
+    mem.take(cycle);
+  endfunction
+
+  // Read data: RREADY is high out of reset, so every beat shown is taken
+  function void drive_r();
+    fetch_burst burst;
+    bit         error;
+    bit         last;
+    if (vif.rready !== 1'b1) begin
+      if (cycle > reset_release) check.fail("RREADY low out of reset");
+      vif.rvalid = 1'b0;
+      return;
+    end
+    burst = mem.pick(cycle);
+    if (burst == null) begin
+      vif.rvalid = 1'b0;
+      vif.rid    = AXI_ID_W'($urandom());
+      vif.rlast  = 1'($urandom());
+      return;
+    end
+    error      = (int'(burst.beat) == burst.error_beat);
+    last       = (burst.beat == burst.len - 1);
+    vif.rvalid = 1'b1;
+    vif.rid    = AXI_ID_W'(burst.id);
+    vif.rdata  = mem.beat_data(burst);
+    vif.rresp  = mem.beat_resp(burst);
+    vif.rlast  = last;
+    mem.sent(burst);
+    check.beat(burst, error, last);
+  endfunction
+
+  // Line consumers
+  function void drive_lines();
+    fetch_job job;
+    bit       ready;
+    foreach (consumer[c]) begin
+      job   = check.current[c];
+      ready = consumer[c].ready(cycle, fill_level[c], run_level[c]);
+      if (run_level[c] && consumer[c].due(
+              cycle
+          ) && !vif.line_valid[c] && (job != null) && job.fill_done_seen &&
+              (job.delivered < job.nlines)) begin
+        check.stalls++;
+        check.fail($sformatf(
+                   "channel %0d waits for a line in RUN: %0d delivered, %0d committed, %0d requested, %0d bursts out",
+                   c,
+                   job.delivered,
+                   job.committed_seen,
+                   job.ar_lines,
+                   job.in_flight
+                   ));
+      end
+      vif.line_ready[c] = ready;
+      if (vif.line_valid[c] && ready) begin
+        check.line(c, vif.line_data[c]);
+        consumer[c].taken(run_level[c]);
+      end
+    end
+  endfunction
+
+  // Pulses and levels of the channel control
+  function void apply_commands();
+    fetch_ctl_t ctl;
+    foreach (consumer[c]) begin
+      ctl = '0;
+      if ((abort_job[c] != null) && (cycle >= abort_cycle[c])) begin
+        if (check.current[c] == abort_job[c]) cmd_flush[c] = 1'b1;
+        abort_job[c] = null;
+      end
+      if (drop_next[c]) begin
+        fill_level[c] = 1'b0;
+        run_level[c]  = 1'b0;
+        drop_next[c]  = 1'b0;
+      end
+      if (fill_next[c]) begin
+        fill_level[c] = 1'b1;
+        fill_next[c]  = 1'b0;
+      end
+
+      // Job exit: the levels drop in this cycle or the next
+      if (cmd_flush[c]) begin
+        ctl.flush = 1'b1;
+        check.flush(c);
+        if ($urandom_range(1)) begin
+          drop_next[c] = 1'b1;
+        end else begin
+          fill_level[c] = 1'b0;
+          run_level[c]  = 1'b0;
+        end
+        vif.chan_cfg[c].prog_base = AXI_ADDR_W'({$urandom(), $urandom()});
+        vif.chan_cfg[c].prog_len = PROG_LEN_W'($urandom());
+        cmd_flush[c] = 1'b0;
+      end
+
+      // Job start: PREP begins in this cycle or the next
+      if (cmd_start[c]) begin
+        ctl.start                 = 1'b1;
+        vif.chan_cfg[c].prog_base = cmd_job[c].base;
+        vif.chan_cfg[c].prog_len  = PROG_LEN_W'(cmd_job[c].len_bytes());
+        check.start(c, cmd_job[c]);
+        consumer[c].new_job(knobs);
+        drop_next[c] = 1'b0;
+        run_level[c] = 1'b0;
+        if ($urandom_range(1)) begin
+          fill_next[c] = 1'b1;
+        end else begin
+          fill_level[c] = 1'b1;
+        end
+        cmd_start[c] = 1'b0;
+      end
+
+      // Dispatch
+      if (cmd_run[c]) begin
+        fill_level[c] = 1'b0;
+        fill_next[c]  = 1'b0;
+        run_level[c]  = 1'b1;
+        consumer[c].run_start(cycle + 1);
+        cmd_run[c] = 1'b0;
+      end
+
+      ctl.fill   = fill_level[c];
+      ctl.run    = run_level[c];
+      vif.ctl[c] = ctl;
+    end
+  endfunction
+
+  // Test side: commands take effect in the next cycle
+  task wait_cycles(int unsigned count);
+    repeat (count) @(posedge vif.clk_i);
+  endtask
+
+  task start_job(int c, fetch_job job);
+    cmd_job[c]   = job;
+    cmd_start[c] = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  task flush(int c);
+    cmd_flush[c] = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  task run(int c);
+    cmd_run[c] = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  // Wait for a condition of a job with a bound
+  task wait_fill(fetch_job job, int unsigned limit = 40000);
+    int unsigned waited;
+    waited = 0;
+    while (!job.fill_done_seen && !job.flushed && (waited < limit)) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!job.fill_done_seen && !job.flushed)
+      check.fail($sformatf("first fill of %s not done", job.name()));
+  endtask
+
+  task wait_delivered(fetch_job job, longint abort_at = -1, int unsigned limit = 200000);
+    int unsigned waited;
+    waited = 0;
+    while (!job.flushed && (job.delivered < job.nlines) && ((abort_at < 0) || (cycle < abort_at))
+           && (waited < limit)) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (waited >= limit) check.fail($sformatf("%s not delivered", job.name()));
+  endtask
+
+  // A sequence of jobs on one channel, each started, filled, run and ended
+  task run_jobs(int c, int unsigned count, int unsigned len_min, int unsigned len_max,
+                int unsigned page_min = 0, int unsigned page_max = PAGE_LINES - 1,
+                int unsigned word_min = 0);
+    fetch_job job;
+    longint   abort_at;
+    repeat (count) begin
+      job = new_job(len_min, len_max, page_min, page_max, word_min);
+      start_job(c, job);
+      wait_fill(job);
+      wait_cycles($urandom_range(knobs.arm_max));
+      if (!job.flushed) run(c);
+      abort_at = -1;
+      if ($urandom_range(99) < knobs.abort_percent) begin
+        abort_at = cycle + longint'($urandom_range(job.nlines * 24));
+      end
+      wait_delivered(job, abort_at);
+      if (!job.flushed) flush(c);
+      wait_cycles($urandom_range(knobs.idle_max));
+    end
+  endtask
+
+  // Let every outstanding burst return and every discarded slot clear
+  task drain(int unsigned limit = 20000);
+    int unsigned waited;
+    bit          busy;
+    waited = 0;
+    do begin
+      busy = !mem.idle() || vif.arvalid;
+      foreach (consumer[c]) busy |= vif.status[c].discard_busy;
+      if (busy) wait_cycles(1);
+      waited++;
+    end while (busy && (waited < limit));
+    if (busy) check.fail("reads still outstanding at the end");
+    wait_cycles(8);
+  endtask
+
+  function void report();
+    $display("checked: %0d lines, %0d ARs (%0d stale), %0d stale beats, %0d stale errors,",
+             check.lines, check.ars, check.stale_ars, check.stale_beats, check.stale_errors);
+    $display("         %0d bus errors, %0d first fills, %0d job exits, %0d jobs delivered whole,",
+             check.error_pulses, check.fill_dones, check.flushes, check.jobs_done);
+    $display("         %0d status checks, fill share at most %0d of %0d, %0d R beats,",
+             check.status_checks, check.fill_share_max, FILL_SLOTS, mem.beats_sent);
+    $display("         %0d error beats, %0d page splits, longest run of writes to one bank %0d,",
+             mem.errors_sent, check.page_splits, check.bank_run_max);
+    $display("         %0d waits of a consumer in RUN", check.stalls);
+  endfunction
+endclass
