@@ -1,0 +1,240 @@
+=====================
+Program interpreter
+=====================
+
+Each channel has one interpreter, ``sgi_interp``. It reads the channel's
+program as 128-bit lines from the prefetch ring, decodes it, and fills three
+queues: steps for the port engine, shift records for the port engine, and
+response operations for the compare unit. It also tells the port engine when
+each pattern may start, and tells the channel controller when the job is
+ready to be dispatched.
+
+The unit is split into three modules.
+
+===================== ===========================================================
+Module                Contents
+===================== ===========================================================
+sgi_interp            line buffer, cursor, instruction decode, SHIFT length check
+sgi_interp_extract    record alignment and field split
+sgi_interp_out        step, record, operation and pattern-start queues, ready
+===================== ===========================================================
+
+Pipeline
+========
+
+::
+
+   lines --> line buffer --> cursor --+--> decode ----------+--> step queue (8)
+             (3 lines)                |                     +--> op queue (4)
+                                      |                     +--> start queue (8)
+                                      +--> align --> split ----> record queue (8)
+
+The line buffer holds up to three lines. The first two form a 256-bit window,
+and the cursor gives the bit position of the next item in the first line. Each
+cycle the sequencer does one of three things:
+
+* decodes one instruction, reading the instruction word and all its
+  extension words (up to three words) from the window at once;
+* reads the two seed words of a MISR instruction;
+* issues one shift record of B bits at any bit offset.
+
+The cursor then moves by the words or bits used. When it passes the end of
+the first line, that line leaves the buffer. The buffer takes a new line
+whenever it holds fewer than three, so a sustained 96-bit record per cycle
+(0.75 line per cycle) never waits for the buffer.
+
+A record goes through two registered stages. The align stage shifts the
+256-bit window right by the cursor (a 7-level shifter) and keeps 96 bits. The
+split stage cuts the stimulus, expected and mask fields at offsets 0, W and
+2W, masks lanes at or above W, substitutes the fill value or the static mask,
+and pushes the record. Records are issued only against free queue space, so
+the two stages never stall.
+
+Decode timing
+-------------
+
+The table gives when each result reaches its queue, counted from the decode
+cycle d. A queue shows an entry in the cycle after it is pushed.
+
+=============================== ========================== ======================
+Instruction                     Step pushed                Sequencer busy
+=============================== ========================== ======================
+PORT, SELECT, MASK              none                       d
+CAPTURE, UPDATE, IDLE, END      d                          d
+PATTERN                         d (BOUNDARY)               d
+ATSPEED, LOC                    d                          d
+ATSPEED, LOS                    d, record in d + 2         d, d + 1
+MISR                            TAPS in d, SEED in d + 1   d, d + 1
+CHECK                           CHECK op in d              d
+SHIFT of N cycles               d + 1                      d to d + N
+SHIFT near the program end      d + 4                      d to max(d + N, d + 4)
+=============================== ========================== ======================
+
+The record of shift cycle k of a SHIFT is pushed in d + 2 + k at the
+earliest. A SHIFT is near the program end when it streams data (B > 0) and
+N ≥ ⌊R / 4⌋, where R is the number of program words from the SHIFT word to
+the end of the program. Only then can its data run past PROG_LEN, and the exact
+check, N × B ≤ 32 × words left, takes three more cycles (a 24 × 6 bit
+multiply, a multiply by the number of streamed fields, and a compare). The
+records of such a SHIFT are issued while the check runs, and the next
+instruction is decoded only after its step has been pushed.
+
+Decode rate
+-----------
+
+With lines in the buffer and room in the queues, the interpreter guarantees
+these decode costs:
+
+* one cycle for every instruction, whatever its extension words, except
+  MISR, which takes two;
+* one more cycle for every shift cycle of a SHIFT, fills included, and one
+  for the record of an LOS at-speed capture;
+* for a SHIFT near the program end, at least five cycles from its decode to
+  the next decode.
+
+A SHIFT of N cycles runs for N × D ≥ 2N cycles and a CAPTURE for D ≥ 2, so
+every step pays for its own decode. Only PORT, SELECT, MASK, PATTERN and
+CHECK (one cycle each) and MISR (two cycles) take decode time without adding
+run time. The port engine never waits for a step as long as, in every run of
+consecutive instructions, these extra cycles are covered by the spare run
+time of the steps of that run and of the up to eight steps queued before it.
+Note that a PATTERN step runs in zero cycles when its start rule already
+holds.
+
+The decoder stops when a queue it needs is full: the step queue for a step,
+the operation queue for MISR and CHECK, the start queue for PATTERN, and the
+record queue for records.
+
+Queues
+======
+
+================= ===== =====================================================
+Queue             Depth Entry
+================= ===== =====================================================
+steps             8     ``step_t``
+records           8     ``record_t``
+response ops      4     ``rsp_op_t``
+pattern starts    8     P + L_p and P + START_LEVEL of one PATTERN
+================= ===== =====================================================
+
+Every step carries the port set-up and the pattern index that were current
+when it was decoded. A STEP_BOUNDARY carries the index of the pattern that it
+starts. Unused fields of a step are zero.
+
+A record of a SHIFT has stim set to the streamed stimulus or to the fill
+value, expect_bits to the streamed expected data (zero with EXP = 0), and
+mask to the effective mask, with every lane at or above W masked. The record
+of an LOS at-speed capture has the launch stimulus in stim, expect_valid
+low, no expected data and only the lanes at or above W masked.
+
+An operation carries as tag the number of response beats (shift cycles of
+SHIFTs with RSP = 1) decoded before its instruction, and the current pattern
+index.
+
+Flush
+-----
+
+On ``flush_i`` the interpreter stops at once and pops one entry of every
+queue per cycle until all four are empty, which takes at most eight cycles.
+During that time every valid output and ``pattern_release_o`` stay low. A
+``job_start_i`` that comes before the queues are empty is taken, and the new
+job starts decoding once they are.
+
+Pattern start rule
+==================
+
+For each PATTERN the decoder pushes the STEP_BOUNDARY and, in the same cycle,
+an entry into the start queue with two line targets, P + L_p and
+P + START_LEVEL, where P is the index of the line that holds the PATTERN word.
+The rule C − P ≥ min(L_p, START_LEVEL, N − P) is then the same as
+
+   C ≥ P + L_p, or C ≥ P + START_LEVEL, or C ≥ N,
+
+three compares against the committed line count C (``committed_i``) with no
+subtraction. The head of the start queue is compared every cycle. When the
+rule holds it is popped and ``pattern_release_o`` is high in the next cycle,
+so a release comes at least two cycles after its STEP_BOUNDARY was pushed.
+There is at most one release per cycle, in program order. START_LEVEL and N
+are taken at ``job_start_i``.
+
+Ready
+=====
+
+``ready_o`` rises when the first step that is not a STEP_BOUNDARY has been
+pushed, every STEP_BOUNDARY pushed before it has been released, and the
+records of that step are queued: min(N, 2) for a SHIFT, one for an LOS
+at-speed capture. A STEP_END or STEP_ERROR counts as such a first step. A
+step queue full of released STEP_BOUNDARY entries also raises ``ready_o``, so
+that a program that begins with more than eight PATTERN instructions cannot
+hold the channel in PREP. ``ready_o`` then stays high until the next
+``job_start_i`` or ``flush_i``.
+
+Errors
+======
+
+Each instruction is checked in this order, and the first check that fails
+gives the cause:
+
+#. the instruction word lies beyond PROG_LEN (LENGTH_ERROR, also for a
+   program without END);
+#. the instruction word has an unknown opcode, a reserved operand bit set or
+   a field out of range (ILLEGAL_INSTR);
+#. one of its extension words lies beyond PROG_LEN (LENGTH_ERROR);
+#. an extension word is out of range: a count of zero or with bits 31:24
+   set, or a window below 4 (ILLEGAL_INSTR);
+#. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR).
+
+Bits 31:16 of the window and line-count words and the bits of the fill
+value and of the LOS launch word above W are not checked.
+
+The STEP_ERROR takes the place of the failing instruction's step, after every
+earlier step, and nothing is pushed after it. If a SHIFT fails the last
+check, the record queue can hold records of that SHIFT that were issued while
+the check ran. The port engine stops at the STEP_ERROR and never takes them.
+
+``pc_o`` holds the byte offset of the most recently decoded instruction
+word. After STEP_END it is the offset of END and after STEP_ERROR that of the
+failing instruction. For a program that runs past its end without END it is
+PROG_LEN.
+
+Verification
+============
+
+The unit testbench ``dv/unit/interp/tb_sgi_interp.sv`` drives the
+interpreter alone. It builds programs with a program builder written from
+the program format, runs them through a reference model of the step, record
+and operation streams, and compares every item that the interpreter pops out.
+Lines come with random gaps and the committed count grows at random, never
+more than RING_LINES ahead of the lines taken. The step consumer waits at
+each STEP_BOUNDARY for a release, as the port engine does.
+
+It checks:
+
+* every step, record and operation, in order, and nothing after END;
+* every release against the start rule at the cycle of the release, that the
+  PATTERN's line had been read, and that a due release comes within three
+  cycles;
+* at the rise of ``ready_o``, the leading releases, and that the first step
+  and its records are queued;
+* ``pc_o`` at the end of each job;
+* every queue empty and every output low after a flush or a reset in
+  mid-job, with the next job started in the first cycle after reset.
+
+Directed jobs cover the worked example of the interface specification, every
+width from 1 to MAX_PORT_W with every field mix and mask mode, every kind of
+illegal instruction, one program cut after each of its words, a program that
+begins with eleven PATTERN instructions, rates, and a slow compare side. The
+random jobs start at every word offset of a line, end at every word offset,
+and contain records that straddle words and lines. The run fails if any of
+these corner cases was not met.
+
+========================================= ==============
+Rate, every queue drained at once         Measured
+========================================= ==============
+400 records of 96 bits                    400 cycles
+201 one-word steps                        201 cycles
+102 steps of two-cycle SHIFTs             302 cycles
+========================================= ==============
+
+These figures are printed by the unit test (``make test``, tests
+``interp_*``) and checked against the decode rate above.

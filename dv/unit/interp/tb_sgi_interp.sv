@@ -1,0 +1,1456 @@
+// Interpreter unit testbench
+
+// Program builder for the documented program format
+class sgi_prog_builder;
+  bit [31:0] words     [$];
+  int        pattern_at[$];
+  int        end_at;
+  int        width;
+  int        max_width;
+
+  function new(int max_width);
+    this.max_width = max_width;
+    width          = 1;
+    end_at         = -1;
+  endfunction
+
+  function void put(bit [31:0] value);
+    words.push_back(value);
+  endfunction
+
+  function void port(bit parallel, int lanes, int divide);
+    put({8'h01, 12'h000, 4'(divide - 1), 2'b00, parallel, 5'(lanes - 1)});
+    width = lanes;
+  endfunction
+
+  function void select_wir(bit value);
+    put({8'h02, 23'h0, value});
+  endfunction
+
+  function void static_mask(bit [31:0] value);
+    put(32'h0300_0000);
+    put(value);
+  endfunction
+
+  // Append a SHIFT and its packed records, padded with zeros
+  function void shift(int count, bit fill, bit [31:0] fill_value, bit expect_data, int mask_mode,
+                      bit respond);
+    int     record_bits;
+    longint total_bits;
+    int     data_words;
+    put({8'h10, 19'h0, respond, 2'(mask_mode), expect_data, fill});
+    put({8'h00, 24'(count)});
+    if (fill) begin
+      put(fill_value);
+    end
+    record_bits = width * (int'(!fill) + int'(expect_data) + int'(mask_mode == 2));
+    total_bits  = longint'(count) * record_bits;
+    data_words  = int'((total_bits + 31) / 32);
+    for (int i = 0; i < data_words; i++) begin
+      bit [31:0] value;
+      longint    used;
+      value = $urandom();
+      used  = total_bits - longint'(i) * 32;
+      if (used < 32) begin
+        value &= (32'h1 << used) - 32'h1;
+      end
+      put(value);
+    end
+  endfunction
+
+  function void capture();
+    put(32'h1100_0000);
+  endfunction
+
+  function void update();
+    put(32'h1200_0000);
+  endfunction
+
+  function void atspeed(int pulses, bit los, int spacing, int window, bit [31:0] launch);
+    put({8'h13, 8'h00, 8'(spacing), 5'h00, los, 2'(pulses - 1)});
+    put({16'h0000, 16'(window)});
+    if (los) begin
+      put(launch);
+    end
+  endfunction
+
+  function void idle(int cycles);
+    put({8'h14, 24'(cycles)});
+  endfunction
+
+  function void pattern(int index);
+    pattern_at.push_back(words.size());
+    put({8'h20, 24'(index)});
+    put(32'h0);
+  endfunction
+
+  function void misr(bit [63:0] taps, bit [63:0] seed);
+    put(32'h3000_0000);
+    put(taps[31:0]);
+    put(taps[63:32]);
+    put(seed[31:0]);
+    put(seed[63:32]);
+  endfunction
+
+  function void check(bit [63:0] expected);
+    put(32'h3100_0000);
+    put(expected[31:0]);
+    put(expected[63:32]);
+  endfunction
+
+  function void finish();
+    end_at = words.size();
+    put(32'h3F00_0000);
+  endfunction
+
+  // Write each PATTERN's line count, sometimes a random one
+  function void set_line_counts(int base_word, int random_percent);
+    for (int k = 0; k < pattern_at.size(); k++) begin
+      int here;
+      int next_word;
+      int lines;
+      here = (base_word + pattern_at[k]) / 4;
+      if (k + 1 < pattern_at.size()) begin
+        next_word = pattern_at[k+1];
+      end else if (end_at >= 0) begin
+        next_word = end_at;
+      end else begin
+        next_word = words.size() - 1;
+      end
+      lines = (base_word + next_word) / 4 - here + 1;
+      if ($urandom_range(99) < random_percent) begin
+        lines = $urandom_range(80);
+      end
+      words[pattern_at[k]+1] = 32'(lines);
+    end
+  endfunction
+
+  // Append one illegal instruction of the given kind
+  function void illegal(int variant);
+    int lanes;
+    case (variant)
+      0:  put({8'h04 + 8'($urandom_range(11)), 24'($urandom())});
+      1:  put({8'h01, 12'h000, 4'h1, 2'b01, 1'b1, 5'h03});
+      2:  put({8'h01, 12'h800, 4'h1, 2'b00, 1'b1, 5'h03});
+      3:  put({8'h01, 12'h000, 4'h1, 2'b00, 1'b0, 5'(1 + $urandom_range(max_width - 2))});
+      4:  put({8'h01, 12'h000, 4'h0, 2'b00, 1'b1, 5'h00});
+      5:  put({8'h02, 24'h000002});
+      6: begin
+        put(32'h0300_0001);
+        put(32'h0);
+      end
+      7: begin
+        put({8'h10, 18'h0, 1'b1, 5'h00});
+        put(32'h1);
+      end
+      8: begin
+        put(32'h1000_0000);
+        put(32'h0);
+      end
+      9: begin
+        put(32'h1000_0000);
+        put(32'h0100_0001);
+      end
+      10: put(32'h1100_0010);
+      11: put(32'h1200_0100);
+      12: begin
+        put({8'h13, 8'h00, 8'h05, 5'h04, 1'b0, 2'b00});
+        put(32'd20);
+      end
+      13: begin
+        put({8'h13, 8'h10, 8'h05, 5'h00, 1'b0, 2'b00});
+        put(32'd20);
+      end
+      14: begin
+        put({8'h13, 8'h00, 8'h05, 5'h00, 1'b0, 2'b00});
+        put(32'd3);
+      end
+      15: put(32'h1400_0000);
+      16: begin
+        put(32'h3000_0040);
+        repeat (4) put($urandom());
+      end
+      17: begin
+        put(32'h3100_8000);
+        repeat (2) put($urandom());
+      end
+      18: put(32'h3F00_0001);
+      default: begin
+        lanes = max_width + 1;
+        put({8'h01, 12'h000, 4'h1, 2'b00, 1'b1, 5'(lanes - 1)});
+      end
+    endcase
+  endfunction
+
+  // Append one random legal instruction
+  function void random_instruction(int shift_percent);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < shift_percent) begin
+      random_shift();
+    end else begin
+      pick = $urandom_range(99);
+      if (pick < 14) begin
+        if ($urandom_range(3) == 0) begin
+          port(1'b0, 1, 2 + $urandom_range(14));
+        end else begin
+          port(1'b1, 1 + $urandom_range(max_width - 1), 2 + $urandom_range(14));
+        end
+      end else if (pick < 20) begin
+        select_wir($urandom_range(1));
+      end else if (pick < 26) begin
+        static_mask($urandom());
+      end else if (pick < 36) begin
+        capture();
+      end else if (pick < 44) begin
+        update();
+      end else if (pick < 56) begin
+        atspeed(1 + $urandom_range(3), $urandom_range(1), $urandom_range(255), 4 + $urandom_range(
+                2000), $urandom());
+      end else if (pick < 64) begin
+        idle(1 + $urandom_range(($urandom_range(9) == 0) ? 24'hFF_FFFF : 300));
+      end else if (pick < 80) begin
+        pattern($urandom_range(24'hFF_FFFF));
+      end else if (pick < 90) begin
+        misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
+      end else begin
+        check({$urandom(), $urandom()});
+      end
+    end
+  endfunction
+
+  function void random_shift();
+    int count;
+    int pick;
+    bit fill;
+    bit expect_data;
+    int mask_mode;
+    pick        = $urandom_range(99);
+    fill        = ($urandom_range(99) < 35);
+    expect_data = $urandom_range(1);
+    mask_mode   = $urandom_range(3);
+    if (pick < 55) begin
+      count = 1 + $urandom_range(7);
+    end else if (pick < 85) begin
+      count = 9 + $urandom_range(55);
+    end else if (pick < 97) begin
+      count = 65 + $urandom_range(300);
+    end else begin
+      fill        = 1'b1;
+      expect_data = 1'b0;
+      mask_mode   = $urandom_range(1) ? 3 : 0;
+      count       = 500 + $urandom_range(3000);
+    end
+    shift(count, fill, $urandom(), expect_data, mask_mode, $urandom_range(1));
+  endfunction
+endclass
+
+// Reference model of the step, record and operation streams
+class sgi_interp_model;
+  bit               [31:0] mem             [$];
+  int                      words;
+  int                      base_word;
+  int                      start_level;
+  int                      num_lines;
+  int                      max_width;
+
+  sgi_pkg::step_t          steps           [$];
+  sgi_pkg::record_t        recs            [$];
+  bit                      rec_launch      [$];
+  sgi_pkg::rsp_op_t        ops             [$];
+  int                      pat_line        [$];
+  int                      pat_lines       [$];
+  int                      pc_final;
+  int                      lead_boundaries;
+  int                      first_need;
+  bit                      first_seen;
+  bit                      spare_records;
+
+  // Corner cases met by this program
+  int                      word_straddles;
+  int                      line_straddles;
+  bit               [32:0] widths_seen;
+  bit               [ 3:0] mask_modes_seen;
+  int                      fills;
+
+  function new(bit [31:0] image[$], int length_words, int base, int level, int max_lanes);
+    mem         = image;
+    words       = length_words;
+    base_word   = base;
+    start_level = level;
+    max_width   = max_lanes;
+    num_lines   = (length_words == 0) ? 0 : (base * 4 + length_words * 4 + 15) / 16;
+  endfunction
+
+  function bit [31:0] at(longint index);
+    return (index < mem.size()) ? mem[index] : 32'h0;
+  endfunction
+
+  function bit [31:0] field(int first, longint offset, int lanes);
+    bit [31:0] value;
+    bit [31:0] word;
+    value = '0;
+    for (int i = 0; i < lanes; i++) begin
+      word     = at(first + (offset + i) / 32);
+      value[i] = word[(offset+i)%32];
+    end
+    return value;
+  endfunction
+
+  function void push_step(sgi_pkg::step_t step);
+    if (!first_seen) begin
+      if (step.kind == sgi_pkg::STEP_BOUNDARY) begin
+        lead_boundaries++;
+      end else begin
+        first_seen = 1'b1;
+        if (step.kind == sgi_pkg::STEP_SHIFT) begin
+          first_need = (step.count >= 2) ? 2 : 1;
+        end else if ((step.kind == sgi_pkg::STEP_ATSPEED) && step.los) begin
+          first_need = 1;
+        end
+      end
+    end
+    steps.push_back(step);
+  endfunction
+
+  function sgi_pkg::step_t base_step(sgi_pkg::step_kind_e kind, sgi_pkg::port_cfg_t cfg,
+                                     bit [23:0] pattern);
+    sgi_pkg::step_t step;
+    step         = '0;
+    step.kind    = kind;
+    step.port    = cfg;
+    step.pattern = pattern;
+    step.error   = sgi_pkg::CAUSE_DONE;
+    return step;
+  endfunction
+
+  function void stop(sgi_pkg::cause_e cause, sgi_pkg::port_cfg_t cfg, bit [23:0] pattern);
+    sgi_pkg::step_t step;
+    step       = base_step(sgi_pkg::STEP_ERROR, cfg, pattern);
+    step.error = cause;
+    push_step(step);
+  endfunction
+
+  function void push_op(sgi_pkg::rsp_op_e op, bit [63:0] arg, bit [23:0] pattern, longint tag);
+    sgi_pkg::rsp_op_t item;
+    item         = '0;
+    item.op      = op;
+    item.arg     = arg;
+    item.pattern = pattern;
+    item.tag     = 32'(tag);
+    ops.push_back(item);
+  endfunction
+
+  // Interpret the program word by word
+  function void run();
+    sgi_pkg::port_cfg_t        cfg;
+    sgi_pkg::step_t            step;
+    bit                 [31:0] static_mask;
+    bit                 [23:0] pattern;
+    longint                    tag;
+    int                        index;
+    cfg             = '0;
+    cfg.width       = 1;
+    cfg.div         = 2;
+    static_mask     = '0;
+    pattern         = '0;
+    tag             = 0;
+    index           = 0;
+    lead_boundaries = 0;
+    first_need      = 0;
+    first_seen      = 1'b0;
+    spare_records   = 1'b0;
+    forever begin
+      bit [31:0] head;
+      bit [ 7:0] opcode;
+      bit [23:0] arg;
+      int        need;
+      pc_final = index * 4;
+      if (index >= words) begin
+        stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+        return;
+      end
+      head   = mem[index];
+      opcode = head[31:24];
+      arg    = head[23:0];
+      case (opcode)
+        8'h01: begin
+          if ((arg[23:12] != 0) || (arg[7:6] != 0) || (int'(arg[4:0]) + 1 > max_width)
+              || (!arg[5] && (arg[4:0] != 0)) || (arg[11:8] == 0)) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          cfg.parallel = arg[5];
+          cfg.width    = 6'(arg[4:0]) + 6'd1;
+          cfg.div      = 5'(arg[11:8]) + 5'd1;
+          index += 1;
+        end
+        8'h02: begin
+          if (arg[23:1] != 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          cfg.select_wir = arg[0];
+          index += 1;
+        end
+        8'h03: begin
+          if (arg != 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          if (index + 2 > words) begin
+            stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+            return;
+          end
+          static_mask = mem[index+1];
+          index += 2;
+        end
+        8'h10: begin
+          if (!shift(index, arg, cfg, static_mask, pattern, tag)) begin
+            return;
+          end
+        end
+        8'h11, 8'h12, 8'h3F: begin
+          if (arg != 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          case (opcode)
+            8'h11: push_step(base_step(sgi_pkg::STEP_CAPTURE, cfg, pattern));
+            8'h12: push_step(base_step(sgi_pkg::STEP_UPDATE, cfg, pattern));
+            default: begin
+              push_step(base_step(sgi_pkg::STEP_END, cfg, pattern));
+              return;
+            end
+          endcase
+          index += 1;
+        end
+        8'h13: begin
+          bit [31:0] window_word;
+          if ((arg[7:3] != 0) || (arg[23:16] != 0)) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          need = 2 + int'(arg[2]);
+          if (index + need > words) begin
+            stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+            return;
+          end
+          window_word = mem[index+1];
+          if (window_word[15:0] < 4) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          step         = base_step(sgi_pkg::STEP_ATSPEED, cfg, pattern);
+          step.pulses  = arg[1:0];
+          step.los     = arg[2];
+          step.spacing = arg[15:8];
+          step.window  = window_word[15:0];
+          push_step(step);
+          if (arg[2]) begin
+            sgi_pkg::record_t launch;
+            launch      = '0;
+            launch.stim = mem[index+2] & lane_mask(cfg.width);
+            recs.push_back(launch);
+            rec_launch.push_back(1'b1);
+          end
+          index += need;
+        end
+        8'h14: begin
+          if (arg == 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          step       = base_step(sgi_pkg::STEP_IDLE, cfg, pattern);
+          step.count = arg;
+          push_step(step);
+          index += 1;
+        end
+        8'h20: begin
+          bit [31:0] lines_word;
+          if (index + 2 > words) begin
+            stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+            return;
+          end
+          lines_word = mem[index+1];
+          pattern    = arg;
+          push_step(base_step(sgi_pkg::STEP_BOUNDARY, cfg, pattern));
+          pat_line.push_back((base_word + index) / 4);
+          pat_lines.push_back(int'(lines_word[15:0]));
+          index += 2;
+        end
+        8'h30: begin
+          if (arg != 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          if (index + 5 > words) begin
+            stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+            return;
+          end
+          push_op(sgi_pkg::RSP_TAPS, {mem[index+2], mem[index+1]}, pattern, tag);
+          push_op(sgi_pkg::RSP_SEED, {mem[index+4], mem[index+3]}, pattern, tag);
+          index += 5;
+        end
+        8'h31: begin
+          if (arg != 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          if (index + 3 > words) begin
+            stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+            return;
+          end
+          push_op(sgi_pkg::RSP_CHECK, {mem[index+2], mem[index+1]}, pattern, tag);
+          index += 3;
+        end
+        default: begin
+          stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+          return;
+        end
+      endcase
+    end
+  endfunction
+
+  function bit [31:0] lane_mask(int lanes);
+    return (lanes >= 32) ? 32'hFFFF_FFFF : ((32'h1 << lanes) - 32'h1);
+  endfunction
+
+  // One SHIFT: returns 0 when the program stops here
+  function bit shift(inout int index, input bit [23:0] arg, input sgi_pkg::port_cfg_t cfg,
+                     input bit [31:0] static_mask, input bit [23:0] pattern, inout longint tag);
+    bit                    fill;
+    bit                    expect_data;
+    int                    mask_mode;
+    int                    need;
+    bit             [31:0] count_word;
+    int                    count;
+    bit             [31:0] fill_value;
+    int                    lanes;
+    int                    record_bits;
+    longint                data_words;
+    int                    first;
+    bit             [31:0] lanes_mask;
+    sgi_pkg::step_t        step;
+    fill        = arg[0];
+    expect_data = arg[1];
+    mask_mode   = int'(arg[3:2]);
+    if (arg[23:5] != 0) begin
+      stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+      return 1'b0;
+    end
+    need = 2 + int'(fill);
+    if (index + need > words) begin
+      stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+      return 1'b0;
+    end
+    count_word = mem[index+1];
+    if ((count_word[31:24] != 0) || (count_word[23:0] == 0)) begin
+      stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+      return 1'b0;
+    end
+    count       = int'(count_word[23:0]);
+    fill_value  = fill ? mem[index+2] : 32'h0;
+    lanes       = int'(cfg.width);
+    record_bits = lanes * (int'(!fill) + int'(expect_data) + int'(mask_mode == 2));
+    data_words  = (longint'(count) * record_bits + 31) / 32;
+    first       = index + need;
+    if (first + data_words > words) begin
+      spare_records = (record_bits > 0);
+      stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+      return 1'b0;
+    end
+    step         = base_step(sgi_pkg::STEP_SHIFT, cfg, pattern);
+    step.count   = count_word[23:0];
+    step.respond = arg[4];
+    push_step(step);
+    lanes_mask                 = lane_mask(lanes);
+    widths_seen[lanes]         = 1'b1;
+    mask_modes_seen[mask_mode] = 1'b1;
+    fills += int'(fill);
+    for (int r = 0; r < count; r++) begin
+      sgi_pkg::record_t        rec;
+      longint                  offset;
+      longint                  start_bit;
+      bit               [31:0] mask_bits;
+      offset    = longint'(r) * record_bits;
+      start_bit = longint'(base_word + first) * 32 + offset;
+      if (record_bits > 0) begin
+        if ((start_bit % 32) + record_bits > 32) word_straddles++;
+        if ((start_bit % 128) + record_bits > 128) line_straddles++;
+      end
+      rec = '0;
+      if (fill) begin
+        rec.stim = fill_value & lanes_mask;
+      end else begin
+        rec.stim = field(first, offset, lanes) & lanes_mask;
+        offset += lanes;
+      end
+      if (expect_data) begin
+        rec.expect_bits  = field(first, offset, lanes) & lanes_mask;
+        rec.expect_valid = 1'b1;
+        offset += lanes;
+      end
+      case (mask_mode)
+        0:       mask_bits = '0;
+        1:       mask_bits = static_mask;
+        2:       mask_bits = field(first, offset, lanes);
+        default: mask_bits = '1;
+      endcase
+      rec.mask = mask_bits | ~lanes_mask;
+      recs.push_back(rec);
+      rec_launch.push_back(1'b0);
+    end
+    if (arg[4]) begin
+      tag += count;
+    end
+    index = first + int'(data_words);
+    return 1'b1;
+  endfunction
+endclass
+
+module tb_sgi_interp;
+  import sgi_pkg::*;
+
+  localparam int unsigned RING = RING_LINES;
+  localparam int unsigned LEVEL_MAX = RING_LINES - MAX_BURST_BEATS;
+  localparam int unsigned QUEUE_STEPS = 8;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       job_start;
+  logic                       flush;
+  logic    [  AXI_ADDR_W-1:0] prog_base;
+  logic    [  PROG_LEN_W-1:0] prog_len;
+  logic    [     LEVEL_W-1:0] start_level;
+  logic                       line_valid;
+  logic    [  AXI_DATA_W-1:0] line_data;
+  logic                       line_ready;
+  logic    [PROG_LINES_W-1:0] committed;
+  logic                       step_valid;
+  step_t                      step;
+  logic                       step_ready;
+  logic                       rec_valid;
+  record_t                    rec;
+  logic                       rec_ready;
+  logic                       op_valid;
+  rsp_op_t                    op;
+  logic                       op_ready;
+  logic                       pattern_release;
+  logic                       ready;
+  logic    [            31:0] pc;
+
+  sgi_interp dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_start_i      (job_start),
+      .flush_i          (flush),
+      .prog_base_i      (prog_base),
+      .prog_len_i       (prog_len),
+      .start_level_i    (start_level),
+      .line_valid_i     (line_valid),
+      .line_data_i      (line_data),
+      .line_ready_o     (line_ready),
+      .committed_i      (committed),
+      .step_valid_o     (step_valid),
+      .step_o           (step),
+      .step_ready_i     (step_ready),
+      .rec_valid_o      (rec_valid),
+      .rec_o            (rec),
+      .rec_ready_i      (rec_ready),
+      .op_valid_o       (op_valid),
+      .op_o             (op),
+      .op_ready_i       (op_ready),
+      .pattern_release_o(pattern_release),
+      .ready_o          (ready),
+      .pc_o             (pc)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Job under test
+  sgi_interp_model                  model;
+  bit              [AXI_DATA_W-1:0] image             [$];
+  int                               num_lines;
+  bit                               job_on;
+  bit                               armed;
+  bit                               quiet;
+  int                               line_percent;
+  int                               commit_percent;
+  int                               step_percent;
+  int                               rec_percent;
+  int                               op_percent;
+
+  // Progress of the job
+  int                               taken;
+  int                               commit_count;
+  int                               steps_got;
+  int                               recs_got;
+  int                               ops_got;
+  int                               releases;
+  int                               boundaries_got;
+  int                               burst_steps;
+  int                               burst_recs;
+  int                               due_cycles;
+  longint                           cycle;
+  longint                           first_rec_cycle;
+  longint                           last_rec_cycle;
+  longint                           first_step_cycle;
+  longint                           last_step_cycle;
+
+  // Totals
+  int                               errors;
+  int                               jobs;
+  int                               total_steps;
+  int                               total_recs;
+  int                               total_ops;
+  int                               total_releases;
+  int                               word_straddles;
+  int                               line_straddles;
+  bit              [          32:0] widths_seen;
+  bit              [           3:0] mask_modes_seen;
+  bit              [           3:0] offsets_seen;
+  bit              [           3:0] end_offsets_seen;
+  int                               fills;
+  int                               illegal_jobs;
+  int                               overrun_jobs;
+  int                               length_jobs;
+  int                               flushes;
+  int                               resets;
+  int                               slow_ready_checks;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("job %0d cycle %0d: %s", jobs, cycle, text);
+  endfunction
+
+  function automatic string step_text(step_t value);
+    return $sformatf(
+        "%s port=%0d/%0d/%0d/%0d count=%0d rsp=%0d pulses=%0d los=%0d spacing=%0d window=%0d pattern=%0d error=%0d",
+        value.kind.name(),
+        value.port.parallel,
+        value.port.width,
+        value.port.div,
+        value.port.select_wir,
+        value.count,
+        value.respond,
+        value.pulses,
+        value.los,
+        value.spacing,
+        value.window,
+        value.pattern,
+        value.error
+    );
+  endfunction
+
+  // Compare the fields that each step kind defines
+  function automatic void check_step(step_t got);
+    step_t want;
+    bit    same;
+    if (steps_got >= model.steps.size()) begin
+      fail($sformatf("extra step %s", step_text(got)));
+      return;
+    end
+    want = model.steps[steps_got];
+    same = (got.kind == want.kind) && (got.port == want.port) && (got.pattern == want.pattern);
+    case (want.kind)
+      STEP_SHIFT: same &= (got.count == want.count) && (got.respond == want.respond);
+      STEP_IDLE:  same &= (got.count == want.count);
+      STEP_ATSPEED: begin
+        same &= (got.pulses == want.pulses) && (got.los == want.los) && (got.spacing == want.spacing)
+                && (got.window == want.window);
+      end
+      STEP_ERROR: same &= (got.error == want.error);
+      default: begin
+      end
+    endcase
+    if (!same) begin
+      fail($sformatf("step %0d is %s, expected %s", steps_got, step_text(got), step_text(want)));
+    end
+    if (got.kind == STEP_BOUNDARY) begin
+      boundaries_got++;
+    end
+    if (steps_got == 0) begin
+      first_step_cycle = cycle;
+    end
+    last_step_cycle = cycle;
+    steps_got++;
+  endfunction
+
+  function automatic void check_record(record_t got);
+    record_t want;
+    bit      same;
+    if (recs_got >= model.recs.size()) begin
+      if (!model.spare_records) begin
+        fail($sformatf("extra record stim=%h", got.stim));
+      end
+      recs_got++;
+      return;
+    end
+    want = model.recs[recs_got];
+    if (model.rec_launch[recs_got]) begin
+      same = (got.stim == want.stim) && !got.expect_valid;
+    end else begin
+      same = (got == want);
+    end
+    if (!same) begin
+      fail($sformatf(
+           "record %0d is stim=%h exp=%h mask=%h ev=%0d, expected stim=%h exp=%h mask=%h ev=%0d",
+           recs_got,
+           got.stim,
+           got.expect_bits,
+           got.mask,
+           got.expect_valid,
+           want.stim,
+           want.expect_bits,
+           want.mask,
+           want.expect_valid
+           ));
+    end
+    if (recs_got == 0) begin
+      first_rec_cycle = cycle;
+    end
+    last_rec_cycle = cycle;
+    recs_got++;
+  endfunction
+
+  function automatic void check_op(rsp_op_t got);
+    rsp_op_t want;
+    bit      same;
+    if (ops_got >= model.ops.size()) begin
+      fail($sformatf("extra op %s", got.op.name()));
+      return;
+    end
+    want = model.ops[ops_got];
+    same = (got.op == want.op) && (got.arg == want.arg) && (got.tag == want.tag);
+    if (want.op == RSP_CHECK) begin
+      same &= (got.pattern == want.pattern);
+    end
+    if (!same) begin
+      fail($sformatf(
+           "op %0d is %s arg=%h tag=%0d pattern=%0d, expected %s arg=%h tag=%0d pattern=%0d",
+           ops_got,
+           got.op.name(),
+           got.arg,
+           got.tag,
+           got.pattern,
+           want.op.name(),
+           want.arg,
+           want.tag,
+           want.pattern
+           ));
+    end
+    ops_got++;
+  endfunction
+
+  function automatic int release_target(int k);
+    int line;
+    int target;
+    line   = model.pat_line[k];
+    target = line + model.pat_lines[k];
+    if (line + int'(start_level) < target) begin
+      target = line + int'(start_level);
+    end
+    if (num_lines < target) begin
+      target = num_lines;
+    end
+    return target;
+  endfunction
+
+  // A release must follow the start rule, in order
+  function automatic void check_release();
+    if (releases >= model.pat_line.size()) begin
+      fail("release with no pattern left");
+    end else begin
+      if (int'(committed) < release_target(releases)) begin
+        fail($sformatf(
+             "pattern %0d released at C=%0d, rule needs %0d",
+             releases,
+             committed,
+             release_target(
+                 releases
+             )
+             ));
+      end
+      if (taken <= model.pat_line[releases]) begin
+        fail($sformatf(
+             "pattern %0d released before its line %0d was read", releases, model.pat_line[releases]
+             ));
+      end
+    end
+    releases++;
+  endfunction
+
+  // Check ready against the queued state
+  function automatic void check_armed();
+    int need;
+    need = (model.lead_boundaries < QUEUE_STEPS) ? model.lead_boundaries : QUEUE_STEPS;
+    if (releases < need) begin
+      fail($sformatf("ready with %0d of %0d leading boundaries released", releases, need));
+    end
+    if (model.lead_boundaries < QUEUE_STEPS) begin
+      burst_steps = (model.lead_boundaries + 1 <= model.steps.size()) ? model.lead_boundaries + 1
+                                                                      : model.steps.size();
+      burst_recs = model.first_need;
+    end else begin
+      burst_steps = QUEUE_STEPS;
+      burst_recs  = 0;
+    end
+    armed = 1'b1;
+  endfunction
+
+  // Check the outputs at each clock edge, then drive the next cycle
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (line_valid && line_ready) begin
+        taken++;
+      end
+      if (quiet && (step_valid || rec_valid || op_valid || pattern_release || ready || line_ready)) begin
+        fail("output active between jobs");
+      end
+      if (step_ready && (burst_steps > 0)) begin
+        if (!step_valid) begin
+          fail("first steps not queued when ready rose");
+        end
+        burst_steps--;
+      end
+      if (rec_ready && (burst_recs > 0)) begin
+        if (!rec_valid) begin
+          fail("first records not queued when ready rose");
+        end
+        burst_recs--;
+      end
+      if (step_valid && step_ready) begin
+        check_step(step);
+      end
+      if (rec_valid && rec_ready) begin
+        check_record(rec);
+      end
+      if (op_valid && op_ready) begin
+        check_op(op);
+      end
+      if (pattern_release) begin
+        check_release();
+      end
+      if (job_on && !armed && ready) begin
+        check_armed();
+      end
+      if (job_on && (releases < model.pat_line.size()) && (boundaries_got > releases)
+          && (int'(committed) >= release_target(
+              releases
+          ))) begin
+        due_cycles++;
+        if (due_cycles > 3) begin
+          fail($sformatf("pattern %0d due and not released", releases));
+          due_cycles = 0;
+        end
+      end else begin
+        due_cycles = 0;
+      end
+    end
+
+    // Drive lines, committed count and consumers for the next cycle
+    if (!rst_n) begin
+      line_valid <= 1'b0;
+      step_ready <= 1'b0;
+      rec_ready  <= 1'b0;
+      op_ready   <= 1'b0;
+    end else begin
+      if (job_on && (commit_count < num_lines) && (commit_count < taken + int'(RING))
+          && ($urandom_range(
+              99
+          ) < commit_percent)) begin
+        commit_count += 1 + $urandom_range(3);
+        if (commit_count > num_lines) commit_count = num_lines;
+        if (commit_count > taken + int'(RING)) commit_count = taken + int'(RING);
+      end
+      committed <= PROG_LINES_W'(commit_count);
+      if (!job_on) begin
+        line_valid <= 1'b0;
+      end else if (!(line_valid && !line_ready)) begin
+        if (job_on && (taken < commit_count) && ($urandom_range(99) < line_percent)) begin
+          line_valid <= 1'b1;
+          line_data  <= image[taken];
+        end else begin
+          line_valid <= 1'b0;
+          line_data  <= {4{$urandom()}};
+        end
+      end
+      step_ready <= job_on && armed && (boundaries_got <= releases)
+                    && ((burst_steps > 0) || ($urandom_range(
+          99
+      ) < step_percent));
+      rec_ready <= job_on && armed && ((burst_recs > 0) || ($urandom_range(99) < rec_percent));
+      op_ready <= job_on && ($urandom_range(99) < op_percent);
+    end
+  end
+
+  // Lay out the lines that hold the program, with other data around it
+  function automatic void build_image(bit [31:0] words[$], int base_word, int length_words);
+    int first_word;
+    image.delete();
+    num_lines = (length_words == 0) ? 0 : (base_word * 4 + length_words * 4 + 15) / 16;
+    for (int line = 0; line < num_lines; line++) begin
+      bit [AXI_DATA_W-1:0] value;
+      for (int j = 0; j < 4; j++) begin
+        first_word = line * 4 + j - base_word;
+        if ((first_word >= 0) && (first_word < words.size())) begin
+          value[32*j+:32] = words[first_word];
+        end else begin
+          value[32*j+:32] = $urandom();
+        end
+      end
+      image.push_back(value);
+    end
+  endfunction
+
+  task automatic set_traffic(int line_pct, int commit_pct, int step_pct, int rec_pct, int op_pct);
+    line_percent   = line_pct;
+    commit_percent = commit_pct;
+    step_percent   = step_pct;
+    rec_percent    = rec_pct;
+    op_percent     = op_pct;
+  endtask
+
+  task automatic random_traffic();
+    set_traffic(20 + $urandom_range(80), 20 + $urandom_range(80), 20 + $urandom_range(80),
+                20 + $urandom_range(80), 10 + $urandom_range(90));
+  endtask
+
+  // Start a job; returns once it is running
+  task automatic start_job(sgi_prog_builder prog, int base_word, int length_words, int level,
+                           bit now = 1'b0);
+    model = new(prog.words, length_words, base_word, level, MAX_PORT_W);
+    model.run();
+    build_image(prog.words, base_word, length_words);
+    if (!now) begin
+      @(negedge clk);
+    end
+    jobs++;
+    quiet                   = 1'b0;
+    prog_base               = {8'h80, 24'($urandom()), 4'(base_word * 4)};
+    prog_len                = PROG_LEN_W'(length_words * 4);
+    start_level             = LEVEL_W'(level);
+    taken                   = 0;
+    commit_count            = 0;
+    steps_got               = 0;
+    recs_got                = 0;
+    ops_got                 = 0;
+    releases                = 0;
+    boundaries_got          = 0;
+    burst_steps             = 0;
+    burst_recs              = 0;
+    due_cycles              = 0;
+    armed                   = 1'b0;
+    job_on                  = 1'b1;
+    job_start               = 1'b1;
+    offsets_seen[base_word] = 1'b1;
+    if (length_words > 0) begin
+      end_offsets_seen[(base_word+length_words)%4] = 1'b1;
+    end
+    @(negedge clk);
+    job_start = 1'b0;
+  endtask
+
+  // End a job with a flush and check that every queue empties
+  task automatic flush_job();
+    job_on = 1'b0;
+    armed  = 1'b0;
+    flush  = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    @(negedge clk);
+    quiet = 1'b1;
+    flushes++;
+  endtask
+
+  function automatic bit job_done();
+    return (steps_got >= model.steps.size()) && (ops_got >= model.ops.size())
+           && (recs_got >= model.recs.size()) && (releases >= model.pat_line.size());
+  endfunction
+
+  // Run one job to its end and check the totals
+  task automatic run_job(sgi_prog_builder prog, int base_word, int length_words, int level,
+                         bit now = 1'b0);
+    longint limit;
+    start_job(prog, base_word, length_words, level, now);
+    limit = 4000 + 40 * (prog.words.size() + model.recs.size() + model.steps.size());
+    while (!job_done() && (limit > 0)) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (!job_done()) begin
+      fail($sformatf(
+           "watchdog: steps %0d/%0d records %0d/%0d ops %0d/%0d releases %0d/%0d ready=%0d",
+           steps_got,
+           model.steps.size(),
+           recs_got,
+           model.recs.size(),
+           ops_got,
+           model.ops.size(),
+           releases,
+           model.pat_line.size(),
+           armed
+           ));
+    end
+    repeat (40) @(negedge clk);
+    if (pc !== 32'(model.pc_final)) begin
+      fail($sformatf("pc is %0d, expected %0d", pc, model.pc_final));
+    end
+    if (!armed && (model.steps.size() > 0)) begin
+      fail("ready never rose");
+    end
+    if (model.spare_records) begin
+      overrun_jobs++;
+    end
+    if (model.steps[model.steps.size()-1].kind == STEP_ERROR) begin
+      if (model.steps[model.steps.size()-1].error == CAUSE_ILLEGAL_INSTR) begin
+        illegal_jobs++;
+      end else begin
+        length_jobs++;
+      end
+    end
+    total_steps += steps_got;
+    total_recs += recs_got;
+    total_ops += ops_got;
+    total_releases += releases;
+    word_straddles += model.word_straddles;
+    line_straddles += model.line_straddles;
+    widths_seen |= model.widths_seen;
+    mask_modes_seen |= model.mask_modes_seen;
+    fills += model.fills;
+    flush_job();
+    repeat ($urandom_range(3)) @(negedge clk);
+  endtask
+
+  // Directed programs
+  task automatic worked_example();
+    sgi_prog_builder prog;
+    prog = new(MAX_PORT_W);
+    prog.put(32'h0200_0001);
+    prog.put(32'h1000_0000);
+    prog.put(32'h0000_0005);
+    prog.put(32'h0000_0016);
+    prog.put(32'h1200_0000);
+    prog.put(32'h0200_0000);
+    prog.put(32'h0100_0122);
+    prog.put(32'h3000_0000);
+    prog.put(32'h0000_001B);
+    prog.put(32'h0000_0000);
+    prog.put(32'h0000_0000);
+    prog.put(32'h0000_0000);
+    prog.put(32'h2000_0007);
+    prog.put(32'h0000_0003);
+    prog.put(32'h1000_0012);
+    prog.put(32'h0000_0002);
+    prog.put(32'h0000_0E5D);
+    prog.put(32'h3100_0000);
+    prog.put(32'h1234_5678);
+    prog.put(32'h9ABC_DEF0);
+    prog.put(32'h3F00_0000);
+    set_traffic(100, 100, 100, 100, 100);
+    $display("directed: worked example");
+    run_job(prog, 1, prog.words.size(), 24);
+    if (model.recs.size() != 7) begin
+      fail("worked example has the wrong record count");
+    end
+  endtask
+
+  // Every width with every field mix, at every base offset
+  task automatic width_sweep();
+    $display("directed: widths 1 to %0d, every field mix and mask mode", MAX_PORT_W);
+    for (int lanes = 1; lanes <= MAX_PORT_W; lanes++) begin
+      sgi_prog_builder prog;
+      prog = new(MAX_PORT_W);
+      if (lanes == 1) begin
+        prog.port(1'b0, 1, 2);
+      end else begin
+        prog.port(1'b1, lanes, 2 + (lanes % 15));
+      end
+      prog.static_mask($urandom());
+      for (int mix = 0; mix < 16; mix++) begin
+        prog.shift(1 + $urandom_range(20), mix[0], $urandom(), mix[1], mix[3:2], $urandom_range(1));
+      end
+      prog.atspeed(2, 1'b1, 3, 10, $urandom());
+      prog.finish();
+      random_traffic();
+      run_job(prog, lanes % 4, prog.words.size(), 24);
+    end
+  endtask
+
+  // Each kind of illegal instruction after a short valid prefix
+  task automatic illegal_sweep();
+    int kinds;
+    kinds = (MAX_PORT_W < 32) ? 20 : 19;
+    $display("directed: %0d illegal instruction kinds", kinds);
+    for (int variant = 0; variant < kinds; variant++) begin
+      sgi_prog_builder prog;
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, MAX_PORT_W, 3);
+      prog.pattern(5);
+      prog.shift(3, 1'b0, 0, 1'b1, 2, 1'b1);
+      prog.check(64'h1);
+      prog.illegal(variant);
+      prog.capture();
+      prog.finish();
+      prog.set_line_counts(variant % 4, 0);
+      random_traffic();
+      run_job(prog, variant % 4, prog.words.size(), 24);
+      if ((model.steps.size() == 0) || (model.steps[model.steps.size()-1].error != CAUSE_ILLEGAL_INSTR)) begin
+        fail($sformatf("illegal kind %0d did not stop the model", variant));
+      end
+    end
+  endtask
+
+  // The same program cut after every word, and one without END
+  task automatic length_sweep();
+    sgi_prog_builder prog;
+    prog = new(MAX_PORT_W);
+    prog.port(1'b1, (MAX_PORT_W < 7) ? MAX_PORT_W : 7, 2);
+    prog.pattern(1);
+    prog.shift(9, 1'b0, 0, 1'b1, 2, 1'b1);
+    prog.shift(4, 1'b1, 32'h55, 1'b0, 0, 1'b0);
+    prog.static_mask(32'hF0);
+    prog.misr(64'h1B, 64'h0);
+    prog.atspeed(1, 1'b1, 2, 8, 32'h7F);
+    prog.atspeed(1, 1'b0, 2, 8, 0);
+    prog.pattern(2);
+    prog.check(64'h2);
+    prog.idle(5);
+    prog.finish();
+    prog.set_line_counts(2, 0);
+    $display("directed: program cut after each of %0d words", prog.words.size());
+    for (int cut = 0; cut <= prog.words.size(); cut++) begin
+      random_traffic();
+      run_job(prog, (cut + 2) % 4, cut, 4 + $urandom_range(20));
+      if ((cut < prog.words.size()) && (model.steps[model.steps.size()-1].error != CAUSE_LENGTH_ERROR)) begin
+        fail($sformatf("cut at %0d words did not end in LENGTH_ERROR", cut));
+      end
+    end
+  endtask
+
+  // More leading boundaries than the step queue holds
+  task automatic leading_boundaries();
+    sgi_prog_builder prog;
+    prog = new(MAX_PORT_W);
+    for (int k = 0; k < 11; k++) begin
+      prog.pattern(k);
+    end
+    prog.shift(5, 1'b0, 0, 1'b0, 0, 1'b0);
+    prog.finish();
+    prog.set_line_counts(0, 0);
+    $display("directed: eleven leading boundaries");
+    set_traffic(60, 60, 80, 80, 80);
+    run_job(prog, 0, prog.words.size(), 2);
+  endtask
+
+  // Throughput with every queue drained at once
+  task automatic rate_checks();
+    sgi_prog_builder prog;
+    longint          span;
+    int              shifts;
+    $display("directed: record and decode rates");
+    prog = new(MAX_PORT_W);
+    prog.port(1'b1, MAX_PORT_W, 2);
+    prog.shift(400, 1'b0, 0, 1'b1, 2, 1'b1);
+    prog.finish();
+    set_traffic(100, 100, 100, 100, 100);
+    run_job(prog, 3, prog.words.size(), 24);
+    span = last_rec_cycle - first_rec_cycle + 1;
+    $display("  400 records of %0d bits in %0d cycles", 3 * MAX_PORT_W, span);
+    if (span > 400 + 4) begin
+      fail($sformatf("400 records took %0d cycles", span));
+    end
+
+    prog = new(MAX_PORT_W);
+    for (int k = 0; k < 200; k++) begin
+      prog.capture();
+    end
+    prog.finish();
+    run_job(prog, 0, prog.words.size(), 24);
+    span = last_step_cycle - first_step_cycle + 1;
+    $display("  201 one-word steps in %0d cycles", span);
+    if (span > 201 + 4) begin
+      fail($sformatf("201 one-word steps took %0d cycles", span));
+    end
+
+    prog   = new(MAX_PORT_W);
+    shifts = 100;
+    prog.port(1'b1, (MAX_PORT_W < 8) ? MAX_PORT_W : 8, 2);
+    for (int k = 0; k < shifts; k++) begin
+      prog.shift(2, 1'b0, 0, 1'b1, 0, 1'b1);
+    end
+    prog.finish();
+    run_job(prog, 2, prog.words.size(), 24);
+    span = last_step_cycle - first_step_cycle + 1;
+    $display("  %0d two-cycle SHIFT steps in %0d cycles", shifts + 2, span);
+    if (span > 3 * shifts + 6) begin
+      fail($sformatf("%0d SHIFT steps took %0d cycles", shifts, span));
+    end
+  endtask
+
+  // Many response operations against a slow compare side
+  task automatic op_pressure();
+    sgi_prog_builder prog;
+    prog = new(MAX_PORT_W);
+    prog.shift(30, 1'b0, 0, 1'b0, 0, 1'b1);
+    for (int k = 0; k < 12; k++) begin
+      prog.misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
+      prog.check({$urandom(), $urandom()});
+    end
+    prog.capture();
+    prog.finish();
+    $display("directed: response operations with a slow compare side");
+    set_traffic(100, 100, 100, 100, 5);
+    run_job(prog, 1, prog.words.size(), 24);
+  endtask
+
+  // Random programs, some illegal or cut short
+  function automatic sgi_prog_builder random_program(int base_word, output int length_words);
+    sgi_prog_builder prog;
+    int              count;
+    int              flavor;
+    prog   = new(MAX_PORT_W);
+    count  = 1 + $urandom_range(($urandom_range(3) == 0) ? 80 : 25);
+    flavor = $urandom_range(99);
+    if ($urandom_range(1)) begin
+      prog.pattern($urandom_range(100));
+    end
+    for (int k = 0; k < count; k++) begin
+      prog.random_instruction(25 + $urandom_range(30));
+    end
+    if (flavor < 8) begin
+      prog.illegal($urandom_range((MAX_PORT_W < 32) ? 19 : 18));
+      prog.random_instruction(30);
+    end
+    if (flavor != 8) begin
+      prog.finish();
+    end
+    if (flavor > 90) begin
+      prog.random_instruction(50);
+    end
+    prog.set_line_counts(base_word, 10);
+    length_words = prog.words.size();
+    if ((flavor >= 9) && (flavor < 16)) begin
+      length_words = $urandom_range(prog.words.size());
+    end
+    return prog;
+  endfunction
+
+  task automatic random_jobs(int count);
+    $display("random: %0d jobs", count);
+    for (int k = 0; k < count; k++) begin
+      sgi_prog_builder prog;
+      int              base_word;
+      int              length_words;
+      int              ending;
+      base_word = $urandom_range(3);
+      prog      = random_program(base_word, length_words);
+      random_traffic();
+      ending = $urandom_range(99);
+      if ($test$plusargs("trace")) begin
+        $display("  job %0d: %0d words of %0d, base word %0d, ending %0d", jobs + 1, length_words,
+                 prog.words.size(), base_word, ending);
+      end
+      if (ending < 6) begin
+        start_job(prog, base_word, length_words, $urandom_range(LEVEL_MAX));
+        repeat ($urandom_range(300)) @(negedge clk);
+        flush_job();
+        repeat ($urandom_range(3)) @(negedge clk);
+      end else if (ending < 9) begin
+        start_job(prog, base_word, length_words, $urandom_range(LEVEL_MAX));
+        repeat ($urandom_range(300)) @(negedge clk);
+        reset_in_job();
+      end else begin
+        run_job(prog, base_word, length_words, $urandom_range(LEVEL_MAX));
+      end
+      if ((k + 1) % 100 == 0) begin
+        $display("  %0d jobs done, %0d errors", k + 1, errors);
+      end
+    end
+  endtask
+
+  // Reset in mid-job, then start the next job in the first cycle out of reset
+  task automatic reset_in_job();
+    sgi_prog_builder prog;
+    job_on = 1'b0;
+    armed  = 1'b0;
+    rst_n  = 1'b0;
+    repeat (1 + $urandom_range(3)) @(negedge clk);
+    if (step_valid || rec_valid || op_valid || pattern_release || ready || line_ready) begin
+      fail("outputs active in reset");
+    end
+    rst_n = 1'b1;
+    resets++;
+    prog = new(MAX_PORT_W);
+    prog.shift(3, 1'b0, 0, 1'b1, 1, 1'b1);
+    prog.finish();
+    random_traffic();
+    run_job(prog, 0, prog.words.size(), 24, 1'b1);
+  endtask
+
+  initial begin
+    int        random_count;
+    bit [31:0] no_words     [$];
+    if (!$value$plusargs("jobs=%d", random_count)) begin
+      random_count = 600;
+    end
+    rst_n       = 1'b0;
+    job_start   = 1'b0;
+    flush       = 1'b0;
+    prog_base   = '0;
+    prog_len    = '0;
+    start_level = '0;
+    committed   = '0;
+    line_data   = '0;
+    quiet       = 1'b0;
+    job_on      = 1'b0;
+    model       = new(no_words, 0, 0, 0, MAX_PORT_W);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    quiet = 1'b1;
+
+    worked_example();
+    width_sweep();
+    illegal_sweep();
+    length_sweep();
+    leading_boundaries();
+    rate_checks();
+    op_pressure();
+    random_jobs(random_count);
+
+    // Corner cases the run must have met
+    if (line_straddles == 0) fail("no record straddled a line");
+    if (word_straddles == 0) fail("no record straddled a word");
+    for (int lanes = 1; lanes <= MAX_PORT_W; lanes++) begin
+      if (!widths_seen[lanes]) fail($sformatf("width %0d never shifted", lanes));
+    end
+    if (mask_modes_seen != 4'hF) fail("a mask mode was never used");
+    if (offsets_seen != 4'hF) fail("a start offset was never used");
+    if (end_offsets_seen != 4'hF) fail("an end offset was never used");
+    if (fills == 0) fail("no fill SHIFT");
+    if ((illegal_jobs == 0) || (length_jobs == 0)) fail("an error cause was never reached");
+    if (overrun_jobs == 0) fail("no SHIFT ran past PROG_LEN");
+    if ((flushes == 0) || (resets == 0)) fail("no flush or reset in mid-job");
+
+    $display("jobs %0d: steps %0d, records %0d, ops %0d, releases %0d", jobs, total_steps,
+             total_recs, total_ops, total_releases);
+    $display(
+        "records straddling a word %0d, a line %0d; fills %0d; ILLEGAL jobs %0d, LENGTH jobs %0d",
+        word_straddles, line_straddles, fills, illegal_jobs, length_jobs);
+    $display("SHIFTs whose data ran past PROG_LEN %0d", overrun_jobs);
+    $display("flushes %0d, resets in mid-job %0d", flushes, resets);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
