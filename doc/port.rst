@@ -1,0 +1,231 @@
+==========================================
+Wrapper port engine and capture sequencer
+==========================================
+
+Each channel drives its IEEE 1500 wrapper through ``sgi_wport`` and its
+clock controller (OCC) through ``sgi_capseq``. The port engine takes steps
+and shift records from the interpreter and plays them back to back, each
+with the exact length and phases of the timing schedule in the interface
+specification. Every wrapper output comes from a flop whose D input is
+forced low while the channel is parked, and every strobe flop is also gated
+by the channel's isolated state.
+
+Structure
+=========
+
+The engine has three stages.
+
+* The intake holds one step ahead of the running one, and one shift record
+  ahead of the running period. A boundary step is popped as soon as it
+  reaches the queue head and counted against the next real step, so a
+  boundary with a release credit takes no cycle. Boundaries are popped from
+  ``job_start_i`` on, before the run starts, and nothing else is popped
+  while ``run_i`` is low.
+* The sequencer runs one cycle ahead of the outputs. It keeps the step kind,
+  the WRCK phase ``k`` within the period, the periods or cycles left, the
+  period index and the step's port set-up. In the cycle that describes the
+  last cycle of a step it selects the next step, from the held step or, when
+  none is held, straight from the queue head.
+* The output stage registers WRCK, the strobes, WSI and WPI, and a sample
+  flag that captures WSO or WPO on the edge on which WRCK rises.
+
+``sgi_capseq`` is a separate unit. It opens the four-phase handshake with
+the OCC and times the capture window.
+
+Ports
+-----
+
+The port lists are fixed by ``sgi_chan``. The signals that need a rule of
+their own are listed here.
+
+===================== ===== ==================================================
+Port                  Dir   Use
+===================== ===== ==================================================
+``job_start_i``       in    clears credits, held step and record, BWAIT count
+``start_i``           in    run start pulse; step 0 shows 3 cycles later
+``run_i``             in    level; low parks every output and stops every pop
+                            but that of a boundary before run start
+``isolated_i``        in    ANDed into the D input of every strobe flop
+``step_ready_o``      out   pop of the step queue head
+``rec_ready_o``       out   pop of the record queue head
+``pattern_release_i`` in    one release credit per pulse
+``beat_valid_o``      out   one pulse per responding shift period
+``cap_start_o``       out   pulse in the cycle before an at-speed step begins
+``end_o``             out   pulse in the first cycle of END
+``abort_o``           out   pulse with ``abort_cause_o`` for ERROR or UNDERRUN
+``bwait_count_o``     out   cycles waited at boundaries in this job
+===================== ===== ==================================================
+
+Timing
+======
+
+Start
+-----
+
+The run start pulse arrives in cycle *s*, one cycle after dispatch. The
+engine pops step 0 in cycle *s*, selects it in cycle *s* + 1, and shows its
+first cycle on the wrapper in cycle *s* + 3, which is dispatch + 4 = T_START.
+Cycles *s* + 1 and *s* + 2 show all strobes, WSI and WPI low.
+
+Steps
+-----
+
+The table gives the outputs of each step, for a WRCK divide *D* with
+*L* = *D* − ⌊*D*/2⌋ low cycles per period. Cycle *j* counts from the
+first cycle of the step, and ``k`` = *j* mod *D*.
+
+============= =========== ============================================================
+Step          Length      Outputs
+============= =========== ============================================================
+SHIFT *N*     *N* × *D*   WRCK high for ``k`` ≥ *L*; ShiftWR high; record *p* on WSI
+                          (serial) or WPI (parallel) from ``k`` = 0 of period *p*;
+                          response sampled in ``k`` = *L* − 1
+CAPTURE       *D*         WRCK high for ``k`` ≥ *L*; CaptureWR high
+UPDATE        2 × *D*     WRCK high for ``k`` ≥ *L*; UpdateWR high for *L* ≤ *j* ≤ *D* + *L* − 1
+IDLE *N*      *N*         WRCK, ShiftWR, CaptureWR and UpdateWR low
+ATSPEED       window      WRCK low; LOC: CaptureWR high; LOS: ShiftWR high and the launch
+                          record on WSI or WPI from the first cycle
+boundary wait as needed   as IDLE; SelectWIR, WSI and WPI keep their values
+END, ERROR    one cycle   every strobe, WSI and WPI low, ``end_o`` or ``abort_o`` high
+============= =========== ============================================================
+
+SelectWIR takes the step's value in the first cycle of every SHIFT,
+CAPTURE, UPDATE, IDLE or ATSPEED step. A serial step drives WSI and leaves
+WPI as it was, and a parallel step drives WPI and leaves WSI as it was. WPI
+lanes at or above MAX_PORT_W are always low.
+
+WRCK phases
+-----------
+
+=========== ======================== ======================================
+Divide *D*  WRCK high in ``k``       Response sampled in ``k``
+=========== ======================== ======================================
+2           1                        0
+3           2                        1
+4           2, 3                     1
+5           3, 4                     2
+*D*         *L* to *D* − 1           *L* − 1
+=========== ======================== ======================================
+
+UpdateWR rises in ``k`` = *L* of the first period and falls in ``k`` = *L*
+of the second, both cycles in which WRCK rises, so it is high across
+exactly one falling WRCK edge. WSI, WPI, ShiftWR, CaptureWR and SelectWIR
+change only in ``k`` = 0 or in the first cycle of a step, where WRCK is low.
+
+Responses
+---------
+
+The sample of a period is taken on the clock edge that ends cycle
+``k`` = *L* − 1. ``beat_valid_o`` is high in the next cycle, with
+``resp`` equal to ``wso_i`` in lane 0 for a serial step or to ``wpo_i`` with
+the lanes at or above the width cleared for a parallel step. The expected
+bits, mask and ``expect_valid`` come from the period's record, ``pattern``
+from the step and ``position`` is the period index within the SHIFT.
+
+Boundaries
+----------
+
+A boundary consumes one release credit. The engine selects a step two
+cycles before it begins and counts a release pulse from the cycle after it
+arrives, so a release in cycle *r* lets a step begin in cycle *r* + 3 or
+later. Without the credit the engine waits as in IDLE, and
+``bwait_count_o`` counts each cycle of the wait.
+
+The engine pops one queue entry per cycle. Two boundaries with no step
+between them can therefore cost a wait cycle when they are reached right
+behind one-cycle steps, and that cycle is counted as a boundary wait. At
+job start they cost nothing, because boundaries are popped before the run
+starts. When the step after a credited boundary is not yet in the queue
+the engine also waits there, since a boundary is the one place where the
+schedule may move.
+
+Underrun
+--------
+
+A step is due two cycles before its first cycle, when it is selected. If no
+step is held and the queue head holds none, and no boundary is pending,
+``abort_o`` pulses with CAUSE_UNDERRUN in the cycle the step would have
+begun. A shift record is due in the cycle before ``k`` = 0 of its period,
+and a record that is not held by then gives the same abort in the period's
+first cycle. A record must therefore be at the queue head two cycles before
+its period begins. An LOS capture whose launch record is not at hand when
+the step is selected sends no ``cap_start_o`` and aborts in its first cycle.
+
+Parking
+-------
+
+With ``run_i`` low in cycle *a* + 1, every strobe, WSI and WPI is low from
+cycle *a* + 2, and nothing more is popped. END, ERROR and UNDERRUN park the
+outputs in their own cycle and stop the engine until the next
+``job_start_i``.
+
+Capture handshake
+=================
+
+``sgi_capseq`` keeps the four-phase rules of the interface specification.
+
+======================================== ==============================================
+Event                                    Action
+======================================== ==============================================
+``cap_start_o`` in cycle *S* − 1         request raised in *S* if ``occ_ack_i`` was
+                                         low, the channel isolated and running, and
+                                         no handshake open in *S* − 1
+``occ_ack_i`` high with request high     request low in the next cycle
+``occ_ack_i`` low after it was high      handshake closed, ``idle_o`` high next cycle
+not closed by cycle *S* + *W* − 1        ``timeout_o`` pulse in cycle *S* + *W*
+``run_i`` low                            window dropped, no timeout; an open
+                                         handshake still runs to its end
+``isolated_i`` low                       request low in the next cycle
+======================================== ==============================================
+
+A request is not raised at all for a window whose step starts while the
+acknowledge is still high, or while an earlier handshake is still open.
+Such a window times out. The pulse count, spacing and LOS flag are loaded
+when the request is raised and held until the next one.
+
+Checks
+======
+
+Both units carry concurrent assertions on the queue handshakes, the step
+fields, the WRCK phase rules (data on the falling edge, UpdateWR across one
+falling edge, SelectWIR stable under UpdateWR), the four-phase rules and the
+strobe gating. Under ``FORMAL`` each unit also states the gating invariant
+as an immediate assertion: no strobe is high unless ``isolated_i`` was high
+in the cycle before.
+
+The unit testbench ``dv/unit/chan/tb_sgi_port.sv`` drives both units from
+step and record queues and compares every output in every cycle with a
+cycle model written from the timing schedule. It also replays the wrapper
+side through a behavioural IEEE 1500 wrapper, which checks that every
+shifted value reaches the chain once and in order and that WIR loads
+deliver the program's opcode. Its sets are selected with ``+TEST=``:
+
+============== ====================================================================
+Set            Content
+============== ====================================================================
+``divides``    every divide from 2 to 16 with every step kind, serial and parallel
+``widths``     every width from 1 to MAX_PORT_W
+``wir``        WIR loads of 3 to 31 bits, then data shifts and updates
+``boundaries`` credited, late and missing releases, late steps after a boundary
+``underrun``   missing steps and records, one cycle either side of the due cycle
+``aborts``     a host abort at every cycle of a job, and isolation loss
+``occ``        acknowledge delays and hold times around the window edge, an
+               acknowledge left high
+``random``     constrained-random jobs (``+JOBS=``), with all the faults above
+============== ====================================================================
+
+The joint testbench ``dv/unit/chan/tb_sgi_chanpath.sv`` runs programs
+through ``sgi_interp``, ``sgi_wport`` and ``sgi_capseq`` together. It
+assembles each program itself, feeds its lines at a random rate and commits
+them either all at once or line by line, and expands the program into the
+steps, records and response operations that the program format defines.
+Against that expansion it checks every step, record and operation taken
+from the interpreter, that each pattern is released only once its start
+rule holds, the program counter at the end, and every wrapper output in
+every cycle through the same cycle model. Its sets are ``widths`` (every
+width, with records straddling words and lines), ``errors`` (every illegal
+form, and the program cut at every word) and ``random``.
+
+Run each testbench with its file list in ``dv/unit/chan`` (``port.f``,
+``chanpath.f``, and ``port_small.f`` or ``chanpath_small.f`` for the small
+build) and the simulator of the test runner.

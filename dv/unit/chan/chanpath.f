@@ -1,0 +1,10 @@
++incdir+../../../rtl
++incdir+.
+../../../rtl/sgi_pkg.sv
+../../../rtl/sgi_fifo.sv
+../../../rtl/sgi_interp_extract.sv
+../../../rtl/sgi_interp_out.sv
+../../../rtl/sgi_interp.sv
+../../../rtl/sgi_wport.sv
+../../../rtl/sgi_capseq.sv
+tb_sgi_chanpath.sv

@@ -1,0 +1,6 @@
++incdir+../../../rtl
++incdir+.
+../../../rtl/sgi_pkg.sv
+../../../rtl/sgi_wport.sv
+../../../rtl/sgi_capseq.sv
+tb_sgi_port.sv

@@ -1,0 +1,695 @@
+// Port engine reference model
+
+// One recorded clock cycle: the inputs driven and the outputs seen
+typedef struct packed {
+  logic                job_start;
+  logic                run;
+  logic                start;
+  logic                isolated;
+  logic                release_pulse;
+  logic                wso;
+  logic [PORT_W-1:0]   wpo;
+  logic                ack;
+  logic                wrck;
+  logic                selectwir;
+  logic                shiftwr;
+  logic                capturewr;
+  logic                updatewr;
+  logic                wsi;
+  logic [PORT_W-1:0]   wpi;
+  logic                beat_valid;
+  beat_t               beat;
+  logic                cap_start;
+  logic [1:0]          cap_pulses;
+  logic [7:0]          cap_spacing;
+  logic                cap_los;
+  logic [WINDOW_W-1:0] cap_window;
+  logic                occ_req;
+  logic [1:0]          occ_pulses;
+  logic [7:0]          occ_spacing;
+  logic                occ_los;
+  logic                timeout;
+  logic                cap_idle;
+  logic                end_pulse;
+  logic                abort_pulse;
+  cause_e              abort_cause;
+  logic [COUNT_W-1:0]  bwait;
+} port_cycle_t;
+
+// Scheduled wrapper values of one cycle, before parking and isolation
+typedef struct packed {
+  logic              wrck;
+  logic              shiftwr;
+  logic              capturewr;
+  logic              updatewr;
+  logic              selectwir;
+  logic              wsi;
+  logic [PORT_W-1:0] wpi;
+  logic              waiting;
+} port_sched_t;
+
+// A response sample the schedule calls for
+typedef struct packed {
+  int unsigned              cycle;
+  logic                     parallel;
+  logic [WIDTH_W-1:0]       width;
+  logic [PORT_W-1:0]        expect_bits;
+  logic [PORT_W-1:0]        mask;
+  logic                     expect_valid;
+  logic [PATTERN_W-1:0]     pattern;
+  logic [SHIFT_COUNT_W-1:0] position;
+} port_sample_t;
+
+// An at-speed window the schedule calls for
+typedef struct packed {
+  int unsigned first;
+  int unsigned length;
+  logic [1:0]  pulses;
+  logic [7:0]  spacing;
+  logic        los;
+} port_window_t;
+
+// What the wrapper sees at one rising WRCK edge with ShiftWR high
+typedef struct packed {
+  logic              select_wir;
+  logic              wsi;
+  logic [PORT_W-1:0] wpi;
+} port_edge_t;
+
+// A stimulus value that a SHIFT hands to the wrapper
+typedef struct packed {
+  logic              select_wir;
+  logic              parallel;
+  logic [PORT_W-1:0] value;
+} port_stim_t;
+
+localparam int PORT_NEVER = 32'h3fff_ffff;
+
+// Lanes below the port width
+function automatic logic [PORT_W-1:0] port_lanes(logic [WIDTH_W-1:0] width);
+  logic [PORT_W-1:0] lanes;
+  for (int lane = 0; lane < PORT_W; lane++) begin
+    lanes[lane] = (lane < int'(width)) && (lane < MAX_PORT_W);
+  end
+  return lanes;
+endfunction
+
+// Everything the testbench drives for one job, in cycles from its job_start
+class port_job;
+  string          name;
+  int             start_at;
+  step_t          steps          [$];
+  int             step_push      [$];
+  record_t        recs           [$];
+  int             rec_push       [$];
+  int             releases       [$];
+  int             occ_delay      [$];
+  int             occ_hold       [$];
+  int             abort_at;
+  int             iso_drop_at;
+  int             ack_high_until;
+  int             wir_length;
+  logic    [31:0] wir_expect;
+
+  function new(string name);
+    this.name           = name;
+    this.start_at       = 12;
+    this.abort_at       = -1;
+    this.iso_drop_at    = -1;
+    this.ack_high_until = -1;
+    this.wir_length     = 0;
+    this.wir_expect     = '0;
+  endfunction
+
+  // Queue a step, available from the given cycle
+  function void add_step(step_t step, int push = 1);
+    steps.push_back(step);
+    step_push.push_back(push);
+  endfunction
+
+  function void add_rec(record_t rec, int push = 1);
+    recs.push_back(rec);
+    rec_push.push_back(push);
+  endfunction
+
+  // List the job for a failure report
+  function void show();
+    $display("job %s: start %0d, abort %0d, isolation drop %0d, ack high until %0d", name,
+             start_at, abort_at, iso_drop_at, ack_high_until);
+    foreach (steps[i]) begin
+      $display(
+          "  step %0d at %0d: %s par %0d w %0d d %0d sel %0d count %0d rsp %0d los %0d window %0d",
+          i, step_push[i], steps[i].kind.name(), steps[i].port.parallel, steps[i].port.width,
+          steps[i].port.div, steps[i].port.select_wir, steps[i].count, steps[i].respond,
+          steps[i].los, steps[i].window);
+    end
+    foreach (releases[i]) begin
+      $display("  release %0d at %0d", i, releases[i]);
+    end
+  endfunction
+endclass
+
+// Cycle model of the port engine and capture sequencer, from the timing schedule
+class port_model;
+  port_sched_t  sched           [       $];
+  port_sample_t samples         [       $];
+  port_window_t windows         [       $];
+  port_stim_t   stims           [       $];
+  int           stop_at;
+  bit           stop_is_end;
+  cause_e       stop_cause;
+  int           horizon;
+  int           errors;
+  int           shown;
+
+  // Measures of what the checks covered
+  int unsigned  cycles_checked;
+  int unsigned  beats_checked;
+  int unsigned  windows_checked;
+  int unsigned  timeouts_seen;
+  int unsigned  underruns_seen;
+  int unsigned  ends_seen;
+  int unsigned  errors_seen;
+  int unsigned  waits_seen;
+  int unsigned  wrapper_checks;
+  int unsigned  parks_seen;
+  bit           divides_seen    [      17];
+  bit           widths_seen     [PORT_W+1];
+
+  function new();
+    errors = 0;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    shown++;
+    if (shown <= 12) begin
+      $error("%s", text);
+    end
+  endfunction
+
+  // Extend the schedule to cover a cycle, holding the data lanes
+  function void reach(int cycle, logic select_wir, logic wsi, logic [PORT_W-1:0] wpi);
+    port_sched_t entry;
+    entry           = '0;
+    entry.selectwir = select_wir;
+    entry.wsi       = wsi;
+    entry.wpi       = wpi;
+    while (sched.size() <= cycle) begin
+      sched.push_back(entry);
+    end
+  endfunction
+
+  function void stop(int cycle, bit is_end, cause_e cause);
+    stop_at     = cycle;
+    stop_is_end = is_end;
+    stop_cause  = cause;
+  endfunction
+
+  // Lay out the schedule of a job: steps back to back from start + 3
+  function void plan(port_job job);
+    int                        t;
+    int                        pend;
+    int                        passed;
+    int                        next_rec;
+    int                        ready;
+    int                        need;
+    int                        length;
+    int                        divide;
+    int                        low;
+    logic                      select_wir;
+    logic                      wsi;
+    logic         [PORT_W-1:0] wpi;
+    port_sched_t               entry;
+    step_t                     step;
+    record_t                   rec;
+    port_sample_t              sample;
+    port_window_t              window;
+    port_stim_t                stim;
+    bit                        stopped;
+
+    sched.delete();
+    samples.delete();
+    windows.delete();
+    stims.delete();
+    stop_at     = -1;
+    stop_is_end = 1'b0;
+    stop_cause  = CAUSE_DONE;
+    t           = job.start_at + 3;
+    pend        = 0;
+    passed      = 0;
+    next_rec    = 0;
+    select_wir  = 1'b0;
+    wsi         = 1'b0;
+    wpi         = '0;
+    stopped     = 1'b0;
+    horizon     = (job.abort_at >= 0) ? job.abort_at + 8 : PORT_NEVER;
+    reach(t - 1, 1'b0, 1'b0, '0);
+
+    for (int i = 0; i < job.steps.size() && !stopped; i++) begin
+      step = job.steps[i];
+      if (step.kind == STEP_BOUNDARY) begin
+        pend++;
+        continue;
+      end
+
+      // Wait at boundaries for release credits and for the step itself
+      ready = t;
+      if (pend > 0) begin
+        need = passed + pend;
+        if (job.releases.size() < need) begin
+          ready = PORT_NEVER;
+        end else if (job.releases[need-1] + 3 > ready) begin
+          ready = job.releases[need-1] + 3;
+        end
+        if (job.step_push[i] + 2 > ready) begin
+          ready = job.step_push[i] + 2;
+        end
+      end else if (job.step_push[i] > t - 2) begin
+        stop(t, 1'b0, CAUSE_UNDERRUN);
+        stopped = 1'b1;
+        break;
+      end
+      if (ready >= horizon || ready >= t + 4000) begin
+        for (int c = t; c < horizon && c < t + 4000; c++) begin
+          reach(c, select_wir, wsi, wpi);
+          sched[c].waiting = 1'b1;
+        end
+        stopped = 1'b1;
+        break;
+      end
+      for (int c = t; c < ready; c++) begin
+        reach(c, select_wir, wsi, wpi);
+        sched[c].waiting = 1'b1;
+      end
+      t = ready;
+      passed += pend;
+      pend   = 0;
+
+      // Lay out the step
+      divide = int'(step.port.div);
+      low    = divide - divide / 2;
+      if (step.kind inside {STEP_SHIFT, STEP_CAPTURE, STEP_UPDATE, STEP_IDLE, STEP_ATSPEED}) begin
+        select_wir = step.port.select_wir;
+      end
+      case (step.kind)
+        STEP_SHIFT: begin
+          divides_seen[divide] = 1'b1;
+          if (step.port.parallel) begin
+            widths_seen[step.port.width] = 1'b1;
+          end
+          for (int p = 0; p < int'(step.count) && !stopped; p++) begin
+            for (int k = 0; k < divide; k++) begin
+              int c;
+              c = t + p * divide + k;
+              if (k == 0) begin
+                if (next_rec >= job.recs.size() || job.rec_push[next_rec] > c - 2) begin
+                  stop(c, 1'b0, CAUSE_UNDERRUN);
+                  stopped = 1'b1;
+                  break;
+                end
+                rec = job.recs[next_rec];
+                next_rec++;
+                if (step.port.parallel) begin
+                  wpi = rec.stim & port_lanes(6'd32);
+                end else begin
+                  wsi = rec.stim[0];
+                end
+                stim.select_wir = step.port.select_wir;
+                stim.parallel   = step.port.parallel;
+                stim.value      = step.port.parallel ? wpi : PORT_W'(wsi);
+                stims.push_back(stim);
+              end
+              reach(c, select_wir, wsi, wpi);
+              entry           = sched[c];
+              entry.wrck      = (k >= low);
+              entry.shiftwr   = 1'b1;
+              entry.selectwir = select_wir;
+              entry.wsi       = wsi;
+              entry.wpi       = wpi;
+              sched[c]        = entry;
+              if (step.respond && (k == low - 1)) begin
+                sample.cycle        = c;
+                sample.parallel     = step.port.parallel;
+                sample.width        = step.port.width;
+                sample.expect_bits  = rec.expect_bits;
+                sample.mask         = rec.mask;
+                sample.expect_valid = rec.expect_valid;
+                sample.pattern      = step.pattern;
+                sample.position     = SHIFT_COUNT_W'(p);
+                samples.push_back(sample);
+              end
+            end
+          end
+          length = int'(step.count) * divide;
+        end
+        STEP_CAPTURE, STEP_UPDATE: begin
+          length = (step.kind == STEP_CAPTURE) ? divide : 2 * divide;
+          for (int j = 0; j < length; j++) begin
+            reach(t + j, select_wir, wsi, wpi);
+            entry           = sched[t+j];
+            entry.wrck      = ((j % divide) >= low);
+            entry.capturewr = (step.kind == STEP_CAPTURE);
+            entry.updatewr  = (step.kind == STEP_UPDATE) && (j >= low) && (j <= divide + low - 1);
+            entry.selectwir = select_wir;
+            sched[t+j]      = entry;
+          end
+        end
+        STEP_IDLE: begin
+          length = int'(step.count);
+          for (int j = 0; j < length; j++) begin
+            reach(t + j, select_wir, wsi, wpi);
+            sched[t+j].selectwir = select_wir;
+          end
+        end
+        STEP_ATSPEED: begin
+          length = int'(step.window);
+          if (step.los) begin
+            if (next_rec >= job.recs.size() || job.rec_push[next_rec] > t - 2) begin
+              stop(t, 1'b0, CAUSE_UNDERRUN);
+              stopped = 1'b1;
+            end else begin
+              rec = job.recs[next_rec];
+              next_rec++;
+              if (step.port.parallel) begin
+                wpi = rec.stim & port_lanes(6'd32);
+              end else begin
+                wsi = rec.stim[0];
+              end
+            end
+          end
+          if (!stopped) begin
+            window.first   = t;
+            window.length  = length;
+            window.pulses  = step.pulses;
+            window.spacing = step.spacing;
+            window.los     = step.los;
+            windows.push_back(window);
+            for (int j = 0; j < length; j++) begin
+              reach(t + j, select_wir, wsi, wpi);
+              entry           = sched[t+j];
+              entry.shiftwr   = step.los;
+              entry.capturewr = !step.los;
+              entry.selectwir = select_wir;
+              sched[t+j]      = entry;
+            end
+          end
+        end
+        STEP_END: begin
+          stop(t, 1'b1, CAUSE_DONE);
+          stopped = 1'b1;
+        end
+        default: begin
+          stop(t, 1'b0, step.error);
+          stopped = 1'b1;
+        end
+      endcase
+      if (!stopped) begin
+        t += length;
+      end
+    end
+
+    // Out of steps: a pending boundary waits, anything else underruns
+    if (!stopped) begin
+      if (pend > 0) begin
+        for (int c = t; c < horizon && c < t + 4000; c++) begin
+          reach(c, select_wir, wsi, wpi);
+          sched[c].waiting = 1'b1;
+        end
+      end else begin
+        stop(t, 1'b0, CAUSE_UNDERRUN);
+      end
+    end
+  endfunction
+
+  // Cycle at which the testbench should give up on a job
+  function int budget(port_job job);
+    int last;
+    last = (stop_at >= 0) ? stop_at : sched.size();
+    if (job.abort_at >= 0 && job.abort_at < last) begin
+      last = job.abort_at;
+    end
+    return last + 40;
+  endfunction
+
+  // Compare a recorded job with the schedule, cycle by cycle
+  function void check(port_job job, ref port_cycle_t trace[$]);
+    int                        run_low;
+    int                        park_from;
+    int unsigned               waits;
+    port_sched_t               entry;
+    port_cycle_t               now;
+    logic                      iso_before;
+    logic                      run_before;
+    logic                      want;
+    logic         [PORT_W-1:0] want_bus;
+    int                        sample_index;
+    bit                        cap_expected [int];
+    bit                        open_at      [int];
+    bit                        req_at       [int];
+    bit                        timeout_at   [int];
+    port_window_t              window_at    [int];
+    int                        last;
+
+    shown = 0;
+    last = trace.size();
+
+    // Find where the run ends
+    run_low = last;
+    for (int c = job.start_at; c < last; c++) begin
+      if (!trace[c].run) begin
+        run_low = c;
+        break;
+      end
+    end
+    park_from = run_low + 1;
+    if (stop_at >= 0 && stop_at < park_from) begin
+      park_from = stop_at;
+    end
+    if (run_low + 1 < sched.size() && (stop_at < 0 || run_low + 1 <= stop_at)) begin
+      parks_seen++;
+    end
+
+    // Capture handshakes from the windows, rule by rule
+    foreach (windows[w]) begin
+      int first;
+      int ack_at;
+      int low_at;
+      bit raised;
+      bit closed;
+      bit run_all;
+      first = int'(windows[w].first);
+      if (first - 2 >= run_low) begin
+        continue;
+      end
+      cap_expected[first-1] = 1'b1;
+      window_at[first-1] = windows[w];
+      raised = trace[first-1].run && trace[first-1].isolated && !trace[first-1].ack
+            && !open_at.exists(first - 1);
+      closed = 1'b0;
+      if (raised) begin
+        ack_at = -1;
+        low_at = -1;
+        for (int c = first; c < last; c++) begin
+          req_at[c]  = 1'b1;
+          open_at[c] = 1'b1;
+          if (trace[c].ack) begin
+            ack_at = c;
+            break;
+          end
+          if (!trace[c].isolated) begin
+            break;
+          end
+        end
+        if (ack_at >= 0) begin
+          for (int c = ack_at + 1; c < last; c++) begin
+            open_at[c] = 1'b1;
+            if (!trace[c].ack) begin
+              low_at = c;
+              break;
+            end
+          end
+        end
+        closed = (low_at >= 0) && (low_at <= first + int'(windows[w].length) - 1);
+      end
+      run_all = 1'b1;
+      for (int c = first - 1; c <= first + int'(windows[w].length) - 1 && c < last; c++) begin
+        run_all &= trace[c].run;
+      end
+      if (first + int'(windows[w].length) - 1 >= last) begin
+        run_all = 1'b0;
+      end
+      if (run_all && !closed) begin
+        timeout_at[first+int'(windows[w].length)] = 1'b1;
+        timeouts_seen++;
+      end
+      windows_checked++;
+    end
+
+    // Walk the cycles
+    waits        = 0;
+    sample_index = 0;
+    for (int c = 0; c < last; c++) begin
+      now        = trace[c];
+      iso_before = (c > 0) ? trace[c-1].isolated : 1'b0;
+      run_before = (c > 0) ? trace[c-1].run : 1'b0;
+      entry      = (c < sched.size() && c < park_from) ? sched[c] : '0;
+      cycles_checked++;
+
+      // Strobes, gated by the isolation of the cycle before
+      want = entry.wrck && iso_before;
+      if (now.wrck !== want)
+        fail($sformatf("%s cycle %0d: wrck %b, expected %b", job.name, c, now.wrck, want));
+      want = entry.shiftwr && iso_before;
+      if (now.shiftwr !== want)
+        fail($sformatf("%s cycle %0d: shiftwr %b, expected %b", job.name, c, now.shiftwr, want));
+      want = entry.capturewr && iso_before;
+      if (now.capturewr !== want)
+        fail($sformatf("%s cycle %0d: capturewr %b, expected %b", job.name, c, now.capturewr, want
+             ));
+      want = entry.updatewr && iso_before;
+      if (now.updatewr !== want)
+        fail($sformatf("%s cycle %0d: updatewr %b, expected %b", job.name, c, now.updatewr, want));
+      want = entry.selectwir && iso_before;
+      if (now.selectwir !== want)
+        fail($sformatf("%s cycle %0d: selectwir %b, expected %b", job.name, c, now.selectwir, want
+             ));
+
+      // Data lanes
+      if (now.wsi !== entry.wsi)
+        fail($sformatf("%s cycle %0d: wsi %b, expected %b", job.name, c, now.wsi, entry.wsi));
+      if (now.wpi !== entry.wpi)
+        fail($sformatf("%s cycle %0d: wpi %h, expected %h", job.name, c, now.wpi, entry.wpi));
+
+      // End and abort in the stop cycle
+      want = (c == stop_at) && stop_is_end && run_before;
+      if (now.end_pulse !== want)
+        fail($sformatf("%s cycle %0d: end %b, expected %b", job.name, c, now.end_pulse, want));
+      want = (c == stop_at) && !stop_is_end && run_before;
+      if (now.abort_pulse !== want) begin
+        fail($sformatf("%s cycle %0d: abort %b, expected %b", job.name, c, now.abort_pulse, want));
+      end else if (want && now.abort_cause !== stop_cause) begin
+        fail($sformatf(
+             "%s cycle %0d: abort cause %0d, expected %0d", job.name, c, now.abort_cause, stop_cause
+             ));
+      end
+      if (want && stop_cause == CAUSE_UNDERRUN) underruns_seen++;
+      if (want && stop_cause != CAUSE_UNDERRUN) errors_seen++;
+      if ((c == stop_at) && stop_is_end && run_before) ends_seen++;
+
+      // Boundary wait count, cleared by job_start
+      if (c >= 1 && now.bwait !== COUNT_W'(waits)) begin
+        fail($sformatf("%s cycle %0d: bwait %0d, expected %0d", job.name, c, now.bwait, waits));
+      end
+      if (entry.waiting && c <= run_low) begin
+        waits++;
+        waits_seen++;
+      end
+
+      // Beats, one cycle after their sample
+      while (sample_index < samples.size() && int'(samples[sample_index].cycle) < c - 1) begin
+        sample_index++;
+      end
+      want = (sample_index < samples.size()) && (int'(samples[sample_index].cycle) == c - 1)
+          && (c - 1 <= run_low) && (c - 1 < park_from);
+      if (now.beat_valid !== want) begin
+        fail($sformatf("%s cycle %0d: beat_valid %b, expected %b", job.name, c, now.beat_valid, want
+             ));
+      end else if (want) begin
+        port_sample_t sample;
+        beat_t        beat;
+        sample = samples[sample_index];
+        beat.resp = sample.parallel ? (trace[c-1].wpo & port_lanes(sample.width)) :
+            PORT_W'(trace[c-1].wso);
+        beat.expect_bits = sample.expect_bits;
+        beat.mask = sample.mask;
+        beat.expect_valid = sample.expect_valid;
+        beat.pattern = sample.pattern;
+        beat.position = sample.position;
+        if (now.beat !== beat) begin
+          fail($sformatf("%s cycle %0d: beat %h, expected %h", job.name, c, now.beat, beat));
+        end
+        beats_checked++;
+      end
+
+      // Capture start and OCC handshake
+      want = cap_expected.exists(c);
+      if (now.cap_start !== want) begin
+        fail($sformatf("%s cycle %0d: cap_start %b, expected %b", job.name, c, now.cap_start, want
+             ));
+      end else if (want) begin
+        if (now.cap_pulses !== window_at[c].pulses || now.cap_spacing !== window_at[c].spacing
+            || now.cap_los !== window_at[c].los
+            || now.cap_window !== WINDOW_W'(window_at[c].length)) begin
+          fail($sformatf("%s cycle %0d: capture fields differ", job.name, c));
+        end
+      end
+      want = req_at.exists(c) && iso_before;
+      if (now.occ_req !== want)
+        fail($sformatf("%s cycle %0d: occ_req %b, expected %b", job.name, c, now.occ_req, want));
+      want = timeout_at.exists(c);
+      if (now.timeout !== want)
+        fail($sformatf("%s cycle %0d: timeout %b, expected %b", job.name, c, now.timeout, want));
+      want = !open_at.exists(c);
+      if (now.cap_idle !== want)
+        fail($sformatf("%s cycle %0d: cap idle %b, expected %b", job.name, c, now.cap_idle, want));
+    end
+  endfunction
+endclass
+
+// Behavioural IEEE 1500 wrapper: WIR and data chain seen at WRCK edges
+class port_wrapper;
+  logic       [31:0] wir_shift;
+  logic       [31:0] wir;
+  int                wir_length;
+  port_edge_t        taken      [$];
+
+  function new(int wir_length);
+    this.wir_length = wir_length;
+    wir_shift       = '0;
+    wir             = '0;
+  endfunction
+
+  // Shift on a rising WRCK, update on a falling one
+  function void watch(ref port_cycle_t trace[$]);
+    port_edge_t edge_value;
+    for (int c = 1; c < trace.size(); c++) begin
+      if (trace[c].wrck && !trace[c-1].wrck && trace[c].shiftwr) begin
+        if (trace[c].selectwir && wir_length > 0) begin
+          wir_shift = {1'b0, wir_shift[31:1]};
+          wir_shift[wir_length-1] = trace[c].wsi;
+        end
+        edge_value.select_wir = trace[c].selectwir;
+        edge_value.wsi        = trace[c].wsi;
+        edge_value.wpi        = trace[c].wpi;
+        taken.push_back(edge_value);
+      end
+      if (!trace[c].wrck && trace[c-1].wrck && trace[c].updatewr && trace[c-1].updatewr
+          && trace[c].selectwir) begin
+        wir = wir_shift;
+      end
+    end
+  endfunction
+
+  // Every stimulus reaches the chain once and in order
+  function int compare(ref port_stim_t stims[$], input string name);
+    int bad;
+    bad = 0;
+    if (taken.size() != stims.size()) begin
+      $error("%s: wrapper took %0d shift values, schedule has %0d", name, taken.size(),
+             stims.size());
+      return 1;
+    end
+    foreach (stims[i]) begin
+      if (taken[i].select_wir !== stims[i].select_wir
+          || (stims[i].parallel && taken[i].wpi !== stims[i].value)
+          || (!stims[i].parallel && taken[i].wsi !== stims[i].value[0])) begin
+        if (bad < 4) begin
+          $error("%s: shift value %0d differs at the wrapper", name, i);
+        end
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+endclass

@@ -1,0 +1,677 @@
+// Interpreter and port engine testbench
+
+module tb_sgi_chanpath;
+  import sgi_pkg::*;
+
+  `include "port_model.svh"
+  `include "chan_program.svh"
+
+  localparam int unsigned MAX_CYCLES = 4_000_000;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       job_start;
+  logic                       flush;
+  logic    [  AXI_ADDR_W-1:0] prog_base;
+  logic    [  PROG_LEN_W-1:0] prog_len;
+  logic    [     LEVEL_W-1:0] start_level;
+  logic                       line_valid;
+  logic    [  AXI_DATA_W-1:0] line_data;
+  logic                       line_ready;
+  logic    [PROG_LINES_W-1:0] committed;
+  logic                       step_valid;
+  step_t                      step;
+  logic                       step_ready;
+  logic                       rec_valid;
+  record_t                    rec;
+  logic                       rec_ready;
+  logic                       op_valid;
+  rsp_op_t                    op;
+  logic                       op_ready;
+  logic                       release_pulse;
+  logic                       interp_ready;
+  logic    [            31:0] pc;
+  logic                       run;
+  logic                       start;
+  logic                       isolated;
+  logic                       wrck;
+  logic                       selectwir;
+  logic                       shiftwr;
+  logic                       capturewr;
+  logic                       updatewr;
+  logic                       wsi;
+  logic                       wso;
+  logic    [      PORT_W-1:0] wpi;
+  logic    [      PORT_W-1:0] wpo;
+  logic                       beat_valid;
+  beat_t                      beat;
+  logic                       cap_start;
+  logic    [             1:0] cap_pulses;
+  logic    [             7:0] cap_spacing;
+  logic                       cap_los;
+  logic    [    WINDOW_W-1:0] cap_window;
+  logic                       port_end;
+  logic                       port_abort;
+  cause_e                     port_abort_cause;
+  logic    [     COUNT_W-1:0] bwait_count;
+  logic                       occ_req;
+  logic                       occ_ack;
+  logic    [             1:0] occ_pulses;
+  logic    [             7:0] occ_spacing;
+  logic                       occ_los;
+  logic                       cap_timeout;
+  logic                       cap_idle;
+
+  sgi_interp u_interp (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_start_i      (job_start),
+      .flush_i          (flush),
+      .prog_base_i      (prog_base),
+      .prog_len_i       (prog_len),
+      .start_level_i    (start_level),
+      .line_valid_i     (line_valid),
+      .line_data_i      (line_data),
+      .line_ready_o     (line_ready),
+      .committed_i      (committed),
+      .step_valid_o     (step_valid),
+      .step_o           (step),
+      .step_ready_i     (step_ready),
+      .rec_valid_o      (rec_valid),
+      .rec_o            (rec),
+      .rec_ready_i      (rec_ready),
+      .op_valid_o       (op_valid),
+      .op_o             (op),
+      .op_ready_i       (op_ready),
+      .pattern_release_o(release_pulse),
+      .ready_o          (interp_ready),
+      .pc_o             (pc)
+  );
+
+  sgi_wport u_wport (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_start_i      (job_start),
+      .run_i            (run),
+      .start_i          (start),
+      .isolated_i       (isolated),
+      .step_valid_i     (step_valid),
+      .step_i           (step),
+      .step_ready_o     (step_ready),
+      .rec_valid_i      (rec_valid),
+      .rec_i            (rec),
+      .rec_ready_o      (rec_ready),
+      .pattern_release_i(release_pulse),
+      .wrck_o           (wrck),
+      .selectwir_o      (selectwir),
+      .shiftwr_o        (shiftwr),
+      .capturewr_o      (capturewr),
+      .updatewr_o       (updatewr),
+      .wsi_o            (wsi),
+      .wso_i            (wso),
+      .wpi_o            (wpi),
+      .wpo_i            (wpo),
+      .beat_valid_o     (beat_valid),
+      .beat_o           (beat),
+      .cap_start_o      (cap_start),
+      .cap_pulses_o     (cap_pulses),
+      .cap_spacing_o    (cap_spacing),
+      .cap_los_o        (cap_los),
+      .cap_window_o     (cap_window),
+      .end_o            (port_end),
+      .abort_o          (port_abort),
+      .abort_cause_o    (port_abort_cause),
+      .bwait_count_o    (bwait_count)
+  );
+
+  sgi_capseq u_capseq (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .isolated_i   (isolated),
+      .run_i        (run),
+      .start_i      (cap_start),
+      .pulses_i     (cap_pulses),
+      .spacing_i    (cap_spacing),
+      .los_i        (cap_los),
+      .window_i     (cap_window),
+      .occ_req_o    (occ_req),
+      .occ_ack_i    (occ_ack),
+      .occ_pulses_o (occ_pulses),
+      .occ_spacing_o(occ_spacing),
+      .occ_los_o    (occ_los),
+      .timeout_o    (cap_timeout),
+      .idle_o       (cap_idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Stop a run that hangs
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+  end
+
+  port_model   model;
+  int unsigned jobs_run;
+  int unsigned stream_errors;
+  int unsigned steps_checked;
+  int unsigned recs_checked;
+  int unsigned ops_checked;
+  int unsigned releases_checked;
+  int unsigned straddles;
+  int unsigned unaligned_starts;
+  int unsigned length_errors;
+  int unsigned illegal_seen;
+  int unsigned pc_checks;
+  int unsigned surplus_recs;
+  bit          widths_run       [PORT_W+1];
+
+  function automatic void stream_fail(string text);
+    stream_errors++;
+    if (stream_errors <= 20) $error("%s", text);
+  endfunction
+
+  // Compare a popped step with the expansion, field by field for its kind
+  function automatic bit same_step(step_t got, step_t want);
+    if (got.kind !== want.kind) return 1'b0;
+    case (want.kind)
+      STEP_BOUNDARY: return 1'b1;
+      STEP_ERROR: return got.error === want.error;
+      STEP_END: return 1'b1;
+      default: ;
+    endcase
+    if (got.port !== want.port || got.pattern !== want.pattern) return 1'b0;
+    case (want.kind)
+      STEP_SHIFT: return got.count === want.count && got.respond === want.respond;
+      STEP_IDLE: return got.count === want.count;
+      STEP_ATSPEED:
+      return got.pulses === want.pulses && got.los === want.los && got.spacing === want.spacing
+          && got.window === want.window;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit same_rec(record_t got, record_t want, bit launch);
+    if (launch) return got.stim === want.stim;
+    if (got.stim !== want.stim || got.mask !== want.mask) return 1'b0;
+    if (got.expect_valid !== want.expect_valid) return 1'b0;
+    return !want.expect_valid || got.expect_bits === want.expect_bits;
+  endfunction
+
+  // Random SHIFT data for the current port
+  function automatic void add_shift(chan_program prog, int count, bit respond);
+    logic [PORT_W-1:0] stim        [$];
+    logic [PORT_W-1:0] expect_bits [$];
+    logic [PORT_W-1:0] mask_bits   [$];
+    int                mask_mode;
+    bit                fill;
+    bit                expect_data;
+    for (int n = 0; n < count; n++) begin
+      stim.push_back($urandom());
+      expect_bits.push_back($urandom());
+      mask_bits.push_back(($urandom_range(5) == 0) ? '1 : $urandom());
+    end
+    fill        = ($urandom_range(4) == 0);
+    expect_data = $urandom_range(1);
+    mask_mode   = $urandom_range(3);
+    prog.shift(count, fill, $urandom(), expect_data, mask_mode, respond, stim, expect_bits,
+               mask_bits);
+  endfunction
+
+  // Port set-up whose streamed data stays within 16 bits per cycle
+  function automatic void add_port(chan_program prog, int width, bit parallel);
+    int divide;
+    divide = $urandom_range(5, 2);
+    if (divide < (3 * width + 15) / 16) divide = (3 * width + 15) / 16;
+    prog.port(parallel, parallel ? width : 1, divide);
+    widths_run[parallel?width : 1] = 1'b1;
+  endfunction
+
+  // A random program of patterns, each unloaded and checked
+  function automatic chan_program random_program(int index, int widest);
+    chan_program prog;
+    int          patterns;
+    int          body;
+    int          width;
+    prog     = new(4 * $urandom_range(3), $urandom_range(START_LEVEL_MAX, 1));
+    patterns = $urandom_range(4, 1);
+    width    = $urandom_range(widest, 1);
+    add_port(prog, width, 1'b1);
+    if ($urandom_range(1)) prog.misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
+    for (int p = 0; p < patterns; p++) begin
+      prog.pattern_mark(100 * index + p + 1);
+      body = $urandom_range(6, 1);
+      for (int i = 0; i < body; i++) begin
+        case ($urandom_range(
+            11
+        ))
+          0: add_port(prog, $urandom_range(widest, 1), $urandom_range(3) != 0);
+          1: prog.select_wir($urandom_range(1));
+          2: prog.mask($urandom());
+          3: begin
+            prog.capture();
+            prog.idle(4);
+          end
+          4: prog.update();
+          5: prog.idle($urandom_range(12, 4));
+          6: begin
+            int window;
+            int delay;
+            window = $urandom_range(16, 6);
+            delay  = $urandom_range(window - 3, 1);
+            prog.atspeed($urandom_range(4, 1), $urandom_range(1), $urandom_range(255), window,
+                         $urandom(), delay, $urandom_range(window - 2 - delay, 1));
+          end
+          default: add_shift(prog, $urandom_range(40, 2), $urandom_range(3) != 0);
+        endcase
+      end
+      if ($urandom_range(1)) prog.check({$urandom(), $urandom()});
+    end
+    case ($urandom_range(
+        9
+    ))
+      0: prog.illegal($urandom_range(5));
+      default: ;
+    endcase
+    prog.finish();
+    prog.seal(prog.words.size());
+
+    // Cut the program short now and then
+    if ($urandom_range(9) == 0) begin
+      prog.seal($urandom_range(prog.words.size() - 1, 1));
+    end
+    return prog;
+  endfunction
+
+  // Run one program through the interpreter and the port engine
+  task automatic run_program(chan_program prog, bit slow_commit, string name);
+    port_job            job;
+    port_cycle_t        trace         [$];
+    port_cycle_t        now;
+    step_t              popped_steps  [$];
+    record_t            popped_recs   [$];
+    rsp_op_t            taken_ops     [$];
+    int                 releases      [$];
+    int                 committed_at  [$];
+    logic        [31:0] noise         [$];
+    int                 cycle;
+    int                 line_index;
+    int                 lines;
+    int                 commit_count;
+    int                 commit_every;
+    int                 start_at;
+    int                 run_low;
+    int                 drain_done;
+    int                 occ_index;
+    int                 ack_rise;
+    int                 ack_fall;
+    bit                 occ_busy;
+    bit                 run_next;
+    bit                 ack_next;
+    int                 flush_at;
+    int                 limit;
+    int                 errors_before;
+    int                 line_percent;
+
+    errors_before = model.errors + stream_errors;
+    for (int i = 0; i < 8; i++) noise.push_back($urandom());
+    lines        = prog.num_lines();
+    commit_count = slow_commit ? 0 : lines;
+    commit_every = $urandom_range(6, 1);
+    line_percent = $urandom_range(100, 70);
+    cycle        = 0;
+    line_index   = 0;
+    start_at     = -1;
+    run_low      = -1;
+    flush_at     = -1;
+    drain_done   = -1;
+    occ_index    = 0;
+    occ_busy     = 1'b0;
+    ack_rise     = -1;
+    ack_fall     = -1;
+    run_next     = 1'b0;
+    ack_next     = 1'b0;
+    limit        = 400000;
+    if (prog.base_offset != 0) unaligned_starts++;
+
+    prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
+    prog_len    <= PROG_LEN_W'(4 * prog.length_words);
+    start_level <= slow_commit ? '1 : LEVEL_W'(prog.start_level);
+
+    forever begin
+      // Inputs of this cycle
+      if (slow_commit && cycle >= 1 && commit_count < lines && (cycle % commit_every) == 0) begin
+        commit_count++;
+      end
+      job_start <= (cycle == 0);
+      flush <= (cycle == flush_at);
+      committed <= PROG_LINES_W'(commit_count);
+      run <= run_next;
+      start <= (cycle == start_at);
+      isolated <= (cycle >= 2) && (drain_done < 0);
+      line_valid <= (cycle >= 1) && (flush_at < 0 || cycle < flush_at) && (line_index < lines)
+          && (line_index < commit_count) && ($urandom_range(
+          99
+      ) < line_percent);
+      line_data <= prog.line(line_index, noise);
+      op_ready <= ($urandom_range(3) != 0);
+      wso <= 1'($urandom());
+      wpo <= $urandom();
+      occ_ack <= ack_next;
+      @(posedge clk);
+
+      // Record the cycle
+      now               = '0;
+      now.job_start     = job_start;
+      now.run           = run;
+      now.start         = start;
+      now.isolated      = isolated;
+      now.release_pulse = release_pulse;
+      now.wso           = wso;
+      now.wpo           = wpo;
+      now.ack           = occ_ack;
+      now.wrck          = wrck;
+      now.selectwir     = selectwir;
+      now.shiftwr       = shiftwr;
+      now.capturewr     = capturewr;
+      now.updatewr      = updatewr;
+      now.wsi           = wsi;
+      now.wpi           = wpi;
+      now.beat_valid    = beat_valid;
+      now.beat          = beat;
+      now.cap_start     = cap_start;
+      now.cap_pulses    = cap_pulses;
+      now.cap_spacing   = cap_spacing;
+      now.cap_los       = cap_los;
+      now.cap_window    = cap_window;
+      now.occ_req       = occ_req;
+      now.occ_pulses    = occ_pulses;
+      now.occ_spacing   = occ_spacing;
+      now.occ_los       = occ_los;
+      now.timeout       = cap_timeout;
+      now.cap_idle      = cap_idle;
+      now.end_pulse     = port_end;
+      now.abort_pulse   = port_abort;
+      now.abort_cause   = port_abort_cause;
+      now.bwait         = bwait_count;
+      trace.push_back(now);
+      committed_at.push_back(commit_count);
+
+      // Transfers at this edge
+      if (line_valid && line_ready) line_index++;
+      if (step_valid && step_ready) popped_steps.push_back(step);
+      if (rec_valid && rec_ready) popped_recs.push_back(rec);
+      if (op_valid && op_ready) taken_ops.push_back(op);
+      if (release_pulse) releases.push_back(cycle);
+
+      // Dispatch once the interpreter is ready, as the isolation controller does
+      if (start_at < 0 && interp_ready && cycle >= 3) begin
+        start_at = cycle + 2 + $urandom_range(3);
+      end
+
+      // Clock controller
+      if (!occ_busy && occ_req) begin
+        occ_busy = 1'b1;
+        ack_rise = cycle + ((occ_index < prog.occ_delay.size()) ? prog.occ_delay[occ_index] : 2);
+        ack_fall = ack_rise + ((occ_index < prog.occ_hold.size()) ? prog.occ_hold[occ_index] : 2);
+        occ_index++;
+      end
+      ack_next = occ_busy && cycle + 1 >= ack_rise && cycle + 1 < ack_fall;
+      if (occ_busy && cycle + 1 >= ack_fall && !occ_req) occ_busy = 1'b0;
+
+      // Run from start until an end, abort or timeout
+      if (cycle + 1 == start_at) begin
+        run_next = 1'b1;
+      end else if (run_next && (port_end || port_abort || cap_timeout || cycle >= limit)) begin
+        run_next = 1'b0;
+        flush_at = cycle + 1;
+      end
+      if (run_low < 0 && start_at >= 0 && cycle >= start_at && !run) run_low = cycle;
+      if (run_low >= 0 && drain_done < 0 && cap_idle && cycle >= run_low + 3) drain_done = cycle;
+      cycle++;
+      if (drain_done >= 0 && cycle >= drain_done + 3) break;
+      if (cycle > limit) begin
+        stream_fail($sformatf("%s: no end by cycle %0d", name, cycle));
+        break;
+      end
+    end
+
+    // Streams against the expansion
+    foreach (popped_steps[i]) begin
+      if (i >= prog.steps.size()) begin
+        stream_fail($sformatf("%s: step %0d popped beyond the program", name, i));
+        break;
+      end
+      if (!same_step(popped_steps[i], prog.steps[i])) begin
+        stream_fail($sformatf(
+                    "%s: step %0d is %s, expected %s",
+                    name,
+                    i,
+                    popped_steps[i].kind.name(),
+                    prog.steps[i].kind.name()
+                    ));
+      end
+      steps_checked++;
+    end
+    // Records queued behind a program error never reach the wrapper, so they are let pass
+    foreach (popped_recs[i]) begin
+      if (i >= prog.recs.size()) begin
+        if (prog.ends) stream_fail($sformatf("%s: record %0d popped beyond the program", name, i));
+        else surplus_recs++;
+        break;
+      end
+      if (!same_rec(popped_recs[i], prog.recs[i], prog.launch[i])) begin
+        stream_fail($sformatf(
+                    "%s: record %0d is %h, expected %h", name, i, popped_recs[i], prog.recs[i]));
+      end
+      recs_checked++;
+    end
+    foreach (taken_ops[i]) begin
+      if (i >= prog.ops.size() || taken_ops[i] !== prog.ops[i]) begin
+        stream_fail($sformatf("%s: op %0d differs", name, i));
+        break;
+      end
+      ops_checked++;
+    end
+
+    // A job that reached END consumed the whole expansion
+    if (prog.ends && trace.size() > 0) begin
+      if (popped_steps.size() != prog.steps.size() || popped_recs.size() != prog.recs.size()
+          || taken_ops.size() != prog.ops.size() || releases.size() != prog.patterns_run) begin
+        stream_fail($sformatf(
+                    "%s: took %0d/%0d steps, %0d/%0d records, %0d/%0d ops, %0d/%0d releases",
+                    name,
+                    popped_steps.size(),
+                    prog.steps.size(),
+                    popped_recs.size(),
+                    prog.recs.size(),
+                    taken_ops.size(),
+                    prog.ops.size(),
+                    releases.size(),
+                    prog.patterns_run
+                    ));
+      end
+    end
+
+    // Each release only once its start rule holds
+    foreach (releases[k]) begin
+      int first_line;
+      int count_lines;
+      int need;
+      if (k >= prog.pattern_words.size()) break;
+      first_line  = prog.line_of(prog.pattern_words[k]);
+      count_lines = int'(prog.words[prog.pattern_words[k]+1][15:0]);
+      need        = count_lines;
+      if (!slow_commit && prog.start_level < need) need = prog.start_level;
+      if (slow_commit && 63 < need) need = 63;
+      if (lines - first_line < need) need = lines - first_line;
+      if (committed_at[releases[k]] - first_line < need) begin
+        stream_fail(
+            $sformatf(
+            "%s: pattern %0d released with %0d lines committed", name, k, committed_at[releases[k]]
+            ));
+      end
+      releases_checked++;
+    end
+
+    // Program counter of the last instruction
+    if (prog.stop_pc_known) begin
+      if (pc !== 32'(prog.stop_pc)) begin
+        stream_fail($sformatf("%s: pc %0d, expected %0d", name, pc, prog.stop_pc));
+      end
+      pc_checks++;
+    end
+
+    // Wrapper outputs cycle by cycle against the schedule
+    job          = new(name);
+    job.start_at = start_at;
+    foreach (prog.steps[i]) job.add_step(prog.steps[i], 1);
+    foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
+    foreach (releases[i]) job.releases.push_back(releases[i]);
+    model.plan(job);
+    model.check(job, trace);
+    if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
+    if (model.errors + stream_errors != errors_before) job.show();
+    jobs_run++;
+  endtask
+
+  // Records that straddle words and lines, at every width
+  task automatic test_widths();
+    chan_program prog;
+    for (int width = 1; width <= MAX_PORT_W; width++) begin
+      prog = new(4 * (width % 4), 8);
+      add_port(prog, width, 1'b1);
+      prog.misr({$urandom(), $urandom()}, '0);
+      prog.pattern_mark(width);
+      add_shift(prog, 7 + width % 5, 1'b1);
+      prog.capture();
+      prog.idle(4);
+      add_shift(prog, 3 + width % 3, 1'b1);
+      prog.check({$urandom(), $urandom()});
+      prog.finish();
+      prog.seal(prog.words.size());
+      if ((width * 3) % 32 != 0) straddles++;
+      run_program(prog, 1'b0, $sformatf("width %0d", width));
+    end
+  endtask
+
+  // Every illegal form and cuts through every kind of word
+  task automatic test_errors();
+    chan_program prog;
+    int          full;
+    for (int variant = 0; variant < 6; variant++) begin
+      prog = new(4 * (variant % 4), 8);
+      add_port(prog, 4, 1'b1);
+      add_shift(prog, 5, 1'b1);
+      prog.illegal(variant);
+      prog.idle(5);
+      prog.finish();
+      prog.seal(prog.words.size());
+      illegal_seen++;
+      run_program(prog, 1'b0, $sformatf("illegal %0d", variant));
+    end
+    prog = new(8, 8);
+    add_port(prog, 3, 1'b1);
+    prog.pattern_mark(1);
+    add_shift(prog, 9, 1'b1);
+    prog.atspeed(2, 1'b1, 3, 8, $urandom(), 2, 2);
+    prog.check({$urandom(), $urandom()});
+    prog.finish();
+    full = prog.words.size();
+    for (int cut = 1; cut < full; cut++) begin
+      prog.seal(cut);
+      run_program(prog, 1'b0, $sformatf("cut at word %0d", cut));
+    end
+  endtask
+
+  initial begin
+    string test_name;
+    int    programs;
+    bit    covered;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("JOBS=%d", programs)) programs = 200;
+    model            = new();
+    jobs_run         = 0;
+    stream_errors    = 0;
+    steps_checked    = 0;
+    recs_checked     = 0;
+    ops_checked      = 0;
+    releases_checked = 0;
+    straddles        = 0;
+    unaligned_starts = 0;
+    length_errors    = 0;
+    illegal_seen     = 0;
+    pc_checks        = 0;
+    surplus_recs     = 0;
+
+    rst_n            = 1'b0;
+    job_start        = 1'b0;
+    flush            = 1'b0;
+    prog_base        = '0;
+    prog_len         = '0;
+    start_level      = '0;
+    line_valid       = 1'b0;
+    line_data        = '0;
+    committed        = '0;
+    op_ready         = 1'b0;
+    run              = 1'b0;
+    start            = 1'b0;
+    isolated         = 1'b0;
+    wso              = 1'b0;
+    wpo              = '0;
+    occ_ack          = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+
+    $display("tb_sgi_chanpath: test %s, MAX_PORT_W %0d", test_name, MAX_PORT_W);
+    if (test_name == "all" || test_name == "widths") begin
+      test_widths();
+      $display("widths: %0d programs so far, %0d errors", jobs_run, model.errors + stream_errors);
+    end
+    if (test_name == "all" || test_name == "errors") begin
+      test_errors();
+      $display("errors: %0d programs so far, %0d errors", jobs_run, model.errors + stream_errors);
+    end
+    if (test_name == "all" || test_name == "random") begin
+      for (int n = 0; n < programs; n++) begin
+        run_program(random_program(n, MAX_PORT_W), $urandom_range(3) == 0, $sformatf("random %0d", n
+                    ));
+        if (n % 50 == 49) begin
+          $display("random: %0d programs so far, %0d errors", jobs_run,
+                   model.errors + stream_errors);
+        end
+      end
+    end
+
+    covered = jobs_run > 0 && model.beats_checked > 0 && steps_checked > 0 && recs_checked > 0;
+    if (test_name == "all" || test_name == "widths") begin
+      for (int w = 1; w <= MAX_PORT_W; w++) covered &= widths_run[w];
+    end
+    if (test_name == "all" || test_name == "random") begin
+      covered &= ops_checked > 50 && releases_checked > 50 && model.ends_seen > 20
+          && unaligned_starts > 10 && model.waits_seen > 0;
+    end
+    if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
+
+    $display(
+        "tb_sgi_chanpath: %0d programs, %0d cycles, %0d beats, %0d steps, %0d records, %0d ops",
+        jobs_run, model.cycles_checked, model.beats_checked, steps_checked, recs_checked,
+        ops_checked);
+    $display(
+        "tb_sgi_chanpath: %0d releases, %0d ends, %0d program errors, %0d underruns, %0d wait cycles, %0d pc checks",
+        releases_checked, model.ends_seen, model.errors_seen, model.underruns_seen,
+        model.waits_seen, pc_checks);
+    $display("tb_sgi_chanpath: %0d jobs popped a record past a program error", surplus_recs);
+    if (!covered) $error("too little seen for a verdict");
+    if (model.errors == 0 && stream_errors == 0 && covered) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d model errors, %0d stream errors", model.errors, stream_errors);
+    end
+    $finish;
+  end
+
+endmodule

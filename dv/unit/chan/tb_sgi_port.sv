@@ -1,0 +1,925 @@
+// Port engine and capture sequencer testbench
+
+module tb_sgi_port;
+  import sgi_pkg::*;
+
+  `include "port_model.svh"
+
+  localparam int unsigned MAX_CYCLES = 4_000_000;
+
+  // Random job shape
+  class port_knobs;
+    rand int unsigned steps;
+    rand int unsigned shift_weight;
+    rand int unsigned capture_weight;
+    rand int unsigned update_weight;
+    rand int unsigned idle_weight;
+    rand int unsigned atspeed_weight;
+    rand int unsigned boundary_weight;
+    rand int unsigned parallel_percent;
+    rand int unsigned change_percent;
+    rand int unsigned max_divide;
+    rand int unsigned max_count;
+    rand int unsigned late_release;
+
+    constraint c_steps {steps inside {[3 : 30]};}
+    constraint c_weights {
+      shift_weight inside {[10 : 50]};
+      capture_weight inside {[0 : 15]};
+      update_weight inside {[0 : 15]};
+      idle_weight inside {[0 : 20]};
+      atspeed_weight inside {[0 : 15]};
+      boundary_weight inside {[0 : 20]};
+    }
+    constraint c_port {
+      parallel_percent inside {[0 : 100]};
+      change_percent inside {[0 : 60]};
+      max_divide inside {[2 : 16]};
+      max_divide dist {
+        [2 :  4] :/ 2,
+        [5 : 16] :/ 1
+      };
+      max_count inside {[1 : 24]};
+    }
+    constraint c_release {late_release inside {[0 : 40]};}
+  endclass
+
+  logic                   clk;
+  logic                   rst_n;
+  logic                   job_start;
+  logic                   run;
+  logic                   start;
+  logic                   isolated;
+  logic                   step_valid;
+  step_t                  step;
+  logic                   step_ready;
+  logic                   rec_valid;
+  record_t                rec;
+  logic                   rec_ready;
+  logic                   release_pulse;
+  logic                   wrck;
+  logic                   selectwir;
+  logic                   shiftwr;
+  logic                   capturewr;
+  logic                   updatewr;
+  logic                   wsi;
+  logic                   wso;
+  logic    [  PORT_W-1:0] wpi;
+  logic    [  PORT_W-1:0] wpo;
+  logic                   beat_valid;
+  beat_t                  beat;
+  logic                   cap_start;
+  logic    [         1:0] cap_pulses;
+  logic    [         7:0] cap_spacing;
+  logic                   cap_los;
+  logic    [WINDOW_W-1:0] cap_window;
+  logic                   port_end;
+  logic                   port_abort;
+  cause_e                 port_abort_cause;
+  logic    [ COUNT_W-1:0] bwait_count;
+  logic                   occ_req;
+  logic                   occ_ack;
+  logic    [         1:0] occ_pulses;
+  logic    [         7:0] occ_spacing;
+  logic                   occ_los;
+  logic                   cap_timeout;
+  logic                   cap_idle;
+
+  sgi_wport u_wport (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_start_i      (job_start),
+      .run_i            (run),
+      .start_i          (start),
+      .isolated_i       (isolated),
+      .step_valid_i     (step_valid),
+      .step_i           (step),
+      .step_ready_o     (step_ready),
+      .rec_valid_i      (rec_valid),
+      .rec_i            (rec),
+      .rec_ready_o      (rec_ready),
+      .pattern_release_i(release_pulse),
+      .wrck_o           (wrck),
+      .selectwir_o      (selectwir),
+      .shiftwr_o        (shiftwr),
+      .capturewr_o      (capturewr),
+      .updatewr_o       (updatewr),
+      .wsi_o            (wsi),
+      .wso_i            (wso),
+      .wpi_o            (wpi),
+      .wpo_i            (wpo),
+      .beat_valid_o     (beat_valid),
+      .beat_o           (beat),
+      .cap_start_o      (cap_start),
+      .cap_pulses_o     (cap_pulses),
+      .cap_spacing_o    (cap_spacing),
+      .cap_los_o        (cap_los),
+      .cap_window_o     (cap_window),
+      .end_o            (port_end),
+      .abort_o          (port_abort),
+      .abort_cause_o    (port_abort_cause),
+      .bwait_count_o    (bwait_count)
+  );
+
+  sgi_capseq u_capseq (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .isolated_i   (isolated),
+      .run_i        (run),
+      .start_i      (cap_start),
+      .pulses_i     (cap_pulses),
+      .spacing_i    (cap_spacing),
+      .los_i        (cap_los),
+      .window_i     (cap_window),
+      .occ_req_o    (occ_req),
+      .occ_ack_i    (occ_ack),
+      .occ_pulses_o (occ_pulses),
+      .occ_spacing_o(occ_spacing),
+      .occ_los_o    (occ_los),
+      .timeout_o    (cap_timeout),
+      .idle_o       (cap_idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Stop a run that hangs
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+  end
+
+  port_model   model;
+  int unsigned jobs_run;
+  int unsigned wrapper_errors;
+
+  // Step and record builders
+  // Widths above the build's lanes are cut to MAX_PORT_W
+  function automatic port_cfg_t make_cfg(bit parallel, int width, int divide, bit select_wir);
+    port_cfg_t cfg;
+    cfg.parallel   = parallel;
+    cfg.width      = WIDTH_W'(!parallel ? 1 : (width > MAX_PORT_W) ? MAX_PORT_W : width);
+    cfg.div        = DIV_W'(divide);
+    cfg.select_wir = select_wir;
+    return cfg;
+  endfunction
+
+  function automatic step_t make_step(step_kind_e kind, port_cfg_t cfg, int count = 1,
+                                      int pattern = 0);
+    step_t result;
+    result         = '0;
+    result.kind    = kind;
+    result.port    = cfg;
+    result.count   = SHIFT_COUNT_W'(count);
+    result.pattern = PATTERN_W'(pattern);
+    result.error   = CAUSE_DONE;
+    return result;
+  endfunction
+
+  function automatic step_t make_shift(port_cfg_t cfg, int count, bit respond, int pattern);
+    step_t result;
+    result         = make_step(STEP_SHIFT, cfg, count, pattern);
+    result.respond = respond;
+    return result;
+  endfunction
+
+  function automatic step_t make_atspeed(port_cfg_t cfg, int window, bit los, int pulses,
+                                         int spacing, int pattern);
+    step_t result;
+    result         = make_step(STEP_ATSPEED, cfg, 1, pattern);
+    result.window  = WINDOW_W'(window);
+    result.los     = los;
+    result.pulses  = 2'(pulses);
+    result.spacing = 8'(spacing);
+    return result;
+  endfunction
+
+  function automatic step_t make_error(port_cfg_t cfg, cause_e cause);
+    step_t result;
+    result       = make_step(STEP_ERROR, cfg);
+    result.error = cause;
+    return result;
+  endfunction
+
+  function automatic port_cfg_t random_cfg(int parallel_percent, int max_divide);
+    bit parallel;
+    parallel = ($urandom_range(99) < parallel_percent);
+    return make_cfg(
+        parallel,
+        $urandom_range(
+            MAX_PORT_W, 1
+        ),
+        $urandom_range(
+            max_divide, 2
+        ),
+        1'($urandom_range(
+            3) == 0)
+    );
+  endfunction
+
+  // One record: fills, masks of every mode, lanes above the width masked
+  function automatic record_t random_rec(port_cfg_t cfg, int mask_mode, bit expect_valid);
+    record_t              result;
+    logic    [PORT_W-1:0] lanes;
+    lanes               = port_lanes(cfg.width);
+    result.stim         = $urandom() & lanes;
+    result.expect_bits  = $urandom() & lanes;
+    result.expect_valid = expect_valid;
+    case (mask_mode)
+      0: result.mask = '0;
+      1: result.mask = 32'h0000_f0f0;
+      2: result.mask = $urandom();
+      default: result.mask = '1;
+    endcase
+    result.mask |= ~lanes;
+    return result;
+  endfunction
+
+  function automatic void add_shift(port_job job, port_cfg_t cfg, int count, bit respond,
+                                    int pattern);
+    int mask_mode;
+    bit expect_valid;
+    bit fill;
+    record_t fill_rec;
+    mask_mode    = $urandom_range(3);
+    expect_valid = $urandom_range(1);
+    fill         = ($urandom_range(4) == 0);
+    fill_rec     = random_rec(cfg, mask_mode, expect_valid);
+    job.add_step(make_shift(cfg, count, respond, pattern));
+    for (int i = 0; i < count; i++) begin
+      job.add_rec(fill ? fill_rec : random_rec(
+                  cfg, (mask_mode == 2) ? $urandom_range(3) : mask_mode, expect_valid));
+    end
+  endfunction
+
+  function automatic void add_atspeed(port_job job, port_cfg_t cfg, int window, bit los, int delay,
+                                      int hold, int pattern);
+    job.add_step(make_atspeed(cfg, window, los, $urandom_range(3), $urandom_range(255), pattern));
+    if (los) begin
+      job.add_rec(random_rec(cfg, 0, 1'b0));
+    end
+    job.occ_delay.push_back(delay);
+    job.occ_hold.push_back(hold);
+  endfunction
+
+  // Run one job as the channel would: PREP, RUN, DRAIN, RELEASE
+  task automatic run_job(port_job job);
+    port_cycle_t trace              [$];
+    port_cycle_t now;
+    int          cycle;
+    int          step_index;
+    int          rec_index;
+    int          release_index;
+    int          occ_index;
+    int          ack_rise;
+    int          ack_fall;
+    bit          occ_busy;
+    bit          run_next;
+    bit          dispatch_cancelled;
+    bit          iso_next;
+    bit          ack_next;
+    int          run_low;
+    int          drain_done;
+    int          limit;
+    port_wrapper wrapper;
+    int          bad;
+    int          errors_before;
+
+    errors_before = model.errors;
+
+    // Make pushes monotone, as a queue delivers them
+    for (int i = 1; i < job.step_push.size(); i++) begin
+      if (job.step_push[i] < job.step_push[i-1]) job.step_push[i] = job.step_push[i-1];
+    end
+    for (int i = 1; i < job.rec_push.size(); i++) begin
+      if (job.rec_push[i] < job.rec_push[i-1]) job.rec_push[i] = job.rec_push[i-1];
+    end
+
+    model.plan(job);
+    limit              = model.budget(job);
+    cycle              = 0;
+    step_index         = 0;
+    rec_index          = 0;
+    release_index      = 0;
+    occ_index          = 0;
+    occ_busy           = 1'b0;
+    ack_rise           = -1;
+    ack_fall           = -1;
+    run_next           = 1'b0;
+    iso_next           = 1'b0;
+    ack_next           = (job.ack_high_until >= 0);
+    run_low            = -1;
+    drain_done         = -1;
+    dispatch_cancelled = 1'b0;
+
+    forever begin
+      // Inputs of this cycle
+      job_start <= (cycle == 0);
+      start <= (cycle == job.start_at) && !dispatch_cancelled;
+      run <= run_next;
+      isolated <= iso_next;
+      release_pulse <= (release_index < job.releases.size())
+                       && (job.releases[release_index] == cycle);
+      step_valid    <= (run_low < 0 || cycle <= run_low) && (step_index < job.steps.size())
+                       && (job.step_push[step_index] <= cycle);
+      step <= (step_index < job.steps.size()) ? job.steps[step_index] : '0;
+      rec_valid     <= (run_low < 0 || cycle <= run_low) && (rec_index < job.recs.size())
+                       && (job.rec_push[rec_index] <= cycle);
+      rec <= (rec_index < job.recs.size()) ? job.recs[rec_index] : '0;
+      wso <= 1'($urandom());
+      wpo <= $urandom();
+      occ_ack <= ack_next;
+      @(posedge clk);
+
+      // Record the cycle
+      now.job_start     = job_start;
+      now.run           = run;
+      now.start         = start;
+      now.isolated      = isolated;
+      now.release_pulse = release_pulse;
+      now.wso           = wso;
+      now.wpo           = wpo;
+      now.ack           = occ_ack;
+      now.wrck          = wrck;
+      now.selectwir     = selectwir;
+      now.shiftwr       = shiftwr;
+      now.capturewr     = capturewr;
+      now.updatewr      = updatewr;
+      now.wsi           = wsi;
+      now.wpi           = wpi;
+      now.beat_valid    = beat_valid;
+      now.beat          = beat;
+      now.cap_start     = cap_start;
+      now.cap_pulses    = cap_pulses;
+      now.cap_spacing   = cap_spacing;
+      now.cap_los       = cap_los;
+      now.cap_window    = cap_window;
+      now.occ_req       = occ_req;
+      now.occ_pulses    = occ_pulses;
+      now.occ_spacing   = occ_spacing;
+      now.occ_los       = occ_los;
+      now.timeout       = cap_timeout;
+      now.cap_idle      = cap_idle;
+      now.end_pulse     = port_end;
+      now.abort_pulse   = port_abort;
+      now.abort_cause   = port_abort_cause;
+      now.bwait         = bwait_count;
+      trace.push_back(now);
+
+      // Transfers at this edge
+      if (step_valid && step_ready) step_index++;
+      if (rec_valid && rec_ready) rec_index++;
+      if (release_pulse) release_index++;
+
+      // Clock controller: answer each request after its delay
+      if (!occ_busy && occ_req) begin
+        occ_busy = 1'b1;
+        ack_rise = cycle + ((occ_index < job.occ_delay.size()) ? job.occ_delay[occ_index] : 2);
+        ack_fall = ack_rise + ((occ_index < job.occ_hold.size()) ? job.occ_hold[occ_index] : 2);
+        occ_index++;
+      end
+      ack_next = (occ_busy && cycle + 1 >= ack_rise && cycle + 1 < ack_fall)
+              || (cycle + 1 <= job.ack_high_until);
+      if (occ_busy && cycle + 1 >= ack_fall && !occ_req) begin
+        occ_busy = 1'b0;
+      end
+
+      // Isolation controller: run from start until an end, abort or timeout
+      // An abort before dispatch means the job never runs
+      if (job.abort_at >= 0 && cycle >= job.abort_at && cycle < job.start_at) begin
+        dispatch_cancelled = 1'b1;
+      end
+      if (cycle + 1 == job.start_at && !dispatch_cancelled) begin
+        run_next = 1'b1;
+      end else if (run_next && (port_end || port_abort || cap_timeout || cycle == job.abort_at
+                                || cycle == job.iso_drop_at + 1 || cycle >= limit)) begin
+        run_next = 1'b0;
+      end
+      if (run_low < 0 && cycle >= job.start_at && !run) begin
+        run_low = cycle;
+      end
+      if (cycle >= limit && run_low < 0 && job.abort_at < 0) begin
+        $error("%s: no end by cycle %0d", job.name, cycle);
+        model.errors++;
+      end
+      iso_next = (cycle + 1 >= 2) && !(job.iso_drop_at >= 0 && cycle + 1 >= job.iso_drop_at)
+              && !(drain_done >= 0);
+      if (run_low >= 0 && drain_done < 0 && cap_idle && cycle >= run_low + 3) begin
+        drain_done = cycle;
+      end
+      cycle++;
+      if (drain_done >= 0 && cycle >= drain_done + 3) begin
+        break;
+      end
+      if (cycle > limit + 20000) begin
+        $error("%s: drain never finished", job.name);
+        model.errors++;
+        break;
+      end
+    end
+
+    errors_before = model.errors;
+    model.check(job, trace);
+    if (model.errors != errors_before) begin
+      job.show();
+    end
+
+    // Wrapper view of a job that ran to END with isolation held
+    if (model.stop_is_end && run_low >= model.stop_at
+        && (job.iso_drop_at < 0 || job.iso_drop_at > model.stop_at)) begin
+      wrapper = new(job.wir_length);
+      wrapper.watch(trace);
+      bad = wrapper.compare(model.stims, job.name);
+      if (job.wir_length > 0 && wrapper.wir !== job.wir_expect) begin
+        $error("%s: WIR holds %h, expected %h", job.name, wrapper.wir, job.wir_expect);
+        bad++;
+      end
+      if (bad != 0) begin
+        job.show();
+      end
+      wrapper_errors += bad;
+      model.wrapper_checks++;
+    end
+    jobs_run++;
+  endtask
+
+  // Every divide with every step kind, serial and parallel
+  task automatic test_divides();
+    port_job   job;
+    port_cfg_t cfg;
+    for (int divide = 2; divide <= 16; divide++) begin
+      for (int parallel = 0; parallel < 2; parallel++) begin
+        job = new($sformatf("divide %0d parallel %0d", divide, parallel));
+        cfg = make_cfg(parallel, 5, divide, 1'b0);
+        job.add_step(make_step(STEP_IDLE, cfg, 3));
+        add_shift(job, cfg, 3, 1'b1, 0);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        job.add_step(make_step(STEP_UPDATE, cfg));
+        add_atspeed(job, cfg, 6 + divide, 1'b0, 2, 2, 0);
+        add_atspeed(job, cfg, 5, 1'b1, 1, 3, 0);
+        cfg.select_wir = 1'b1;
+        add_shift(job, cfg, 2, 1'b0, 0);
+        job.add_step(make_step(STEP_UPDATE, cfg));
+        cfg.select_wir = 1'b0;
+        job.add_step(make_step(STEP_IDLE, cfg, 1));
+        add_shift(job, cfg, 4, 1'b1, 0);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        job.add_step(make_step(STEP_END, cfg));
+        run_job(job);
+      end
+    end
+  endtask
+
+  // Every port width, with chains that do not fill the last period
+  task automatic test_widths();
+    port_job   job;
+    port_cfg_t cfg;
+    for (int width = 1; width <= MAX_PORT_W; width++) begin
+      job = new($sformatf("width %0d", width));
+      cfg = make_cfg(1'b1, width, $urandom_range(6, 2), 1'b0);
+      add_shift(job, cfg, $urandom_range(7, 1), 1'b1, width);
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      add_shift(job, cfg, $urandom_range(5, 1), 1'b1, width);
+      cfg = make_cfg(1'b0, 1, $urandom_range(5, 2), 1'b0);
+      add_shift(job, cfg, 3, 1'b1, width);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+    end
+  endtask
+
+  // WIR loads with core-specific opcodes, then a data shift
+  task automatic test_wir();
+    port_job          job;
+    port_cfg_t        cfg;
+    int               lengths [5] = '{3, 5, 8, 12, 31};
+    logic      [31:0] opcode;
+    record_t          bit_rec;
+    foreach (lengths[i]) begin
+      opcode = $urandom() & ((32'd1 << lengths[i]) - 1);
+      job = new($sformatf("wir length %0d opcode %h", lengths[i], opcode));
+      job.wir_length = lengths[i];
+      job.wir_expect = opcode;
+      cfg = make_cfg(1'b0, 1, 2 + i * 3, 1'b1);
+      job.add_step(make_step(STEP_SHIFT, cfg, lengths[i]));
+      for (int b = 0; b < lengths[i]; b++) begin
+        bit_rec         = '0;
+        bit_rec.stim[0] = opcode[b];
+        bit_rec.mask    = '1;
+        job.add_rec(bit_rec);
+      end
+      job.add_step(make_step(STEP_UPDATE, cfg));
+      cfg.select_wir = 1'b0;
+      cfg.parallel   = 1'b1;
+      cfg.width      = WIDTH_W'(lengths[i] % MAX_PORT_W + 1);
+      add_shift(job, cfg, 6, 1'b1, 1);
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      add_shift(job, cfg, 6, 1'b1, 1);
+      job.add_step(make_step(STEP_UPDATE, cfg));
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+    end
+  endtask
+
+  // Boundaries: credited, late, never released, and a step that arrives late
+  task automatic test_boundaries();
+    port_job   job;
+    port_cfg_t cfg;
+    int        late[6] = '{0, 1, 2, 3, 9, 40};
+    cfg = make_cfg(1'b1, 4, 3, 1'b0);
+
+    // First entry a boundary, released before start
+    job = new("boundary at start");
+    job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 7));
+    add_shift(job, cfg, 4, 1'b1, 7);
+    job.add_step(make_step(STEP_END, cfg));
+    job.releases.push_back(4);
+    run_job(job);
+
+    // A boundary whose release comes around the time it is reached
+    foreach (late[i]) begin
+      job = new($sformatf("boundary release late by %0d", late[i]));
+      job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 1));
+      add_shift(job, cfg, 3, 1'b1, 1);
+      job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 2));
+      add_shift(job, cfg, 2, 1'b1, 2);
+      job.add_step(make_step(STEP_IDLE, cfg, 1));
+      job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 3));
+      job.add_step(make_step(STEP_IDLE, cfg, 2));
+      job.add_step(make_step(STEP_END, cfg));
+      job.releases.push_back(3);
+      job.releases.push_back(job.start_at + 3 + 9 - 3 + late[i]);
+      job.releases.push_back(job.start_at + 3 + 9 + 6 + late[i] + 1 - 3 + late[i]);
+      run_job(job);
+    end
+
+    // Two boundaries in a row behind a long step
+    job = new("two boundaries");
+    job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 1));
+    add_shift(job, cfg, 5, 1'b1, 1);
+    job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 2));
+    job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 3));
+    add_shift(job, cfg, 2, 1'b1, 3);
+    job.add_step(make_step(STEP_END, cfg));
+    job.releases.push_back(2);
+    job.releases.push_back(5);
+    job.releases.push_back(6);
+    run_job(job);
+
+    // The step after a credited boundary is decoded late
+    foreach (late[i]) begin
+      job = new($sformatf("step after boundary late by %0d", late[i]));
+      add_shift(job, cfg, 2, 1'b0, 0);
+      job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 4));
+      job.add_step(make_step(STEP_CAPTURE, cfg), job.start_at + 3 + 6 - 2 + late[i]);
+      job.add_step(make_step(STEP_END, cfg), job.start_at + 3 + 6 - 2 + late[i]);
+      job.releases.push_back(5);
+      run_job(job);
+    end
+
+    // A boundary that is never released, ended by a host abort
+    job = new("boundary never released");
+    add_shift(job, cfg, 2, 1'b1, 0);
+    job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 9));
+    add_shift(job, cfg, 2, 1'b1, 9);
+    job.add_step(make_step(STEP_END, cfg));
+    job.abort_at = job.start_at + 60;
+    run_job(job);
+  endtask
+
+  // Missing steps and records inside a pattern
+  task automatic test_underrun();
+    port_job   job;
+    port_cfg_t cfg;
+    int        near[5] = '{-4, -3, -2, -1, 0};
+    cfg = make_cfg(1'b0, 1, 4, 1'b0);
+
+    // The queue runs dry after a step
+    job = new("step missing");
+    add_shift(job, cfg, 3, 1'b1, 0);
+    job.add_step(make_step(STEP_IDLE, cfg, 5));
+    run_job(job);
+
+    // A step decoded around the cycle it is due
+    foreach (near[i]) begin
+      job = new($sformatf("step pushed %0d from due", near[i]));
+      add_shift(job, cfg, 3, 1'b1, 0);
+      job.add_step(make_step(STEP_CAPTURE, cfg), job.start_at + 3 + 12 + near[i]);
+      job.add_step(make_step(STEP_END, cfg), job.start_at + 3 + 12 + near[i]);
+      run_job(job);
+    end
+
+    // A record arriving around its period
+    foreach (near[i]) begin
+      job = new($sformatf("record pushed %0d from due", near[i]));
+      add_shift(job, cfg, 4, 1'b1, 0);
+      job.rec_push[2] = job.start_at + 3 + 8 + near[i];
+      job.rec_push[3] = job.rec_push[2];
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+    end
+
+    // The launch record of an LOS capture is missing
+    job = new("launch record missing");
+    add_shift(job, cfg, 2, 1'b0, 0);
+    job.add_step(make_atspeed(cfg, 8, 1'b1, 0, 3, 0));
+    job.occ_delay.push_back(2);
+    job.occ_hold.push_back(2);
+    job.add_step(make_step(STEP_END, cfg));
+    run_job(job);
+
+    // Program errors take effect where the instruction would have run
+    job = new("illegal instruction");
+    add_shift(job, cfg, 2, 1'b1, 0);
+    job.add_step(make_error(cfg, CAUSE_ILLEGAL_INSTR));
+    run_job(job);
+    job = new("length error");
+    job.add_step(make_step(STEP_IDLE, cfg, 4));
+    job.add_step(make_error(cfg, CAUSE_LENGTH_ERROR));
+    run_job(job);
+  endtask
+
+  // Host aborts at every cycle of a short job, and isolation loss
+  task automatic test_aborts();
+    port_job   job;
+    port_cfg_t cfg;
+    for (int at = 8; at < 60; at++) begin
+      job = new($sformatf("host abort at %0d", at));
+      cfg = make_cfg(at % 2, 3, 3, 1'b0);
+      add_shift(job, cfg, 3, 1'b1, 0);
+      cfg.select_wir = 1'b1;
+      job.add_step(make_step(STEP_UPDATE, cfg));
+      add_atspeed(job, cfg, 7, at % 3 == 0, 3, 2, 0);
+      cfg.select_wir = 1'b0;
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      add_shift(job, cfg, 2, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      job.abort_at = at;
+      run_job(job);
+    end
+    for (int at = 14; at < 40; at += 3) begin
+      job = new($sformatf("isolation lost at %0d", at));
+      cfg = make_cfg(1'b1, 8, 4, 1'b1);
+      add_shift(job, cfg, 4, 1'b1, 0);
+      add_atspeed(job, cfg, 9, 1'b0, 4, 3, 0);
+      job.add_step(make_step(STEP_UPDATE, cfg));
+      job.add_step(make_step(STEP_END, cfg));
+      job.iso_drop_at = at;
+      run_job(job);
+    end
+  endtask
+
+  // Clock controller acknowledge timing around the window
+  task automatic test_occ();
+    port_job   job;
+    port_cfg_t cfg;
+    int        window;
+    cfg = make_cfg(1'b1, 2, 2, 1'b0);
+    for (window = 4; window <= 9; window++) begin
+      for (int delay = 1; delay <= window + 2; delay++) begin
+        for (int hold = 1; hold <= 4; hold++) begin
+          job = new($sformatf("occ window %0d delay %0d hold %0d", window, delay, hold));
+          add_shift(job, cfg, 1, 1'b0, 0);
+          add_atspeed(job, cfg, window, (delay + hold) % 2, delay, hold, 0);
+          add_atspeed(job, cfg, window, 1'b0, 1, 1, 0);
+          job.add_step(make_step(STEP_END, cfg));
+          run_job(job);
+        end
+      end
+    end
+
+    // An acknowledge left high from earlier holds the request back
+    for (int ack_end = 10; ack_end < 24; ack_end += 2) begin
+      job = new($sformatf("occ ack high until %0d", ack_end));
+      job.ack_high_until = ack_end;
+      job.add_step(make_step(STEP_IDLE, cfg, 2));
+      add_atspeed(job, cfg, 6, 1'b0, 1, 1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+    end
+
+    // Ack falls long after the window, so DRAIN waits for it
+    job = new("occ ack falls late");
+    add_atspeed(job, cfg, 4, 1'b1, 2, 30, 0);
+    add_shift(job, cfg, 2, 1'b0, 0);
+    job.add_step(make_step(STEP_END, cfg));
+    run_job(job);
+  endtask
+
+  // Constrained-random jobs
+  task automatic test_random(int count);
+    port_job   job;
+    port_knobs knobs;
+    port_cfg_t cfg;
+    int        total;
+    int        pick;
+    int        estimate;
+    int        pattern;
+    int        last_release;
+    bit        after_boundary;
+    int        length;
+    int        shift_w;
+    int        capture_w;
+    int        update_w;
+    int        idle_w;
+    int        atspeed_w;
+    int        boundary_w;
+    int        release_at;
+    knobs = new();
+    for (int n = 0; n < count; n++) begin
+      if (knobs.randomize() == 0) begin
+        $error("knob randomize failed");
+        model.errors++;
+      end
+      job            = new($sformatf("random %0d", n));
+      job.start_at   = $urandom_range(14, 6);
+      cfg            = random_cfg(knobs.parallel_percent, knobs.max_divide);
+      estimate       = job.start_at + 3;
+      pattern        = 0;
+      last_release   = 1;
+      after_boundary = 1'b0;
+      shift_w        = int'(knobs.shift_weight);
+      capture_w      = int'(knobs.capture_weight);
+      update_w       = int'(knobs.update_weight);
+      idle_w         = int'(knobs.idle_weight);
+      atspeed_w      = int'(knobs.atspeed_weight);
+      boundary_w     = int'(knobs.boundary_weight);
+      total          = shift_w + capture_w + update_w + idle_w + atspeed_w + boundary_w;
+      for (int i = 0; i < int'(knobs.steps); i++) begin
+        if ($urandom_range(99) < knobs.change_percent) begin
+          cfg = random_cfg(knobs.parallel_percent, knobs.max_divide);
+        end
+        pick = int'($urandom_range(total - 1));
+        if (pick < boundary_w && after_boundary) begin
+          pick = boundary_w;
+        end
+        if (pick < boundary_w) begin
+          pattern++;
+          job.add_step(make_step(STEP_BOUNDARY, cfg, 1, pattern));
+          release_at   = estimate - 33 + int'($urandom_range(30 + knobs.late_release));
+          last_release = last_release + 1 + int'($urandom_range(2));
+          if (release_at > last_release) begin
+            last_release = release_at;
+          end
+          job.releases.push_back(last_release);
+          after_boundary = 1'b1;
+          continue;
+        end
+        after_boundary = 1'b0;
+        pick -= boundary_w;
+        if (pick < shift_w) begin
+          length = $urandom_range(knobs.max_count, 1);
+          add_shift(job, cfg, length, $urandom_range(3) != 0, pattern);
+          estimate += length * int'(cfg.div);
+        end else if (pick < shift_w + capture_w) begin
+          job.add_step(make_step(STEP_CAPTURE, cfg, 1, pattern));
+          estimate += int'(cfg.div);
+        end else if (pick < shift_w + capture_w + update_w) begin
+          job.add_step(make_step(STEP_UPDATE, cfg, 1, pattern));
+          estimate += 2 * int'(cfg.div);
+        end else if (pick < shift_w + capture_w + update_w + idle_w) begin
+          length = ($urandom_range(3) == 0) ? 1 : $urandom_range(20, 1);
+          job.add_step(make_step(STEP_IDLE, cfg, length, pattern));
+          estimate += length;
+        end else begin
+          int window;
+          int delay;
+          int hold;
+          window = $urandom_range(24, 4);
+          delay  = $urandom_range(window - 2, 1);
+          hold   = $urandom_range(window - 1 - delay, 1);
+          case ($urandom_range(
+              19
+          ))
+            0: delay = window + $urandom_range(4);
+            1: hold = window;
+            default: ;
+          endcase
+          add_atspeed(job, cfg, window, $urandom_range(1), delay, hold, pattern);
+          estimate += window;
+        end
+      end
+      case ($urandom_range(
+          19
+      ))
+        0: job.add_step(make_error(cfg, CAUSE_ILLEGAL_INSTR));
+        1: job.add_step(make_error(cfg, CAUSE_LENGTH_ERROR));
+        2: if (job.steps[$].kind == STEP_BOUNDARY) job.add_step(make_step(STEP_END, cfg));
+        default: job.add_step(make_step(STEP_END, cfg));
+      endcase
+
+      // Occasional faults: host abort, isolation loss, a late record, stale acknowledge
+      case ($urandom_range(
+          15
+      ))
+        0, 1: job.abort_at = $urandom_range(estimate + 4, job.start_at);
+        2: job.iso_drop_at = $urandom_range(estimate, job.start_at + 3);
+        3:
+        if (job.recs.size() > 0) begin
+          int index;
+          index = $urandom_range(job.recs.size() - 1);
+          job.rec_push[index] = $urandom_range(estimate + 10, job.start_at);
+        end
+        4: job.ack_high_until = $urandom_range(estimate, 2);
+        default: ;
+      endcase
+      run_job(job);
+    end
+  endtask
+
+  initial begin
+    string test_name;
+    int    random_jobs;
+    bit    covered;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("JOBS=%d", random_jobs)) random_jobs = 300;
+    model          = new();
+    jobs_run       = 0;
+    wrapper_errors = 0;
+
+    rst_n          = 1'b0;
+    job_start      = 1'b0;
+    run            = 1'b0;
+    start          = 1'b0;
+    isolated       = 1'b0;
+    step_valid     = 1'b0;
+    step           = '0;
+    rec_valid      = 1'b0;
+    rec            = '0;
+    release_pulse  = 1'b0;
+    wso            = 1'b0;
+    wpo            = '0;
+    occ_ack        = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+
+    $display("tb_sgi_port: test %s, MAX_PORT_W %0d", test_name, MAX_PORT_W);
+    if (test_name == "all" || test_name == "divides") begin
+      test_divides();
+      $display("divides: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "widths") begin
+      test_widths();
+      $display("widths: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "wir") begin
+      test_wir();
+      $display("wir: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "boundaries") begin
+      test_boundaries();
+      $display("boundaries: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "underrun") begin
+      test_underrun();
+      $display("underrun: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "aborts") begin
+      test_aborts();
+      $display("aborts: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "occ") begin
+      test_occ();
+      $display("occ: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "random") begin
+      test_random(random_jobs);
+      $display("random: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+
+    // Require that the checks saw what they are for
+    covered = (jobs_run > 0) && (model.cycles_checked > 0);
+    if (test_name == "all" || test_name == "random") begin
+      covered &= model.beats_checked > 500 && model.ends_seen > 10 && model.windows_checked > 10;
+    end
+    if (test_name == "all" || test_name == "divides") begin
+      for (int d = 2; d <= 16; d++) covered &= model.divides_seen[d];
+    end
+    if (test_name == "all" || test_name == "widths") begin
+      for (int w = 1; w <= MAX_PORT_W; w++) covered &= model.widths_seen[w];
+    end
+    if (test_name == "all" || test_name == "underrun") covered &= model.underruns_seen >= 5;
+    if (test_name == "all" || test_name == "boundaries") covered &= model.waits_seen > 0;
+    if (test_name == "all" || test_name == "occ") covered &= model.timeouts_seen > 10;
+    if (test_name == "all" || test_name == "aborts") covered &= model.parks_seen > 20;
+    if (test_name == "all" || test_name == "wir") covered &= model.wrapper_checks >= 5;
+
+    $display("tb_sgi_port: %0d jobs, %0d cycles, %0d beats, %0d windows, %0d timeouts", jobs_run,
+             model.cycles_checked, model.beats_checked, model.windows_checked, model.timeouts_seen);
+    $display(
+        "tb_sgi_port: %0d ends, %0d program errors, %0d underruns, %0d wait cycles, %0d parks, %0d wrapper checks",
+        model.ends_seen, model.errors_seen, model.underruns_seen, model.waits_seen,
+        model.parks_seen, model.wrapper_checks);
+    if (!covered) begin
+      $error("too little seen for a verdict");
+    end
+    if (model.errors == 0 && wrapper_errors == 0 && covered) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d model errors, %0d wrapper errors", model.errors, wrapper_errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,661 @@
+// Wrapper port engine
+
+`include "sgi_assert.svh"
+
+module sgi_wport
+  import sgi_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Channel control
+    input logic job_start_i,
+    input logic run_i,
+    input logic start_i,
+    input logic isolated_i,
+
+    // Steps and shift records from the interpreter
+    input  logic    step_valid_i,
+    input  step_t   step_i,
+    output logic    step_ready_o,
+    input  logic    rec_valid_i,
+    input  record_t rec_i,
+    output logic    rec_ready_o,
+    input  logic    pattern_release_i,
+
+    // Wrapper
+    output logic              wrck_o,
+    output logic              selectwir_o,
+    output logic              shiftwr_o,
+    output logic              capturewr_o,
+    output logic              updatewr_o,
+    output logic              wsi_o,
+    input  logic              wso_i,
+    output logic [PORT_W-1:0] wpi_o,
+    input  logic [PORT_W-1:0] wpo_i,
+
+    // Sampled responses
+    output logic  beat_valid_o,
+    output beat_t beat_o,
+
+    // At-speed capture
+    output logic                cap_start_o,
+    output logic [         1:0] cap_pulses_o,
+    output logic [         7:0] cap_spacing_o,
+    output logic                cap_los_o,
+    output logic [WINDOW_W-1:0] cap_window_o,
+
+    // Job events
+    output logic                 end_o,
+    output logic                 abort_o,
+    output cause_e               abort_cause_o,
+    output logic   [COUNT_W-1:0] bwait_count_o
+);
+
+  localparam int unsigned CREDIT_W = 8;
+  localparam logic [PORT_W-1:0] PORT_LANES = PORT_W'((64'd1 << MAX_PORT_W) - 64'd1);
+
+  // Sequencer states; the sequencer runs one cycle ahead of the outputs
+  typedef enum logic [3:0] {
+    SEQ_OFF     = 4'd0,
+    SEQ_PRE     = 4'd1,
+    SEQ_SHIFT   = 4'd2,
+    SEQ_CAPTURE = 4'd3,
+    SEQ_UPDATE  = 4'd4,
+    SEQ_IDLE    = 4'd5,
+    SEQ_ATSPEED = 4'd6,
+    SEQ_WAIT    = 4'd7,
+    SEQ_END     = 4'd8,
+    SEQ_ABORT   = 4'd9
+  } seq_e;
+
+  // Intake
+  logic                          active_q;
+  logic                          prestart_q;
+  logic      [     CREDIT_W-1:0] credit_q;
+  logic      [     CREDIT_W-1:0] credit_d;
+  logic      [     CREDIT_W-1:0] pend_q;
+  logic                          next_valid_q;
+  step_t                         next_step_q;
+  logic      [     CREDIT_W-1:0] next_needs_q;
+  logic                          rec_valid_q;
+  record_t                       rec_q;
+  logic                          pop_enable;
+  logic                          head_bound;
+  logic                          head_real;
+  logic                          pop_bound;
+  logic                          pop_real;
+
+  // Step selection
+  logic                          cand_valid;
+  step_t                         cand_step;
+  logic      [     CREDIT_W-1:0] cand_needs;
+  logic                          take;
+  logic                          go;
+  logic                          go_next;
+  logic                          go_head;
+
+  // Sequencer
+  seq_e                          seq_q;
+  seq_e                          seq_d;
+  logic      [        DIV_W-1:0] phase_q;
+  logic      [        DIV_W-1:0] phase_d;
+  logic      [        DIV_W-1:0] low_last_q;
+  logic      [        DIV_W-1:0] low_last_d;
+  logic      [        DIV_W-1:0] phase_last_q;
+  logic      [        DIV_W-1:0] phase_last_d;
+  logic                          high_q;
+  logic                          high_d;
+  logic                          update_q;
+  logic                          update_d;
+  logic                          first_q;
+  logic                          first_d;
+  logic      [SHIFT_COUNT_W-1:0] remain_q;
+  logic      [SHIFT_COUNT_W-1:0] remain_d;
+  logic      [SHIFT_COUNT_W-1:0] position_q;
+  logic      [SHIFT_COUNT_W-1:0] position_d;
+  port_cfg_t                     cfg_q;
+  port_cfg_t                     cfg_d;
+  logic                          respond_q;
+  logic                          respond_d;
+  logic                          los_q;
+  logic                          los_d;
+  logic      [    PATTERN_W-1:0] pattern_q;
+  logic      [    PATTERN_W-1:0] pattern_d;
+  cause_e                        cause_q;
+  cause_e                        cause_d;
+  logic      [        DIV_W-1:0] cand_div_last;
+  logic                          wrck_step;
+  logic                          timed_step;
+  logic                          period_end;
+  logic                          low_end;
+  logic                          remain_one;
+  logic                          step_done;
+  logic                          need_rec;
+  logic                          rec_missing;
+  logic                          load_stim;
+  logic                          stopping;
+
+  // Output stage
+  logic                          park;
+  logic                          select_value_q;
+  logic                          select_value_d;
+  logic                          wrck_q;
+  logic                          selectwir_q;
+  logic                          shiftwr_q;
+  logic                          capturewr_q;
+  logic                          updatewr_q;
+  logic                          wsi_q;
+  logic      [       PORT_W-1:0] wpi_q;
+  logic                          sample_q;
+  logic                          wait_q;
+  logic                          end_q;
+  logic                          abort_q;
+  cause_e                        abort_cause_q;
+  logic                          phase_start_q;
+  logic                          free_q;
+  logic      [       PORT_W-1:0] lane_enable;
+
+  // Period record kept for the response beat
+  logic      [       PORT_W-1:0] period_expect_q;
+  logic      [       PORT_W-1:0] period_mask_q;
+  logic                          period_expect_valid_q;
+  logic      [SHIFT_COUNT_W-1:0] period_position_q;
+  logic      [    PATTERN_W-1:0] period_pattern_q;
+  logic                          period_parallel_q;
+  logic      [       PORT_W-1:0] period_lanes_q;
+
+  // Beat, capture start and counters
+  logic                          beat_valid_q;
+  beat_t                         beat_q;
+  logic                          cap_go;
+  logic                          cap_start_q;
+  logic      [              1:0] cap_pulses_q;
+  logic      [              7:0] cap_spacing_q;
+  logic                          cap_los_q;
+  logic      [     WINDOW_W-1:0] cap_window_q;
+  logic      [      COUNT_W-1:0] bwait_q;
+
+  // Classify the queue head. Boundaries are also taken between job start and
+  // run start, so that a program opening with empty patterns starts on time.
+  assign pop_enable = run_i && (active_q || start_i);
+  assign head_bound = step_valid_i && (step_i.kind == STEP_BOUNDARY);
+  assign head_real  = step_valid_i && (step_i.kind != STEP_BOUNDARY);
+
+  // Decode the sequencer position
+  assign wrck_step  = (seq_q == SEQ_SHIFT) || (seq_q == SEQ_CAPTURE) || (seq_q == SEQ_UPDATE);
+  assign timed_step = (seq_q == SEQ_IDLE) || (seq_q == SEQ_ATSPEED);
+  assign period_end = (phase_q == phase_last_q);
+  assign low_end    = (phase_q == low_last_q);
+  assign remain_one = (remain_q == SHIFT_COUNT_W'(1));
+
+  always_comb begin
+    step_done = 1'b0;
+    if (wrck_step) begin
+      step_done = period_end && remain_one;
+    end else if (timed_step) begin
+      step_done = remain_one;
+    end else if ((seq_q == SEQ_PRE) || (seq_q == SEQ_WAIT)) begin
+      step_done = 1'b1;
+    end
+  end
+
+  // Ask for the record of a shift period or of an LOS launch
+  assign need_rec = run_i
+                 && (((seq_q == SEQ_SHIFT) && (phase_q == '0))
+                     || ((seq_q == SEQ_ATSPEED) && first_q && los_q));
+  assign rec_missing = need_rec && !rec_valid_q;
+  assign load_stim = need_rec && rec_valid_q;
+
+  // Pick the next step: the held step, or the queue head when nothing is held
+  assign cand_valid = next_valid_q || head_real;
+  assign cand_step = next_valid_q ? next_step_q : step_i;
+  assign cand_needs = next_valid_q ? next_needs_q : pend_q;
+  assign take = active_q && run_i && step_done;
+  assign go = take && cand_valid && (credit_q >= cand_needs);
+  assign go_next = go && next_valid_q;
+  assign go_head = go && !next_valid_q;
+
+  // Pop boundaries at once; pop a real step when it has a place
+  assign pop_bound = (pop_enable || prestart_q) && head_bound && (pend_q != '1);
+  assign pop_real = pop_enable && head_real && (go_head || !next_valid_q || go_next);
+  assign step_ready_o = pop_bound || pop_real;
+  assign rec_ready_o = pop_enable && rec_valid_i && (!rec_valid_q || load_stim);
+
+  // Count release credits against the boundaries passed
+  assign credit_d = credit_q + CREDIT_W'(pattern_release_i) - (go ? cand_needs : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q     <= '0;
+      pend_q       <= '0;
+      next_valid_q <= 1'b0;
+      next_needs_q <= '0;
+      rec_valid_q  <= 1'b0;
+    end else if (job_start_i) begin
+      credit_q     <= '0;
+      pend_q       <= '0;
+      next_valid_q <= 1'b0;
+      next_needs_q <= '0;
+      rec_valid_q  <= 1'b0;
+    end else begin
+      credit_q <= credit_d;
+
+      // Hold one step ahead, with the boundaries in front of it
+      if (pop_real) begin
+        pend_q <= '0;
+      end else if (pop_bound) begin
+        pend_q <= pend_q + 1'b1;
+      end
+      if (pop_real && !go_head) begin
+        next_valid_q <= 1'b1;
+        next_needs_q <= pend_q;
+      end else if (go_next) begin
+        next_valid_q <= 1'b0;
+      end
+
+      // Hold one record ahead
+      if (rec_ready_o) begin
+        rec_valid_q <= 1'b1;
+      end else if (load_stim) begin
+        rec_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_real && !go_head) begin
+      next_step_q <= step_i;
+    end
+    if (rec_ready_o) begin
+      rec_q <= rec_i;
+    end
+  end
+
+  // Derive the divide limits of the next step
+  assign cand_div_last = cand_step.port.div - 1'b1;
+
+  // Advance the sequencer
+  always_comb begin
+    seq_d        = seq_q;
+    phase_d      = phase_q;
+    low_last_d   = low_last_q;
+    phase_last_d = phase_last_q;
+    high_d       = high_q;
+    update_d     = update_q;
+    first_d      = 1'b0;
+    remain_d     = remain_q;
+    position_d   = position_q;
+    cfg_d        = cfg_q;
+    respond_d    = respond_q;
+    los_d        = los_q;
+    pattern_d    = pattern_q;
+    cause_d      = cause_q;
+
+    // Move within the step
+    if (wrck_step) begin
+      phase_d    = period_end ? '0 : phase_q + 1'b1;
+      high_d     = low_end ? 1'b1 : (period_end ? 1'b0 : high_q);
+      update_d   = (seq_q == SEQ_UPDATE) && (low_end ? !remain_one : update_q);
+      remain_d   = period_end ? remain_q - 1'b1 : remain_q;
+      position_d = period_end ? position_q + 1'b1 : position_q;
+    end else if (timed_step) begin
+      remain_d = remain_q - 1'b1;
+    end else if ((seq_q == SEQ_END) || (seq_q == SEQ_ABORT)) begin
+      seq_d = SEQ_OFF;
+    end
+
+    // Begin the next step, wait at a boundary, or stop for want of a step
+    if (take) begin
+      if (go) begin
+        first_d      = 1'b1;
+        phase_d      = '0;
+        high_d       = 1'b0;
+        update_d     = 1'b0;
+        position_d   = '0;
+        phase_last_d = cand_div_last;
+        low_last_d   = cand_div_last >> 1;
+        cfg_d        = cand_step.port;
+        respond_d    = cand_step.respond;
+        los_d        = cand_step.los;
+        pattern_d    = cand_step.pattern;
+        cause_d      = cand_step.error;
+        remain_d     = cand_step.count;
+        unique case (cand_step.kind)
+          STEP_SHIFT: begin
+            seq_d = SEQ_SHIFT;
+          end
+          STEP_CAPTURE: begin
+            seq_d    = SEQ_CAPTURE;
+            remain_d = SHIFT_COUNT_W'(1);
+          end
+          STEP_UPDATE: begin
+            seq_d    = SEQ_UPDATE;
+            remain_d = SHIFT_COUNT_W'(2);
+          end
+          STEP_IDLE: begin
+            seq_d = SEQ_IDLE;
+          end
+          STEP_ATSPEED: begin
+            seq_d    = SEQ_ATSPEED;
+            remain_d = SHIFT_COUNT_W'(cand_step.window);
+          end
+          STEP_END: begin
+            seq_d = SEQ_END;
+          end
+          STEP_ERROR: begin
+            seq_d = SEQ_ABORT;
+          end
+          default: begin
+            seq_d = SEQ_WAIT;
+          end
+        endcase
+      end else if (cand_valid || (pend_q != '0) || head_bound) begin
+        first_d = (seq_q != SEQ_WAIT);
+        seq_d   = SEQ_WAIT;
+      end else begin
+        seq_d   = SEQ_ABORT;
+        cause_d = CAUSE_UNDERRUN;
+      end
+    end
+
+    // A shift period or launch without its record stops the job; the
+    // output stage reports it in the period's first cycle
+    if (rec_missing) begin
+      seq_d = SEQ_OFF;
+    end
+
+    // Start, park and clear
+    if (start_i && (seq_q == SEQ_OFF)) begin
+      seq_d = SEQ_PRE;
+    end
+    if (!run_i || job_start_i) begin
+      seq_d = SEQ_OFF;
+    end
+  end
+
+  assign stopping = (seq_d == SEQ_END) || (seq_d == SEQ_ABORT) || rec_missing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prestart_q <= 1'b0;
+    end else if (job_start_i) begin
+      prestart_q <= 1'b1;
+    end else if (start_i) begin
+      prestart_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      seq_q        <= SEQ_OFF;
+      phase_q      <= '0;
+      low_last_q   <= '0;
+      phase_last_q <= DIV_W'(1);
+      high_q       <= 1'b0;
+      update_q     <= 1'b0;
+      first_q      <= 1'b0;
+      remain_q     <= '0;
+      position_q   <= '0;
+      cfg_q        <= '0;
+      respond_q    <= 1'b0;
+      los_q        <= 1'b0;
+      pattern_q    <= '0;
+      cause_q      <= CAUSE_DONE;
+    end else begin
+      if (job_start_i || !run_i || stopping) begin
+        active_q <= 1'b0;
+      end else if (start_i) begin
+        active_q <= 1'b1;
+      end
+      seq_q        <= seq_d;
+      phase_q      <= phase_d;
+      low_last_q   <= low_last_d;
+      phase_last_q <= phase_last_d;
+      high_q       <= high_d;
+      update_q     <= update_d;
+      first_q      <= first_d;
+      remain_q     <= remain_d;
+      position_q   <= position_d;
+      cfg_q        <= cfg_d;
+      respond_q    <= respond_d;
+      los_q        <= los_d;
+      pattern_q    <= pattern_d;
+      cause_q      <= cause_d;
+    end
+  end
+
+  // Park on run low, before start and from a stop on
+  assign park = !run_i || rec_missing
+             || (seq_q == SEQ_OFF) || (seq_q == SEQ_END) || (seq_q == SEQ_ABORT);
+
+  // SelectWIR follows the step from its first cycle
+  always_comb begin
+    select_value_d = select_value_q;
+    if (first_q && (wrck_step || timed_step)) begin
+      select_value_d = cfg_q.select_wir;
+    end
+    if (park) begin
+      select_value_d = 1'b0;
+    end
+  end
+
+  // Enable the lanes below the port width
+  always_comb begin
+    for (int unsigned lane = 0; lane < PORT_W; lane++) begin
+      lane_enable[lane] = (lane < 32'(cfg_q.width)) && PORT_LANES[lane];
+    end
+  end
+
+  // Register every wrapper output; strobes also need isolation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_value_q <= 1'b0;
+      wrck_q         <= 1'b0;
+      selectwir_q    <= 1'b0;
+      shiftwr_q      <= 1'b0;
+      capturewr_q    <= 1'b0;
+      updatewr_q     <= 1'b0;
+      wsi_q          <= 1'b0;
+      wpi_q          <= '0;
+      sample_q       <= 1'b0;
+      wait_q         <= 1'b0;
+      end_q          <= 1'b0;
+      abort_q        <= 1'b0;
+      abort_cause_q  <= CAUSE_DONE;
+      phase_start_q  <= 1'b0;
+      free_q         <= 1'b0;
+    end else begin
+      select_value_q <= select_value_d;
+      wrck_q <= !park && isolated_i && wrck_step && high_q;
+      selectwir_q <= isolated_i && select_value_d;
+      shiftwr_q      <= !park && isolated_i
+                     && ((seq_q == SEQ_SHIFT) || ((seq_q == SEQ_ATSPEED) && los_q));
+      capturewr_q    <= !park && isolated_i
+                     && ((seq_q == SEQ_CAPTURE) || ((seq_q == SEQ_ATSPEED) && !los_q));
+      updatewr_q <= !park && isolated_i && (seq_q == SEQ_UPDATE) && update_q;
+
+      // Data lanes
+      if (park) begin
+        wsi_q <= 1'b0;
+        wpi_q <= '0;
+      end else if (load_stim) begin
+        if (cfg_q.parallel) begin
+          wpi_q <= rec_q.stim & PORT_LANES;
+        end else begin
+          wsi_q <= rec_q.stim[0];
+        end
+      end
+
+      sample_q      <= !park && (seq_q == SEQ_SHIFT) && low_end && respond_q;
+      wait_q        <= !park && (seq_q == SEQ_WAIT);
+      end_q         <= run_i && (seq_q == SEQ_END);
+      abort_q       <= run_i && ((seq_q == SEQ_ABORT) || rec_missing);
+      abort_cause_q <= rec_missing ? CAUSE_UNDERRUN : cause_q;
+      phase_start_q <= first_q || (wrck_step && (phase_q == '0));
+      free_q        <= !park && isolated_i && (wrck_step || timed_step || (seq_q == SEQ_WAIT));
+    end
+  end
+
+  // Keep the period's record for its response
+  always_ff @(posedge clk_i) begin
+    if (load_stim && (seq_q == SEQ_SHIFT)) begin
+      period_expect_q       <= rec_q.expect_bits;
+      period_mask_q         <= rec_q.mask;
+      period_expect_valid_q <= rec_q.expect_valid;
+      period_position_q     <= position_q;
+      period_pattern_q      <= pattern_q;
+      period_parallel_q     <= cfg_q.parallel;
+      period_lanes_q        <= lane_enable;
+    end
+  end
+
+  // Sample the response on the edge on which WRCK rises
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= sample_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_q) begin
+      beat_q.resp         <= period_parallel_q ? (wpo_i & period_lanes_q) : PORT_W'(wso_i);
+      beat_q.expect_bits  <= period_expect_q;
+      beat_q.mask         <= period_mask_q;
+      beat_q.expect_valid <= period_expect_valid_q;
+      beat_q.pattern      <= period_pattern_q;
+      beat_q.position     <= period_position_q;
+    end
+  end
+
+  // Announce an at-speed step the cycle before it begins. An LOS step whose
+  // launch record is not at hand now will underrun, so it raises no request.
+  assign cap_go = go && (cand_step.kind == STEP_ATSPEED)
+               && (!cand_step.los || rec_valid_q || rec_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_start_q   <= 1'b0;
+      cap_pulses_q  <= '0;
+      cap_spacing_q <= '0;
+      cap_los_q     <= 1'b0;
+      cap_window_q  <= '0;
+    end else begin
+      cap_start_q <= cap_go;
+      if (cap_go) begin
+        cap_pulses_q  <= cand_step.pulses;
+        cap_spacing_q <= cand_step.spacing;
+        cap_los_q     <= cand_step.los;
+        cap_window_q  <= cand_step.window;
+      end
+    end
+  end
+
+  // Count boundary wait cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bwait_q <= '0;
+    end else if (job_start_i) begin
+      bwait_q <= '0;
+    end else if (wait_q) begin
+      bwait_q <= bwait_q + 1'b1;
+    end
+  end
+
+  assign wrck_o        = wrck_q;
+  assign selectwir_o   = selectwir_q;
+  assign shiftwr_o     = shiftwr_q;
+  assign capturewr_o   = capturewr_q;
+  assign updatewr_o    = updatewr_q;
+  assign wsi_o         = wsi_q;
+  assign wpi_o         = wpi_q;
+  assign beat_valid_o  = beat_valid_q;
+  assign beat_o        = beat_q;
+  assign cap_start_o   = cap_start_q;
+  assign cap_pulses_o  = cap_pulses_q;
+  assign cap_spacing_o = cap_spacing_q;
+  assign cap_los_o     = cap_los_q;
+  assign cap_window_o  = cap_window_q;
+  assign end_o         = end_q;
+  assign abort_o       = abort_q;
+  assign abort_cause_o = abort_cause_q;
+  assign bwait_count_o = bwait_q;
+
+  // Queue handshakes
+  `SGI_ASSERT_KNOWN(step_valid_known_a, step_valid_i)
+  `SGI_ASSERT_KNOWN(rec_valid_known_a, rec_valid_i)
+  `SGI_ASSERT_KNOWN(control_known_a, {job_start_i, run_i, start_i, isolated_i, pattern_release_i})
+  `SGI_ASSERT(step_pop_valid_a, step_ready_o |-> step_valid_i)
+  `SGI_ASSERT(rec_pop_valid_a, rec_ready_o |-> rec_valid_i)
+  `SGI_ASSERT(step_known_a, step_valid_i |-> !$isunknown(step_i.kind))
+  `SGI_ASSERT(no_pop_parked_a, !run_i |-> !rec_ready_o && (!step_ready_o || prestart_q))
+  `SGI_ASSERT(prestart_pop_a, !run_i && step_ready_o |-> step_i.kind == STEP_BOUNDARY)
+  `SGI_ASSERT(credit_no_wrap_a, credit_q != '1)
+  `SGI_ASSERT(next_real_a, next_valid_q |-> next_step_q.kind != STEP_BOUNDARY)
+
+  // Step fields the interpreter guarantees
+  `SGI_ASSERT(
+      step_div_range_a,
+      head_real && (step_i.kind inside {STEP_SHIFT, STEP_CAPTURE, STEP_UPDATE}) |-> (step_i.port.div >= DIV_W'(2)) && (step_i.port.div <= DIV_W'(16)))
+  `SGI_ASSERT(
+      step_width_range_a,
+      head_real && (step_i.kind == STEP_SHIFT) |-> (step_i.port.width >= WIDTH_W'(1)) && (32'(step_i.port.width) <= MAX_PORT_W) && (step_i.port.parallel || (step_i.port.width == WIDTH_W'(1))))
+  `SGI_ASSERT(step_count_range_a,
+              head_real && (step_i.kind inside {STEP_SHIFT, STEP_IDLE}) |-> step_i.count != '0)
+  `SGI_ASSERT(step_window_range_a,
+              head_real && (step_i.kind == STEP_ATSPEED) |-> step_i.window >= WINDOW_W'(4))
+
+  // Wrapper outputs
+  `SGI_ASSERT_KNOWN(strobes_known_a, {wrck_o, selectwir_o, shiftwr_o, capturewr_o, updatewr_o})
+  `SGI_ASSERT_KNOWN(data_known_a, {wsi_o, wpi_o})
+  `SGI_ASSERT(strobe_isolated_a,
+              (wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) |-> $past
+              (isolated_i))
+  `SGI_ASSERT(
+      park_on_run_low_a,
+      !run_i |=> !(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) && !wsi_o && (wpi_o == '0))
+  `SGI_ASSERT(
+      park_on_stop_a,
+      end_o || abort_o |-> !(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) && !wsi_o && (wpi_o == '0))
+  `SGI_ASSERT(unused_lanes_low_a, (wpi_o & ~PORT_LANES) == '0)
+
+  // Phases: data and SelectWIR where WRCK falls, UpdateWR where it rises
+  `SGI_ASSERT(data_on_fall_a, free_q && $past(free_q) && $changed
+                              ({wsi_o, wpi_o, shiftwr_o, capturewr_o, selectwir_o})
+                              |-> phase_start_q && !wrck_o)
+  `SGI_ASSERT(update_on_rise_a, free_q && $past(free_q) && $changed(updatewr_o) |-> $rose(wrck_o))
+  `SGI_ASSERT(update_one_fall_a, free_q && $past(free_q) && $rose(wrck_o) && $past(updatewr_o)
+                                 |-> !updatewr_o)
+  `SGI_ASSERT(select_stable_in_update_a, free_q && $past(free_q) && $changed(selectwir_o)
+                                         |-> !updatewr_o && !$past(updatewr_o))
+
+  // Responses and events
+  `SGI_ASSERT(beat_lanes_a, beat_valid_o |-> (beat_o.resp & ~PORT_LANES) == '0)
+  `SGI_ASSERT(end_not_abort_a, !(end_o && abort_o))
+  `SGI_ASSERT(cap_start_pulse_a, cap_start_o |=> !cap_start_o)
+
+`ifdef FORMAL
+  // No strobe without isolation in the cycle before
+  logic isolated_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      isolated_seen_q <= 1'b0;
+    end else begin
+      isolated_seen_q <= isolated_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      strobe_isolated_f :
+      assert (!(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o)
+              || isolated_seen_q);
+    end
+  end
+`endif
+
+endmodule
