@@ -1,0 +1,283 @@
+==============================
+Isolation and abort controller
+==============================
+
+Each channel has one ``sgi_iso``. It owns the channel's lifecycle from
+admission to hand-back: it runs the quiesce and isolate handshakes with the
+power and reset manager (PRM), releases and asserts WRSTN, starts and stops
+the port engine, collects abort causes, times every handshake wait and
+reports the job's outcome. The scheduler shows WAIT itself, so ``sgi_iso``
+is IDLE while a job waits.
+
+The response side of the channel, ``sgi_cmp`` and ``sgi_misr``, is described
+at the end of this page, because its idle signal decides when DRAIN ends.
+
+Ports
+=====
+
+=================== ===== ============ ================================================
+Port                Dir   Type         Use
+=================== ===== ============ ================================================
+hs_timeout_i        in    24 bits      HS_TIMEOUT register
+admit_i             in    1            pulse, scheduler admits the job (IDLE only)
+dispatch_i          in    1            pulse, start of the job (ARMED only)
+missed_i            in    1            pulse, start time missed (PREP or ARMED only)
+host_abort_i        in    1            pulse, ABORT write
+first_fill_done_i   in    1            level, first ring fill complete
+bus_error_i         in    1            pulse, read error of the current job
+interp_ready_i      in    1            level, first steps decoded
+port_end_i          in    1            pulse, port engine reached END
+port_abort_i        in    1            pulse, port engine abort
+port_abort_cause_i  in    cause_e      ILLEGAL_INSTR, LENGTH_ERROR or UNDERRUN
+cap_timeout_i       in    1            pulse, at-speed handshake not closed in its window
+cap_idle_i          in    1            level, no at-speed handshake open
+rsp_idle_i          in    1            level, response side idle
+verdict_i           in    verdict_e    verdict of the response side
+log_pending_i       in    1            level, fail records not yet acknowledged
+log_truncated_i     in    1            not used; the register file takes it directly
+prm_quiesce_req_o   out   1            quiesce request
+prm_quiesce_ack_i   in    1            quiesce acknowledge
+prm_isolate_req_o   out   1            isolate request
+prm_isolate_ack_i   in    1            isolate acknowledge
+state_o             out   chan_state_e lifecycle state, registered
+isolated_o          out   1            gates every strobe flop of the channel
+wrstn_o             out   1            WRSTN, registered
+run_o               out   1            level, high in RUN
+run_start_o         out   1            pulse, first RUN cycle
+job_start_o         out   1            pulse, first PREP cycle
+job_exit_o          out   1            pulse, first DRAIN cycle
+drain_enter_o       out   1            same pulse, releases the job's weight
+job_end_o           out   job_end_t    outcome, verdict and cause, valid for one cycle
+cause_set_o         out   cause_vec_t  RELEASE_TIMEOUT when it occurs
+=================== ===== ============ ================================================
+
+Every output comes from a flop. All state is reset by ``rst_ni``.
+
+States
+======
+
+The controller has seven internal states. PREP covers both PRM handshakes and
+the wait for the first fill. RELEASE has one state for each request, so that
+the isolate request is always released before the quiesce request.
+
+==================== ========= ==========================================
+Internal state       state_o   Leaves when
+==================== ========= ==========================================
+ISO_IDLE             IDLE      ``admit_i``
+ISO_PREP             PREP      isolated, fill done and steps decoded, or
+                               an exit
+ISO_ARMED            ARMED     ``dispatch_i``, or an exit
+ISO_RUN              RUN       ``port_end_i``, or an exit
+ISO_DRAIN            DRAIN     two idle cycles in a row
+ISO_RELEASE_ISOLATE  RELEASE   isolate request released
+ISO_RELEASE_QUIESCE  RELEASE   quiesce request released
+==================== ========= ==========================================
+
+Normal sequence
+===============
+
+The table gives the cycle of each step of a job that runs to END. A cycle is
+named by the values that flops show in it.
+
+========= ===========================================================
+Cycle     What is seen
+========= ===========================================================
+t         ``admit_i`` high in IDLE
+t + 1     PREP and ``job_start_o``; ``prm_quiesce_req_o`` high if
+          ``prm_quiesce_ack_i`` was low in cycle t
+q         quiesce acknowledge seen (request and acknowledge high)
+q + 1     ``prm_isolate_req_o`` high if ``prm_isolate_ack_i`` was low in
+          cycle q
+i         isolate acknowledge seen
+i + 1     ``isolated_o`` and ``wrstn_o`` high
+r         first cycle with ``isolated_o``, ``first_fill_done_i`` and
+          ``interp_ready_i`` all high
+r + 1     ARMED
+s         ``dispatch_i`` high in ARMED
+s + 1     RUN, ``run_o`` high and ``run_start_o``
+e         ``port_end_i`` high in RUN
+e + 1     DRAIN, ``job_exit_o`` and ``drain_enter_o``; ``wrstn_o`` and
+          ``run_o`` low
+d         second DRAIN cycle in a row with ``cap_idle_i`` and
+          ``rsp_idle_i`` high and ``log_pending_i`` low
+d + 1     RELEASE; ``prm_isolate_req_o`` low (acknowledge seen)
+x         first cycle with ``prm_isolate_req_o`` and
+          ``prm_isolate_ack_i`` both low
+x + 1     ``prm_quiesce_req_o`` low (acknowledge seen)
+y         first cycle with ``prm_quiesce_req_o`` and
+          ``prm_quiesce_ack_i`` both low
+y + 1     IDLE and ``job_end_o.valid``
+========= ===========================================================
+
+A queued job is dispatched by the scheduler in its first ARMED cycle, so
+s = r + 1 and the port engine sees ``run_start_o`` in cycle r + 2. The DRAIN
+wait ignores idle cycles before the channel entered DRAIN, so d is at least
+e + 2. The verdict in ``job_end_o`` is ``verdict_i`` of cycle y.
+
+Handshakes
+==========
+
+Both PRM handshakes follow the four-phase rules of the interface
+specification. The controller keeps two flags per request, the request flop
+and an acknowledged flag.
+
+* A request flop is set only if its acknowledge is low in the same cycle, so
+  the request rises in the cycle after a low acknowledge. An acknowledge left
+  high from an earlier job or across a reset of the block holds the request
+  back for as long as it stays high.
+* The acknowledged flag is set by any cycle in which the request and its
+  acknowledge are both high. Because the request rose only after a low
+  acknowledge, such an acknowledge has risen at or after the request, and it
+  is taken. The flag is cleared on admission.
+* A request is dropped only in RELEASE. The isolate request is low from the
+  first RELEASE cycle if its acknowledge was seen by then, and otherwise from
+  the cycle after its acknowledge is first seen high. The quiesce request
+  follows the same rule once the isolate request has been released.
+* A request counts as released once it is low and its acknowledge is low.
+  A request that was never acknowledged, or never raised, is released at
+  once, so a stale high acknowledge never holds RELEASE.
+
+Requests are raised only in PREP, and never in a cycle that leaves PREP. If
+the quiesce handshake times out before its acknowledge comes, the isolate
+request is never raised. A late acknowledge is still taken in DRAIN and
+released in RELEASE.
+
+``isolated_o`` is a flop loaded every cycle with ``prm_isolate_req_o`` AND
+``prm_isolate_ack_i``. It is therefore high only in a cycle that follows a
+cycle in which both were high, which is what the strobe gating of the port
+engine and the capture sequencer relies on. ``wrstn_o`` is loaded with the
+same term in PREP, ARMED and RUN, and with zero in a cycle that exits to
+DRAIN and in every other state. With ``FORMAL`` defined the module carries
+both facts as immediate assertions for the formal flow.
+
+Timeouts
+========
+
+One down-counter times all waits. It is loaded with ``hs_timeout_i`` in the
+cycle before a wait's first cycle and counts down to zero. A wait whose first
+cycle is w times out in cycle w + HS_TIMEOUT if it has not completed in an
+earlier cycle. An event in cycle w + HS_TIMEOUT itself is late. A change of
+HS_TIMEOUT takes effect at the next wait.
+
+================= ============================ =========================== ====================
+Wait              First cycle                  Completes                   Timeout
+================= ============================ =========================== ====================
+quiesce           first PREP cycle             quiesce acknowledge seen    abort with
+                                                                           QUIESCE_TIMEOUT
+isolate           cycle after the quiesce      isolate acknowledge seen    abort with
+                  acknowledge was seen                                     ISOLATE_TIMEOUT
+drain             first DRAIN cycle            DRAIN left                  RELEASE_TIMEOUT
+isolate release   first RELEASE cycle          isolate request released    RELEASE_TIMEOUT
+quiesce release   cycle after the isolate      quiesce request released    RELEASE_TIMEOUT
+                  request was released
+================= ============================ =========================== ====================
+
+The quiesce wait starts in the first PREP cycle whether the request rose
+then or is held back by a high acknowledge, and the isolate wait likewise
+starts in the cycle after the quiesce acknowledge was seen. A DRAIN or
+RELEASE wait that times out pulses the RELEASE_TIMEOUT bit of
+``cause_set_o`` in the next cycle, once for that wait, and goes on waiting.
+An HS_TIMEOUT of zero makes every wait time out in its first cycle.
+
+Aborts
+======
+
+An abort cause is taken only in PREP, ARMED and RUN. In IDLE, DRAIN and
+RELEASE the causes are ignored, so an abort after END or after an earlier
+abort changes nothing.
+
+======================= ==== ===================================================
+Cause                   Code Raised by
+======================= ==== ===================================================
+HOST_ABORT              1    ``host_abort_i``
+START_MISSED            2    ``missed_i``
+BUS_ERROR               4    ``bus_error_i``
+ILLEGAL_INSTR           5    ``port_abort_i`` with that cause
+LENGTH_ERROR            6    ``port_abort_i`` with that cause
+CAPTURE_TIMEOUT         7    ``cap_timeout_i``
+QUIESCE_TIMEOUT         8    quiesce wait timed out
+ISOLATE_TIMEOUT         9    isolate wait timed out
+ISOLATION_LOST          11   an acknowledge seen high falls while its request
+                             is still high
+UNDERRUN                12   ``port_abort_i`` with that cause
+======================= ==== ===================================================
+
+When several causes occur in one cycle, the lowest code is the job's cause.
+An abort cause and ``port_end_i`` in the same cycle end the job ABORTED. A
+job whose cause is START_MISSED ends with outcome MISSED, every other abort
+with ABORTED, and a job that reached END with DONE and cause DONE.
+
+An abort cause seen in cycle a moves the channel to DRAIN at the end of that
+cycle. ``wrstn_o`` and ``run_o`` are low from cycle a + 1, and
+``job_exit_o`` and ``drain_enter_o`` pulse in cycle a + 1. The port engine
+parks its strobes one cycle later. The path from the cause to ``wrstn_o``
+is one flop and waits for nothing, so the abort latency target of the
+interface specification is met with a wide margin.
+
+The scheduler never sends ``admit_i`` together with ``host_abort_i``, because
+an abort wins over an admission on the same edge. Assertions check this and
+the other scheduler rules listed in the port table.
+
+Response side
+=============
+
+``sgi_cmp`` takes the channel's response beats from the port engine and the
+response operations (TAPS, SEED and CHECK) from the interpreter, and drives
+``sgi_misr``. Beats have no back-pressure and go into a queue of four.
+Operations are taken into a queue of four as soon as they are offered.
+Each cycle one item is issued, in program order: the operation at the head
+of its queue if its tag equals the number of beats taken in the job, and
+otherwise the oldest beat. The interpreter offers an operation before the
+port engine can produce the beat that follows it, so an operation is always
+queued before that beat can issue.
+
+An issued item reaches the execute stage in the next cycle, where it steps
+or loads the MISR and is compared. A failure is registered there, its fail
+record leaves on ``rec_valid_o`` one cycle later, and ``fail_count_o`` rises
+one cycle after the record. The signature therefore reflects a beat two cycles after
+the beat was issued, and a CHECK always sees every earlier beat. The count
+saturates at its maximum, and the verdict stays FAIL.
+
+``job_start_i`` empties both queues and clears the beat count, the failure
+count, the remembered seed, the MISR taps and the signature, so every job
+starts from zero. The mode is latched at the same time.
+
+``idle_o`` is high when no beat is queued, arriving or in the pipeline, no
+operation is offered or due, no record is leaving and no failure is being
+counted. A queued operation
+whose tag is ahead of the beats taken does not hold ``idle_o`` low, because
+after an abort those beats never come.
+
+The unit issues one item per cycle, so operations that fall due between two
+closely spaced beats delay the beats behind them. At D = 2 a run of up to
+eight operations between two response cycles is absorbed, and the beat
+queue is empty again after as many further response cycles as the run had
+operations. Programs stay well inside this, because a CHECK takes three
+program words and a MISR instruction five. An overflow is reported by an
+assertion.
+
+Testbenches
+===========
+
+``dv/unit/iso`` drives ``sgi_iso`` with models of the scheduler, the
+fetch path, the port engine and a PRM whose partners answer after random
+delays, never answer, answer after the timeout, drop an acknowledge while
+the request is high, hold an acknowledge high from before the job or across
+a reset of the block, or release slowly. Aborts of every kind are injected in
+every state, several in one cycle, and together with END. A cycle model
+written from the interface specification and this page predicts every
+output in every cycle, and separate checks on the pins alone verify the
+four-phase rules, the strobe gating condition and the abort latency in
+every cycle. The test fails unless every abort cause, every timeout and
+every state has been reached a minimum number of times.
+
+``dv/unit/rsp`` drives ``sgi_cmp`` and ``sgi_misr`` with random jobs in
+all three modes: MISR set-up, shifts with streamed, static, partial and full
+masks, checks that pass and fail, and runs of operations between beats up to
+the limit above. Beats and operations arrive with random timing, jobs are
+cut short as an abort does, and the block is reset in mid-traffic with a new
+job started in the first cycle after the reset. A reference written from the
+response compaction rules of the interface specification gives the
+signature, failure count, verdict and records, and whenever ``idle_o`` is
+high the outputs must equal the reference after exactly the items delivered
+so far.
