@@ -11,6 +11,9 @@ CI_TEAM_TOOLS = $(POPPY) $(GATESYN)
 # Simulation; the test runner fills in the fields in braces
 SIM_CMD = $(POPPY) sim -F {filelist} --top {top} --seed {seed} {plusargs}
 
+# Random start state of one module, for test list entries random_state=MODULE
+SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {module}
+
 # Elaboration lint of one build: $(call ELAB_CMD,file list,folder)
 ELAB_CMD = mkdir -p $(2) && rm -f $(2)/record.json && status=0 && \
   $(GATESYN) --run-record $(2)/record.json lint --top $(TOP) --rules chip --no-latches \
