@@ -62,7 +62,7 @@ lint:
 test:
 	$(PYTHON) dv/scripts/run_tests.py --sim '$(SIM_CMD)' --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILING) --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  $(if $(TESTS),--only '$(TESTS)')
+	  --random-state '$(SIM_RANDOM_STATE)' $(if $(TESTS),--only '$(TESTS)')
 
 # Latches, loops and drivers in the elaborated design
 elab:
@@ -104,7 +104,8 @@ COVERAGE_SIM_CMD = verilator --binary --timing --assert --coverage-line --covera
 
 coverage:
 	$(PYTHON) dv/scripts/run_tests.py --sim '$(COVERAGE_SIM_CMD)' --list $(TEST_LIST) \
-	  --known $(KNOWN_FAILING) --out $(BUILD)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	  --known $(KNOWN_FAILING) --out $(BUILD)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --random-state '+verilator+rand+reset+2'
 	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/*/coverage.dat
 	$(PYTHON) dv/scripts/coverage_check.py --info $(BUILD)/coverage/merged.info --under rtl \
 	  --expect $(RTL_F) \

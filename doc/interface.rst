@@ -113,7 +113,7 @@ m_axi_arburst_o          out   2     1 (INCR)
 m_axi_arcache_o          out   4     4'b0011
 m_axi_arprot_o           out   3     3'b000
 m_axi_rvalid_i           in    1
-m_axi_rready_o           out   1     high whenever the block is out of reset
+m_axi_rready_o           out   1     high from the second cycle out of reset
 m_axi_rid_i              in    4
 m_axi_rdata_i            in    128
 m_axi_rresp_i            in    2     SLVERR or DECERR is a bus error
@@ -133,7 +133,7 @@ m_axi_wdata_o            out   128   one fail record
 m_axi_wstrb_o            out   16    all ones
 m_axi_wlast_o            out   1
 m_axi_bvalid_i           in    1
-m_axi_bready_o           out   1     high whenever the block is out of reset
+m_axi_bready_o           out   1     high from the second cycle out of reset
 m_axi_bid_i              in    4
 m_axi_bresp_i            in    2     SLVERR or DECERR stops the log
 ======================== ===== ===== ==========================================
@@ -229,7 +229,8 @@ Offset Name             Access Reset     Fields
 0x10   PROG_BASE_LO     RW     0         [31:2] program base, bits 31:2
 0x14   PROG_BASE_HI     RW     0         [7:0] program base, bits 39:32
 0x18   PROG_LEN         RW     0         [23:2] program length in bytes
-0x1C   MODE             RW     0         [1:0] resolution: 0 core, 1 pattern, 2 bit
+0x1C   MODE             RW     0         [1:0] resolution: 0 core, 1 pattern, 2 bit;
+                                         3 acts as core
 0x20   POWER            RW     0         [7:0] WEIGHT, [19:16] PRIORITY
 0x24   START_TIME_LO    RW     0         [31:0] start time, low half
 0x28   START_TIME_HI    RW     0         [31:0] start time, high half
@@ -240,7 +241,7 @@ Offset Name             Access Reset     Fields
                                          instruction
 0x3C   START_STAMP_LO   RO     0         timer value at dispatch, low half
 0x40   START_STAMP_HI   RO     0         high half
-0x44   END_STAMP_LO     RO     0         timer value when the outcome was posted, low
+0x44   END_STAMP_LO     RO     0         timer value of the posting cycle, low half
 0x48   END_STAMP_HI     RO     0         high half
 0x4C   SIG_LO           RO     0         MISR signature, low half
 0x50   SIG_HI           RO     0         high half
@@ -253,7 +254,7 @@ Offset Name             Access Reset     Fields
 
 .. [#] The small build resets START_LEVEL to its START_LEVEL_MAX of 4.
 
-STATUS.STATE encodes IDLE 0, WAIT 1, PREP 2, ARMED 3, RUN 4, DRAIN 5 and
+CTRL.START and CTRL.ABORT read as zero. STATUS.STATE encodes IDLE 0, WAIT 1, PREP 2, ARMED 3, RUN 4, DRAIN 5 and
 RELEASE 6. STATUS.OUTCOME encodes NONE 0, DONE 1, ABORTED 2 and MISSED 3.
 STATUS.VERDICT encodes NONE 0, PASS 1 and FAIL 2. STATUS.CAUSE holds the
 cause code of the outcome. OUTCOME, VERDICT, CAUSE and TRUNCATED are cleared
@@ -364,7 +365,8 @@ A START write and a timed entry in the same cycle start one queued job, and
 the timed occurrence then finds the channel busy. A timed occurrence that
 finds the channel busy until the timer reaches its START_TIME is missed: it
 posts START_MISSED without changing STATUS, adds one to MISSED_COUNT, and
-clears TIMED_EN if the job is a one-shot.
+clears TIMED_EN if the job is a one-shot. If the queued job is done before
+START_TIME, the timed occurrence enters WAIT as usual.
 
 Scheduling and power admission
 ------------------------------
@@ -563,7 +565,8 @@ In RELEASE the channel drops ``prm_isolate_req_o`` (once its acknowledge
 has been seen high) and waits for ``prm_isolate_ack_i`` low, then drops
 ``prm_quiesce_req_o`` and waits for ``prm_quiesce_ack_i`` low. A wait in
 DRAIN or RELEASE that exceeds HS_TIMEOUT posts RELEASE_TIMEOUT once and goes
-on waiting. The DRAIN wait, the isolate release and the quiesce release are
+on waiting, for ever if the partner never answers. The DRAIN wait, the
+isolate release and the quiesce release are
 three waits, so a job can post RELEASE_TIMEOUT up to three times. STATUS
 shows the channel held in DRAIN or RELEASE, and only that channel is held,
 because its weight was released on entry to DRAIN.
@@ -581,7 +584,8 @@ OCC
 
 An at-speed capture step raises ``occ_req_o`` in its first cycle, with
 ``occ_pulses_o``, ``occ_spacing_o`` and ``occ_los_o`` valid while the
-request is high. The OCC must raise ``occ_ack_i``, and lower it again, within
+request is high. If the acknowledge was still high in the cycle before, no
+request is raised in that window and the handshake times out at its end. The OCC must raise ``occ_ack_i``, and lower it again, within
 the step's window. The request is dropped in the cycle after the acknowledge
 is seen high. The handshake is closed when the acknowledge is seen low after
 it was seen high. If it is not closed by the last cycle of the window the
@@ -618,9 +622,12 @@ END                 —                 all strobes low; the channel enters DRAI
 =================== ================= ===============================================
 
 SelectWIR takes the value of the latest SELECT instruction from the first
-cycle of the next step. WSI and WPI hold their last values in steps that
-drive no stimulus. Before dispatch and from DRAIN on, every strobe, WSI and
-WPI are low.
+cycle of the next step, and keeps its value through a boundary wait. WSI and
+WPI hold their last values in steps that drive no stimulus, and the one not
+selected by PORT keeps its last value too. WPI lanes at or above W are low
+while WPI carries stimulus. Before dispatch every strobe, WSI and WPI are
+low. After END, an abort or an underrun they are low within 4 cycles, and so
+is WRSTN.
 
 WRCK phases
 -----------
@@ -893,7 +900,8 @@ A CHECK that mismatches counts one failure in every mode. In bit mode each
 cycle with streamed expected data is also compared, and a cycle whose
 failing lanes f = (r ⊕ e) ∧ ¬m are not all zero counts one failure. The
 verdict of a job that reaches END is FAIL if FAIL_COUNT is not zero, and
-PASS otherwise.
+PASS otherwise. FAIL_COUNT saturates at 2\ :sup:`32` − 1. SIG after an
+aborted job is not specified.
 
 Fail records
 ------------
@@ -945,11 +953,23 @@ the bus timing. The test never waits for the log and an accepted record
 never waits for software.
 
 With LOG_CTRL.EN clear no record is logged or counted as dropped, and
-FAIL_COUNT still counts. A B response with SLVERR or DECERR sets
-LOG_STATUS.ERROR and stops the log: every record queued or staged is then
-dropped and counted, each job that loses a record this way posts LOG_ERROR
-with its outcome, and no further AW is issued. Writing one to LOG_STATUS.ERROR, once no write is
-outstanding, restarts the log at the next record.
+FAIL_COUNT still counts. When EN is set while the log has not stopped,
+LOG_WPTR and the reserved count return to zero, so you write LOG_RPTR = 0
+together with it.
+
+A B response with SLVERR or DECERR sets LOG_STATUS.ERROR and stops the log.
+LOG_WPTR does not move for that response or any later one, no further AW is
+issued, and every record that is queued, staged or in a burst not yet
+acknowledged is dropped and counted. Each job that loses a record this way
+posts LOG_ERROR with its outcome. The count of lost records is complete
+within 300 cycles of the last B response. Writing one to LOG_STATUS.ERROR
+then restarts the log at the next record. A restart written while a burst
+is outstanding, or before that count is complete, is ignored and ERROR
+stays set.
+
+LOG_CAP counts the records of the job accepted into the staging register.
+A LOG_RPTR write frees ring places from the cycle after it takes effect. The
+writer fills in the CHANNEL field of every record.
 
 Memory reads and reordering
 ===========================

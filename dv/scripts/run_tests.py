@@ -76,12 +76,22 @@ def read_known(path):
     return known, problems
 
 
-def command_for(template, test, root):
+def command_for(template, test, root, random_state=""):
+    words = []
+    for word in test.plusargs:
+        # A random start state for one module, in the simulator's own terms
+        if word.startswith("random_state="):
+            if not random_state:
+                raise OSError("random_state= needs --random-state from the make include")
+            words += shlex.split(random_state.format(
+                seed=test.seed, module=word.split("=", 1)[1]))
+        else:
+            words.append(word)
     values = {
         "top": shlex.quote(test.top),
         "filelist": shlex.quote(str(root / test.filelist)),
         "seed": test.seed,
-        "plusargs": " ".join(shlex.quote(word) for word in test.plusargs),
+        "plusargs": " ".join(shlex.quote(word) for word in words),
         "name": shlex.quote(test.name),
     }
     return template.format(**values)
@@ -96,20 +106,20 @@ def verdict_of(log_text):
     return verdict
 
 
-def run_one(test, template, root, out, timeout):
+def run_one(test, template, root, out, timeout, random_state=""):
     try:
-        return run_in_folder(test, template, root, out, timeout)
+        return run_in_folder(test, template, root, out, timeout, random_state)
     except OSError as error:
         test.state, test.detail = "FAIL", f"runner error: {error}"
         return test
 
 
-def run_in_folder(test, template, root, out, timeout):
+def run_in_folder(test, template, root, out, timeout, random_state=""):
     folder = out / test.name
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     log_path = folder / "sim.log"
-    command = command_for(template, test, root)
+    command = command_for(template, test, root, random_state)
     (folder / "command.sh").write_text(command + "\n")
     start = time.monotonic()
 
@@ -161,6 +171,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--random-state", default="",
+                        help="simulator options for random_state=MODULE, with {seed} and {module}")
     args = parser.parse_args()
 
     root = Path.cwd()
@@ -202,7 +214,7 @@ def main():
             print(line, flush=True)
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, args.sim, root, out, args.timeout) for test in tests]
+        futures = [pool.submit(run_one, test, args.sim, root, out, args.timeout, args.random_state) for test in tests]
         for future in futures:
             future.add_done_callback(lambda f: report(f.result()))
 
