@@ -38,9 +38,10 @@ While the block is in reset:
   ``wpi_o`` and ``occ_req_o`` are low;
 * ``prm_quiesce_req_o`` and ``prm_isolate_req_o`` are low.
 
-An APB transfer whose setup phase falls in reset or in the first cycle after
-reset is held with ``pready_o`` low until the block has left reset and then
-completes normally with the reset values. Every register returns its reset
+An APB transfer whose setup phase falls in reset is held with ``pready_o``
+low until the block has left reset and then completes normally, with its
+one wait state, on the reset values. A transfer set up in the first cycle
+out of reset completes normally. Every register returns its reset
 value until it is written. The block has one clock domain, so there is no
 partial reset.
 
@@ -390,7 +391,13 @@ and at most one job is admitted per cycle.
 
 A job can be admitted in its first cycle in WAIT and then shows PREP from
 the next cycle, so STATUS may never show it in WAIT. A job that leaves WAIT
-without admission shows its outcome in the same cycle as IDLE.
+without admission is posted in the cycle it leaves, with END_STAMP the timer
+value of that cycle, and STATUS shows IDLE and the outcome from the next
+cycle. A CTRL write with both START and ABORT is posted in its own abort
+cycle in the same way.
+
+A register read returns the value the register holds in the first cycle of
+its access phase.
 
 ADMITTED never exceeds BUDGET. This is one of the block's proved
 invariants.
@@ -489,7 +496,7 @@ State        Effect of an abort
 ============ ===================================================================
 IDLE         an ABORT write clears TIMED_EN and does nothing else
 WAIT         the job leaves the waiting set and the channel returns to IDLE;
-             OUTCOME ABORTED with HOST_ABORT is posted in the next cycle
+             OUTCOME ABORTED with HOST_ABORT is posted in the abort cycle
 PREP, ARMED  the channel enters DRAIN and then RELEASE, and the outcome
              ABORTED is posted when RELEASE completes
 RUN          the strobes are parked at once, then as for PREP

@@ -1,0 +1,239 @@
+==========================
+Top-level verification
+==========================
+
+The top-level testbench checks ``sgi_top`` against a transaction-level
+reference model that is written from the interface specification alone. It
+is a class-based, constrained-random SystemVerilog environment of plain
+classes and tasks. It runs in the simulator of the test runner
+(``make test``) and compiles unchanged in Verilator (``--binary --timing``),
+which measures coverage (``make coverage``).
+
+Environment
+===========
+
+The testbench top (``dv/tb/tb_sgi_top.sv``) drives the clock and the reset,
+connects one interface per wrapper group and runs the test named by
+``+TEST``. The classes are in the package ``sgi_tb_pkg``.
+
+================== =========================================================
+Component          What it does
+================== =========================================================
+APB driver         One transfer at a time. Checks one wait state on every
+                   transfer set up after the first cycle out of reset, and a
+                   zero PRDATA for writes and refused reads.
+AXI memory         Sparse memory of 128-bit lines. Read latency is drawn per
+                   burst (100 to 300 cycles by default), bursts of different
+                   IDs return in any order with their beats interleaved, and
+                   a SLVERR or DECERR can be placed on a line or a burst. The
+                   write side has random back-pressure on AW and W, a random
+                   B delay and B error injection.
+Wrapper model      One per channel, driven by the pins. It holds a WIR with
+                   the core's own length and opcodes, WBY, a WBR and the
+                   core's scan chains. It shifts and captures on a rising
+                   WRCK, updates on a falling WRCK and then presents WSO and
+                   WPO.
+Core model         Parallel chains of unequal length and a fixed capture
+                   function, with optional stuck-at faults. It is a class
+                   of its own, so a gate-level core can replace it.
+OCC model          Acknowledges after a random delay, inside or outside the
+                   window, or keeps its acknowledge high. The capture pulses
+                   are applied to the core with the acknowledge.
+PRM model          One quiesce and one isolate partner per channel, with
+                   random delays, a partner that answers late, an
+                   acknowledge left high across jobs and resets, and an
+                   acknowledge dropped to cause a loss of isolation.
+Program builder    Writes every instruction of the program format, packs
+                   shift records as specified and fills in each PATTERN's
+                   line count for any base offset.
+Scan generator     Builds WIR loads, WBR accesses and scan patterns for a
+                   core, and fills expected data and signatures from a run
+                   of the reference model on the fault-free core.
+Reference model    Decodes a program image, turns it into steps and runs
+                   them against its own copy of the wrapper. It predicts the
+                   responses, the MISR signature, the fail records in order,
+                   FAIL_COUNT, the verdict and the cause of the outcome.
+Replay checker     Compares every wrapper output of a channel in every cycle
+                   of a job with the schedule, from the dispatch cycle in
+                   START_STAMP, then checks the parking after END or an
+                   abort.
+================== =========================================================
+
+Each model also checks the protocol it sees:
+
+* the memory checks that AR, AW and W stay stable until accepted, that no
+  burst crosses 4 KB or leaves the log ring, and ARLEN, ARSIZE, AWLEN,
+  WSTRB, WLAST, the cache and protection fields and the ready outputs;
+* the wrapper model checks that data and control change only while WRCK is
+  low, that UpdateWR changes only with a rising WRCK and is high across
+  exactly one falling edge, and that SelectWIR holds while UpdateWR is high;
+* the handshake models check the four-phase rules, the order of the quiesce
+  and isolate requests and the OCC request fields;
+* every cycle, no strobe may be high unless the isolate request and its
+  acknowledge were both high in the cycle before, and every output is
+  low in reset.
+
+A cycle watchdog ends every test. A test prints ``TEST PASSED`` only when it
+found no error and every check that it promises has run.
+
+Timing conventions
+------------------
+
+Cycle ``n`` starts at rising edge ``n`` of ``clk_i``. Every model samples
+the outputs at a rising edge and files them under the cycle that the edge
+ends, and drives its inputs with nonblocking assignments for the cycle that
+the edge starts. The wrapper model alone works at the falling edge, in the
+middle of the cycle it reads. The testbench keeps its own copy of the
+timer, which is zero in the second cycle after ``rst_ni`` rises.
+
+The dispatch cycle of a job is the cycle whose timer value is in
+START_STAMP, and the first step is compared from four cycles later. The
+posting cycle is the cycle after the quiesce acknowledge is seen low in
+RELEASE, and END_STAMP must hold its timer value. CAUSE shows the posted
+bits from the next cycle, so with the cause enabled ``irq_o`` must be high
+two cycles after the posting cycle. ``m_axi_rready_o`` and
+``m_axi_bready_o`` are checked from the second cycle out of reset.
+
+Where the wait at a pattern boundary depends on memory timing, the replay
+takes the number of idle cycles it sees on the pins. It then checks that
+the total equals BWAIT_COUNT, that no boundary waits when the whole program
+fits in the ring, and that no pattern starts before its lines were returned
+on the read channel.
+
+Tests
+=====
+
+Every test runs with a fixed seed from ``dv/tests/tests.list``, where the
+top-level tests are the lines named ``top_*``. You run one or all of them
+through the test runner:
+
+.. code-block:: console
+
+   make test TESTS='^top_main_path$'
+   make test TESTS='^top_'
+
+Each test writes ``RESULT`` lines with its measured figures and a ``COVER``
+line with the cover points it reached.
+
+================= ============================================================
+Test              What it checks
+================= ============================================================
+model_check       The program builder against the worked example, the
+                  decoder, the MISR and bit records, and that pins played
+                  from the schedule give the model's responses.
+reg_map           Reset values of every register, read and write of every
+                  RW register, read-only registers, every refused access,
+                  the timer latch, a channel held in PREP, a dropped job,
+                  W1C with CAUSE_EN and the exact ``irq_o`` timing.
+main_path         One channel: WIR load, serial WBR access, parallel scan
+                  with a signature check from START to DONE, a faulty core
+                  that fails, and a serial scan. The first strobe must be
+                  at START_STAMP + 4.
+all_channels      Sixteen channels at once, mixed widths, divides and modes,
+                  with the fail log.
+random_programs   Random programs: unaligned bases, programs ending in a
+                  line, records across word and line boundaries, fill
+                  values, every mask mode, port changes and at-speed steps.
+diagnosis         Pattern and bit modes with faulty cores: fail records in
+                  the log, FAIL_COUNT and the verdict.
+illegal           Each kind of illegal instruction and programs that run
+                  past PROG_LEN, with the abort at the right point.
+timed             One-shot timed start, a start time in the past, a start
+                  missed in PREP, and START meeting a timed entry.
+periodic          Periodic starts, catch-up with MISSED_COUNT, a busy
+                  occurrence and a PERIOD of zero.
+power             Admission order, head-of-line blocking, weight above
+                  BUDGET, BUDGET writes while jobs wait and ABORT near the
+                  admission. ADMITTED is polled against BUDGET, and the
+                  weights of the released wrappers are checked against
+                  BUDGET in every cycle.
+abort_states      ABORT in WAIT, PREP, ARMED, RUN, during an at-speed
+                  request and in RELEASE, and an ABORT after an earlier
+                  abort. WRSTN must be low within 64 cycles.
+abort_reads       ABORT with reads in flight, then a new program: no stale
+                  data, and no new fetch before the old reads returned.
+handshakes        Quiesce and isolate timeouts, loss of isolation in RUN, a
+                  late OCC, and an OCC that keeps its acknowledge high so
+                  that DRAIN waits, with an ABORT in DRAIN.
+reset_traffic     Reset during traffic, a transfer set up inside reset, a
+                  quiesce acknowledge left high across the reset, a START
+                  in the first cycle after reset, and new jobs.
+random_state      The main path from the simulator's random start state.
+log_overflow      Fail-log overflow, cap and ring full with a back-pressured
+                  write channel, then a write error and the restart.
+delivery          Eight channels, 16 lanes at divide 2, read latency 100 to
+                  300 cycles: the delivered shift cycles over 20,000 cycles.
+boundary_waits    Patterns streamed faster than memory delivers, with
+                  START_LEVEL at its maximum: the patterns wait at their
+                  boundaries, never inside, and BWAIT_COUNT counts the wait.
+================= ============================================================
+
+Cover points
+============
+
+The class ``sgi_coverage`` samples every checked job:
+
+* the kind of every step (each instruction, the pattern boundary, END and
+  the abort point of an illegal or truncated program);
+* for every SHIFT, the divide (2 to 16), the width (1, 2 to 8, 9 to 16, 17
+  to 32 lanes), the mask mode crossed with fill or streamed stimulus, RSP and
+  the serial or parallel port;
+* the resolution, the outcome and the cause of every job.
+
+The simulator prints the coverage of each group at the end of a test.
+Verilator collects the same points with ``--coverage-user`` for the
+coverage target. Abort states and abort latency are reported as ``RESULT``
+lines, not as cover points.
+
+What is not covered yet
+=======================
+
+* The cycle in which a set and a W1C clear of one CAUSE bit meet.
+* The exact cycle of an admission, so "no admission in the cycle of a
+  BUDGET write" is only exercised, not checked.
+* SIG and FAIL_COUNT of a job aborted by a write in the middle of a shift.
+* Fail records of a burst that got a write error: the tests check
+  LOG_STATUS, LOG_ERROR and the restart, not the records of that burst.
+* UNDERRUN is never provoked, because the delivery figures exclude it.
+* WPI lanes at or above W during a parallel step, WSI during a parallel
+  step, and the response lanes at or above W in a BIT record are not
+  compared, because their values are not specified.
+* PC is checked for its reset value only, because its value during and
+  after a job is not specified.
+* The gate-level cores are not in the environment yet.
+
+Assumptions of the checks
+=========================
+
+Where the interface leaves a detail open, the checks take the reading
+below.
+
+* WRSTN is low, and WSI and WPI are low, at most four cycles after the END
+  step begins.
+* START and ABORT of CTRL read as zero.
+* The window word of ATSPEED uses bits 15:0 only; the other bits are
+  ignored.
+* MISSED_COUNT counts the skipped occurrences of a catch-up, not the
+  occurrence that ended MISSED.
+* A START with ABORT posts its outcome in the first or second cycle after
+  the write.
+
+Status
+======
+
+Every top-level test passes except ``top_abort_states``. There an ABORT
+in WAIT gives an END_STAMP equal to the timer of the abort cycle, while the
+interface posts that outcome in the next cycle. The test stays in the list
+and is named in ``dv/tests/known_failing.txt``.
+
+==================== =========================================== ============
+Figure               Measured (``make test TESTS='^top_'``)      Target
+==================== =========================================== ============
+Sustained delivery   100% of the programmed shift cycles over    95%
+                     20,000 cycles, no boundary wait
+                     (``top_delivery``)
+Start timing         first strobe at START_STAMP + 4 in all 99   + 4
+                     jobs measured
+Abort latency        WRSTN low 1 cycle after an ABORT write or    64 cycles
+                     an isolation loss, worst case seen
+==================== =========================================== ============

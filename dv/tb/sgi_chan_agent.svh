@@ -1,0 +1,254 @@
+// Wrapper pins, OCC and PRM models of one channel
+
+// One four-phase acknowledge source with protocol checks
+class sgi_hs_model;
+  string  name;
+  int     rise_min         = 1;
+  int     rise_max         = 8;
+  int     fall_min         = 1;
+  int     fall_max         = 8;
+  // Never raise the acknowledge
+  bit     never;
+  // Keep the acknowledge high after the request falls
+  bit     hold_high;
+  // Drop the acknowledge at this cycle while the request is high
+  longint drop_at          = -1;
+  bit     ack;
+  int     countdown        = -1;
+  // Request and acknowledge of the previous cycle
+  bit     prev_req;
+  bit     prev_ack;
+  // The acknowledge was seen high since the request rose
+  bit     seen_high;
+  int     raises;
+  int     drops;
+  longint last_rise_cycle;
+  longint last_ack_cycle;
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  // Rules one and three; returns 1 when the request fell this cycle
+  function bit check_rules(bit req, longint n);
+    bit fell = 0;
+    if (req && !prev_req) begin
+      if (prev_ack)
+        sgi_report::fail(name, "request raised after a cycle with the acknowledge high");
+      seen_high = 0;
+      raises++;
+      last_rise_cycle = n;
+    end
+    if (!req && prev_req) begin
+      if (!seen_high)
+        sgi_report::fail(name, "request dropped before its acknowledge was seen high");
+      fell = 1;
+      drops++;
+    end
+    return fell;
+  endfunction
+
+  // Values of cycle n; drives the acknowledge of cycle n+1
+  function bit tick(bit req, longint n);
+    bit current = ack;
+    bit fell = check_rules(req, n);
+    if (req && current) seen_high = 1;
+    if (drop_at >= 0 && n >= drop_at && req && ack) begin
+      ack = 0;
+      drop_at = -1;
+      never = 1;
+      countdown = -1;
+    end else if (req && !ack && !never) begin
+      if (countdown < 0) countdown = urand(rise_min, rise_max) - 1;
+      if (countdown <= 0) begin
+        ack = 1;
+        last_ack_cycle = n + 1;
+        countdown = -1;
+      end else countdown--;
+    end else if (!req && ack && !hold_high) begin
+      if (countdown < 0) countdown = urand(fall_min, fall_max) - 1;
+      if (countdown <= 0) begin
+        ack = 0;
+        countdown = -1;
+      end else countdown--;
+    end else countdown = -1;
+    prev_req = req;
+    prev_ack = current;
+    return fell;
+  endfunction
+
+  // Block reset: the partner keeps its acknowledge as it was
+  function void block_reset();
+    prev_req  = 0;
+    seen_high = 0;
+  endfunction
+endclass
+
+class sgi_chan_agent;
+  int                        channel;
+  string                     name;
+  virtual sgi_wrap_if        vif;
+  sgi_wrapper_model          wrapper;
+  sgi_hs_model               quiesce;
+  sgi_hs_model               isolate;
+  sgi_hs_model               occ;
+
+  // Previous pin values, negedge side
+  bit                        p_wrck;
+  bit                        p_sel;
+  bit                        p_shift;
+  bit                        p_capt;
+  bit                        p_upd;
+  bit                        p_wsi;
+  bit                 [31:0] p_wpi;
+  int                        falls_in_update;
+  // Protocol checks are off after an abort until the next job
+  bit                        relaxed;
+  // PRM state, posedge side
+  bit                        isolate_seen_low_after_drop;
+  bit                        p_qreq;
+  bit                        p_ireq;
+  bit                        p_iack;
+  bit                        p_qack;
+  // OCC request fields while it is high
+  bit                 [10:0] occ_fields;
+  bit                        p_occ_req;
+  bit                        p_occ_ack;
+  int                        occ_pulses_applied;
+  int                        protocol_errors;
+
+  function new(int channel, virtual sgi_wrap_if vif, sgi_wrapper_model wrapper);
+    this.channel = channel;
+    this.vif = vif;
+    this.wrapper = wrapper;
+    name = $sformatf("ch%0d", channel);
+    quiesce = new($sformatf("ch%0d.prm_quiesce", channel));
+    isolate = new($sformatf("ch%0d.prm_isolate", channel));
+    occ = new($sformatf("ch%0d.occ", channel));
+    occ.rise_min = 2;
+    occ.rise_max = 6;
+    occ.fall_min = 1;
+    occ.fall_max = 3;
+    vif.wso = 0;
+    vif.wpo = 0;
+    vif.occ_ack = 0;
+    vif.quiesce_ack = 0;
+    vif.isolate_ack = 0;
+  endfunction
+
+  local function void perr(string text);
+    if (relaxed) return;
+    protocol_errors++;
+    sgi_report::fail({name, ".wrapper"}, text);
+  endfunction
+
+  // Mid-cycle: pins of the cycle in progress
+  function void tick_negedge();
+    bit        wrck = vif.wrck === 1'b1;
+    bit        sel = vif.selectwir === 1'b1;
+    bit        shift = vif.shiftwr === 1'b1;
+    bit        capt = vif.capturewr === 1'b1;
+    bit        upd = vif.updatewr === 1'b1;
+    bit        wsi = vif.wsi === 1'b1;
+    bit [31:0] wpi = vif.wpi;
+    if (vif.wrstn !== 1'b1) falls_in_update = 0;
+    else begin
+      // Data and control change only while WRCK is low
+      if (wrck && (sel != p_sel || shift != p_shift || capt != p_capt || wsi != p_wsi ||
+                   wpi != p_wpi)) begin
+        perr("ShiftWR, CaptureWR, SelectWIR, WSI or WPI changed while WRCK is high");
+      end
+      if (upd != p_upd && !(wrck && !p_wrck)) perr("UpdateWR changed outside a rising WRCK cycle");
+      if (upd && p_upd && sel != p_sel) perr("SelectWIR changed while UpdateWR is high");
+      if (!wrck && p_wrck && p_upd) falls_in_update++;
+      if (!upd && p_upd) begin
+        if (falls_in_update != 1) begin
+          perr($sformatf("UpdateWR was high across %0d falling WRCK edges", falls_in_update));
+        end
+        falls_in_update = 0;
+      end
+      if (wrck && !p_wrck && shift && capt)
+        perr("ShiftWR and CaptureWR both high at a rising WRCK");
+    end
+    wrapper.pin_cycle(vif.wrstn === 1'b1, wrck, sel, shift, capt, upd, wsi, wpi);
+    vif.wso = wrapper.wso;
+    vif.wpo = wrapper.wpo;
+    p_wrck  = wrck;
+    p_sel   = sel;
+    p_shift = shift;
+    p_capt  = capt;
+    p_upd   = upd;
+    p_wsi   = wsi;
+    p_wpi   = wpi;
+  endfunction
+
+  // Edge: values of cycle n; drives the acknowledges of cycle n+1
+  function void tick_posedge(longint n, bit in_reset, bit first_edge = 0);
+    bit qreq = vif.quiesce_req === 1'b1;
+    bit ireq = vif.isolate_req === 1'b1;
+    bit oreq = vif.occ_req === 1'b1;
+    bit q_fell;
+    bit i_fell;
+    bit o_fell;
+    if (in_reset) begin
+      if (!first_edge && {vif.quiesce_req, vif.isolate_req, vif.occ_req, vif.wrstn, vif.wrck,
+                          vif.selectwir, vif.shiftwr, vif.capturewr, vif.updatewr, vif.wsi,
+                          vif.wpi} !== '0) begin
+        sgi_report::fail(name, "wrapper, OCC or PRM output not low in reset");
+      end
+      quiesce.block_reset();
+      isolate.block_reset();
+      occ.block_reset();
+      p_qreq = 0;
+      p_ireq = 0;
+      p_occ_req = 0;
+      p_iack = isolate.ack;
+      p_qack = quiesce.ack;
+      p_occ_ack = occ.ack;
+      return;
+    end
+
+    // PRM order: isolate only after quiesce, quiesce dropped last
+    if (ireq && !p_ireq && !(qreq && quiesce.seen_high)) begin
+      sgi_report::fail(name, "isolate request raised before the quiesce acknowledge was seen");
+    end
+    if (!qreq && p_qreq && (p_ireq || (isolate.raises > 0 && !isolate_seen_low_after_drop))) begin
+      sgi_report::fail(name, "quiesce request dropped before the isolate handshake finished");
+    end
+    if (ireq) isolate_seen_low_after_drop = 0;
+    else if (!isolate.ack) isolate_seen_low_after_drop = 1;
+    if (!qreq && ireq) sgi_report::fail(name, "isolate request high without the quiesce request");
+
+    // OCC: dropped exactly in the cycle after the acknowledge is seen high
+    if (p_occ_req && p_occ_ack && oreq)
+      sgi_report::fail(name, "OCC request held after its acknowledge");
+    if (!oreq && p_occ_req && !p_occ_ack)
+      sgi_report::fail(name, "OCC request dropped without its acknowledge");
+    if (oreq && p_occ_req && {vif.occ_pulses, vif.occ_spacing, vif.occ_los} != occ_fields) begin
+      sgi_report::fail(name, "OCC pulses, spacing or LOS changed while the request is high");
+    end
+    occ_fields = {vif.occ_pulses, vif.occ_spacing, vif.occ_los};
+
+    q_fell = quiesce.tick(qreq, n);
+    i_fell = isolate.tick(ireq, n);
+    begin
+      bit was_ack = occ.ack;
+      o_fell = occ.tick(oreq, n);
+      // At-speed pulses arrive with the acknowledge
+      if (occ.ack && !was_ack) begin
+        occ_pulses_applied++;
+        wrapper.atspeed(int'(vif.occ_pulses) + 1, vif.occ_los === 1'b1, vif.wsi === 1'b1, vif.wpi,
+                        vif.selectwir === 1'b1);
+      end
+    end
+    vif.quiesce_ack <= quiesce.ack;
+    vif.isolate_ack <= isolate.ack;
+    vif.occ_ack <= occ.ack;
+    p_qreq = qreq;
+    p_ireq = ireq;
+    p_occ_req = oreq;
+    p_iack = vif.isolate_ack === 1'b1;
+    p_qack = vif.quiesce_ack === 1'b1;
+    p_occ_ack = vif.occ_ack === 1'b1;
+  endfunction
+endclass

@@ -1,0 +1,311 @@
+// Scan core and IEEE 1500 wrapper models
+
+// Scan core: parallel chains and a capture function. A gate-level core
+// replaces capture() and keeps the chain storage.
+virtual class sgi_core_base;
+  int chain_len  [$];
+  bit chain      [$] [$];
+  int fault_bit  [$];
+  bit fault_value[$];
+
+  pure virtual function void capture_function();
+  pure virtual function sgi_core_base clone();
+
+  function int num_chains();
+    return chain_len.size();
+  endfunction
+
+  function int total_bits();
+    int total = 0;
+    foreach (chain_len[i]) total += chain_len[i];
+    return total;
+  endfunction
+
+  function int max_len();
+    int longest = 0;
+    foreach (chain_len[i]) if (chain_len[i] > longest) longest = chain_len[i];
+    return longest;
+  endfunction
+
+  function void set_lengths(int lengths[$]);
+    chain_len = lengths;
+    chain.delete();
+    foreach (lengths[i]) begin
+      bit row[$];
+      repeat (lengths[i]) row.push_back(1'b0);
+      chain.push_back(row);
+    end
+  endfunction
+
+  function void copy_into(sgi_core_base other);
+    other.chain_len = chain_len;
+    other.chain = chain;
+    other.fault_bit = fault_bit;
+    other.fault_value = fault_value;
+  endfunction
+
+  // Flat bit j: chains in order, bit 0 of each chain first
+  function bit get_flat(int j);
+    foreach (chain_len[c]) begin
+      if (j < chain_len[c]) return chain[c][j];
+      j -= chain_len[c];
+    end
+    return 1'b0;
+  endfunction
+
+  function void set_flat(int j, bit value);
+    foreach (chain_len[c]) begin
+      if (j < chain_len[c]) begin
+        chain[c][j] = value;
+        return;
+      end
+      j -= chain_len[c];
+    end
+  endfunction
+
+  function void capture();
+    capture_function();
+    foreach (fault_bit[i]) set_flat(fault_bit[i], fault_value[i]);
+  endfunction
+
+  function void add_fault(int flat_bit, bit value);
+    fault_bit.push_back(flat_bit);
+    fault_value.push_back(value);
+  endfunction
+
+  function void clear_faults();
+    fault_bit.delete();
+    fault_value.delete();
+  endfunction
+
+  // Chain c shifts one bit: in at the top, out of bit 0
+  function bit shift_chain(int c, bit in_bit);
+    bit out_bit;
+    out_bit = chain[c][0];
+    void'(chain[c].pop_front());
+    chain[c].push_back(in_bit);
+    return out_bit;
+  endfunction
+
+  function bit chain_out(int c);
+    return chain[c][0];
+  endfunction
+endclass
+
+// Behavioural core: a fixed mixing function of the loaded state
+class sgi_core_behav extends sgi_core_base;
+  int unsigned salt;
+
+  function new(int unsigned salt = 1);
+    this.salt = salt;
+  endfunction
+
+  virtual function void capture_function();
+    bit old[$];
+    int total;
+    int j = 0;
+    foreach (chain[c]) foreach (chain[c][i]) old.push_back(chain[c][i]);
+    total = old.size();
+    foreach (chain[c]) begin
+      foreach (chain[c][i]) begin
+        int a = (j * 7 + 3 + salt) % total;
+        int b = (j * 13 + 5 + salt * 3) % total;
+        chain[c][i] = old[j] ^ (old[a] & ~old[b]) ^ (((j + salt) % 3) == 0);
+        j++;
+      end
+    end
+  endfunction
+
+  virtual function sgi_core_base clone();
+    sgi_core_behav other = new(salt);
+    copy_into(other);
+    return other;
+  endfunction
+endclass
+
+// IEEE 1500 wrapper state: WIR, WBY, WBR and the core chains
+class sgi_wrapper_model;
+  string               name;
+  sgi_core_base        core;
+  int                  wir_len;
+  bit           [31:0] op_bypass;
+  bit           [31:0] op_extest;
+  bit           [31:0] op_intest_serial;
+  bit           [31:0] op_intest_parallel;
+  bit           [31:0] wir_capture_value;
+  bit           [31:0] wir;
+  bit           [31:0] wir_shift;
+  bit                  wby;
+  bit                  wbr                [$];
+  // Drive lanes that no chain uses with a state-dependent pattern
+  bit                  junk_lanes;
+  bit                  wso;
+  bit           [31:0] wpo;
+  // Pins of the previous cycle, for edge detection
+  bit                  pin_wrck;
+  bit                  pin_upd;
+  int                  shifts;
+  int                  captures;
+  int                  updates;
+  int                  atspeed_count;
+
+  function new(string name, sgi_core_base core, int wir_len, int wbr_len);
+    this.name = name;
+    this.core = core;
+    this.wir_len = wir_len;
+    repeat (wbr_len) wbr.push_back(1'b0);
+    op_bypass = 0;
+    wir_capture_value = 32'h1;
+  endfunction
+
+  // Pick distinct non-zero opcodes for this core
+  function void random_opcodes();
+    bit [31:0] used[$];
+    bit [31:0] limit = low_mask(wir_len);
+    used.push_back(0);
+    op_extest = pick_opcode(used, limit);
+    op_intest_serial = pick_opcode(used, limit);
+    op_intest_parallel = pick_opcode(used, limit);
+  endfunction
+
+  local function bit [31:0] pick_opcode(ref bit [31:0] used[$], input bit [31:0] limit);
+    bit [31:0] value;
+    do value = urand(1, limit); while (value inside {used});
+    used.push_back(value);
+    return value;
+  endfunction
+
+  function sgi_wrapper_model clone();
+    sgi_wrapper_model other = new(name, core.clone(), wir_len, 0);
+    other.op_bypass = op_bypass;
+    other.op_extest = op_extest;
+    other.op_intest_serial = op_intest_serial;
+    other.op_intest_parallel = op_intest_parallel;
+    other.wir_capture_value = wir_capture_value;
+    other.wir = wir;
+    other.wir_shift = wir_shift;
+    other.wby = wby;
+    other.wbr = wbr;
+    other.junk_lanes = junk_lanes;
+    other.wso = wso;
+    other.wpo = wpo;
+    other.pin_wrck = pin_wrck;
+    other.pin_upd = pin_upd;
+    return other;
+  endfunction
+
+  function void wrapper_reset();
+    wir = op_bypass;
+    wir_shift = 0;
+  endfunction
+
+  function bit is_parallel();
+    return wir == op_intest_parallel;
+  endfunction
+
+  // Serial register between WSI and WSO
+  function int serial_target();
+    if (wir == op_extest) return 1;
+    if (wir == op_intest_serial) return 2;
+    return 0;
+  endfunction
+
+  function void refresh(bit select_wir);
+    if (select_wir) wso = wir_shift[0];
+    else
+      case (serial_target())
+        1: wso = wbr.size() > 0 ? wbr[0] : 1'b0;
+        2: wso = core.num_chains() > 0 ? core.chain_out(0) : 1'b0;
+        default: wso = wby;
+      endcase
+    wpo = 0;
+    if (is_parallel() && !select_wir) begin
+      for (int c = 0; c < core.num_chains() && c < 32; c++) wpo[c] = core.chain_out(c);
+    end
+    if (junk_lanes) begin
+      bit [31:0] used_lanes = (is_parallel() && !select_wir) ? low_mask(core.num_chains()) : 0;
+      bit [31:0] junk = {wir_shift[7:0], wir[7:0], 15'h5A3C, wby} ^ {32{core.chain_out(0)}};
+      wpo |= junk & ~used_lanes;
+    end
+  endfunction
+
+  // Falling WRCK: update stage, then new outputs
+  function void fall(bit updatewr, bit select_wir);
+    if (updatewr) begin
+      updates++;
+      if (select_wir) wir = wir_shift & low_mask(wir_len);
+    end
+    refresh(select_wir);
+  endfunction
+
+  function void shift_core_path(bit wsi, bit [31:0] wpi);
+    if (is_parallel()) begin
+      for (int c = 0; c < core.num_chains(); c++)
+      void'(core.shift_chain(c, c < 32 ? wpi[c] : 1'b0));
+    end else begin
+      bit carry = wsi;
+      for (int c = core.num_chains() - 1; c >= 0; c--) carry = core.shift_chain(c, carry);
+    end
+  endfunction
+
+  // Rising WRCK: shift or capture the selected register
+  function void rise(bit shiftwr, bit capturewr, bit select_wir, bit wsi, bit [31:0] wpi);
+    if (shiftwr) begin
+      shifts++;
+      if (select_wir) begin
+        wir_shift = (wir_shift >> 1) & low_mask(wir_len - 1);
+        wir_shift[wir_len-1] = wsi;
+      end else begin
+        case (serial_target())
+          1: begin
+            if (wbr.size() > 0) begin
+              void'(wbr.pop_front());
+              wbr.push_back(wsi);
+            end
+          end
+          2: shift_core_path(wsi, wpi);
+          default: begin
+            wby = wsi;
+            if (is_parallel()) shift_core_path(wsi, wpi);
+          end
+        endcase
+      end
+    end else if (capturewr) begin
+      captures++;
+      if (select_wir) wir_shift = wir_capture_value & low_mask(wir_len);
+      else
+        case (serial_target())
+          1: begin
+            foreach (wbr[i]) wbr[i] = wbr[i] ^ core.get_flat(i % core.total_bits());
+          end
+          2: core.capture();
+          default: begin
+            if (is_parallel()) core.capture();
+            else wby = 1'b0;
+          end
+        endcase
+    end
+  endfunction
+
+  // One clk cycle of wrapper pins: falling and rising WRCK edges
+  function void pin_cycle(bit wrstn, bit wrck, bit sel, bit shift, bit capt, bit upd, bit wsi,
+                          bit [31:0] wpi);
+    if (!wrstn) wrapper_reset();
+    else begin
+      if (!wrck && pin_wrck) fall(pin_upd, sel);
+      if (wrck && !pin_wrck) rise(shift, capt, sel, wsi, wpi);
+    end
+    pin_wrck = wrstn && wrck;
+    pin_upd  = wrstn && upd;
+  endfunction
+
+  // At-speed pulses from the OCC: launch shift for LOS, then captures
+  function void atspeed(int pulses, bit los, bit wsi, bit [31:0] wpi, bit select_wir);
+    atspeed_count++;
+    for (int p = 0; p < pulses; p++) begin
+      if (p == 0 && los) shift_core_path(wsi, wpi);
+      else core.capture();
+    end
+    refresh(select_wir);
+  endfunction
+endclass

@@ -1,0 +1,651 @@
+// Environment: models, traces, register access and the job checker
+
+class sgi_env;
+  virtual sgi_apb_if  apb_vif;
+  virtual sgi_axi_if  axi_vif;
+  virtual sgi_wrap_if wrap_vif           [NCH];
+
+  sgi_apb_driver      apb;
+  sgi_axi_mem         mem;
+  sgi_chan_agent      agent              [NCH];
+  sgi_replay          replayer;
+  sgi_coverage        coverage;
+
+  // Reset bookkeeping: the timer is zero in out_of_reset_cycle
+  longint             reset_from_cycle              = -1;
+  longint             out_of_reset_cycle            = 64'h7FFF_FFFF_FFFF_FFFF;
+  bit                 rst_low;
+
+  // Pin traces, one frame per cycle from trace_base
+  tb_frame_t          trace              [NCH] [$];
+  bit                 irq_trace          [  $];
+  bit                 trace_started;
+  longint             trace_base;
+
+  // Power check through the pins
+  bit                 power_check;
+  int                 weight_of          [NCH];
+  int                 budget_shadow                 = 'hFFF;
+  int                 power_checks;
+  int                 max_wrstn_weight;
+
+  longint             watchdog_limit                = 200000;
+  int                 debug_cycles;
+  bit                 watchdog_fired;
+  string              test_name;
+  int                 jobs_checked;
+  int                 worst_abort_latency           = -1;
+  longint             last_post          [NCH];
+  int                 underrun_expected  [NCH];
+  int                 x_reported;
+
+  function new(virtual sgi_apb_if apb_vif, virtual sgi_axi_if axi_vif);
+    this.apb_vif = apb_vif;
+    this.axi_vif = axi_vif;
+    apb = new(apb_vif);
+    mem = new(axi_vif);
+    replayer = new(this);
+    coverage = new();
+    foreach (last_post[c]) last_post[c] = -1;
+    void'($value$plusargs("DEBUG_CYCLES=%d", debug_cycles));
+  endfunction
+
+  function void build_agents(sgi_wrapper_model wrappers[NCH]);
+    for (int c = 0; c < NCH; c++) agent[c] = new(c, wrap_vif[c], wrappers[c]);
+  endfunction
+
+  function longint timer_of(longint cycle);
+    return cycle - out_of_reset_cycle;
+  endfunction
+
+  function longint cycle_of(longint timer);
+    return timer + out_of_reset_cycle;
+  endfunction
+
+  function bit in_reset(longint n);
+    return rst_low || n < out_of_reset_cycle;
+  endfunction
+
+  function tb_frame_t frame(int c, longint cycle);
+    longint index = cycle - trace_base;
+    tb_frame_t empty = '0;
+    if (index < 0 || index >= trace[c].size()) return empty;
+    return trace[c][index];
+  endfunction
+
+  function bit irq_at(longint cycle);
+    longint index = cycle - trace_base;
+    if (index < 0 || index >= irq_trace.size()) return 1'b0;
+    return irq_trace[index];
+  endfunction
+
+  function longint last_cycle();
+    return trace_base + irq_trace.size() - 1;
+  endfunction
+
+  // Clock loops
+  task run();
+    fork
+      forever begin
+        @(posedge apb_vif.clk);
+        posedge_tick(now_cycle() - 1);
+      end
+      forever begin
+        @(negedge apb_vif.clk);
+        for (int c = 0; c < NCH; c++) agent[c].tick_negedge();
+      end
+    join_none
+  endtask
+
+  local function void posedge_tick(longint n);
+    // Before the first clock edge a random start state is not yet reset
+    bit reset_now = in_reset(n);
+    bit first_edge = !trace_started;
+    if (first_edge) begin
+      trace_started = 1;
+      trace_base = n;
+    end
+    if (debug_cycles > 0 && n < debug_cycles) begin
+      $display("[%0d] rst_n %b in_reset %b pready %b rready %b bready %b", n, apb_vif.rst_n,
+               reset_now, apb_vif.pready, axi_vif.rready, axi_vif.bready);
+    end
+    for (int c = 0; c < NCH; c++) trace[c].push_back(sample (c));
+    irq_trace.push_back(apb_vif.irq === 1'b1);
+    if (reset_now && !first_edge) begin
+      if (apb_vif.pready !== 1'b0 || apb_vif.irq !== 1'b0) begin
+        sgi_report::fail("reset", "PREADY or IRQ not low in reset");
+      end
+    end else check_known(n);
+    mem.tick(n, reset_now, first_edge);
+    for (int c = 0; c < NCH; c++) agent[c].tick_posedge(n, reset_now, first_edge);
+    if (!reset_now) check_invariants(n);
+    if (n > watchdog_limit && !watchdog_fired) begin
+      watchdog_fired = 1;
+      sgi_report::fail("watchdog", $sformatf(
+                       "test %s still running after %0d cycles", test_name, watchdog_limit));
+      $display("TEST FAILED");
+      $error("watchdog");
+      $finish;
+    end
+  endfunction
+
+  local function tb_frame_t sample (int c);
+    tb_frame_t f;
+    virtual sgi_wrap_if w = wrap_vif[c];
+    f.wrck = w.wrck;
+    f.wrstn = w.wrstn;
+    f.sel = w.selectwir;
+    f.shift = w.shiftwr;
+    f.capt = w.capturewr;
+    f.upd = w.updatewr;
+    f.wsi = w.wsi;
+    f.wpi = w.wpi;
+    f.occ_req = w.occ_req;
+    f.pulses = w.occ_pulses;
+    f.spacing = w.occ_spacing;
+    f.los = w.occ_los;
+    f.qreq = w.quiesce_req;
+    f.ireq = w.isolate_req;
+    f.wso = w.wso;
+    f.wpo = w.wpo;
+    f.occ_ack = w.occ_ack;
+    f.qack = w.quiesce_ack;
+    f.iack = w.isolate_ack;
+    return f;
+  endfunction
+
+  local function void check_known(longint n);
+    if (x_reported > 5) return;
+    if ($isunknown(
+            {
+              apb_vif.pready,
+              apb_vif.irq,
+              axi_vif.arvalid,
+              axi_vif.rready,
+              axi_vif.awvalid,
+              axi_vif.wvalid,
+              axi_vif.bready
+            }
+        )) begin
+      x_reported++;
+      sgi_report::fail("xcheck", "APB or AXI control output unknown out of reset");
+    end
+    for (int c = 0; c < NCH; c++) begin
+      tb_frame_t f = trace[c][$];
+      if ($isunknown(
+              {
+                f.wrck,
+                f.wrstn,
+                f.sel,
+                f.shift,
+                f.capt,
+                f.upd,
+                f.wsi,
+                f.wpi,
+                f.occ_req,
+                f.qreq,
+                f.ireq
+              }
+          )) begin
+        x_reported++;
+        sgi_report::fail("xcheck", $sformatf("ch%0d wrapper or handshake output unknown", c));
+      end
+    end
+  endfunction
+
+  // Strobe gating and admitted power, every cycle
+  local function void check_invariants(longint n);
+    int wrstn_weight = 0;
+    for (int c = 0; c < NCH; c++) begin
+      tb_frame_t now_f = trace[c][$];
+      tb_frame_t prev_f = trace[c].size() > 1 ? trace[c][$-1] : '0;
+      if ((now_f.wrck | now_f.sel | now_f.shift | now_f.capt | now_f.upd | now_f.occ_req) === 1'b1 &&
+          !(prev_f.ireq === 1'b1 && prev_f.iack === 1'b1)) begin
+        sgi_report::fail($sformatf("ch%0d", c), $sformatf(
+                         "strobe high in cycle %0d without isolation acknowledged in the cycle before (wrck %b sel %b shift %b capt %b upd %b occ %b; before: isolate req %b ack %b)",
+                         n,
+                         now_f.wrck,
+                         now_f.sel,
+                         now_f.shift,
+                         now_f.capt,
+                         now_f.upd,
+                         now_f.occ_req,
+                         prev_f.ireq,
+                         prev_f.iack
+                         ));
+      end
+      if (now_f.wrstn === 1'b1) wrstn_weight += weight_of[c];
+    end
+    if (power_check) begin
+      power_checks++;
+      if (wrstn_weight > max_wrstn_weight) max_wrstn_weight = wrstn_weight;
+      if (wrstn_weight > budget_shadow) begin
+        sgi_report::fail(
+            "power", $sformatf(
+            "weights of released wrappers %0d above BUDGET %0d", wrstn_weight, budget_shadow));
+      end
+    end
+  endfunction
+
+  // Reset: assert mid-cycle, release mid-cycle
+  task reset_block(int cycles);
+    @(negedge apb_vif.clk);
+    rst_low = 1;
+    reset_from_cycle = now_cycle();
+    out_of_reset_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+    apb.out_of_reset_cycle = out_of_reset_cycle;
+    set_rst(1'b0);
+    repeat (cycles) @(negedge apb_vif.clk);
+    set_rst(1'b1);
+    out_of_reset_cycle = now_cycle() + 2;
+    apb.out_of_reset_cycle = out_of_reset_cycle;
+    rst_low = 0;
+  endtask
+
+  function void set_rst(bit value);
+    apb_vif.rst_n = value;
+  endfunction
+
+  task wait_cycles(int cycles);
+    repeat (cycles) @(posedge apb_vif.clk);
+  endtask
+
+  task wait_until_cycle(longint cycle);
+    while (now_cycle() < cycle) @(posedge apb_vif.clk);
+  endtask
+
+  // Register access
+  task automatic write(bit [12:0] addr, bit [31:0] data, bit expect_err = 0, output longint last,
+                       input bit [3:0] strb = 4'hF);
+    bit [31:0] rdata;
+    bit        err;
+    apb.transfer(1'b1, addr, data, strb, rdata, err, last);
+    sgi_report::check(err == expect_err, "apb", $sformatf(
+                      "write %h = %h: PSLVERR %0b, expected %0b", addr, data, err, expect_err));
+  endtask
+
+  task automatic wr(bit [12:0] addr, bit [31:0] data, bit expect_err = 0);
+    longint last;
+    write(addr, data, expect_err, last);
+  endtask
+
+  task automatic read(bit [12:0] addr, output bit [31:0] data, input bit expect_err = 0);
+    bit     err;
+    longint last;
+    apb.transfer(1'b0, addr, 0, 4'h0, data, err, last);
+    sgi_report::check(err == expect_err, "apb", $sformatf(
+                      "read %h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  task automatic read_at(bit [12:0] addr, output bit [31:0] data, output longint last);
+    bit err;
+    apb.transfer(1'b0, addr, 0, 4'h0, data, err, last);
+    sgi_report::check(!err, "apb", $sformatf("read %h refused", addr));
+  endtask
+
+  task automatic expect_reg(bit [12:0] addr, bit [31:0] expected, string what);
+    bit [31:0] data;
+    read(addr, data);
+    sgi_report::check(data == expected, "reg", $sformatf(
+                      "%s (%h) read %h, expected %h", what, addr, data, expected));
+  endtask
+
+  task automatic chan_wr(int c, bit [7:0] offset, bit [31:0] data, bit expect_err = 0);
+    wr(chan_addr(c, offset), data, expect_err);
+  endtask
+
+  task automatic chan_rd(int c, bit [7:0] offset, output bit [31:0] data);
+    read(chan_addr(c, offset), data);
+  endtask
+
+  task automatic chan_state(int c, output int state);
+    bit [31:0] data;
+    chan_rd(c, R_STATUS, data);
+    state = int'(data[2:0]);
+  endtask
+
+  // Poll STATUS until the channel reaches a state
+  task automatic wait_state(int c, int state, int max_cycles = 100000);
+    int     seen;
+    longint limit = now_cycle() + max_cycles;
+    forever begin
+      chan_state(c, seen);
+      if (seen == state) return;
+      if (now_cycle() > limit) begin
+        sgi_report::fail("wait", $sformatf(
+                         "ch%0d did not reach %s within %0d cycles (STATE %s)",
+                         c,
+                         state_name(
+                             state
+                         ),
+                         max_cycles,
+                         state_name(
+                             seen
+                         )
+                         ));
+        return;
+      end
+      wait_cycles(8);
+    end
+  endtask
+
+  // Set-up writes and the program image
+  task automatic setup_job(sgi_job job);
+    int c = job.channel;
+    mem.write_words(job.base, job.prog.words);
+    chan_wr(c, R_PROG_BASE_LO, job.base[31:0] & 32'hFFFF_FFFC);
+    chan_wr(c, R_PROG_BASE_HI, 32'(job.base[39:32]));
+    chan_wr(c, R_PROG_LEN, 32'(job.prog_len));
+    chan_wr(c, R_MODE, 32'(job.mode));
+    chan_wr(c, R_POWER, 32'(job.weight & 'hFF) | (32'(job.prio & 'hF) << 16));
+    chan_wr(c, R_START_LEVEL, 32'(job.start_level));
+    chan_wr(c, R_LOG_CAP, 32'(job.log_cap));
+    chan_wr(c, R_CAUSE_EN, 32'(job.cause_en));
+    if (job.timed) begin
+      chan_wr(c, R_START_TIME_LO, job.start_time[31:0]);
+      chan_wr(c, R_START_TIME_HI, job.start_time[63:32]);
+      chan_wr(c, R_PERIOD, job.period);
+    end
+    weight_of[c] = job.weight;
+  endtask
+
+  function void arm_job(sgi_job job);
+    int c = job.channel;
+    if (last_post[c] >= 0) check_quiet(c, last_post[c], now_cycle() - 1);
+    job.wrapper_at_start = agent[c].wrapper.clone();
+    agent[c].relaxed = 0;
+  endfunction
+
+  task automatic start_job(sgi_job job);
+    longint last;
+    setup_job(job);
+    clear_cause(job.channel);
+    arm_job(job);
+    write(chan_addr(job.channel, R_CTRL), CTRL_START, 0, last);
+    job.start_cycle = last;
+    job.wait_cycle  = last + 1;
+  endtask
+
+  // Clear the channel's CAUSE bits so that each job's bits can be checked alone
+  task automatic clear_cause(int c);
+    chan_wr(c, R_CAUSE, 32'hFFFF);
+  endtask
+
+  task automatic abort_job(sgi_job job);
+    longint last;
+    write(chan_addr(job.channel, R_CTRL), CTRL_ABORT, 0, last);
+    if (job.abort_cycle < 0) job.abort_cycle = last;
+    agent[job.channel].relaxed = 1;
+  endtask
+
+  // Wait until the job's outcome is posted: IDLE with an END_STAMP after its start
+  task automatic wait_job(sgi_job job, int max_cycles = 200000);
+    bit [31:0] status;
+    bit [31:0] stamp;
+    longint    limit = now_cycle() + max_cycles;
+    forever begin
+      chan_rd(job.channel, R_STATUS, status);
+      if (status[2:0] == ST_IDLE && status[5:4] != OC_NONE) begin
+        chan_rd(job.channel, R_END_STAMP_LO, stamp);
+        if (longint'(stamp) > timer_of(job.start_cycle)) return;
+      end
+      if (now_cycle() > limit) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "no outcome within %0d cycles (STATUS %h)", max_cycles, status));
+        return;
+      end
+      wait_cycles(16);
+    end
+  endtask
+
+  // Arm a timed job; it enters WAIT on its own
+  task automatic arm_timed(sgi_job job);
+    longint last;
+    job.timed = 1;
+    setup_job(job);
+    clear_cause(job.channel);
+    arm_job(job);
+    if (job.start_in >= 0) begin
+      job.start_time = 64'(timer_of(now_cycle()) + 12 + job.start_in);
+      chan_wr(job.channel, R_START_TIME_LO, job.start_time[31:0]);
+      chan_wr(job.channel, R_START_TIME_HI, job.start_time[63:32]);
+    end
+    write(chan_addr(job.channel, R_CTRL), CTRL_TIMED_EN | (job.periodic ? CTRL_PERIODIC : 0), 0,
+          last);
+    job.start_cycle = last;
+  endtask
+
+  task automatic read_results(sgi_job job);
+    int        c = job.channel;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    chan_rd(c, R_STATUS, job.status);
+    chan_rd(c, R_CAUSE, job.cause_reg);
+    chan_rd(c, R_START_STAMP_LO, lo);
+    chan_rd(c, R_START_STAMP_HI, hi);
+    job.start_stamp = {hi, lo};
+    chan_rd(c, R_END_STAMP_LO, lo);
+    chan_rd(c, R_END_STAMP_HI, hi);
+    job.end_stamp = {hi, lo};
+    chan_rd(c, R_SIG_LO, lo);
+    chan_rd(c, R_SIG_HI, hi);
+    job.sig = {hi, lo};
+    chan_rd(c, R_FAIL_COUNT, job.fail_count);
+    chan_rd(c, R_OVERFLOW_COUNT, job.overflow_count);
+    chan_rd(c, R_BWAIT_COUNT, job.bwait_count);
+    chan_rd(c, R_UNDERRUN_COUNT, job.underrun_count);
+  endtask
+
+  // Everything low while a channel has no job
+  function void check_quiet(int c, longint from, longint to);
+    for (longint cycle = from; cycle <= to; cycle++) begin
+      tb_frame_t f = frame(c, cycle);
+      if (in_reset(cycle)) continue;
+      if ({f.wrck, f.wrstn, f.sel, f.shift, f.capt, f.upd, f.wsi, f.wpi, f.occ_req, f.qreq, f.ireq}
+          !== '0) begin
+        sgi_report::fail($sformatf("ch%0d", c), $sformatf(
+                         "output not low while the channel is IDLE, cycle %0d", cycle));
+        return;
+      end
+    end
+  endfunction
+
+  // Cycle in which the outcome was posted, from the PRM release
+  function longint find_post_cycle(sgi_job job);
+    int     c = job.channel;
+    longint q_rise = -1;
+    longint q_fall = -1;
+    for (longint cycle = job.start_cycle; cycle <= last_cycle(); cycle++) begin
+      tb_frame_t f = frame(c, cycle);
+      tb_frame_t p = frame(c, cycle - 1);
+      if (f.qreq && !p.qreq && q_rise < 0) q_rise = cycle;
+      if (q_rise >= 0 && !f.qreq && p.qreq) q_fall = cycle;
+      if (q_fall >= 0 && !f.qack) return cycle + 1;
+    end
+    return -1;
+  endfunction
+
+
+  // Full check of a finished job
+  task automatic check_job(sgi_job job);
+    int c = job.channel;
+    read_results(job);
+    job.predict();
+    job.dispatch_cycle = cycle_of(longint'(job.start_stamp));
+    job.dispatched = job.dispatch_cycle > job.start_cycle;
+    job.post_cycle = find_post_cycle(job);
+    if (job.dispatched && !job.skip_pins) replayer.replay(job);
+    else if (!job.dispatched) check_not_run(job);
+    check_outcome(job);
+    coverage.sample_job(job);
+    last_post[c] = job.post_cycle >= 0 ? job.post_cycle : now_cycle() - 1;
+    jobs_checked++;
+  endtask
+
+  // A job that never dispatched moves no strobe
+  function void check_not_run(sgi_job job);
+    longint limit = job.post_cycle >= 0 ? job.post_cycle : last_cycle();
+    for (longint cycle = job.start_cycle; cycle <= limit; cycle++) begin
+      tb_frame_t f = frame(job.channel, cycle);
+      if ({f.wrck, f.sel, f.shift, f.capt, f.upd, f.occ_req, f.wsi, f.wpi} !== '0) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "strobe or data high in cycle %0d of a job that never dispatched", cycle));
+        return;
+      end
+    end
+  endfunction
+
+  function void check_outcome(sgi_job job);
+    int                  exp_outcome;
+    int                  exp_cause;
+    int                  exp_verdict;
+    bit           [15:0] exp_bits;
+    string               who = job.name;
+    sgi_rsp_model        rsp = job.pred.rsp;
+    exp_cause = job.effective_cause >= 0 ? job.effective_cause : job.pred.cause;
+    if (job.expect_cause >= 0) exp_cause = job.expect_cause;
+    exp_outcome = exp_cause == CA_DONE ? OC_DONE : (exp_cause == CA_START_MISSED ? OC_MISSED :
+                                                    OC_ABORTED);
+    if (job.expect_outcome >= 0) exp_outcome = job.expect_outcome;
+    exp_verdict = exp_outcome == OC_DONE ? (rsp.fail_count != 0 ? VD_FAIL : VD_PASS) : VD_NONE;
+    if (!job.dispatched && exp_cause == CA_DONE) begin
+      sgi_report::fail(who, "job reported DONE without a dispatch after its start");
+    end
+
+    sgi_report::check(job.state() == ST_IDLE, who, $sformatf(
+                      "STATE %s after the outcome", state_name(job.state())));
+    sgi_report::check(
+        job.outcome() == exp_outcome, who, $sformatf(
+        "OUTCOME %s, expected %s", outcome_name(job.outcome()), outcome_name(exp_outcome)));
+    sgi_report::check(job.cause() == exp_cause, who, $sformatf(
+                      "STATUS.CAUSE %s, expected %s", cause_name(job.cause()), cause_name(exp_cause)
+                      ));
+    if (job.skip_results) return;
+    sgi_report::check(job.verdict() == exp_verdict, who, $sformatf(
+                      "VERDICT %0d, expected %0d", job.verdict(), exp_verdict));
+    exp_bits = 16'(1 << exp_cause);
+    if (exp_verdict == VD_FAIL) exp_bits[CA_FAIL] = 1;
+    if (job.truncated()) exp_bits[CA_LOG_TRUNCATED] = 1;
+    sgi_report::check(
+        (job.cause_reg & ~32'(job.allow_extra)) == 32'(exp_bits), who, $sformatf(
+        "CAUSE %h, expected %h (extra bits allowed %h)", job.cause_reg, exp_bits, job.allow_extra));
+    if (job.post_cycle >= 0 && job.end_stamp != 64'(timer_of(job.post_cycle))) begin
+      for (longint cycle = job.post_cycle - 4; cycle <= job.post_cycle + 3; cycle++) begin
+        tb_frame_t f = frame(job.channel, cycle);
+        $display("  %s cycle %0d timer %0d: qreq %b qack %b ireq %b iack %b wrstn %b irq %b", who,
+                 cycle, timer_of(cycle), f.qreq, f.qack, f.ireq, f.iack, f.wrstn, irq_at(cycle));
+      end
+    end
+    if (job.post_cycle >= 0) begin
+      sgi_report::check(job.end_stamp == 64'(timer_of(job.post_cycle)), who, $sformatf(
+                        "END_STAMP %0d, expected %0d from the PRM release",
+                        job.end_stamp,
+                        timer_of(
+                            job.post_cycle
+                        )
+                        ));
+      // CAUSE reads show the outcome from the cycle after posting, and irq_o follows a cycle later
+      if ((job.cause_en & exp_bits) != 0) begin
+        sgi_report::check(
+            irq_at(job.post_cycle + 2), who, $sformatf(
+            "irq_o low two cycles after the outcome was posted (%0d)", job.post_cycle + 2));
+      end
+    end
+
+    // Results of jobs whose responses are fully known
+    if (job.dispatched && exp_cause inside {CA_DONE, CA_ILLEGAL_INSTR, CA_LENGTH_ERROR,
+                                           CA_CAPTURE_TIMEOUT}) begin
+      bit [63:0] exp_sig = rsp.sig;
+      int        exp_fails = rsp.fail_count;
+      if (job.abort_step >= 0) begin
+        exp_sig   = job.pred.steps[job.abort_step+1].sig_before;
+        exp_fails = job.pred.steps[job.abort_step+1].fails_before;
+      end
+      sgi_report::check(job.sig == exp_sig, who, $sformatf("SIG %h, expected %h", job.sig, exp_sig
+                        ));
+      sgi_report::check(job.fail_count == 32'(exp_fails), who, $sformatf(
+                        "FAIL_COUNT %0d, expected %0d", job.fail_count, exp_fails));
+    end
+    if (job.pred.rsp.records.size() == 0) begin
+      sgi_report::check(job.overflow_count == 0 && !job.truncated(), who, $sformatf(
+                        "OVERFLOW_COUNT %0d TRUNCATED %0b without fail records",
+                        job.overflow_count,
+                        job.truncated()
+                        ));
+    end
+    if (job.dispatched)
+      sgi_report::check(job.bwait_count == 32'(job.waits_seen), who, $sformatf(
+                        "BWAIT_COUNT %0d, pattern boundary waits seen on the pins %0d",
+                        job.bwait_count,
+                        job.waits_seen
+                        ));
+    sgi_report::check(
+        job.underrun_count == 32'(underrun_expected[job.channel]), who, $sformatf(
+        "UNDERRUN_COUNT %0d, expected %0d", job.underrun_count, underrun_expected[job.channel]));
+  endfunction
+
+  // Log ring contents against each job's predicted records
+  task automatic check_log(sgi_job jobs[$], bit [39:0] ring_base, int size_log2,
+                           bit [31:0] wptr_before, bit enabled);
+    bit     [ 31:0] wptr;
+    bit     [127:0] per_channel                             [NCH] [$];
+    int             consumed                                [NCH];
+    longint         ring_records = longint'(1) << size_log2;
+    read(A_LOG_WPTR, wptr);
+    for (bit [31:0] n = wptr_before; n != wptr; n++) begin
+      bit [ 39:0] addr = ring_base + 40'(16 * (longint'(n) % ring_records));
+      bit [127:0] rec = mem.read_line(addr);
+      int         ch = int'(rec[27:24]);
+      if (ch < NCH) per_channel[ch].push_back(rec);
+      else sgi_report::fail("log", $sformatf("record %0d names channel %0d", n, ch));
+    end
+    foreach (jobs[j]) begin
+      sgi_job job = jobs[j];
+      int     c = job.channel;
+      int     predicted = job.pred.rsp.records.size();
+      int     logged = enabled ? predicted - int'(job.overflow_count) : 0;
+      if (!enabled) begin
+        sgi_report::check(job.overflow_count == 0, job.name,
+                          "OVERFLOW_COUNT counted with the log off");
+      end
+      if (logged < 0 || logged > predicted) begin
+        sgi_report::fail(
+            job.name, $sformatf(
+            "OVERFLOW_COUNT %0d with %0d predicted records", job.overflow_count, predicted));
+        continue;
+      end
+      sgi_report::check(logged <= job.log_cap, job.name, $sformatf(
+                        "%0d records logged, cap %0d", logged, job.log_cap));
+      sgi_report::check(job.truncated() == (job.overflow_count != 0), job.name,
+                        "TRUNCATED does not match OVERFLOW_COUNT");
+      for (int i = 0; i < logged; i++) begin
+        bit [127:0] seen;
+        bit [127:0] expected = job.pred.rsp.records[i];
+        bit [127:0] care = {128{1'b1}};
+        if (consumed[c] >= per_channel[c].size()) begin
+          sgi_report::fail(job.name, $sformatf(
+                           "log holds %0d records of the channel, job needs %0d",
+                           per_channel[c].size(),
+                           consumed[c] + logged - i
+                           ));
+          break;
+        end
+        seen = per_channel[c][consumed[c]++];
+        // Response lanes at or above the port width are not specified
+        if (expected[31:28] == 2) care[127:96] = low_mask(job.pred.rsp.record_width[i]);
+        sgi_report::check((seen & care) == (expected & care), job.name, $sformatf(
+                          "log record %0d: %h, expected %h", i, seen, expected));
+      end
+      job.logged = logged;
+    end
+    foreach (per_channel[c]) begin
+      sgi_report::check(consumed[c] == per_channel[c].size(), "log", $sformatf(
+                        "ch%0d has %0d records in the log, jobs account for %0d",
+                        c,
+                        per_channel[c].size(),
+                        consumed[c]
+                        ));
+    end
+  endtask
+
+endclass

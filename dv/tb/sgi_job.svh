@@ -1,0 +1,128 @@
+// One job of one channel: set-up, prediction and observed results
+
+typedef struct packed {
+  logic        wrck;
+  logic        wrstn;
+  logic        sel;
+  logic        shift;
+  logic        capt;
+  logic        upd;
+  logic        wsi;
+  logic [31:0] wpi;
+  logic        occ_req;
+  logic [1:0]  pulses;
+  logic [7:0]  spacing;
+  logic        los;
+  logic        qreq;
+  logic        ireq;
+  logic        wso;
+  logic [31:0] wpo;
+  logic        occ_ack;
+  logic        qack;
+  logic        iack;
+} tb_frame_t;
+
+// Expected wrapper outputs of one cycle, with the lanes that are checked
+typedef struct {
+  bit        wrck;
+  bit        shift;
+  bit        capt;
+  bit        upd;
+  bit        sel;
+  bit        occ_req;
+  bit        occ_care;
+  bit        wsi;
+  bit        wsi_care;
+  bit [31:0] wpi;
+  bit [31:0] wpi_care;
+} tb_expect_t;
+
+class sgi_job;
+  string                    name;
+  int                       channel;
+  sgi_program               prog;
+  bit                [39:0] base;
+  int                       prog_len;
+  int                       mode;
+  int                       weight;
+  int                       prio;
+  int                       start_level         = 24;
+  int                       log_cap             = 'hFFFF;
+  bit                [15:0] cause_en;
+  bit                       timed;
+  bit                       periodic;
+  bit                [63:0] start_time;
+  bit                [31:0] period;
+  // Start time relative to the arming write, when not negative
+  int                       start_in            = -1;
+  sgi_wrapper_model         wrapper_at_start;
+  sgi_job_prediction        pred;
+
+  // Test expectations where the program alone does not decide
+  int                       expect_outcome      = -1;
+  int                       expect_cause        = -1;
+  bit                       skip_results;
+  bit                [15:0] allow_extra;
+  bit                       skip_pins;
+
+  // Timing seen by the testbench
+  longint                   start_cycle         = -1;
+  longint                   wait_cycle          = -1;
+  longint                   abort_cycle         = -1;
+  longint                   dispatch_cycle      = -1;
+  longint                   first_step_cycle    = -1;
+  longint                   end_cycle           = -1;
+  longint                   post_cycle          = -1;
+  longint                   wrstn_release_cycle = -1;
+  longint                   park_cycle          = -1;
+  int                       waits_seen;
+  int                       boundary_count;
+  int                       shift_periods_seen;
+  int                       pin_mismatches;
+  int                       pin_cycles_checked;
+  int                       effective_cause     = -1;
+  bit                       dispatched;
+  int                       abort_step          = -1;
+
+  // Registers read after the job
+  bit                [31:0] status;
+  bit                [31:0] cause_reg;
+  bit                [63:0] start_stamp;
+  bit                [63:0] end_stamp;
+  bit                [63:0] sig;
+  bit                [31:0] fail_count;
+  bit                [31:0] overflow_count;
+  bit                [31:0] bwait_count;
+  bit                [31:0] underrun_count;
+  int                       logged;
+
+  function new(string name, int channel);
+    this.name = name;
+    this.channel = channel;
+  endfunction
+
+  function int state();
+    return int'(status[2:0]);
+  endfunction
+
+  function int outcome();
+    return int'(status[5:4]);
+  endfunction
+
+  function int verdict();
+    return int'(status[7:6]);
+  endfunction
+
+  function int cause();
+    return int'(status[12:8]);
+  endfunction
+
+  function bit truncated();
+    return status[16];
+  endfunction
+
+  function void predict();
+    pred = sgi_ref_model::predict(prog.words, prog_len, prog.base_offset, channel, mode,
+                                  wrapper_at_start.clone());
+  endfunction
+endclass

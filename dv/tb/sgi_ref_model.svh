@@ -1,0 +1,526 @@
+// Transaction-level reference model of one channel's job
+
+typedef enum int {
+  SK_SHIFT,
+  SK_CAPTURE,
+  SK_UPDATE,
+  SK_IDLE,
+  SK_ATSPEED,
+  SK_BOUNDARY,
+  SK_END,
+  SK_ERROR,
+  SK_MISR,
+  SK_CHECK
+} tb_step_kind_e;
+
+class sgi_step;
+  tb_step_kind_e        kind;
+  int                   width             = 1;
+  bit                   par;
+  int                   divide            = 2;
+  bit                   select;
+  int                   count;
+  bit                   stim_fill;
+  bit            [31:0] fill;
+  bit                   exp_en;
+  int                   mask_mode;
+  bit                   rsp;
+  bit            [31:0] static_mask;
+  bit            [31:0] stim         [$];
+  bit            [31:0] expv         [$];
+  bit            [31:0] maskv        [$];
+  int                   pulses;
+  bit                   los;
+  bit            [ 7:0] spacing;
+  bit            [31:0] launch;
+  int                   pattern;
+  int                   line_index;
+  int                   line_count;
+  int                   cause;
+  bit            [63:0] arg_a;
+  bit            [63:0] arg_b;
+  int                   word_index;
+  // Response state when the step begins
+  bit            [63:0] sig_before;
+  int                   fails_before;
+
+  function bit timed();
+    return kind inside {SK_SHIFT, SK_CAPTURE, SK_UPDATE, SK_IDLE, SK_ATSPEED};
+  endfunction
+
+  // Length in clk cycles, boundary waits excluded
+  function int length();
+    case (kind)
+      SK_SHIFT: return count * divide;
+      SK_CAPTURE: return divide;
+      SK_UPDATE: return 2 * divide;
+      SK_IDLE: return count;
+      SK_ATSPEED: return count;
+      default: return 0;
+    endcase
+  endfunction
+
+  function string describe();
+    case (kind)
+      SK_SHIFT:
+      return $sformatf(
+          "SHIFT n=%0d w=%0d par=%0b d=%0d sel=%0b fill=%0b exp=%0b mask=%0d rsp=%0b",
+          count,
+          width,
+          par,
+          divide,
+          select,
+          stim_fill,
+          exp_en,
+          mask_mode,
+          rsp
+      );
+      SK_CAPTURE: return $sformatf("CAPTURE d=%0d sel=%0b", divide, select);
+      SK_UPDATE: return $sformatf("UPDATE d=%0d sel=%0b", divide, select);
+      SK_IDLE: return $sformatf("IDLE %0d", count);
+      SK_ATSPEED: return $sformatf("ATSPEED window=%0d pulses=%0d los=%0b", count, pulses, los);
+      SK_BOUNDARY: return $sformatf("PATTERN %0d line %0d L=%0d", pattern, line_index, line_count);
+      SK_END: return "END";
+      SK_ERROR: return $sformatf("ERROR %s", cause_name(cause));
+      SK_MISR: return "MISR";
+      SK_CHECK: return "CHECK";
+      default: return "?";
+    endcase
+  endfunction
+endclass
+
+// Decodes a program image as the interpreter must
+class sgi_decoder;
+  bit      [31:0] words       [$];
+  int             nwords;
+  int             base_offset;
+  sgi_step        steps       [$];
+
+  function bit [31:0] word_at(int index);
+    return words[index];
+  endfunction
+
+  local function sgi_step new_step(tb_step_kind_e kind, int width, bit par, int divide, bit select,
+                                   int pattern, int index);
+    sgi_step step = new();
+    step.kind = kind;
+    step.width = width;
+    step.par = par;
+    step.divide = divide;
+    step.select = select;
+    step.pattern = pattern;
+    step.word_index = index;
+    return step;
+  endfunction
+
+  local function void stop(int cause, int width, bit par, int divide, bit select, int pattern,
+                           int index);
+    sgi_step step = new_step(SK_ERROR, width, par, divide, select, pattern, index);
+    step.cause = cause;
+    steps.push_back(step);
+  endfunction
+
+  function void decode(bit [31:0] image[$], int prog_len_bytes, int base_offset);
+    int        pc = 0;
+    int        width = 1;
+    bit        par = 0;
+    int        divide = 2;
+    bit        select = 0;
+    bit [31:0] static_mask = 0;
+    int        pattern = 0;
+    words = image;
+    nwords = prog_len_bytes / 4;
+    this.base_offset = base_offset;
+    steps.delete();
+    forever begin
+      bit [31:0] word;
+      bit [ 7:0] opcode;
+      bit [23:0] operand;
+      if (pc >= nwords || pc >= words.size()) begin
+        stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+        return;
+      end
+      word = words[pc];
+      opcode = word[31:24];
+      operand = word[23:0];
+      case (opcode)
+        OPC_PORT: begin
+          int new_width = int'(operand[4:0]) + 1;
+          int new_divide = int'(operand[11:8]) + 1;
+          bit new_par = operand[5];
+          if ((operand & ~24'h000F3F) != 0 || new_width > TB_MAX_PORT_W ||
+              (!new_par && new_width > 1) || new_divide < 2) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          width = new_width;
+          par = new_par;
+          divide = new_divide;
+          pc++;
+        end
+        OPC_SELECT: begin
+          if (operand[23:1] != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          select = operand[0];
+          pc++;
+        end
+        OPC_MASK: begin
+          if (operand != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          if (pc + 1 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          static_mask = words[pc+1];
+          pc += 2;
+        end
+        OPC_SHIFT: begin
+          sgi_step        step;
+          bit      [31:0] count_word;
+          int             bits_per_record;
+          int             ndata;
+          int             first;
+          int             position;
+          if (operand[23:5] != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          if (pc + 1 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          count_word = words[pc+1];
+          if (count_word[31:24] != 0 || count_word == 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          step = new_step(SK_SHIFT, width, par, divide, select, pattern, pc);
+          step.count = int'(count_word);
+          step.stim_fill = operand[0];
+          step.exp_en = operand[1];
+          step.mask_mode = int'(operand[3:2]);
+          step.rsp = operand[4];
+          step.static_mask = static_mask;
+          first = pc + 2;
+          if (step.stim_fill) begin
+            if (first >= nwords) begin
+              stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+              return;
+            end
+            step.fill = words[first];
+            first++;
+          end
+          bits_per_record = width * ((step.stim_fill ? 0 : 1) + (step.exp_en ? 1 : 0) +
+                                     (step.mask_mode == 2 ? 1 : 0));
+          ndata = int'((longint'(step.count) * bits_per_record + 31) / 32);
+          if (first + ndata > nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          position = 0;
+          for (int cycle = 0; cycle < step.count; cycle++) begin
+            step.stim.push_back(step.stim_fill ? (step.fill & low_mask(width)) : take_field(
+                                first, position, width));
+            step.expv.push_back(step.exp_en ? take_field(first, position, width) : 0);
+            step.maskv.push_back(step.mask_mode == 2 ? take_field(first, position, width) : 0);
+          end
+          steps.push_back(step);
+          pc = first + ndata;
+        end
+        OPC_CAPTURE, OPC_UPDATE: begin
+          if (operand != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          steps.push_back(new_step(
+                          opcode == OPC_CAPTURE ? SK_CAPTURE : SK_UPDATE,
+                          width,
+                          par,
+                          divide,
+                          select,
+                          pattern,
+                          pc
+                          ));
+          pc++;
+        end
+        OPC_ATSPEED: begin
+          sgi_step        step;
+          bit      [31:0] window;
+          bit             los = operand[2];
+          if ((operand & ~24'h00FF07) != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          if (pc + 1 + (los ? 1 : 0) >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          window = words[pc+1];
+          if (window[15:0] < 4) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          step = new_step(SK_ATSPEED, width, par, divide, select, pattern, pc);
+          step.count = int'(window[15:0]);
+          step.pulses = int'(operand[1:0]) + 1;
+          step.los = los;
+          step.spacing = operand[15:8];
+          step.launch = los ? (words[pc+2] & low_mask(width)) : 0;
+          steps.push_back(step);
+          pc += los ? 3 : 2;
+        end
+        OPC_IDLE: begin
+          sgi_step step;
+          if (operand == 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          step = new_step(SK_IDLE, width, par, divide, select, pattern, pc);
+          step.count = int'(operand);
+          steps.push_back(step);
+          pc++;
+        end
+        OPC_PATTERN: begin
+          sgi_step step;
+          if (pc + 1 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          pattern = int'(operand);
+          step = new_step(SK_BOUNDARY, width, par, divide, select, pattern, pc);
+          step.line_index = (base_offset / 4 + pc) / 4;
+          step.line_count = int'(words[pc+1] & 32'hFFFF);
+          steps.push_back(step);
+          pc += 2;
+        end
+        OPC_MISR: begin
+          sgi_step step;
+          if (operand != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          if (pc + 4 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          step = new_step(SK_MISR, width, par, divide, select, pattern, pc);
+          step.arg_a = {words[pc+2], words[pc+1]};
+          step.arg_b = {words[pc+4], words[pc+3]};
+          steps.push_back(step);
+          pc += 5;
+        end
+        OPC_CHECK: begin
+          sgi_step step;
+          if (operand != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          if (pc + 2 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          step = new_step(SK_CHECK, width, par, divide, select, pattern, pc);
+          step.arg_a = {words[pc+2], words[pc+1]};
+          steps.push_back(step);
+          pc += 3;
+        end
+        OPC_END: begin
+          if (operand != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          steps.push_back(new_step(SK_END, width, par, divide, select, pattern, pc));
+          return;
+        end
+        default: begin
+          stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+          return;
+        end
+      endcase
+    end
+  endfunction
+
+  local function bit [31:0] take_field(int first, ref int position, input int width);
+    bit [31:0] value = 0;
+    for (int lane = 0; lane < width; lane++) begin
+      value[lane] = words[first+position/32][position%32];
+      position++;
+    end
+    return value;
+  endfunction
+endclass
+
+// MISR, compare and fail records of one job
+class sgi_rsp_model;
+  int         channel;
+  int         mode;
+  bit [ 63:0] sig;
+  bit [ 63:0] taps;
+  bit [ 63:0] seed;
+  int         fail_count;
+  bit [127:0] records     [$];
+  int         record_width[$];
+  int         beats;
+  int         checks;
+  // Signature before each beat, for aborted jobs
+  bit [ 63:0] sig_history [$];
+
+  function new(int channel, int mode);
+    this.channel = channel;
+    this.mode = mode;
+  endfunction
+
+  function void misr_load(bit [63:0] new_taps, bit [63:0] new_seed);
+    taps = new_taps;
+    seed = new_seed;
+    sig  = new_seed;
+  endfunction
+
+  function void beat(bit [31:0] resp, bit [31:0] expv, bit [31:0] mask, bit exp_valid, int pattern,
+                     int position, int width);
+    bit [31:0] masked = resp & ~mask;
+    sig_history.push_back(sig);
+    sig = (sig << 1) ^ (sig[63] ? taps : 64'h0) ^ {32'h0, masked};
+    beats++;
+    if (mode == RES_BIT_MODE && exp_valid) begin
+      bit [31:0] failing = (resp ^ expv) & ~mask;
+      if (failing != 0) begin
+        bit [127:0] rec = 0;
+        fail_count++;
+        rec[23:0]   = 24'(pattern);
+        rec[27:24]  = 4'(channel);
+        rec[31:28]  = 4'd2;
+        rec[55:32]  = 24'(position);
+        rec[95:64]  = failing;
+        rec[127:96] = resp & low_mask(width);
+        records.push_back(rec);
+        record_width.push_back(width);
+      end
+    end
+  endfunction
+
+  function void check(bit [63:0] expected, int pattern);
+    checks++;
+    if (sig != expected) begin
+      fail_count++;
+      if (mode == RES_PATTERN_MODE) begin
+        bit [127:0] rec = 0;
+        rec[23:0]   = 24'(pattern);
+        rec[27:24]  = 4'(channel);
+        rec[31:28]  = 4'd1;
+        rec[127:64] = sig;
+        records.push_back(rec);
+        record_width.push_back(32);
+      end
+    end
+    if (mode == RES_PATTERN_MODE) sig = seed;
+  endfunction
+endclass
+
+// Result of running a job's steps through the model
+class sgi_job_prediction;
+  sgi_step             steps       [$];
+  sgi_rsp_model        rsp;
+  int                  final_kind;
+  int                  cause;
+  // Index of the END or ERROR step
+  int                  last_step;
+  // Responses of every sampled cycle, in order
+  bit           [31:0] responses   [$];
+  // Signature expected by each CHECK, good core, in order
+  bit           [63:0] check_values[$];
+  bit           [63:0] check_sigs  [$];
+  int                  num_lines;
+endclass
+
+// Runs the steps against a wrapper model at transaction level
+class sgi_ref_model;
+  static function sgi_job_prediction predict(bit [31:0] image[$], int prog_len_bytes,
+                                             int base_offset, int channel, int mode,
+                                             sgi_wrapper_model wrapper);
+    sgi_decoder               decoder = new();
+    sgi_job_prediction        result = new();
+    bit                       wrck_high = 0;
+    bit                       select = 0;
+    bit                       held_wsi = 0;
+    bit                [31:0] held_wpi = 0;
+    decoder.decode(image, prog_len_bytes, base_offset);
+    result.steps = decoder.steps;
+    result.rsp = new(channel, mode);
+    result.num_lines = (base_offset + prog_len_bytes + 15) / 16;
+    foreach (result.steps[i]) begin
+      sgi_step step = result.steps[i];
+      step.sig_before   = result.rsp.sig;
+      step.fails_before = result.rsp.fail_count;
+      if (step.kind == SK_END || step.kind == SK_ERROR) begin
+        result.final_kind = step.kind;
+        result.cause = step.kind == SK_END ? CA_DONE : step.cause;
+        result.last_step = i;
+        break;
+      end
+      case (step.kind)
+        SK_MISR: result.rsp.misr_load(step.arg_a, step.arg_b);
+        SK_CHECK: begin
+          result.check_sigs.push_back(result.rsp.sig);
+          result.rsp.check(step.arg_a, step.pattern);
+        end
+        default: ;
+      endcase
+      if (!step.timed()) continue;
+
+      // First cycle of a step falls WRCK if it was high
+      if (wrck_high) wrapper.fall(1'b0, step.select);
+      wrck_high = 0;
+      select = step.select;
+      case (step.kind)
+        SK_SHIFT: begin
+          for (int p = 0; p < step.count; p++) begin
+            bit [31:0] sampled;
+            if (p > 0) wrapper.fall(1'b0, step.select);
+            sampled = step.par ? (wrapper.wpo & low_mask(step.width)) : {31'h0, wrapper.wso};
+            if (step.rsp) begin
+              bit [31:0] mask;
+              case (step.mask_mode)
+                0: mask = 0;
+                1: mask = step.static_mask;
+                2: mask = step.maskv[p];
+                default: mask = 32'hFFFF_FFFF;
+              endcase
+              mask |= ~low_mask(step.width);
+              result.responses.push_back(sampled);
+              result.rsp.beat(sampled, step.expv[p], mask, step.exp_en, step.pattern, p,
+                              step.width);
+            end
+            if (step.par) held_wpi = step.stim[p] & low_mask(step.width);
+            else held_wsi = step.stim[p][0];
+            wrapper.rise(1'b1, 1'b0, step.select, held_wsi, held_wpi);
+          end
+          wrck_high = 1;
+        end
+        SK_CAPTURE: begin
+          wrapper.rise(1'b0, 1'b1, step.select, held_wsi, held_wpi);
+          wrck_high = 1;
+        end
+        SK_UPDATE: begin
+          wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi);
+          wrapper.fall(1'b1, step.select);
+          wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi);
+          wrck_high = 1;
+        end
+        SK_ATSPEED: begin
+          if (step.los) begin
+            if (step.par) held_wpi = step.launch & low_mask(step.width);
+            else held_wsi = step.launch[0];
+          end
+          wrapper.atspeed(step.pulses, step.los, held_wsi, held_wpi, step.select);
+        end
+        default: ;
+      endcase
+    end
+    return result;
+  endfunction
+endclass

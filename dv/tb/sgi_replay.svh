@@ -1,0 +1,453 @@
+// Cycle-by-cycle comparison of a channel's pins with the model's schedule
+
+typedef class sgi_env;
+
+class sgi_replay;
+  sgi_env env;
+
+  function new(sgi_env env);
+    this.env = env;
+  endfunction
+
+
+
+  local function bit frame_matches(tb_frame_t f, tb_expect_t e);
+    if (f.wrck !== e.wrck || f.shift !== e.shift || f.capt !== e.capt || f.upd !== e.upd) return 0;
+    if (f.sel !== e.sel || f.wrstn !== 1'b1) return 0;
+    if (e.occ_care && f.occ_req !== e.occ_req) return 0;
+    if (e.wsi_care && f.wsi !== e.wsi) return 0;
+    if (((f.wpi ^ e.wpi) & e.wpi_care) != 0 || $isunknown(f.wpi & e.wpi_care)) return 0;
+    return 1;
+  endfunction
+
+  local function void compare_frame(sgi_job job, longint cycle, tb_expect_t e, string what);
+    tb_frame_t f = env.frame(job.channel, cycle);
+    job.pin_cycles_checked++;
+    if (!frame_matches(f, e)) begin
+      job.pin_mismatches++;
+      if (job.pin_mismatches <= 4) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "cycle %0d (timer %0d, dispatch+%0d) %s: expected wrck %b shift %b capt %b upd %b sel %b occ %b wsi %b wpi %h/%h, seen wrck %b shift %b capt %b upd %b sel %b occ %b wsi %b wpi %h wrstn %b",
+                         cycle,
+                         env.timer_of(
+                             cycle
+                         ),
+                         cycle - job.dispatch_cycle,
+                         what,
+                         e.wrck,
+                         e.shift,
+                         e.capt,
+                         e.upd,
+                         e.sel,
+                         e.occ_care ? e.occ_req : 1'bx,
+                         e.wsi_care ? e.wsi : 1'bx,
+                         e.wpi,
+                         e.wpi_care,
+                         f.wrck,
+                         f.shift,
+                         f.capt,
+                         f.upd,
+                         f.sel,
+                         f.occ_req,
+                         f.wsi,
+                         f.wpi,
+                         f.wrstn
+                         ));
+      end
+    end
+  endfunction
+
+  // Expected pins in cycle j of a timed step; e holds the previous data on entry
+  static function void step_frame(sgi_step step, int j, ref tb_expect_t e);
+    int k = j % step.divide;
+    int p = j / step.divide;
+    int low = wrck_low(step.divide);
+    e.sel = step.select;
+    e.wrck = 0;
+    e.shift = 0;
+    e.capt = 0;
+    e.upd = 0;
+    e.occ_req = 0;
+    case (step.kind)
+      SK_SHIFT: begin
+        e.wrck  = k >= low;
+        e.shift = 1;
+        if (step.par) begin
+          e.wpi = step.stim[p] & low_mask(step.width);
+          e.wpi_care = low_mask(step.width);
+        end else begin
+          e.wsi = step.stim[p][0];
+          e.wsi_care = 1;
+        end
+      end
+      SK_CAPTURE: begin
+        e.wrck = k >= low;
+        e.capt = 1;
+      end
+      SK_UPDATE: begin
+        e.wrck = k >= low;
+        e.upd  = j >= low && j <= step.divide + low - 1;
+      end
+      SK_ATSPEED: begin
+        if (step.los) begin
+          e.shift = 1;
+          if (step.par) begin
+            e.wpi = step.launch & low_mask(step.width);
+            e.wpi_care = low_mask(step.width);
+          end else begin
+            e.wsi = step.launch[0];
+            e.wsi_care = 1;
+          end
+        end else e.capt = 1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  local function bit idle_like(tb_frame_t f, bit sel, bit wsi, bit wsi_care, bit [31:0] wpi,
+                               bit [31:0] wpi_care);
+    return f.wrstn === 1'b1 && f.wrck === 1'b0 && f.shift === 1'b0 && f.capt === 1'b0 &&
+        f.upd === 1'b0 && f.occ_req === 1'b0 && f.sel === sel && (!wsi_care || f.wsi === wsi) &&
+        ((f.wpi ^ wpi) & wpi_care) == 0;
+  endfunction
+
+  // Idle-looking cycles the schedule itself has right after step i
+  local function int continuation_idle(sgi_step steps[$], int i, bit sel, output bit to_end);
+    int total = 0;
+    to_end = 0;
+    for (int j = i + 1; j < steps.size(); j++) begin
+      sgi_step s = steps[j];
+      case (s.kind)
+        SK_MISR, SK_CHECK, SK_BOUNDARY: continue;
+        SK_END, SK_ERROR: begin
+          to_end = 1;
+          return total;
+        end
+        SK_IDLE: begin
+          if (s.select != sel) return total;
+          total += s.count;
+        end
+        SK_UPDATE: begin
+          if (s.select != sel) return total;
+          return total + wrck_low(s.divide);
+        end
+        default: return total;
+      endcase
+    end
+    to_end = 1;
+    return total;
+  endfunction
+
+  // Cycle in which line k of the program was first accepted on R in this job
+  local function longint data_ready_cycle(sgi_job job, int last_line);
+    bit     [35:0] first_line = job.base[39:4];
+    longint        arrival                     [int];
+    longint        latest = -1;
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      longint    k = longint'(beat.line) - longint'(first_line);
+      if (beat.cycle <= job.start_cycle || k < 0 || k > last_line) continue;
+      if (!arrival.exists(int'(k))) arrival[int'(k)] = beat.cycle;
+    end
+    for (int k = 0; k <= last_line; k++) begin
+      if (!arrival.exists(k)) return -1;
+      if (arrival[k] > latest) latest = arrival[k];
+    end
+    return latest;
+  endfunction
+
+  function void replay(sgi_job job);
+    int                       c = job.channel;
+    sgi_job_prediction        pred = job.pred;
+    longint                   dispatch = job.dispatch_cycle;
+    longint                   stop_at = 64'h7FFF_FFFF_FFFF_FFFF;
+    longint                   cyc;
+    longint                   iso_seen = -1;
+    longint                   iso_lost = -1;
+    longint                   q_seen = -1;
+    longint                   end_point = -1;
+    int                       end_kind = SK_END;
+    bit                       sel = 0;
+    bit                       held_wsi = 0;
+    bit                       wsi_care = 1;
+    bit                [31:0] held_wpi = 0;
+    bit                [31:0] wpi_care = 32'hFFFF_FFFF;
+    tb_expect_t               quiet;
+    quiet = '{default: 0};
+    quiet.occ_care = 1;
+    quiet.wsi_care = 1;
+    quiet.wpi_care = 32'hFFFF_FFFF;
+    if (job.abort_cycle >= 0) stop_at = job.abort_cycle;
+
+    // Isolation handshake: WRSTN released in the cycle after the acknowledge is seen
+    // Isolation lost: an acknowledge low while its request is high, after it was seen high
+    for (longint cycle = job.start_cycle; cycle <= env.last_cycle(); cycle++) begin
+      tb_frame_t f = env.frame(c, cycle);
+      if (q_seen < 0 && f.qreq && f.qack) q_seen = cycle;
+      if (iso_seen < 0 && f.ireq && f.iack) iso_seen = cycle;
+      if (iso_lost < 0 && ((iso_seen >= 0 && f.ireq && !f.iack) || (q_seen >= 0 && f.qreq && !f.qack))) begin
+        iso_lost = cycle;
+      end
+      if (iso_seen >= 0 && !f.ireq) break;
+    end
+    if (iso_seen < 0) begin
+      sgi_report::fail(job.name, "job dispatched without a completed isolate handshake");
+      return;
+    end
+    job.wrstn_release_cycle = iso_seen + 1;
+    for (longint cycle = job.start_cycle; cycle <= iso_seen; cycle++) begin
+      if (env.frame(c, cycle).wrstn !== 1'b0) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "WRSTN high in cycle %0d before isolation (seen %0d)", cycle, iso_seen));
+        break;
+      end
+    end
+    sgi_report::check(
+        env.frame(c, iso_seen + 1).wrstn === 1'b1 || stop_at <= iso_seen + 1, job.name, $sformatf(
+        "WRSTN not released in the cycle after the isolate acknowledge (%0d)", iso_seen + 1));
+    sgi_report::check(dispatch > iso_seen, job.name, "dispatch before isolation");
+    if (iso_lost >= 0 && iso_lost < stop_at) stop_at = iso_lost;
+
+    // Start timing; a wrong start is reported once and the schedule is then
+    // aligned to the first strobe, so that later steps are still compared
+    cyc = dispatch + 4;
+    foreach (pred.steps[i]) begin
+      sgi_step step = pred.steps[i];
+      if (!step.timed() && step.kind != SK_END && step.kind != SK_ERROR) continue;
+      if (step.kind inside {SK_SHIFT, SK_CAPTURE, SK_ATSPEED} || (step.timed() && step.select)) begin
+        for (longint cycle = dispatch; cycle <= dispatch + 64 && cycle <= stop_at; cycle++) begin
+          tb_frame_t f = env.frame(c, cycle);
+          if ((f.wrck | f.sel | f.shift | f.capt | f.upd | f.occ_req) === 1'b1) begin
+            if (cycle != dispatch + 4) begin
+              sgi_report::fail(job.name, $sformatf(
+                               "first strobe in cycle %0d, START_STAMP + %0d, expected START_STAMP + 4",
+                               cycle,
+                               cycle - dispatch
+                               ));
+              cyc = cycle;
+            end
+            break;
+          end
+        end
+      end
+      break;
+    end
+    job.first_step_cycle = cyc;
+
+    // Nothing moves before the first step
+    for (longint cycle = job.start_cycle + 1; cycle < cyc && cycle <= stop_at; cycle++) begin
+      tb_frame_t f = env.frame(c, cycle);
+      if ({f.wrck, f.sel, f.shift, f.capt, f.upd, f.occ_req, f.wsi, f.wpi} !== '0) begin
+        sgi_report::fail(
+            job.name, $sformatf(
+            "strobe or data high in cycle %0d before the first step (dispatch %0d)", cycle, dispatch
+            ));
+        break;
+      end
+    end
+
+    foreach (pred.steps[i]) begin
+      sgi_step step = pred.steps[i];
+      if (cyc > stop_at) break;
+      if (step.kind inside {SK_MISR, SK_CHECK}) continue;
+      if (step.kind == SK_END || step.kind == SK_ERROR) begin
+        end_point = cyc;
+        end_kind  = step.kind;
+        break;
+      end
+      if (step.kind == SK_BOUNDARY) begin
+        bit     to_end;
+        int     expected_idle = continuation_idle(pred.steps, i, sel, to_end);
+        int     run = 0;
+        int     wait_cycles;
+        int     need;
+        longint ready;
+        job.boundary_count++;
+        while (cyc + run <= stop_at && cyc + run <= env.last_cycle() && idle_like(
+            env.frame(c, cyc + run), sel, held_wsi, wsi_care, held_wpi, wpi_care
+        )) begin
+          run++;
+        end
+        wait_cycles = run - expected_idle;
+        if (to_end && pred.num_lines <= TB_RING_LINES) wait_cycles = 0;
+        if (wait_cycles < 0) wait_cycles = 0;
+        if (wait_cycles > 0 && pred.num_lines <= TB_RING_LINES) begin
+          sgi_report::fail(job.name, $sformatf(
+                           "pattern %0d waited %0d cycles although the whole program is in the ring",
+                           step.pattern,
+                           wait_cycles
+                           ));
+        end
+        need = step.line_count;
+        if (job.start_level < need) need = job.start_level;
+        if (pred.num_lines - step.line_index < need) need = pred.num_lines - step.line_index;
+        ready = data_ready_cycle(job, step.line_index + need - 1);
+        if (ready >= 0 && cyc + wait_cycles <= ready) begin
+          sgi_report::fail(job.name, $sformatf(
+                           "pattern %0d started in cycle %0d before its lines arrived (cycle %0d)",
+                           step.pattern,
+                           cyc + wait_cycles,
+                           ready
+                           ));
+        end
+        job.waits_seen += wait_cycles;
+        for (int k = 0; k < wait_cycles; k++) begin
+          tb_expect_t e = quiet;
+          e.sel = sel;
+          e.wsi = held_wsi;
+          e.wsi_care = wsi_care;
+          e.wpi = held_wpi;
+          e.wpi_care = wpi_care;
+          compare_frame(job, cyc, e, $sformatf("boundary wait of pattern %0d", step.pattern));
+          cyc++;
+        end
+        continue;
+      end
+
+      // Timed steps
+      begin
+        int     len = step.length();
+        int     low = wrck_low(step.divide);
+        longint first = cyc;
+        bit     occ_known = 0;
+        bit     occ_exp = 0;
+        bit     occ_raised = 0;
+        bit     occ_seen_high = 0;
+        bit     occ_closed = 0;
+        if (step.kind == SK_ATSPEED) begin
+          occ_known = env.frame(c, first - 1).occ_ack === 1'b0;
+          occ_exp   = occ_known;
+        end
+        for (int j = 0; j < len; j++) begin
+          tb_expect_t e = quiet;
+          int         k = j % step.divide;
+          int         p = j / step.divide;
+          tb_frame_t  f;
+          if (cyc > stop_at) break;
+          f = env.frame(c, cyc);
+          e.sel = step.select;
+          e.wsi = held_wsi;
+          e.wsi_care = wsi_care;
+          e.wpi = held_wpi;
+          e.wpi_care = wpi_care;
+          step_frame(step, j, e);
+          if (step.kind == SK_SHIFT && k == low) job.shift_periods_seen++;
+          if (step.kind == SK_ATSPEED) begin
+            if (j > 0 && occ_exp && env.frame(c, cyc - 1).occ_ack === 1'b1) occ_exp = 0;
+            e.occ_care = occ_known;
+            e.occ_req  = occ_exp;
+            if (f.occ_req === 1'b1) begin
+              occ_raised = 1;
+              if (f.pulses != 2'(step.pulses - 1) || f.spacing != step.spacing ||
+                  f.los != step.los) begin
+                sgi_report::fail(job.name, $sformatf(
+                                 "cycle %0d: OCC pulses %0d spacing %0d LOS %0b, expected %0d %0d %0b",
+                                 cyc,
+                                 f.pulses,
+                                 f.spacing,
+                                 f.los,
+                                 step.pulses - 1,
+                                 step.spacing,
+                                 step.los
+                                 ));
+              end
+            end
+            if (occ_raised && f.occ_ack === 1'b1) occ_seen_high = 1;
+            else if (occ_seen_high && f.occ_ack === 1'b0) occ_closed = 1;
+          end
+          compare_frame(job, cyc, e, $sformatf("%s cycle %0d", step.describe(), j));
+          cyc++;
+        end
+
+        // Held data after the step
+        if (step.kind == SK_SHIFT) begin
+          if (step.par) begin
+            held_wpi = step.stim[step.count-1] & low_mask(step.width);
+            wpi_care = low_mask(step.width);
+          end else begin
+            held_wsi = step.stim[step.count-1][0];
+            wsi_care = 1;
+          end
+        end else if (step.kind == SK_ATSPEED && step.los) begin
+          if (step.par) begin
+            held_wpi = step.launch & low_mask(step.width);
+            wpi_care = low_mask(step.width);
+          end else begin
+            held_wsi = step.launch[0];
+            wsi_care = 1;
+          end
+        end
+        sel = step.select;
+        if (step.kind == SK_ATSPEED && cyc <= stop_at && !occ_closed) begin
+          end_point = cyc;
+          end_kind = SK_ATSPEED;
+          job.effective_cause = CA_CAPTURE_TIMEOUT;
+          job.abort_step = i;
+          break;
+        end
+      end
+    end
+
+    // Aborts from outside the program
+    if (stop_at < 64'h7FFF_FFFF_FFFF_FFFF && (end_point < 0 || stop_at < end_point)) begin
+      end_point = stop_at;
+      end_kind  = SK_ERROR;
+      if (iso_lost >= 0 && iso_lost == stop_at) job.effective_cause = CA_ISOLATION_LOST;
+    end
+    if (end_point < 0) begin
+      sgi_report::fail(job.name, "schedule ran out of steps before END");
+      return;
+    end
+    job.end_cycle = end_point;
+
+    // Strobes parked and the wrapper reset
+    begin
+      longint limit = job.post_cycle >= 0 ? job.post_cycle - 1 : env.last_cycle();
+      longint wrstn_low = -1;
+      for (longint cycle = end_point; cycle <= limit; cycle++) begin
+        tb_frame_t f = env.frame(c, cycle);
+        bit        strobes = f.wrck | f.sel | f.shift | f.capt | f.upd;
+        if (wrstn_low < 0 && f.wrstn === 1'b0) wrstn_low = cycle;
+        if (end_kind == SK_END && cycle == end_point && (strobes | f.occ_req) !== 1'b0) begin
+          sgi_report::fail(job.name, $sformatf("strobes not low in the END cycle %0d", cycle));
+        end
+        if (cycle >= end_point + 4) begin
+          if (strobes !== 1'b0 || f.wrstn !== 1'b0 || f.wsi !== 1'b0 || f.wpi !== 32'h0) begin
+            sgi_report::fail(job.name, $sformatf(
+                             "cycle %0d: wrapper not parked and reset %0d cycles after the job left RUN (wrck %b sel %b shift %b capt %b upd %b wrstn %b wsi %b wpi %h)",
+                             cycle,
+                             cycle - end_point,
+                             f.wrck,
+                             f.sel,
+                             f.shift,
+                             f.capt,
+                             f.upd,
+                             f.wrstn,
+                             f.wsi,
+                             f.wpi
+                             ));
+            break;
+          end
+        end
+      end
+      if (wrstn_low >= 0) begin
+        job.park_cycle = wrstn_low;
+        if (end_kind != SK_END) begin
+          int latency = int'(wrstn_low - end_point);
+          if (latency > env.worst_abort_latency) env.worst_abort_latency = latency;
+        end
+      end
+    end
+  endfunction
+
+  // Shift periods on the pins in a cycle window
+  function int count_shift_periods(int c, longint from, longint to);
+    int count = 0;
+    for (longint cycle = from; cycle < to; cycle++) begin
+      tb_frame_t f = env.frame(c, cycle);
+      tb_frame_t p = env.frame(c, cycle - 1);
+      if (f.wrck === 1'b1 && p.wrck === 1'b0 && f.shift === 1'b1) count++;
+    end
+    return count;
+  endfunction
+endclass

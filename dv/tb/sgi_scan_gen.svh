@@ -1,0 +1,289 @@
+// Scan program generator: builds programs for a wrapper and fills in the
+// expected data from a run of the model on the fault-free core
+
+class sgi_gen_cfg;
+  rand int mode;
+  rand int num_patterns;
+  rand int divide;
+  rand int extra_lanes;
+  rand bit wbr_access;
+  rand bit overlap;
+  rand int atspeed_pct;
+  rand int los_pct;
+  rand int mask_pct;
+  rand int idle_pct;
+  rand int base_offset;
+  rand bit serial_scan;
+  rand bit random_steps;
+  rand bit fill_stim;
+  // Percentage of CHECK values deliberately wrong
+  int      bad_check_pct    = 0;
+  // Lowest WRCK divide the delivery figures allow is applied on top
+  int      min_divide       = 2;
+  // Streams faster than the delivery figures, for boundary waits
+  bit      beyond_delivery;
+
+  constraint c_mode {mode inside {[0 : 2]};}
+  constraint c_patterns {num_patterns inside {[1 : 6]};}
+  constraint c_divide {
+    divide inside {[2 : 16]};
+    divide dist {
+      2 := 4,
+      [3 : 5] := 3,
+      [6 : 16] := 2
+    };
+  }
+  constraint c_lanes {extra_lanes inside {[0 : 3]};}
+  constraint c_pct {
+    atspeed_pct inside {[0 : 60]};
+    los_pct inside {[0 : 100]};
+    mask_pct inside {[0 : 60]};
+    idle_pct inside {[0 : 40]};
+  }
+  constraint c_offset {base_offset inside {0, 4, 8, 12};}
+  constraint c_defaults {
+    soft serial_scan == 0;
+    soft random_steps == 0;
+    soft fill_stim == 0;
+  }
+endclass
+
+class sgi_scan_gen;
+  sgi_program              prog;
+  sgi_gen_cfg              cfg;
+  sgi_wrapper_model        wrapper;
+  int                      step_lengths  [$];
+  int                      width;
+  int                      divide;
+  bit                      par;
+  bit                      sel;
+  int                      pattern_index;
+  bit               [63:0] taps;
+  bit               [63:0] seed;
+
+  function new(sgi_wrapper_model wrapper, sgi_gen_cfg cfg, string name);
+    this.wrapper = wrapper;
+    this.cfg = cfg;
+    prog = new(name);
+    prog.base_offset = cfg.base_offset;
+  endfunction
+
+  // Keep every eight consecutive steps at 32 cycles or more
+  local function void note_step(int length);
+    int recent = 0;
+    int n = step_lengths.size();
+    for (int i = (n > 7 ? n - 7 : 0); i < n; i++) recent += step_lengths[i];
+    while (n >= 7 && recent + length < 32) begin
+      prog.idle(8);
+      step_lengths.push_back(8);
+      n = step_lengths.size();
+      recent = 0;
+      for (int i = n - 7; i < n; i++) recent += step_lengths[i];
+    end
+    step_lengths.push_back(length);
+  endfunction
+
+  local function int min_divide_for(int bits);
+    int d = cfg.beyond_delivery ? 2 : (bits + 7) / 8;
+    if (d < 2) d = 2;
+    if (d < cfg.min_divide) d = cfg.min_divide;
+    return d;
+  endfunction
+
+  function void set_port(int new_width, bit new_par, int new_divide);
+    prog.port(new_width, new_par, new_divide);
+    width = new_width;
+    par = new_par;
+    divide = new_divide;
+  endfunction
+
+  function void set_select(bit value);
+    prog.select(value);
+    sel = value;
+  endfunction
+
+  function sgi_instr add_shift(int count, bit stim_fill, bit exp_en, int mask_mode, bit rsp,
+                               bit [31:0] fill = 0);
+    sgi_instr instr;
+    int bits = width * ((stim_fill ? 0 : 1) + (exp_en ? 1 : 0) + (mask_mode == 2 ? 1 : 0));
+    int need = min_divide_for(bits);
+    if (divide < need) set_port(width, par, need);
+    instr = prog.shift(count, stim_fill, exp_en, mask_mode, rsp, fill);
+    foreach (instr.stim[i]) begin
+      instr.stim[i]  = $urandom() & low_mask(width);
+      instr.maskv[i] = mask_mode == 2 ? ($urandom() & $urandom() & low_mask(width)) : 0;
+    end
+    if (mask_mode == 2 && count > 2) instr.maskv[urand(0, count-1)] = low_mask(width);
+    note_step(count * divide);
+    return instr;
+  endfunction
+
+  function void add_capture();
+    prog.capture();
+    note_step(divide);
+  endfunction
+
+  function void add_update();
+    prog.update();
+    note_step(2 * divide);
+  endfunction
+
+  function void add_idle(int cycles);
+    prog.idle(cycles);
+    note_step(cycles);
+  endfunction
+
+  function void add_atspeed(bit los);
+    int window = urand(24, 60);
+    prog.atspeed(urand(1, 4), los, 8'(urand(0, 255)), window, $urandom());
+    note_step(window);
+  endfunction
+
+  // WIR load through the serial port
+  function void load_wir(bit [31:0] opcode);
+    int keep_width = width;
+    bit keep_par = par;
+    int keep_divide = divide;
+    set_port(1, 0, urand(2, 4));
+    set_select(1);
+    begin
+      sgi_instr instr = add_shift(wrapper.wir_len, 0, 0, 0, 0);
+      foreach (instr.stim[i]) instr.stim[i] = 32'(opcode[i]);
+    end
+    add_update();
+    set_select(0);
+    if (keep_par) set_port(keep_width, keep_par, keep_divide);
+  endfunction
+
+  // Serial boundary register access: load, capture, unload
+  function void wbr_access();
+    int length = wrapper.wbr.size();
+    load_wir(wrapper.op_extest);
+    set_port(1, 0, urand(2, 6));
+    void'(add_shift(length, 0, 0, 0, 1));
+    add_capture();
+    void'(add_shift(length, 1, 0, 0, 1, $urandom()));
+  endfunction
+
+  function int pick_mask_mode();
+    if (!chance(cfg.mask_pct)) return 0;
+    return urand(1, 3);
+  endfunction
+
+  // Scan test of the core chains
+  function void scan_patterns();
+    int chains = wrapper.core.num_chains();
+    int depth = wrapper.core.max_len();
+    int lanes = chains + cfg.extra_lanes;
+    if (lanes > TB_MAX_PORT_W) lanes = TB_MAX_PORT_W;
+    if (cfg.serial_scan) begin
+      load_wir(wrapper.op_intest_serial);
+      set_port(1, 0, cfg.divide);
+      depth = wrapper.core.total_bits();
+    end else begin
+      load_wir(wrapper.op_intest_parallel);
+      set_port(lanes, 1, cfg.divide);
+    end
+    for (int p = 0; p < cfg.num_patterns; p++) begin
+      bit last = p == cfg.num_patterns - 1;
+      bit exp_en = cfg.mode == RES_BIT_MODE;
+      int mask_mode;
+      pattern_index += urand(1, 5);
+      prog.pattern(pattern_index);
+      if (cfg.random_steps && chance(30)) begin
+        bit [31:0] lanes_masked = $urandom() & low_mask(width);
+        prog.mask(lanes_masked);
+      end
+      if (cfg.random_steps && chance(cfg.idle_pct)) add_idle(urand(4, 40));
+      if (cfg.random_steps && chance(25)) begin
+        int new_divide = cfg.divide + urand(0, 3);
+        if (new_divide > 16) new_divide = 16;
+        set_port(width, par, new_divide);
+      end
+
+      // Load, then capture at WRCK or at speed
+      mask_mode = pick_mask_mode();
+      if (cfg.overlap && p > 0) begin
+        void'(add_shift(depth, cfg.fill_stim && chance(20), exp_en, mask_mode, 1, $urandom()));
+      end else begin
+        void'(add_shift(depth + (cfg.random_steps ? urand(0, 3) : 0), 0, 0, 0, 0));
+      end
+      if (chance(cfg.atspeed_pct)) add_atspeed(chance(cfg.los_pct));
+      else add_capture();
+      if (cfg.random_steps && chance(cfg.idle_pct)) add_idle(urand(4, 20));
+
+      // Unload into the MISR and compare
+      if (!cfg.overlap || last) begin
+        mask_mode = pick_mask_mode();
+        void'(add_shift(depth, 1, exp_en, mask_mode, 1, chance(50) ? 32'h0 : $urandom()));
+        if (cfg.random_steps && chance(20)) void'(add_shift(urand(1, 3), 1, 0, 3, 1, 32'h0));
+      end
+      if (cfg.mode == RES_PATTERN_MODE) void'(prog.check());
+    end
+  endfunction
+
+  function void begin_program();
+    width = 1;
+    par = 0;
+    divide = 2;
+    taps = {$urandom(), $urandom()} | 64'h1;
+    seed = {$urandom(), $urandom()};
+    prog.misr(taps, seed);
+  endfunction
+
+  function sgi_program build();
+    begin_program();
+    if (cfg.wbr_access) wbr_access();
+    scan_patterns();
+    if (cfg.mode != RES_PATTERN_MODE) void'(prog.check());
+    return finish_program();
+  endfunction
+
+  // END, then expected data and signatures from the fault-free core
+  function sgi_program finish_program();
+    sgi_wrapper_model good;
+    sgi_job_prediction result;
+    int k = 0;
+    int check_index = 0;
+    prog.end_program();
+    prog.pack();
+
+    // Good-core run gives the expected data and signatures
+    good = wrapper.clone();
+    good.core.clear_faults();
+    result = sgi_ref_model::predict(prog.words, prog.length_bytes(), prog.base_offset, 0, cfg.mode,
+                                    good);
+    foreach (prog.instrs[i]) begin
+      sgi_instr instr = prog.instrs[i];
+      if (instr.opcode == OPC_SHIFT && instr.rsp) begin
+        for (int p = 0; p < instr.count; p++) instr.expv[p] = result.responses[k++];
+      end else if (instr.opcode == OPC_SHIFT && instr.exp_en) begin
+        foreach (instr.expv[p]) instr.expv[p] = $urandom() & low_mask(instr.width);
+      end
+      if (instr.opcode == OPC_CHECK) begin
+        bit [63:0] value = result.check_sigs[check_index++];
+        if (chance(cfg.bad_check_pct)) value ^= 64'h1 << urand(0, 63);
+        instr.ext[0] = value[31:0];
+        instr.ext[1] = value[63:32];
+      end
+    end
+    prog.pack();
+    return prog;
+  endfunction
+endclass
+
+// Wrappers and cores of the sixteen channels
+class sgi_core_factory;
+  static function sgi_wrapper_model make(int channel, int chains, int min_len, int max_len);
+    sgi_core_behav    core = new(channel * 7 + 1);
+    sgi_wrapper_model wrapper;
+    int               lengths                     [$];
+    for (int i = 0; i < chains; i++) lengths.push_back(urand(min_len, max_len));
+    core.set_lengths(lengths);
+    for (int j = 0; j < core.total_bits(); j++) core.set_flat(j, $urandom() & 1);
+    wrapper = new($sformatf("wrapper%0d", channel), core, urand(3, 6), urand(4, 24));
+    wrapper.random_opcodes();
+    wrapper.wrapper_reset();
+    return wrapper;
+  endfunction
+endclass

@@ -1,0 +1,239 @@
+// Testbench constants, enumerations and helpers
+
+localparam int NCH = sgi_pkg::NUM_CHANNELS;
+localparam int CLK_PERIOD = 10;
+
+`ifdef SGI_SMALL
+localparam int TB_RING_LINES = 8;
+localparam int TB_NUM_SLOTS = 4;
+localparam int TB_MAX_PORT_W = 4;
+localparam int TB_START_LEVEL_MAX = 4;
+`else
+localparam int TB_RING_LINES = 64;
+localparam int TB_NUM_SLOTS = 16;
+localparam int TB_MAX_PORT_W = 32;
+localparam int TB_START_LEVEL_MAX = 48;
+`endif
+
+// Lifecycle states as seen in STATUS.STATE
+typedef enum int {
+  ST_IDLE    = 0,
+  ST_WAIT    = 1,
+  ST_PREP    = 2,
+  ST_ARMED   = 3,
+  ST_RUN     = 4,
+  ST_DRAIN   = 5,
+  ST_RELEASE = 6
+} tb_state_e;
+
+typedef enum int {
+  OC_NONE    = 0,
+  OC_DONE    = 1,
+  OC_ABORTED = 2,
+  OC_MISSED  = 3
+} tb_outcome_e;
+
+typedef enum int {
+  VD_NONE = 0,
+  VD_PASS = 1,
+  VD_FAIL = 2
+} tb_verdict_e;
+
+typedef enum int {
+  CA_DONE            = 0,
+  CA_HOST_ABORT      = 1,
+  CA_START_MISSED    = 2,
+  CA_WEIGHT_ERROR    = 3,
+  CA_BUS_ERROR       = 4,
+  CA_ILLEGAL_INSTR   = 5,
+  CA_LENGTH_ERROR    = 6,
+  CA_CAPTURE_TIMEOUT = 7,
+  CA_QUIESCE_TIMEOUT = 8,
+  CA_ISOLATE_TIMEOUT = 9,
+  CA_RELEASE_TIMEOUT = 10,
+  CA_ISOLATION_LOST  = 11,
+  CA_UNDERRUN        = 12,
+  CA_FAIL            = 13,
+  CA_LOG_TRUNCATED   = 14,
+  CA_LOG_ERROR       = 15
+} tb_cause_e;
+
+typedef enum int {
+  RES_CORE_MODE    = 0,
+  RES_PATTERN_MODE = 1,
+  RES_BIT_MODE     = 2
+} tb_mode_e;
+
+// Program opcodes
+localparam bit [7:0] OPC_PORT = 8'h01;
+localparam bit [7:0] OPC_SELECT = 8'h02;
+localparam bit [7:0] OPC_MASK = 8'h03;
+localparam bit [7:0] OPC_SHIFT = 8'h10;
+localparam bit [7:0] OPC_CAPTURE = 8'h11;
+localparam bit [7:0] OPC_UPDATE = 8'h12;
+localparam bit [7:0] OPC_ATSPEED = 8'h13;
+localparam bit [7:0] OPC_IDLE = 8'h14;
+localparam bit [7:0] OPC_PATTERN = 8'h20;
+localparam bit [7:0] OPC_MISR = 8'h30;
+localparam bit [7:0] OPC_CHECK = 8'h31;
+localparam bit [7:0] OPC_END = 8'h3F;
+
+// Global page
+localparam bit [12:0] A_ID = 13'h000;
+localparam bit [12:0] A_CONFIG = 13'h004;
+localparam bit [12:0] A_BUDGET = 13'h008;
+localparam bit [12:0] A_ADMITTED = 13'h00C;
+localparam bit [12:0] A_PREP_LEAD = 13'h010;
+localparam bit [12:0] A_HS_TIMEOUT = 13'h014;
+localparam bit [12:0] A_TIMER_LO = 13'h018;
+localparam bit [12:0] A_TIMER_HI = 13'h01C;
+localparam bit [12:0] A_IRQ_STATUS = 13'h020;
+localparam bit [12:0] A_LOG_BASE_LO = 13'h030;
+localparam bit [12:0] A_LOG_BASE_HI = 13'h034;
+localparam bit [12:0] A_LOG_CTRL = 13'h038;
+localparam bit [12:0] A_LOG_WPTR = 13'h03C;
+localparam bit [12:0] A_LOG_RPTR = 13'h040;
+localparam bit [12:0] A_LOG_STATUS = 13'h044;
+
+// Channel page offsets
+localparam bit [7:0] R_CTRL = 8'h00;
+localparam bit [7:0] R_STATUS = 8'h04;
+localparam bit [7:0] R_CAUSE = 8'h08;
+localparam bit [7:0] R_CAUSE_EN = 8'h0C;
+localparam bit [7:0] R_PROG_BASE_LO = 8'h10;
+localparam bit [7:0] R_PROG_BASE_HI = 8'h14;
+localparam bit [7:0] R_PROG_LEN = 8'h18;
+localparam bit [7:0] R_MODE = 8'h1C;
+localparam bit [7:0] R_POWER = 8'h20;
+localparam bit [7:0] R_START_TIME_LO = 8'h24;
+localparam bit [7:0] R_START_TIME_HI = 8'h28;
+localparam bit [7:0] R_PERIOD = 8'h2C;
+localparam bit [7:0] R_START_LEVEL = 8'h30;
+localparam bit [7:0] R_LOG_CAP = 8'h34;
+localparam bit [7:0] R_PC = 8'h38;
+localparam bit [7:0] R_START_STAMP_LO = 8'h3C;
+localparam bit [7:0] R_START_STAMP_HI = 8'h40;
+localparam bit [7:0] R_END_STAMP_LO = 8'h44;
+localparam bit [7:0] R_END_STAMP_HI = 8'h48;
+localparam bit [7:0] R_SIG_LO = 8'h4C;
+localparam bit [7:0] R_SIG_HI = 8'h50;
+localparam bit [7:0] R_FAIL_COUNT = 8'h54;
+localparam bit [7:0] R_OVERFLOW_COUNT = 8'h58;
+localparam bit [7:0] R_BWAIT_COUNT = 8'h5C;
+localparam bit [7:0] R_UNDERRUN_COUNT = 8'h60;
+localparam bit [7:0] R_MISSED_COUNT = 8'h64;
+
+localparam bit [31:0] CTRL_START = 32'h1;
+localparam bit [31:0] CTRL_ABORT = 32'h2;
+localparam bit [31:0] CTRL_TIMED_EN = 32'h4;
+localparam bit [31:0] CTRL_PERIODIC = 32'h8;
+
+function automatic bit [12:0] chan_addr(int channel, bit [7:0] offset);
+  return 13'((channel + 1) * 'h100 + offset);
+endfunction
+
+// WRCK low cycles of a period
+function automatic int wrck_low(int divide);
+  return divide - divide / 2;
+endfunction
+
+function automatic string state_name(int state);
+  case (state)
+    ST_IDLE: return "IDLE";
+    ST_WAIT: return "WAIT";
+    ST_PREP: return "PREP";
+    ST_ARMED: return "ARMED";
+    ST_RUN: return "RUN";
+    ST_DRAIN: return "DRAIN";
+    ST_RELEASE: return "RELEASE";
+    default: return $sformatf("state%0d", state);
+  endcase
+endfunction
+
+function automatic string cause_name(int cause);
+  case (cause)
+    CA_DONE: return "DONE";
+    CA_HOST_ABORT: return "HOST_ABORT";
+    CA_START_MISSED: return "START_MISSED";
+    CA_WEIGHT_ERROR: return "WEIGHT_ERROR";
+    CA_BUS_ERROR: return "BUS_ERROR";
+    CA_ILLEGAL_INSTR: return "ILLEGAL_INSTR";
+    CA_LENGTH_ERROR: return "LENGTH_ERROR";
+    CA_CAPTURE_TIMEOUT: return "CAPTURE_TIMEOUT";
+    CA_QUIESCE_TIMEOUT: return "QUIESCE_TIMEOUT";
+    CA_ISOLATE_TIMEOUT: return "ISOLATE_TIMEOUT";
+    CA_RELEASE_TIMEOUT: return "RELEASE_TIMEOUT";
+    CA_ISOLATION_LOST: return "ISOLATION_LOST";
+    CA_UNDERRUN: return "UNDERRUN";
+    CA_FAIL: return "FAIL";
+    CA_LOG_TRUNCATED: return "LOG_TRUNCATED";
+    CA_LOG_ERROR: return "LOG_ERROR";
+    default: return $sformatf("cause%0d", cause);
+  endcase
+endfunction
+
+function automatic string outcome_name(int outcome);
+  case (outcome)
+    OC_NONE: return "NONE";
+    OC_DONE: return "DONE";
+    OC_ABORTED: return "ABORTED";
+    OC_MISSED: return "MISSED";
+    default: return "?";
+  endcase
+endfunction
+
+// Random integer in [low, high]
+function automatic int unsigned urand(int unsigned low, int unsigned high);
+  if (high <= low) return low;
+  return $urandom_range(high, low);
+endfunction
+
+function automatic bit chance(int percent);
+  return urand(0, 99) < percent;
+endfunction
+
+function automatic bit [31:0] low_mask(int width);
+  if (width >= 32) return 32'hFFFF_FFFF;
+  if (width <= 0) return 32'h0;
+  return (32'h1 << width) - 1;
+endfunction
+
+// Cycle in progress: posedge k of clk starts cycle k, whose timer value is
+// k - out_of_reset_cycle. A value read right after posedge k is the value of
+// cycle k - 1, and one driven there with a nonblocking assignment is the value
+// of cycle k. So every edge process labels what it samples with now_cycle() - 1
+// and drives cycle now_cycle(), and the mid-cycle (negedge) side reads cycle
+// now_cycle() directly.
+function automatic longint now_cycle();
+  longint t = longint'($time);
+  if (t < CLK_PERIOD / 2) return -1;
+  return (t - CLK_PERIOD / 2) / CLK_PERIOD;
+endfunction
+
+// Error accounting shared by every component
+class sgi_report;
+  static int errors;
+  static int checks;
+  static int max_printed = 300;
+
+  static function void fail(string who, string text);
+    errors++;
+    if (errors <= max_printed) begin
+      $display("ERROR [%0d] %s: %s", now_cycle(), who, text);
+    end else if (errors == max_printed + 1) begin
+      $display("[%0d] further errors are counted only", now_cycle());
+    end
+  endfunction
+
+  static function void check(bit condition, string who, string text);
+    checks++;
+    if (!condition) fail(who, text);
+  endfunction
+
+  static function void info(string who, string text);
+    $display("[%0d] %s: %s", now_cycle(), who, text);
+  endfunction
+endclass
+
+// Channel interfaces, filled in by the testbench top
+virtual sgi_wrap_if wrap_vifs[NCH];

@@ -1,0 +1,27 @@
+// Test by name
+
+function automatic sgi_test_base make_test(sgi_env env, string name);
+  case (name)
+    "model_check", "reg_map": begin
+      sgi_test_regs test = new(env, name);
+      return test;
+    end
+    "main_path", "all_channels", "random_programs", "diagnosis": begin
+      sgi_test_jobs test = new(env, name);
+      return test;
+    end
+    "illegal", "timed", "periodic", "power": begin
+      sgi_test_sched test = new(env, name);
+      return test;
+    end
+    "abort_states", "abort_reads", "handshakes", "reset_traffic", "random_state",
+        "log_overflow", "delivery", "boundary_waits": begin
+      sgi_test_aborts test = new(env, name);
+      return test;
+    end
+    default: begin
+      sgi_test_base test = new(env, name);
+      return test;
+    end
+  endcase
+endfunction
