@@ -46,9 +46,10 @@ module sgi_capseq
   logic                close;
   logic                window_last;
 
-  // Raise only on a low acknowledge and with no handshake open
+  // Raise only on a low acknowledge; a handshake that closes in this cycle
+  // counts as closed, so a window can follow one whose acknowledge fell last
   assign handshake_open = req_q || fall_wait_q;
-  assign raise          = start_i && run_i && isolated_i && !occ_ack_i && !handshake_open;
+  assign raise          = start_i && run_i && isolated_i && !occ_ack_i && !req_q;
   assign ack_taken      = req_q && occ_ack_i;
   assign close          = fall_wait_q && !occ_ack_i;
   assign window_last    = (window_q == WINDOW_W'(1));

@@ -446,6 +446,7 @@ class port_model;
     int                        sample_index;
     bit                        cap_expected [int];
     bit                        open_at      [int];
+    bit                        close_at     [int];
     bit                        req_at       [int];
     bit                        timeout_at   [int];
     port_window_t              window_at    [int];
@@ -484,8 +485,9 @@ class port_model;
       end
       cap_expected[first-1] = 1'b1;
       window_at[first-1] = windows[w];
+      // A handshake that closes in the cycle before the window counts as closed
       raised = trace[first-1].run && trace[first-1].isolated && !trace[first-1].ack
-            && !open_at.exists(first - 1);
+            && (!open_at.exists(first - 1) || close_at.exists(first - 1));
       closed = 1'b0;
       if (raised) begin
         ack_at = -1;
@@ -506,6 +508,7 @@ class port_model;
             open_at[c] = 1'b1;
             if (!trace[c].ack) begin
               low_at = c;
+              close_at[c] = 1'b1;
               break;
             end
           end
