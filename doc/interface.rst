@@ -907,8 +907,10 @@ A CHECK that mismatches counts one failure in every mode. In bit mode each
 cycle with streamed expected data is also compared, and a cycle whose
 failing lanes f = (r ⊕ e) ∧ ¬m are not all zero counts one failure. The
 verdict of a job that reaches END is FAIL if FAIL_COUNT is not zero, and
-PASS otherwise. FAIL_COUNT saturates at 2\ :sup:`32` − 1. SIG after an
-aborted job is not specified.
+PASS otherwise. FAIL_COUNT saturates at 2\ :sup:`32` − 1. After an abort by
+ILLEGAL_INSTR, LENGTH_ERROR or CAPTURE_TIMEOUT, SIG and FAIL_COUNT hold
+every response of the steps before the abort point. After any other abort
+they are not specified.
 
 Fail records
 ------------

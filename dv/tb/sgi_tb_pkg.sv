@@ -19,5 +19,6 @@ package sgi_tb_pkg;
   `include "sgi_tests_jobs.svh"
   `include "sgi_tests_errors.svh"
   `include "sgi_tests_aborts.svh"
+  `include "sgi_tests_review.svh"
   `include "sgi_tests.svh"
 endpackage

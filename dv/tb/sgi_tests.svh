@@ -19,6 +19,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_aborts test = new(env, name);
       return test;
     end
+    "r2_stale_reads", "r2_abort_timed", "r2_los", "r2_fill_starve", "r2_underrun",
+        "r2_occ_late_fall", "abort_drain", "cause_collision", "never_answers": begin
+      sgi_test_review test = new(env, name);
+      return test;
+    end
     default: begin
       sgi_test_base test = new(env, name);
       return test;
