@@ -499,7 +499,7 @@ WAIT         the job leaves the waiting set and the channel returns to IDLE;
              OUTCOME ABORTED with HOST_ABORT is posted in the abort cycle
 PREP, ARMED  the channel enters DRAIN and then RELEASE, and the outcome
              ABORTED is posted when RELEASE completes
-RUN          the strobes are parked at once, then as for PREP
+RUN          the strobes are parked within 4 cycles, then as for PREP
 DRAIN,       the job has already left RUN; an abort after END does not change
 RELEASE      the outcome, and an abort after an earlier abort does not change
              the cause

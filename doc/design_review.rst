@@ -1,0 +1,152 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. Each worked concrete cases through the plan
+and reported only faults they could show. A second reading of the plan
+found six more cases (R2 rows), which the specification now settles. The table keeps each failing case, its
+severity, what was done about it, and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 36 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-01
+     - high
+     - The pattern start rule counted only unread lines, so the last pattern
+       of a program could never reach its level and the job hung.
+     - Committed lines are counted from the line holding the PATTERN word,
+       against min(L, START_LEVEL, lines to the end).
+     - interp_random, chanpath_random, top_boundary_waits, top_main_path
+   * - DR-02
+     - high
+     - A burst returning early freed its slot, the slot was reused, and the
+       older burst's commit then named the new burst.
+     - Completion state lives in the channel's in-order list; a slot holds
+       its channel and list entry.
+     - fetch_random, fetch_delivery_spread, top_random_programs
+   * - DR-03
+     - high
+     - A full log ring held queued records that could neither be written
+       nor dropped, so DRAIN and software waited on each other.
+     - Ring space is reserved when a record is accepted; a record that
+       cannot reserve is dropped and counted.
+     - faillog_ring_fill, faillog_backpressure, top_log_overflow
+   * - DR-04
+     - high
+     - UpdateWR changed on the same edges that sample it.
+     - UpdateWR is launched where WRCK rises and the other inputs where it
+       falls; SelectWIR changes only while UpdateWR is low.
+     - port_divides, port_wir, top_main_path (wrapper model check)
+   * - DR-05
+     - high
+     - A ring in one bank lost its reads to write runs of bank-mates and
+       the line buffer ran dry inside a pattern.
+     - Rings are striped across four banks by line, with a line buffer of
+       at least three lines.
+     - fetch_bank_runs, fetch_delivery_spread, top_delivery; the worst bank run of the analysis is not reached (see the known issues)
+   * - DR-06
+     - high
+     - An OCC or PRM that never answered held its channel, and its weight,
+       for ever.
+     - Every handshake wait has a timeout; the weight is released on entry
+       to DRAIN.
+     - iso_random, sched_random, top_handshakes
+   * - DR-07
+     - high
+     - A read waiting for ARREADY escaped discard on abort and wrote a
+       restarted job's ring; a stale error aborted the next job.
+     - Every slot of the channel is marked discard, including a pending
+       request; discarded slots never write, commit or raise errors.
+     - fetch_flush_pending_ar, fetch_rlast_flush_edge, fetch_stale_error, top_abort_reads
+   * - DR-08
+     - high
+     - A timed job whose start time had passed waited in ARMED for ever.
+     - START_MISSED in any state before RUN; times compared in a form that
+       cannot underflow; periodic catch-up.
+     - sched_random, top_timed, top_abort_states
+   * - DR-09
+     - high
+     - Acknowledges left high across a block reset were taken as fresh.
+     - Four-phase rules in every state and after reset.
+     - iso_random, port_occ, top_reset_traffic, top_handshakes
+   * - DR-10
+     - high
+     - START_LEVEL above 48 could never be met.
+     - START_LEVEL limited to RING_LINES − MAX_BURST_BEATS, PSLVERR above;
+       reset value 24.
+     - regs_random, top_reg_map
+   * - DR-11
+     - medium
+     - Which bit-mode records landed depended on bus timing.
+     - After a channel's first dropped record it logs nothing more in the
+       job, so the log is an exact prefix.
+     - faillog_backpressure, faillog_bus_error, top_log_overflow
+   * - DR-12
+     - medium
+     - An abort on the edge of admission leaked the weight or was lost.
+     - Aborts and drops are taken before admission in the same cycle.
+     - sched_random, top_power
+   * - DR-13
+     - medium
+     - A budget write passed its check while an admission on the same edge
+       took the sum over the new budget.
+     - No admission in the cycle of a budget write.
+     - sched_random
+   * - DR-14
+     - medium
+     - A periodic job still busy at its next start had no rule and its
+       series stopped.
+     - That occurrence is START_MISSED and START_TIME always advances.
+     - sched_random, top_periodic
+   * - R2-1
+     - high
+     - Reads still outstanding after END or START_MISSED were not discarded,
+       because only aborts marked slots discard, so a restarted job could
+       run words of the old program.
+     - Every exit from PREP, ARMED or RUN discards the channel's reads and
+       empties its ring; a new job fetches only after they have returned.
+     - fetch_flush_in_flight, fetch_restart_stale, top_r2_stale_reads
+   * - R2-2
+     - high
+     - A timed job aborted in WAIT entered WAIT again on the next cycle,
+       because nothing disarmed the timed start.
+     - An ABORT write clears TIMED_EN in every state; a one-shot clears it
+       on entry to WAIT; a periodic occurrence that ends without dispatch
+       advances START_TIME.
+     - regs_random, sched_random, top_r2_abort_timed
+   * - R2-3
+     - high
+     - Launch-off-shift could not work, because nothing switched the shift
+       enable between the OCC pulses and the launch had no shift record.
+     - The OCC drives the core's at-speed shift enable during the window;
+       an LOS capture carries one shift record, driven with ShiftWR high.
+     - interp_random, port_occ, top_r2_los
+   * - R2-4
+     - medium
+     - First fills of newly admitted channels could take every read slot
+       and starve running channels inside a pattern.
+     - Channels in RUN are served first; channels in PREP and ARMED hold at
+       most FILL_SLOTS read IDs together.
+     - fetch_bank_runs, top_r2_fill_starve
+   * - R2-5
+     - medium
+     - A bit-mode pattern faster than memory stalled mid-shift and still
+       posted a verdict from a moved schedule.
+     - An underrun aborts the job with UNDERRUN; the specification gives
+       the smallest safe divide for each record width.
+     - port_underrun, top_r2_underrun
+   * - R2-6
+     - medium
+     - The capture window bounded only the rise of the OCC acknowledge, so
+       a late fall could hold back the next request.
+     - The acknowledge must rise and fall within the window, or the job
+       aborts with CAPTURE_TIMEOUT; a handshake that closes in the last
+       cycle of a window lets the next window raise its request on time.
+     - port_occ, top_r2_occ_late_fall
