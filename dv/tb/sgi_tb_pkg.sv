@@ -19,6 +19,7 @@ package sgi_tb_pkg;
   `include "sgi_tests_jobs.svh"
   `include "sgi_tests_errors.svh"
   `include "sgi_tests_aborts.svh"
+  `include "sgi_tests_cores.svh"
   `include "sgi_tests_review.svh"
   `include "sgi_tests.svh"
 endpackage

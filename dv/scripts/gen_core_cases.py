@@ -1,0 +1,621 @@
+#!/usr/bin/env python3
+"""Test cases of the gate-level scan cores from kyupy."""
+
+import argparse
+import importlib.metadata
+import random
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+from kyupy import logic, verilog
+from kyupy import sim as sim_ops
+from kyupy.logic_sim import LogicSim
+from kyupy.techlib import TechLib
+
+# Gate library of dv/cores/gates_map.v in kyupy's cell notation
+GATES = TechLib(r"""
+BUF   input(A)     output(Y) Y=BUF1(A)     ;
+INV   input(A)     output(Y) Y=INV1(A)     ;
+AND2  input(A,B)   output(Y) Y=AND2(A,B)   ;
+NAND2 input(A,B)   output(Y) Y=NAND2(A,B)  ;
+OR2   input(A,B)   output(Y) Y=OR2(A,B)    ;
+NOR2  input(A,B)   output(Y) Y=NOR2(A,B)   ;
+XOR2  input(A,B)   output(Y) Y=XOR2(A,B)   ;
+XNOR2 input(A,B)   output(Y) Y=XNOR2(A,B)  ;
+MUX2  input(A,B,S) output(Y) Y=MUX21(A,B,S) ;
+DFF   input(D,CK)  output(Q) Q=DFF(D,CK)   ;
+""")
+
+CORE_MODE, PATTERN_MODE, BIT_MODE = 0, 1, 2
+MODE_NAMES = ("core", "pattern", "bit")
+MASK64 = (1 << 64) - 1
+KYUPY_VERSION = importlib.metadata.version("kyupy")
+STATE_BITS = 128
+CLOCK = "clk_i"
+
+
+@dataclass
+class Core:
+    wir_length: int
+    # EXTEST, serial INTEST and parallel INTEST opcodes; BYPASS is zero
+    opcodes: tuple
+    wir_divide: int
+    divide: int
+    base_offset: int
+    patterns: int
+    # Wrapper chains, each from its scan output (lane bit 0) to its scan input
+    chains: tuple
+
+
+CORES = {
+    "sgi_core_alu": Core(
+        wir_length=3,
+        opcodes=(0b110, 0b011, 0b101),
+        wir_divide=3,
+        divide=2,
+        base_offset=4,
+        patterns=12,
+        chains=(
+            "zero_o acc_q[7:0] flag_q[1:0] carry_i",
+            "carry_o a_q[7:0] op_i[0]",
+            "b_q[7:0] op_i[1]",
+        ),
+    ),
+    "sgi_core_crc": Core(
+        wir_length=4,
+        opcodes=(0b0110, 0b1100, 0b1001),
+        wir_divide=2,
+        divide=3,
+        base_offset=8,
+        patterns=10,
+        chains=(
+            "match_o crc_o[1:0] crc_q[15:0]",
+            "hold_q[3:0] count_q[4:0] match_q data_i[3:0] en_i",
+        ),
+    ),
+    "sgi_core_mac": Core(
+        wir_length=5,
+        opcodes=(0b00111, 0b11000, 0b10110),
+        wir_divide=4,
+        divide=4,
+        base_offset=12,
+        patterns=12,
+        chains=(
+            "sign_o acc_q[9:4] negate_i",
+            "overflow_o acc_q[3:0] overflow_q",
+            "x_q[3:0] clear_i",
+            "y_q[3:0]",
+        ),
+    ),
+}
+
+DETECTED_FAULTS = 5
+UNDETECTED_FAULTS = 2
+
+
+def expand(names):
+    """Bit names of a chain description, in its order."""
+    bits = []
+    for word in names.split():
+        if "[" in word and ":" in word:
+            base, bounds = word[:-1].split("[")
+            high, low = (int(value) for value in bounds.split(":"))
+            step = -1 if high >= low else 1
+            bits += [f"{base}[{i}]" for i in range(high, low + step, step)]
+        else:
+            bits.append(word)
+    return bits
+
+
+@dataclass
+class Cell:
+    name: str
+    # input, output or flop
+    kind: str
+    s_index: int
+
+
+class Netlist:
+    """A mapped core in kyupy, with its wrapper cells in flat chain order."""
+
+    def __init__(self, path, core):
+        self.path = path
+        self.circuit = verilog.load(str(path), tlib=GATES)
+        self.circuit.resolve_tlib_cells(GATES)
+        places = self.place_names()
+        self.remove_dangling()
+        s_index = {node: i for i, node in enumerate(self.circuit.s_nodes)}
+        self.chain_lengths = []
+        self.cells = []
+        for chain in core.chains:
+            bits = expand(chain)
+            self.chain_lengths.append(len(bits))
+            for name in bits:
+                if name not in places:
+                    raise SystemExit(f"{path}: no input, output or flop named {name}")
+                kind, node = places[name]
+                self.cells.append(Cell(name, kind, s_index[node]))
+        # Every flop and every port but the clock sits in exactly one chain place
+        names = [cell.name for cell in self.cells]
+        if len(set(names)) != len(names):
+            raise SystemExit(f"{path}: a name is listed twice in the chains")
+        flops = [n for n in self.circuit.s_nodes if "dff" in n.kind.lower()]
+        used = {cell.s_index for cell in self.cells if cell.kind == "flop"}
+        if len(used) != len(flops) or len(used) != len(names) - sum(c.kind != "flop" for c in self.cells):
+            raise SystemExit(f"{path}: {len(flops)} flops, {len(used)} of them in the chains once")
+        ports = {n.name for n in self.circuit.io_nodes} - {CLOCK}
+        if not ports <= set(names):
+            raise SystemExit(f"{path}: ports {sorted(ports - set(names))} are in no chain")
+        if len(self.cells) > STATE_BITS:
+            raise SystemExit(f"{path}: {len(self.cells)} wrapper cells, at most {STATE_BITS}")
+        self.sim = None
+
+    def remove_dangling(self):
+        """Remove nets that nothing reads.
+
+        The simulator schedules a net only after all of its readers, so a
+        net with an unread alias would never be computed.
+        """
+        keep = list(self.circuit.io_nodes) + [n for n in self.circuit.nodes if "dff" in n.kind.lower()]
+        unread = [n for n in self.circuit.forks.values() if not any(self.lines_of(n.outs))]
+        for fork in unread:
+            if fork.circuit is not None:
+                self.circuit.remove_dangling_nodes(fork, keep=keep)
+
+    @staticmethod
+    def lines_of(lines):
+        return [line for line in lines if line is not None]
+
+    def check_schedule(self):
+        """Every input that an operation uses must be computed before it."""
+        single = {int(sim_ops.BUF1), int(sim_ops.INV1)}
+        computed = {self.sim.zero_idx}
+        computed |= {int(self.sim.ppi_offset + i) for i in range(len(self.circuit.s_nodes))}
+        for op in self.sim.ops:
+            inputs = op[2:3] if int(op[0]) in single else op[2:6]
+            for line in inputs:
+                if int(line) not in computed:
+                    raise SystemExit(f"{self.path}: line {int(line)} is read before it is computed")
+            computed.add(int(op[1]))
+
+    def place_names(self):
+        """Every name under which a port or a flop output can be listed."""
+        places = {}
+        for node in self.circuit.io_nodes:
+            places[node.name] = ("output" if len(node.ins) > 0 else "input", node)
+        for node in self.circuit.s_nodes:
+            if "dff" not in node.kind.lower():
+                continue
+            # The flop's Q net and every net assigned from it
+            pending = [line.reader for line in self.lines_of(node.outs)]
+            while pending:
+                fork = pending.pop()
+                if fork.kind != "__fork__":
+                    continue
+                places.setdefault(fork.name, ("flop", node))
+                pending += [line.reader for line in self.lines_of(fork.outs)]
+        return places
+
+    def fault_sites(self):
+        """Lines that the simulator computes: each gives a stuck-at-0 and a stuck-at-1 fault."""
+        self.sim = LogicSim(self.circuit, sims=1, m=2)
+        self.check_schedule()
+        faults = []
+        for index in sorted({int(line) for line in self.sim.ops[:, 1]}):
+            line = self.circuit.lines[index]
+            site = f"{line.driver.name}->{line.reader.name}"
+            faults += [(index, 0, f"{site}/sa0"), (index, 1, f"{site}/sa1")]
+        return faults
+
+    def capture(self, loads, fault=None):
+        """Captured wrapper cells for every loaded state: flops and outputs capture, inputs hold."""
+        count = len(loads)
+        if self.sim is None or self.sim.sims != count:
+            self.sim = LogicSim(self.circuit, sims=count, m=2)
+            self.check_schedule()
+        values = np.zeros((len(self.circuit.s_nodes), count), dtype=np.uint8)
+        for p, load in enumerate(loads):
+            for bit, cell in enumerate(self.cells):
+                if cell.kind != "output":
+                    values[cell.s_index, p] = logic.ONE if (load >> bit) & 1 else logic.ZERO
+        self.sim.s[0] = logic.mv_to_bp(values)
+        self.sim.s_to_c()
+        if fault is None:
+            self.sim.c_prop()
+        else:
+            self.sim.c_prop(fault_line=fault[0], fault_model=fault[1])
+        self.sim.c_to_s()
+        results = logic.bp_to_mv(self.sim.s[1])[:, :count]
+        captured = []
+        for p, load in enumerate(loads):
+            state = 0
+            for bit, cell in enumerate(self.cells):
+                if cell.kind == "input":
+                    value = (load >> bit) & 1
+                else:
+                    value = int(results[cell.s_index, p]) & 1
+                state |= value << bit
+            captured.append(state)
+        return captured
+
+
+@dataclass
+class Step:
+    kind: str
+    operand: int = 0
+    extra: tuple = ()
+    # SHIFT: lanes, count, streamed stimulus or fill, expected data, RSP
+    width: int = 1
+    stim: list = None
+    fill: int = -1
+    expect: list = None
+    rsp: bool = False
+    # Parallel scan shift or capture of the core
+    scan: bool = False
+    value: int = 0
+
+
+class Program:
+    """Steps of a scan program, then its word image."""
+
+    def __init__(self, base_offset):
+        self.base_offset = base_offset
+        self.steps = []
+        self.recent = []
+
+    def timed(self, cycles):
+        # Keep every eight consecutive steps at 32 cycles or more, so decode keeps up
+        while len(self.recent) >= 7 and sum(self.recent[-7:]) + cycles < 32:
+            self.steps.append(Step("idle", 8))
+            self.recent.append(8)
+        self.recent.append(cycles)
+
+    def port(self, width, parallel, divide):
+        self.steps.append(Step("port", (width - 1) | (parallel << 5) | ((divide - 1) << 8)))
+
+    def select(self, value):
+        self.steps.append(Step("select", value))
+
+    def shift(self, width, divide, stim=None, fill=-1, count=0, rsp=False, expect=False, scan=True):
+        count = len(stim) if stim is not None else count
+        self.timed(count * divide)
+        step = Step("shift", width=width, stim=stim, fill=fill, rsp=rsp, scan=scan)
+        step.expect = [0] * count if expect else None
+        step.value = count
+        self.steps.append(step)
+        return step
+
+    def capture(self, divide):
+        self.timed(divide)
+        self.steps.append(Step("capture", scan=True))
+
+    def update(self, divide):
+        self.timed(2 * divide)
+        self.steps.append(Step("update"))
+
+    def pattern(self, index):
+        self.steps.append(Step("pattern", index))
+
+    def misr(self, taps, seed):
+        self.steps.append(Step("misr", extra=(taps, seed)))
+
+    def check(self):
+        self.steps.append(Step("check"))
+
+    def end(self):
+        self.steps.append(Step("end"))
+
+    def words(self):
+        opcodes = {"port": 0x01, "select": 0x02, "shift": 0x10, "capture": 0x11, "update": 0x12,
+                   "idle": 0x14, "pattern": 0x20, "misr": 0x30, "check": 0x31, "end": 0x3F}
+        words = []
+        pattern_words = []
+        for step in self.steps:
+            opcode = opcodes[step.kind]
+            if step.kind == "shift":
+                operand = (step.fill >= 0) | ((step.expect is not None) << 1) | (step.rsp << 4)
+                words += [opcode << 24 | operand, step.value]
+                if step.fill >= 0:
+                    words.append(step.fill)
+                words += pack_records(step)
+            elif step.kind == "pattern":
+                pattern_words.append(len(words))
+                words += [opcode << 24 | step.operand, 0]
+            elif step.kind == "misr":
+                taps, seed = step.extra
+                words += [opcode << 24, taps & 0xFFFF_FFFF, taps >> 32, seed & 0xFFFF_FFFF, seed >> 32]
+            elif step.kind == "check":
+                words += [opcode << 24, step.value & 0xFFFF_FFFF, step.value >> 32]
+            else:
+                words.append(opcode << 24 | step.operand)
+
+        # Line count of each pattern, up to the line of the next PATTERN or END
+        def line(index):
+            return (self.base_offset // 4 + index) // 4
+
+        ends = pattern_words[1:] + [len(words) - 1]
+        for start, stop in zip(pattern_words, ends):
+            words[start + 1] = line(stop) - line(start) + 1
+        return words
+
+
+def pack_records(step):
+    """Shift records back to back: stimulus, then expected data, W bits each."""
+    bits = []
+    for cycle in range(step.value):
+        if step.fill < 0:
+            bits += [(step.stim[cycle] >> lane) & 1 for lane in range(step.width)]
+        if step.expect is not None:
+            bits += [(step.expect[cycle] >> lane) & 1 for lane in range(step.width)]
+    words = [0] * ((len(bits) + 31) // 32)
+    for position, bit in enumerate(bits):
+        words[position // 32] |= bit << (position % 32)
+    return words
+
+
+@dataclass
+class Outcome:
+    signature: int
+    fail_count: int
+    records: list
+    responses: list
+    check_values: list
+
+
+def run(program, lengths, capture, mode):
+    """Run the scan steps against the wrapper chains, with the MISR and compare of the interface."""
+    chains = [[0] * length for length in lengths]
+    signature = taps = seed = 0
+    fail_count = 0
+    pattern = 0
+    records = []
+    responses = []
+    check_values = []
+    for step in program.steps:
+        if step.kind == "pattern":
+            pattern = step.operand
+        elif step.kind == "misr":
+            taps, seed = step.extra
+            signature = seed
+        elif step.kind == "shift" and step.scan:
+            lane_mask = (1 << step.width) - 1
+            for cycle in range(step.value):
+                response = sum(chain[0] << lane for lane, chain in enumerate(chains))
+                if step.rsp:
+                    responses.append(response)
+                    feedback = taps if signature >> 63 else 0
+                    signature = ((signature << 1) & MASK64) ^ feedback ^ (response & lane_mask)
+                    if mode == BIT_MODE and step.expect is not None:
+                        failing = (response ^ step.expect[cycle]) & lane_mask
+                        if failing:
+                            fail_count += 1
+                            records.append(pattern | 2 << 28 | cycle << 32 | failing << 64
+                                           | response << 96)
+                stimulus = step.fill if step.fill >= 0 else step.stim[cycle]
+                for lane, chain in enumerate(chains):
+                    chain.pop(0)
+                    chain.append((stimulus >> lane) & 1)
+        elif step.kind == "capture":
+            state = flatten(chains)
+            captured = capture(state)
+            chains = unflatten(captured, lengths)
+        elif step.kind == "check":
+            check_values.append(signature)
+            if signature != step.value:
+                fail_count += 1
+                if mode == PATTERN_MODE:
+                    records.append(pattern | 1 << 28 | signature << 64)
+            if mode == PATTERN_MODE:
+                signature = seed
+    return Outcome(signature, fail_count, records, responses, check_values)
+
+
+def flatten(chains):
+    """Flat state: chains in order, bit 0 of each chain first."""
+    state = 0
+    bit = 0
+    for chain in chains:
+        for value in chain:
+            state |= value << bit
+            bit += 1
+    return state
+
+
+def unflatten(state, lengths):
+    chains = []
+    bit = 0
+    for length in lengths:
+        chains.append([(state >> (bit + i)) & 1 for i in range(length)])
+        bit += length
+    return chains
+
+
+def stimulus(load, lengths, depth, rng):
+    """Shift cycles that leave a state in the chains: short chains get random padding first."""
+    chains = unflatten(load, lengths)
+    cycles = []
+    for cycle in range(depth):
+        value = 0
+        for lane, length in enumerate(lengths):
+            index = cycle - (depth - length)
+            bit = chains[lane][index] if index >= 0 else rng.getrandbits(1)
+            value |= bit << lane
+        cycles.append(value)
+    return cycles
+
+
+def pattern_index(p):
+    """PATTERN operand of a pattern: counted from one, since zero means before any pattern."""
+    return p + 1
+
+
+def build_program(core, lengths, loads, mode, rng):
+    """WIR load with the core's opcode, then the patterns in the layout of the resolution."""
+    width = len(lengths)
+    depth = max(lengths)
+    program = Program(core.base_offset)
+
+    # Load the parallel INTEST opcode, bit 0 first
+    opcode = core.opcodes[2]
+    program.port(1, 0, core.wir_divide)
+    program.select(1)
+    program.shift(1, core.wir_divide, stim=[(opcode >> i) & 1 for i in range(core.wir_length)],
+                  scan=False)
+    program.update(core.wir_divide)
+    program.select(0)
+    program.port(width, 1, core.divide)
+    program.misr(rng.getrandbits(64) | 1, rng.getrandbits(64))
+
+    # Core mode unloads each pattern while the next one loads
+    fill = rng.getrandbits(width)
+    for p, load in enumerate(loads):
+        program.pattern(pattern_index(p))
+        rsp = mode == CORE_MODE and p > 0
+        program.shift(width, core.divide, stim=stimulus(load, lengths, depth, rng), rsp=rsp)
+        program.capture(core.divide)
+        if mode != CORE_MODE or p == len(loads) - 1:
+            program.shift(width, core.divide, fill=fill, count=depth, rsp=True,
+                          expect=mode == BIT_MODE)
+        if mode == PATTERN_MODE:
+            program.check()
+    if mode != PATTERN_MODE:
+        program.check()
+    program.end()
+    return program
+
+
+def fill_expected(program, good):
+    """Expected data and CHECK values from the run of the fault-free core."""
+    responses = iter(good.responses)
+    checks = iter(good.check_values)
+    for step in program.steps:
+        if step.kind == "shift" and step.rsp:
+            values = [next(responses) for _ in range(step.value)]
+            if step.expect is not None:
+                step.expect = values
+        elif step.kind == "check":
+            step.value = next(checks)
+
+
+def pick_faults(faults, effects, good, rng):
+    """Detected faults from the fewest to the most failing patterns, and a few undetected ones."""
+    detected = []
+    undetected = []
+    for fault, captured in zip(faults, effects):
+        failing = [p for p, (a, b) in enumerate(zip(captured, good)) if a != b]
+        (detected if failing else undetected).append((len(failing), fault, captured))
+    detected.sort(key=lambda item: item[0])
+    chosen = []
+    if detected:
+        chosen += [detected[0], detected[-1]]
+        middle = detected[1:-1]
+        chosen += rng.sample(middle, min(len(middle), DETECTED_FAULTS - 2))
+    chosen.sort(key=lambda item: item[0])
+    chosen += rng.sample(undetected, min(len(undetected), UNDETECTED_FAULTS))
+    return chosen, len(detected), len(undetected)
+
+
+def generate(name, core, netlist_path, out, seed):
+    rng = random.Random(f"{seed}:{name}")
+    netlist = Netlist(netlist_path, core)
+    lengths = netlist.chain_lengths
+    total = sum(lengths)
+    print(f"gen_core_cases: {name}: {len(netlist.cells)} wrapper cells in chains of {lengths}",
+          flush=True)
+
+    # Draw distinct loaded states
+    loads = []
+    while len(loads) < core.patterns:
+        load = rng.getrandbits(total)
+        if load not in loads:
+            loads.append(load)
+    good = netlist.capture(loads)
+
+    # Simulate every stuck-at fault, then keep a few
+    faults = netlist.fault_sites()
+    print(f"gen_core_cases: {name}: simulating {len(faults)} stuck-at faults over "
+          f"{len(loads)} patterns", flush=True)
+    effects = [netlist.capture(loads, fault) for fault in faults]
+    chosen, detected, undetected = pick_faults(faults, effects, good, rng)
+    print(f"gen_core_cases: {name}: {detected} faults detected, {undetected} undetected; "
+          f"keeping {len(chosen)}", flush=True)
+
+    lines = [
+        f"# Generated by make cores (dv/scripts/gen_core_cases.py, kyupy {KYUPY_VERSION} on "
+        f"dv/cores/{name}.v mapped by dv/cores/map.ys); do not edit",
+        f"core {name}",
+        f"wir {core.wir_length} 0 " + " ".join(f"{value:x}" for value in core.opcodes),
+        "chains " + " ".join(str(length) for length in [len(lengths)] + lengths),
+    ]
+    for p, (load, captured) in enumerate(zip(loads, good)):
+        lines.append(f"pattern {p} {pattern_index(p)} {load:x} {captured:x}")
+    tables = [good]
+    for number, (failing, fault, captured) in enumerate(chosen, 1):
+        lines.append(f"fault {number} {int(failing > 0)} {failing} {fault[2]}")
+        for p, (faulty, fault_free) in enumerate(zip(captured, good)):
+            if faulty != fault_free:
+                lines.append(f"capture {number} {p} {faulty:x}")
+        tables.append(captured)
+
+    # Program of each resolution and its results for the good and each faulty core
+    for mode in (CORE_MODE, PATTERN_MODE, BIT_MODE):
+        program = build_program(core, lengths, loads, mode, rng)
+        table = dict(zip(loads, good))
+        outcome = run(program, lengths, table.__getitem__, mode)
+        fill_expected(program, outcome)
+        words = program.words()
+        lines.append(f"program {mode} {core.base_offset} {len(words)}")
+        for start in range(0, len(words), 8):
+            lines.append("words " + " ".join(f"{word:08x}" for word in words[start:start + 8]))
+        for number, captured in enumerate(tables):
+            table = dict(zip(loads, captured))
+            outcome = run(program, lengths, table.__getitem__, mode)
+            verdict = 2 if outcome.fail_count else 1
+            if number == 0 and verdict != 1:
+                raise SystemExit(f"{name}: the fault-free core fails its own {MODE_NAMES[mode]} program")
+            lines.append(f"expect {mode} {number} {verdict} {outcome.fail_count} "
+                         f"{outcome.signature:x} {len(outcome.records)}")
+            lines += [f"record {record:x}" for record in outcome.records]
+            failing_patterns = sorted({record & 0xFFFFFF for record in outcome.records})
+            if number > 0:
+                print(f"gen_core_cases: {name} {MODE_NAMES[mode]:7} fault {number}: "
+                      f"FAIL_COUNT {outcome.fail_count}, failing patterns {failing_patterns}",
+                      flush=True)
+
+    path = out / f"{name}.case"
+    path.write_text("\n".join(lines) + "\n")
+    print(f"gen_core_cases: wrote {path}", flush=True)
+    return path.name
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlists", required=True, help="folder of the mapped netlists")
+    parser.add_argument("--out", required=True, help="folder of the case files")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("cores", nargs="*", default=list(CORES))
+    args = parser.parse_args()
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    names = []
+    for name in args.cores:
+        if name not in CORES:
+            print(f"gen_core_cases: unknown core {name}", file=sys.stderr)
+            return 1
+        netlist = Path(args.netlists) / f"{name}.v"
+        if not netlist.is_file():
+            print(f"gen_core_cases: no mapped netlist {netlist}", file=sys.stderr)
+            return 1
+        names.append(generate(name, CORES[name], netlist, out, args.seed))
+    index = ["# Generated by make cores (dv/scripts/gen_core_cases.py); do not edit"]
+    index += [f"case {name}" for name in names]
+    (out / "cores.txt").write_text("\n".join(index) + "\n")
+    print(f"gen_core_cases: {len(names)} cores in {out / 'cores.txt'}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,614 @@
+// Gate-level scan cores with kyupy results
+
+// Scan core whose capture is kyupy's table of captured states, one row per
+// loaded pattern. A state that kyupy did not simulate is an error.
+class sgi_core_table extends sgi_core_base;
+  string             name;
+  bit        [127:0] captured[bit [127:0]];
+  static int         lookups;
+  static int         misses;
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  function bit [127:0] flat_state();
+    bit [127:0] state = 0;
+    for (int j = 0; j < total_bits(); j++) state[j] = get_flat(j);
+    return state;
+  endfunction
+
+  virtual function void capture_function();
+    bit [127:0] state = flat_state();
+    lookups++;
+    if (!captured.exists(state)) begin
+      misses++;
+      sgi_report::fail(name, $sformatf("capture of state %h, which kyupy did not simulate", state));
+      return;
+    end
+    for (int j = 0; j < total_bits(); j++) set_flat(j, captured[state][j]);
+  endfunction
+
+  virtual function sgi_core_base clone();
+    sgi_core_table other = new(name);
+    copy_into(other);
+    other.captured = captured;
+    return other;
+  endfunction
+endclass
+
+// Results that kyupy and the MISR formula predict for one program and core
+class sgi_core_result;
+  int         verdict;
+  int         fail_count;
+  bit [ 63:0] sig;
+  int         num_records;
+  bit [127:0] records     [$];
+endclass
+
+// One core of the case files: wrapper, kyupy table, programs and results
+class sgi_core_case;
+  string                  name;
+  string                  path;
+  int                     wir_len;
+  bit             [ 31:0] op_bypass;
+  bit             [ 31:0] op_extest;
+  bit             [ 31:0] op_intest_serial;
+  bit             [ 31:0] op_intest_parallel;
+  int                     chain_len           [$];
+  int                     pattern_index       [$];
+  bit             [127:0] loads               [$];
+  bit             [127:0] good                [$];
+  int                     fault_ids           [$];
+  bit                     fault_detected[int];
+  int                     fault_patterns[int];
+  string                  fault_site[int];
+  bit             [127:0] faulty[int][int];
+  bit             [ 31:0] words               [3]      [$];
+  int                     base_offset         [3];
+  int                     num_words           [3];
+  sgi_core_result         results             [3][int];
+  int                     problems;
+  local int               current_mode                      = -1;
+
+  function new(string path);
+    this.path = path;
+  endfunction
+
+  local function void problem(string text);
+    problems++;
+    sgi_report::fail(path, text);
+  endfunction
+
+  // Words of a line, split at blanks
+  static function void split(string line, ref string tokens[$]);
+    int start;
+    bit blank;
+    tokens.delete();
+    start = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      blank = i == line.len() || line[i] inside {8'h20, 8'h09, 8'h0a, 8'h0d};
+      if (blank && start >= 0) begin
+        tokens.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (!blank && start < 0) start = i;
+    end
+  endfunction
+
+  local function int dec(string token);
+    int value;
+    if ($sscanf(token, "%d", value) != 1) problem($sformatf("%s is not a number", token));
+    return value;
+  endfunction
+
+  local function bit [127:0] hex(string token);
+    bit [127:0] value;
+    if ($sscanf(token, "%h", value) != 1) problem($sformatf("%s is not a hex number", token));
+    return value;
+  endfunction
+
+  // Read the case file; every line must parse
+  function void load();
+    int             fd;
+    string          line;
+    string          tokens[$];
+    sgi_core_result last;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      problem("cannot open the case file");
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      bit ok;
+      split(line, tokens);
+      if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      case (tokens[0])
+        "core": begin
+          ok   = tokens.size() == 2;
+          name = tokens[1];
+        end
+        "wir": begin
+          ok = tokens.size() == 6;
+          if (ok) begin
+            wir_len            = dec(tokens[1]);
+            op_bypass          = 32'(hex(tokens[2]));
+            op_extest          = 32'(hex(tokens[3]));
+            op_intest_serial   = 32'(hex(tokens[4]));
+            op_intest_parallel = 32'(hex(tokens[5]));
+          end
+        end
+        "chains": begin
+          ok = tokens.size() >= 2 && tokens.size() == dec(tokens[1]) + 2;
+          for (int i = 2; ok && i < tokens.size(); i++) chain_len.push_back(dec(tokens[i]));
+        end
+        "pattern": begin
+          ok = tokens.size() == 5;
+          if (ok) begin
+            if (dec(tokens[1]) != loads.size()) problem({"pattern out of order: ", tokens[1]});
+            pattern_index.push_back(dec(tokens[2]));
+            loads.push_back(hex(tokens[3]));
+            good.push_back(hex(tokens[4]));
+          end
+        end
+        "fault": begin
+          ok = tokens.size() == 5;
+          if (ok) begin
+            int id = dec(tokens[1]);
+            fault_ids.push_back(id);
+            fault_detected[id] = dec(tokens[2]) != 0;
+            fault_patterns[id] = dec(tokens[3]);
+            fault_site[id] = tokens[4];
+          end
+        end
+        "capture": begin
+          ok = tokens.size() == 4;
+          if (ok) faulty[dec(tokens[1])][dec(tokens[2])] = hex(tokens[3]);
+        end
+        "program": begin
+          ok = tokens.size() == 4;
+          if (ok) begin
+            current_mode = dec(tokens[1]);
+            ok = current_mode inside {[0 : 2]};
+          end
+          if (ok) begin
+            base_offset[current_mode] = dec(tokens[2]);
+            num_words[current_mode] = dec(tokens[3]);
+            last = null;
+          end
+        end
+        "words": begin
+          ok = tokens.size() >= 2 && current_mode >= 0;
+          for (int i = 1; ok && i < tokens.size(); i++) begin
+            words[current_mode].push_back(32'(hex(tokens[i])));
+          end
+        end
+        "expect": begin
+          int mode = -1;
+          ok = tokens.size() == 7;
+          if (ok) begin
+            mode = dec(tokens[1]);
+            ok   = mode inside {[0 : 2]};
+          end
+          if (ok) begin
+            last = new();
+            last.verdict = dec(tokens[3]);
+            last.fail_count = dec(tokens[4]);
+            last.sig = 64'(hex(tokens[5]));
+            last.num_records = dec(tokens[6]);
+            results[mode][dec(tokens[2])] = last;
+          end
+        end
+        "record": begin
+          ok = tokens.size() == 2 && last != null;
+          if (ok) last.records.push_back(hex(tokens[1]));
+        end
+        default: ok = 0;
+      endcase
+      if (!ok) problem({"line not understood: ", line});
+    end
+    $fclose(fd);
+    check_complete();
+  endfunction
+
+  local function void check_complete();
+    int total = 0;
+    foreach (fault_ids[i]) begin
+      int id = fault_ids[i];
+      int indices[$];
+      failing_patterns(id, indices);
+      if (indices.size() != fault_patterns[id] || fault_detected[id] != (indices.size() > 0)) begin
+        problem($sformatf(
+                "fault %0d: %0d captures changed, the fault line says %0d",
+                id,
+                indices.size(),
+                fault_patterns[id]
+                ));
+      end
+    end
+    foreach (chain_len[i]) total += chain_len[i];
+    if (name == "") problem("no core line");
+    if (chain_len.size() == 0 || chain_len.size() > TB_MAX_PORT_W) problem("no usable chains");
+    if (total == 0 || total > 128) problem($sformatf("%0d wrapper cells", total));
+    if (loads.size() == 0) problem("no patterns");
+    for (int m = 0; m < 3; m++) begin
+      if (num_words[m] == 0 || words[m].size() != num_words[m]) begin
+        problem($sformatf(
+                "program of mode %0d has %0d of %0d words", m, words[m].size(), num_words[m]));
+      end
+      if (!results[m].exists(0)) problem($sformatf("no fault-free results for mode %0d", m));
+      foreach (fault_ids[i]) begin
+        if (!results[m].exists(fault_ids[i])) begin
+          problem($sformatf("no results of fault %0d for mode %0d", fault_ids[i], m));
+        end
+      end
+      foreach (results[m][id]) begin
+        if (results[m][id].records.size() != results[m][id].num_records) begin
+          problem($sformatf(
+                  "mode %0d fault %0d: %0d of %0d records",
+                  m,
+                  id,
+                  results[m][id].records.size(),
+                  results[m][id].num_records
+                  ));
+        end
+      end
+    end
+  endfunction
+
+  // Wrapper in front of the core, good (fault 0) or with one fault
+  function sgi_wrapper_model make_wrapper(int fault, int channel);
+    sgi_core_table    core = new($sformatf("ch%0d.%s", channel, name));
+    sgi_wrapper_model wrapper;
+    core.set_lengths(chain_len);
+    foreach (loads[p]) begin
+      bit has_fault = faulty.exists(fault) && faulty[fault].exists(p);
+      core.captured[loads[p]] = has_fault ? faulty[fault][p] : good[p];
+    end
+    wrapper = new($sformatf("wrapper%0d", channel), core, wir_len, 0);
+    wrapper.op_bypass = op_bypass;
+    wrapper.op_extest = op_extest;
+    wrapper.op_intest_serial = op_intest_serial;
+    wrapper.op_intest_parallel = op_intest_parallel;
+    wrapper.wrapper_reset();
+    return wrapper;
+  endfunction
+
+  // PATTERN indices whose capture the fault changes, in program order
+  function void failing_patterns(int fault, ref int indices[$]);
+    indices.delete();
+    foreach (loads[p]) begin
+      if (faulty.exists(fault) && faulty[fault].exists(p)) indices.push_back(pattern_index[p]);
+    end
+  endfunction
+
+  function string chain_text();
+    string text = "";
+    foreach (chain_len[i]) text = {text, i > 0 ? " " : "", $sformatf("%0d", chain_len[i])};
+    return text;
+  endfunction
+
+  function sgi_program make_program(int mode);
+    sgi_program prog = new($sformatf("%s_%0d", name, mode));
+    prog.base_offset = base_offset[mode];
+    prog.raw_words(words[mode]);
+    prog.pack();
+    return prog;
+  endfunction
+endclass
+
+// One job of a core, a resolution and a fault (0 for the good core)
+class sgi_core_run;
+  sgi_core_case case_data;
+  int           mode;
+  int           fault;
+  sgi_job       job;
+
+  function new(sgi_core_case case_data, int mode, int fault);
+    this.case_data = case_data;
+    this.mode = mode;
+    this.fault = fault;
+  endfunction
+
+  function sgi_core_result expected();
+    return case_data.results[mode][fault];
+  endfunction
+endclass
+
+class sgi_test_cores extends sgi_test_base;
+  localparam bit [39:0] LOG_BASE = 40'h0300_0000;
+  localparam int LOG_SIZE_LOG2 = 12;
+
+  sgi_core_case cases           [$];
+  int           records_checked;
+  int           runs_checked;
+  int           rounds;
+
+  function new(sgi_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    case (name)
+      "cores_pass": test_pass();
+      "cores_faulty": test_faulty();
+      default: super.body();
+    endcase
+  endtask
+
+  function string mode_name(int mode);
+    case (mode)
+      RES_CORE_MODE: return "core";
+      RES_PATTERN_MODE: return "pattern";
+      default: return "bit";
+    endcase
+  endfunction
+
+  // The case folder, looked up from the run folder towards the repository
+  function string find_cases();
+    string dir = "dv/tests/cases";
+    string prefix = "";
+    void'($value$plusargs("CASES=%s", dir));
+    for (int up = 0; up <= 6; up++) begin
+      int fd = $fopen({prefix, dir, "/cores.txt"}, "r");
+      if (fd != 0) begin
+        $fclose(fd);
+        return {prefix, dir};
+      end
+      prefix = {prefix, "../"};
+    end
+    sgi_report::fail(name, $sformatf("no %s/cores.txt above the run folder", dir));
+    return "";
+  endfunction
+
+  function void load_cases();
+    string dir = find_cases();
+    string line;
+    int    fd;
+    if (dir == "") return;
+    fd = $fopen({dir, "/cores.txt"}, "r");
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      string tokens[$];
+      sgi_core_case::split(line, tokens);
+      if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      if (tokens.size() != 2 || tokens[0] != "case") begin
+        sgi_report::fail(name, $sformatf("cores.txt: line not understood: %s", line));
+        continue;
+      end
+      begin
+        sgi_core_case case_data = new({dir, "/", tokens[1]});
+        case_data.load();
+        sgi_report::check(case_data.problems == 0, name, $sformatf("%s did not load", tokens[1]));
+        if (case_data.problems == 0) cases.push_back(case_data);
+        sgi_report::info(name, $sformatf(
+                         "%s: chains of %s cells, %0d patterns, %0d faults",
+                         case_data.name,
+                         case_data.chain_text(),
+                         case_data.loads.size(),
+                         case_data.fault_ids.size()
+                         ));
+      end
+    end
+    $fclose(fd);
+    require(cases.size() > 0, "gate-level cores loaded");
+  endfunction
+
+  task automatic setup_log();
+    env.wr(A_LOG_BASE_LO, LOG_BASE[31:0]);
+    env.wr(A_LOG_CTRL, 32'h1 | (32'(LOG_SIZE_LOG2) << 8));
+    env.mem.ring_base  = LOG_BASE;
+    env.mem.ring_bytes = 16 * (1 << LOG_SIZE_LOG2);
+  endtask
+
+  // Run jobs side by side, one channel each, then check them against kyupy
+  task automatic run_all(sgi_core_run runs[$]);
+    for (int first = 0; first < runs.size(); first += NCH) begin
+      sgi_core_run round_runs[$];
+      for (int i = first; i < runs.size() && i < first + NCH; i++) round_runs.push_back(runs[i]);
+      run_round(round_runs);
+    end
+  endtask
+
+  task automatic run_round(sgi_core_run runs[$]);
+    sgi_job        jobs        [$];
+    bit     [31:0] wptr_before;
+    bit     [31:0] wptr;
+    rounds++;
+    env.read(A_LOG_WPTR, wptr_before);
+    foreach (runs[i]) begin
+      sgi_core_run run = runs[i];
+      int c = i;
+      string job_name = $sformatf("%s_%s_f%0d", run.case_data.name, mode_name(run.mode), run.fault);
+      env.agent[c].wrapper = run.case_data.make_wrapper(run.fault, c);
+      run.job = new_job(
+          job_name,
+          c,
+          run.case_data.make_program(
+              run.mode
+          ),
+          40'h30_0000_0000 + 40'(rounds) * 40'h100_0000 + 40'(c) * 40'h10_0000,
+          run.mode
+      );
+      run.job.cause_en = 16'h2001;
+      jobs.push_back(run.job);
+    end
+    sgi_report::info(name, $sformatf("round %0d: %0d jobs", rounds, jobs.size()));
+    foreach (jobs[i]) env.start_job(jobs[i]);
+    finish_jobs(jobs, 100000);
+    foreach (jobs[i]) check_start_timing(jobs[i]);
+
+    // Log against the reference model, then every run against kyupy
+    env.check_log(jobs, LOG_BASE, LOG_SIZE_LOG2, wptr_before, 1);
+    env.read(A_LOG_WPTR, wptr);
+    foreach (runs[i]) check_run(runs[i], i, wptr_before, wptr);
+    env.wr(A_LOG_RPTR, wptr);
+  endtask
+
+  // Fail records of one channel between two log counts
+  function void channel_records(int c, bit [31:0] from, bit [31:0] to, ref bit [127:0] records[$]);
+    longint ring_records = longint'(1) << LOG_SIZE_LOG2;
+    for (bit [31:0] n = from; n != to; n++) begin
+      bit [127:0] record = env.mem.read_line(LOG_BASE + 40'(16 * (longint'(n) % ring_records)));
+      if (int'(record[27:24]) == c) records.push_back(record);
+    end
+  endfunction
+
+  function bit same_list(int a[$], int b[$]);
+    if (a.size() != b.size()) return 0;
+    foreach (a[i]) if (a[i] != b[i]) return 0;
+    return 1;
+  endfunction
+
+  function void check_run(sgi_core_run run, int c, bit [31:0] from, bit [31:0] to);
+    sgi_core_result         expected = run.expected();
+    sgi_job                 job = run.job;
+    string                  who = job.name;
+    bit             [127:0] seen                                   [$];
+    int                     width = run.case_data.chain_len.size();
+
+    // Outcome and registers
+    sgi_report::check(job.outcome() == OC_DONE, who, $sformatf(
+                      "OUTCOME %s, expected DONE", outcome_name(job.outcome())));
+    sgi_report::check(job.verdict() == expected.verdict, who, $sformatf(
+                      "VERDICT %0d, kyupy predicts %0d", job.verdict(), expected.verdict));
+    sgi_report::check(job.sig == expected.sig, who, $sformatf(
+                      "SIG %h, kyupy predicts %h", job.sig, expected.sig));
+    sgi_report::check(job.fail_count == 32'(expected.fail_count), who, $sformatf(
+                      "FAIL_COUNT %0d, kyupy predicts %0d", job.fail_count, expected.fail_count));
+    sgi_report::check(job.overflow_count == 0, who, $sformatf(
+                      "OVERFLOW_COUNT %0d, the log must hold every record", job.overflow_count));
+
+    // Fail records in log order, each with its channel
+    channel_records(c, from, to, seen);
+    sgi_report::check(
+        seen.size() == expected.records.size(), who, $sformatf(
+        "%0d fail records in the log, kyupy predicts %0d", seen.size(), expected.records.size()));
+    for (int i = 0; i < seen.size() && i < expected.records.size(); i++) begin
+      bit [127:0] want = expected.records[i];
+      bit [127:0] care = {128{1'b1}};
+      want[27:24] = 4'(c);
+      // Response lanes at or above the port width are not specified
+      if (want[31:28] == 2) care[127:96] = low_mask(width);
+      sgi_report::check((seen[i] & care) == (want & care), who, $sformatf(
+                        "fail record %0d: %h, kyupy predicts %h", i, seen[i], want));
+      records_checked++;
+    end
+
+    // Failing patterns in the log against the captures kyupy changed
+    if (run.mode != RES_CORE_MODE) begin
+      int want[$];
+      int got [$];
+      run.case_data.failing_patterns(run.fault, want);
+      foreach (seen[i]) begin
+        int index = int'(seen[i][23:0]);
+        if (!(index inside {got})) got.push_back(index);
+      end
+      sgi_report::check(same_list(got, want), who, $sformatf(
+                        "failing patterns %p in the log, kyupy changes the capture of %p", got, want
+                        ));
+    end
+
+    // The reference model agrees with kyupy, so both checks hold the same program
+    sgi_report::check(
+        job.pred.rsp.sig == expected.sig && job.pred.rsp.fail_count ==
+                          expected.fail_count && job.pred.rsp.records.size() ==
+                          expected.records.size(),
+        who, "reference model and kyupy disagree on the results");
+    runs_checked++;
+  endfunction
+
+  function void check_tables();
+    require(sgi_core_table::lookups > 0, "captures looked up in the kyupy tables");
+    sgi_report::check(sgi_core_table::misses == 0, name, $sformatf(
+                      "%0d captures of states that kyupy did not simulate", sgi_core_table::misses
+                      ));
+  endfunction
+
+  // Every good core in every resolution: PASS with the kyupy signature
+  task automatic test_pass();
+    sgi_core_run runs[$];
+    load_cases();
+    setup_log();
+    foreach (cases[k]) begin
+      for (int mode = 0; mode < 3; mode++) begin
+        sgi_core_run run = new(cases[k], mode, 0);
+        runs.push_back(run);
+      end
+    end
+    run_all(runs);
+    foreach (runs[i]) begin
+      sgi_report::check(runs[i].job.verdict() == VD_PASS, runs[i].job.name,
+                        "good gate-level core did not pass");
+    end
+    foreach (cases[k]) begin
+      result($sformatf(
+             "%s: PASS with the kyupy signature in core, pattern and bit mode", cases[k].name));
+    end
+    check_tables();
+    require(runs.size() > 0 && runs_checked == runs.size(), "every good-core job checked");
+    require(env.jobs_checked == runs.size(), "every job checked against the reference model");
+  endtask
+
+  // Every kept fault of every core in every resolution
+  task automatic test_faulty();
+    sgi_core_run runs       [$];
+    int          detected;
+    int          undetected;
+    load_cases();
+    setup_log();
+    foreach (cases[k]) begin
+      bit core_detected = 0;
+      bit core_undetected = 0;
+      foreach (cases[k].fault_ids[i]) begin
+        int fault = cases[k].fault_ids[i];
+        if (cases[k].fault_detected[fault]) core_detected = 1;
+        else core_undetected = 1;
+        for (int mode = 0; mode < 3; mode++) begin
+          sgi_core_run run = new(cases[k], mode, fault);
+          runs.push_back(run);
+        end
+      end
+      require(core_detected, $sformatf("%s: a fault that kyupy detects", cases[k].name));
+      require(core_undetected, $sformatf("%s: a fault that kyupy does not detect", cases[k].name));
+    end
+    run_all(runs);
+
+    // Detected faults fail and undetected ones pass
+    foreach (runs[i]) begin
+      sgi_core_run run = runs[i];
+      bit          is_detected = run.case_data.fault_detected[run.fault];
+      sgi_report::check(run.job.verdict() == (is_detected ? VD_FAIL : VD_PASS), run.job.name,
+                        $sformatf(
+                        "VERDICT %0d for a fault that kyupy %s (%s)",
+                        run.job.verdict(),
+                        is_detected ? "detects" : "does not detect",
+                        run.case_data.fault_site[run.fault]
+                        ));
+      if (run.mode == RES_PATTERN_MODE) begin
+        if (is_detected) detected++;
+        else undetected++;
+      end
+    end
+    foreach (cases[k]) begin
+      result($sformatf(
+             "%s: %0d faults at the failing patterns and bits kyupy predicts",
+             cases[k].name,
+             cases[k].fault_ids.size()
+             ));
+    end
+    result($sformatf(
+           "%0d detected faults reported, %0d undetected faults passed, %0d fail records",
+           detected,
+           undetected,
+           records_checked
+           ));
+    check_tables();
+    require(detected > 0 && undetected > 0, "detected and undetected faults run");
+    require(records_checked > 0, "fail records compared with kyupy");
+    require(runs.size() > 0 && runs_checked == runs.size(), "every faulty-core job checked");
+    require(env.jobs_checked == runs.size(), "every job checked against the reference model");
+  endtask
+endclass
