@@ -166,6 +166,31 @@ delivery          Eight channels, 16 lanes at divide 2, read latency 100 to
 boundary_waits    Patterns streamed faster than memory delivers, with
                   START_LEVEL at its maximum: the patterns wait at their
                   boundaries, never inside, and BWAIT_COUNT counts the wait.
+r2_stale_reads    A job missed in PREP and a job that ends long before its
+                  length, each with reads in flight, then a restart with
+                  another program that must run only its own words.
+r2_abort_timed    One-shot and periodic jobs aborted in WAIT never enter
+                  WAIT again; a periodic job aborted by a timeout advances
+                  START_TIME before its next occurrence.
+r2_los            Launch-off-shift captures: ShiftWR and the launch
+                  stimulus for the whole window, and one launch shift.
+r2_fill_starve    Eight channels at the delivery target while eight more
+                  make their first fills: no pause inside a pattern and at
+                  most FILL_SLOTS read IDs held by first fills.
+r2_underrun       A bit-mode pattern faster than memory aborts with
+                  UNDERRUN and no verdict; at a safe divide it passes.
+r2_occ_late_fall  OCC acknowledges that fall just inside, at the end of and
+                  after the window, with a second capture right behind.
+abort_drain       An ABORT in DRAIN after END leaves the outcome DONE.
+cause_collision   A W1C meeting the set of the same CAUSE bit, and a BUDGET
+                  write swept across the admission cycle.
+never_answers     A quiesce acknowledge that never comes holds only its own
+                  channel, while other jobs run to DONE.
+cores_pass        Gate-level cores, fault-free, in all three resolutions:
+                  verdict and signature equal kyupy's prediction.
+cores_faulty      Stuck-at faults of the gate-level cores: the failing
+                  patterns, shift positions and lanes kyupy predicts, and
+                  PASS for the faults it predicts undetected.
 ================= ============================================================
 
 Cover points
@@ -188,43 +213,21 @@ lines, not as cover points.
 What is not covered yet
 =======================
 
-* The cycle in which a set and a W1C clear of one CAUSE bit meet.
-* The exact cycle of an admission, so "no admission in the cycle of a
-  BUDGET write" is only exercised, not checked.
-* SIG and FAIL_COUNT of a job aborted by a write in the middle of a shift.
+* SIG and FAIL_COUNT of a job aborted by a write in the middle of a shift,
+  which the interface leaves open.
 * Fail records of a burst that got a write error: the tests check
   LOG_STATUS, LOG_ERROR and the restart, not the records of that burst.
-* UNDERRUN is never provoked, because the delivery figures exclude it.
 * WPI lanes at or above W during a parallel step, WSI during a parallel
   step, and the response lanes at or above W in a BIT record are not
-  compared, because their values are not specified.
-* PC is checked for its reset value only, because its value during and
-  after a job is not specified.
-* The gate-level cores are not in the environment yet.
-
-Assumptions of the checks
-=========================
-
-Where the interface leaves a detail open, the checks take the reading
-below.
-
-* WRSTN is low, and WSI and WPI are low, at most four cycles after the END
-  step begins.
-* START and ABORT of CTRL read as zero.
-* The window word of ATSPEED uses bits 15:0 only; the other bits are
-  ignored.
-* MISSED_COUNT counts the skipped occurrences of a catch-up, not the
-  occurrence that ended MISSED.
-* A START with ABORT posts its outcome in the first or second cycle after
-  the write.
+  compared.
+* PC is checked for its reset value only.
+* Faults on the scan shift path of the gate-level cores, because the
+  wrapper model shifts the chains; faults sit on the capture logic.
 
 Status
 ======
 
-Every top-level test passes except ``top_abort_states``. There an ABORT
-in WAIT gives an END_STAMP equal to the timer of the abort cycle, while the
-interface posts that outcome in the next cycle. The test stays in the list
-and is named in ``dv/tests/known_failing.txt``.
+Every top-level test passes (``make test TESTS='^top_'``).
 
 ==================== =========================================== ============
 Figure               Measured (``make test TESTS='^top_'``)      Target
