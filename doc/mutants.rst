@@ -1,0 +1,152 @@
+================
+Mutation testing
+================
+
+Mutation testing measures whether the unit tests notice a wrong line of RTL.
+A mutant is a deliberate test bug: a one-line change, such as ``&&`` turned
+into ``||``, that is applied to a copy of ``rtl/`` and run against the test
+that should catch it. Mutants never reach the product. The RTL has no switch,
+define or parameter that selects one, and the copy is deleted once its test
+has failed.
+
+The sample is 30 lines, drawn once at random across the units, half of them
+in control logic and half in the datapath. Every mutant must be caught by the
+named test or be proved equivalent to the original RTL, and at most two may be
+waived, each with a reason.
+
+Mutant table
+============
+
+The mutants are kept in ``dv/mutants/mutants.tsv``, one tab-separated row
+each. Comment lines start with ``#``. The header records, for every draw, the
+exact ``draw_mutants.py`` and ``shuf`` commands, the seed and a checksum of
+the candidate list, so that you can repeat the draw.
+
+========= ==============================================================
+Column    Meaning
+========= ==============================================================
+id        mutant name, ``M`` and a number that is never reused
+unit      module whose file is changed
+file      RTL file, from the repository root
+line      line number of the change
+old       text of the line before the change, without indentation
+new       text of the line after the change
+class     ``control`` or ``data``
+operator  fault operator, see `Drawing mutants`_
+test      test of ``dv/tests/tests.list`` that must catch the mutant
+status    ``active``, ``equivalent: reason`` or ``waived: reason``
+========= ==============================================================
+
+Rows are only ever appended, and afterwards only their status changes. A row leaves the table only when its mutant no
+longer builds or its line is gone from the RTL, and the commit that removes
+it says which and why. A later draw adds rows with new numbers and a new seed.
+
+Drawing mutants
+===============
+
+``dv/scripts/draw_mutants.py`` takes the RTL files to draw from, a count and
+a seed. It lists the candidate lines of each file, shuffles the whole list
+once with ``shuf`` fed by a seeded random source, and walks the shuffled list
+until every unit has its share. For example:
+
+.. code-block:: sh
+
+   python3 dv/scripts/draw_mutants.py --count 30 --seed sweetgum-1 rtl/sgi_wport.sv ...
+
+A candidate is a line of a statement that the fixed operators can change:
+the right-hand side of a continuous or procedural assignment, or the
+condition of an ``if``. Comments, declarations, parameters, instances,
+assertions, loop headers, ``FORMAL`` blocks and the reset branch of each
+flop are not candidates. A line is control when it is an ``if`` condition,
+or when the signal it assigns names a state, valid, ready, enable, count,
+request or similar control signal. Every other line is data.
+
+Half of the count goes to control lines and half to data lines, and each
+half is split over the units in proportion to their candidate lines of that
+class. Each drawn line gets one fault, picked from the line's choices by a
+hash of the seed and the line's place:
+
+============ ========================================================
+Operator     Change
+============ ========================================================
+eq_ne        ``==`` and ``!=`` swapped
+relation     ``<`` and ``>=`` swapped, ``>`` and ``<=`` swapped
+add_sub      binary ``+`` and ``-`` swapped, outside index and cast sizes
+and_or       ``&`` and ``|`` swapped
+land_lor     ``&&`` and ``||`` swapped
+drop_not     a ``~`` or ``!`` removed
+const_0_1    a constant 0 made 1, or 1 made 0
+index_off    a bit or element index moved down by one
+cond_true    an ``if`` condition replaced by ``1'b1``
+cond_false   an ``if`` condition replaced by ``1'b0``
+============ ========================================================
+
+The test of each row is the unit's own broadest test: the random test of the
+unit's own testbench on the full build. You can name another with
+``--test UNIT=TEST``.
+
+Running mutants
+===============
+
+``make mutants`` runs every row. ``dv/scripts/run_mutants.py --ci`` runs the
+rows of the units listed in ``dv/mutants/ci_units.txt``, which holds every
+unit whose own tests pass, and ``--unit`` or ``--id`` pick rows by hand.
+
+The runner first runs each named test on an unchanged copy of the RTL, which
+must pass, or none of that test's mutants can count. Then, for every row, it
+copies ``rtl/`` and ``dv/`` to a scratch folder under ``build/mutants``,
+finds the old text on its line, writes the new text, checks that the copy
+elaborates with slang, and runs the test with the same command as
+``make test``. If edits above the line have moved it, the runner changes the
+nearest line that holds the old text and reports its new number. Each row
+ends with one result:
+
+=========== ===============================================================
+Result      Meaning
+=========== ===============================================================
+KILLED      the test failed: an assertion, a scoreboard error or the
+            testbench's cycle watchdog
+SURVIVED    the test passed
+EQUIVALENT  the test passed and eqy proved the mutated unit equal to the
+            original
+NO BUILD    the copy does not elaborate; this is not a kill
+LINE GONE   the file no longer holds the old text; the table must be fixed
+TIMEOUT     the run exceeded its wall-clock limit; this is not a kill
+ERROR       the unchanged test fails, or the row cannot be run
+=========== ===============================================================
+
+The runner exits with an error unless every selected row is KILLED,
+EQUIVALENT, or SURVIVED with a waiver. Results are written to
+``build/mutants/results.tsv``.
+
+Survivors
+=========
+
+A surviving mutant shows a gap in the tests, and you close it in one of
+three ways.
+
+* Add a test, or extend the unit's test, that fails on the mutant and passes
+  on the RTL. Then name that test in the row.
+* If the change cannot be seen at the unit's ports, set the status to
+  ``equivalent:`` and the reason. The runner then proves the mutated unit
+  equal to the original with eqy on the small build, with the ``sat``
+  strategy, on every run. A proof that fails makes the row a survivor again.
+* Waive the row with ``waived:`` and the reason. At most two rows of the
+  table may be waived.
+
+Never weaken the RTL or its assertions to catch a mutant.
+
+Results
+=======
+
+The first draw (seed ``sweetgum-1``) took 30 lines from the candidates of 20
+units, 15 control and 15 data, and they fell in 13 units.
+
+========== ===== ================================================
+Result     Rows  Measured by ``make mutants``
+========== ===== ================================================
+KILLED     28    by the named unit test
+EQUIVALENT 2     M006 and M022, each a default assignment that is
+                 overridden on every path where it could be seen
+waived     0
+========== ===== ================================================
