@@ -1,5 +1,7 @@
 // Test channel
 
+`include "sgi_assert.svh"
+
 module sgi_chan
   import sgi_pkg::*;
 #(
@@ -66,7 +68,6 @@ module sgi_chan
 
   // Lifecycle
   logic        isolated;
-  logic        strobe_enable;
   logic        run;
   logic        run_start;
   logic        job_start;
@@ -159,10 +160,6 @@ module sgi_chan
 
   assign interp_flush = job_exit && !end_seen_q;
 
-  // Gate strobes with the handshake of this cycle too, because the isolated
-  // flag of the controller is one cycle behind a falling acknowledge.
-  assign strobe_enable = isolated && prm_isolate_req_o && prm_isolate_ack_i;
-
   assign job_start_o       = job_start;
   assign fetch_ctl_o.start = job_start;
   assign fetch_ctl_o.flush = job_exit;
@@ -201,7 +198,7 @@ module sgi_chan
     .job_start_i        (job_start),
     .run_i              (run),
     .start_i            (run_start),
-    .isolated_i         (strobe_enable),
+    .isolated_i         (isolated),
     .step_valid_i       (step_valid),
     .step_i             (step),
     .step_ready_o       (step_ready),
@@ -234,7 +231,7 @@ module sgi_chan
   sgi_capseq u_capseq (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .isolated_i     (strobe_enable),
+    .isolated_i     (isolated),
     .run_i          (run),
     .start_i        (cap_start),
     .pulses_i       (cap_pulses),
@@ -287,5 +284,10 @@ module sgi_chan
   );
 
   assign result_o.signature = misr_sig;
+
+  // No strobe without an acknowledged isolation in the cycle before
+  `SGI_ASSERT(strobe_isolated_a,
+              (wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o || occ_req_o)
+              |-> $past(prm_isolate_req_o && prm_isolate_ack_i))
 
 endmodule

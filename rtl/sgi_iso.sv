@@ -384,7 +384,9 @@ module sgi_iso
   assign prm_quiesce_req_o = quiesce_req_q;
   assign prm_isolate_req_o = isolate_req_q;
   assign state_o           = state_out_q;
-  assign isolated_o        = isolated_q;
+  // Strobe flops take this as their enable, so it must fall in the very
+  // cycle a lost acknowledge is seen
+  assign isolated_o        = isolated_q && isolate_req_q && prm_isolate_ack_i;
   assign wrstn_o           = wrstn_q;
   assign run_o             = run_q;
   assign run_start_o       = run_start_q;
@@ -428,7 +430,7 @@ module sgi_iso
 
   // Check isolation, wrapper reset and run
   `SGI_ASSERT(isolated_a, isolated_o |-> $past(prm_isolate_req_o && prm_isolate_ack_i))
-  `SGI_ASSERT(wrstn_isolated_a, wrstn_o |-> isolated_o)
+  `SGI_ASSERT(wrstn_isolated_a, wrstn_o |-> $past(prm_isolate_req_o && prm_isolate_ack_i))
   `SGI_ASSERT(wrstn_state_a, wrstn_o |-> state_o inside {CH_PREP, CH_ARMED, CH_RUN})
   `SGI_ASSERT(run_state_a, run_o == (state_o == CH_RUN))
   `SGI_ASSERT(run_wrstn_a, run_o |-> wrstn_o)
@@ -468,7 +470,7 @@ module sgi_iso
     if (rst_ni && formal_past_valid_q) begin
       isolated_follows_ack_f :
       assert (!isolated_o || ($past(prm_isolate_req_o) && $past(prm_isolate_ack_i)));
-      wrstn_isolated_f : assert (!wrstn_o || isolated_o);
+      wrstn_isolated_f : assert (!wrstn_o || isolated_q);
     end
   end
 `endif
