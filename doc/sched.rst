@@ -57,10 +57,9 @@ releases of one cycle go through one adder tree.
 ADMITTED <= BUDGET holds in every cycle. If you write BUDGET below ADMITTED,
 the register file refuses the write in its completing cycle, and the scheduler
 admits nothing in that cycle, so ADMITTED can only fall before the new budget
-applies. ``dv/unit/sched/formal/sched_budget.sby`` proves the invariant on the
-small build by k-induction (induction depth 6, unbounded result), with the
-register file, the scheduler, free APB traffic and a free-running model of
-the channel lifecycle. The same property is the concurrent assertion
+applies. ``make formal`` proves the invariant on the small build without a
+depth bound, with the register file, the scheduler, free APB traffic and a
+model of the channel lifecycle (see the formal proofs page). The same property is the concurrent assertion
 ``admitted_in_budget_a``, which every simulation checks.
 
 Start times

@@ -1,12 +1,12 @@
-// Power budget proof harness
+// Power budget proof
 
-module sched_budget_harness
+module budget_harness
   import sgi_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    // Free host traffic
+    // Host
     input logic                  psel_i,
     input logic                  penable_i,
     input logic                  pwrite_i,
@@ -14,10 +14,10 @@ module sched_budget_harness
     input logic [APB_DATA_W-1:0] pwdata_i,
     input logic [           3:0] pstrb_i,
 
-    // Free choices of the channel lifecycle
+    // Free lifecycle events of each channel
     input logic [NUM_CHANNELS-1:0] armed_i,
-    input logic [NUM_CHANNELS-1:0] run_i,
     input logic [NUM_CHANNELS-1:0] exit_i,
+    input logic [NUM_CHANNELS-1:0] drained_i,
     input logic [NUM_CHANNELS-1:0] released_i
 );
 
@@ -38,65 +38,13 @@ module sched_budget_harness
   logic        [NUM_CHANNELS-1:0][COUNT_W-1:0] missed_count;
   job_end_t    [NUM_CHANNELS-1:0]              sched_end;
   cause_vec_t  [NUM_CHANNELS-1:0]              sched_cause;
+  chan_state_e [NUM_CHANNELS-1:0]              iso_state;
   chan_state_e [NUM_CHANNELS-1:0]              chan_state;
+  logic        [NUM_CHANNELS-1:0]              drain_enter;
   logic        [  APB_DATA_W-1:0]              prdata;
   logic                                        pready;
   logic                                        pslverr;
   logic                                        irq;
-
-  chan_state_e [NUM_CHANNELS-1:0]              iso_state;
-  logic        [NUM_CHANNELS-1:0]              drain_enter;
-
-  // Run each channel through PREP, ARMED, RUN, DRAIN and RELEASE at free times
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_state
-    chan_state_e state_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q <= CH_IDLE;
-      end else begin
-        unique case (state_q)
-          CH_IDLE:  if (admit[c]) state_q <= CH_PREP;
-          CH_PREP: begin
-            if (exit_i[c] || missed[c] || host_abort[c]) state_q <= CH_DRAIN;
-            else if (armed_i[c]) state_q <= CH_ARMED;
-          end
-          CH_ARMED: begin
-            if (exit_i[c] || missed[c] || host_abort[c]) state_q <= CH_DRAIN;
-            else if (dispatch[c]) state_q <= CH_RUN;
-          end
-          CH_RUN:   if (exit_i[c] || run_i[c] || host_abort[c]) state_q <= CH_DRAIN;
-          CH_DRAIN: if (released_i[c]) state_q <= CH_RELEASE;
-          default:  if (released_i[c]) state_q <= CH_IDLE;
-        endcase
-      end
-    end
-
-    logic drain_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        drain_q <= 1'b0;
-      end else begin
-        drain_q <= (state_q == CH_DRAIN);
-      end
-    end
-
-    // Tie the scheduler's bookkeeping to the lifecycle, for induction
-    always_comb begin
-      if (rst_ni) begin
-        held_matches_state_p :
-        assert (u_sched.held_q[c] ==
-                                       ((state_q == CH_PREP) || (state_q == CH_ARMED) ||
-                                        (state_q == CH_RUN) || ((state_q == CH_DRAIN) && !drain_q)));
-        wait_from_idle_p : assert (!in_wait[c] || (state_q == CH_IDLE));
-      end
-    end
-
-    assign iso_state[c]   = state_q;
-    assign drain_enter[c] = (state_q == CH_DRAIN) && !drain_q;
-    assign chan_state[c]  = in_wait[c] ? CH_WAIT : iso_state[c];
-  end
 
   sgi_regs u_regs (
       .clk_i             (clk_i),
@@ -159,6 +107,51 @@ module sched_budget_harness
       .cause_set_o       (sched_cause)
   );
 
+  // Channel lifecycle as the isolation controller contract gives it, at free times
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+    chan_state_e state_q;
+    logic        drain_q;
+    logic        leave;
+
+    assign leave = exit_i[c] || missed[c] || host_abort[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q <= CH_IDLE;
+        drain_q <= 1'b0;
+      end else begin
+        drain_q <= (state_q == CH_DRAIN);
+        unique case (state_q)
+          CH_IDLE: begin
+            if (admit[c]) state_q <= CH_PREP;
+          end
+          CH_PREP: begin
+            if (leave) state_q <= CH_DRAIN;
+            else if (armed_i[c]) state_q <= CH_ARMED;
+          end
+          CH_ARMED: begin
+            if (leave) state_q <= CH_DRAIN;
+            else if (dispatch[c]) state_q <= CH_RUN;
+          end
+          CH_RUN: begin
+            if (exit_i[c] || host_abort[c]) state_q <= CH_DRAIN;
+          end
+          CH_DRAIN: begin
+            if (drained_i[c]) state_q <= CH_RELEASE;
+          end
+          default: begin
+            if (released_i[c]) state_q <= CH_IDLE;
+          end
+        endcase
+      end
+    end
+
+    // Weight goes back in the first cycle of DRAIN
+    assign iso_state[c]   = state_q;
+    assign drain_enter[c] = (state_q == CH_DRAIN) && !drain_q;
+    assign chan_state[c]  = in_wait[c] ? CH_WAIT : state_q;
+  end
+
   // Start from reset
   logic first_q = 1'b1;
 
@@ -169,6 +162,13 @@ module sched_budget_harness
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
+    end
+  end
+
+  // Admitted weight never exceeds the budget
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      admitted_in_budget : assert (admitted <= glob_cfg.budget);
     end
   end
 

@@ -1,0 +1,108 @@
+=============
+Formal proofs
+=============
+
+Three invariants of the block are proved with SymbiYosys on the small build
+(``SGI_SMALL``, with the sizes of the build parameters table in the interface
+specification). Each proof wraps one or more units in a harness under
+``dv/formal``, drives every other input freely, constrains those inputs only
+by the unit contracts and the interface specification, and asserts the
+invariant in every cycle after reset. Reset can be asserted again at any
+time.
+
+Every proof uses the ``abc pdr`` engine, so a pass holds for every cycle of
+every trace and has no depth bound. You run them with ``make formal``, which
+stops at the first proof that does not pass. A proof that returns UNKNOWN or
+runs out of time counts as a failure.
+
+============ ======================== ================================= =========
+Proof        Harness                  Units under proof                 Bound
+============ ======================== ================================= =========
+budget       ``budget_harness.sv``    ``sgi_regs``, ``sgi_sched``       unbounded
+order        ``order_harness.sv``     ``sgi_wport``                     unbounded
+order_timing ``order_harness.sv``     ``sgi_wport``                     unbounded
+strobe       ``strobe_harness.sv``    ``sgi_iso``, ``sgi_wport``,       unbounded
+                                      ``sgi_capseq``
+============ ======================== ================================= =========
+
+The immediate assertions in the ``FORMAL`` blocks of these units are proved
+with each harness too.
+
+Admitted power within the budget
+================================
+
+The budget proof shows that ADMITTED never exceeds BUDGET: ``admitted_o`` of
+``sgi_sched`` is at most ``glob_cfg_i.budget`` in every cycle. The register
+file is real and takes any APB traffic, so BUDGET writes, refused writes,
+START, ABORT, timed starts and set-up changes all come from free host
+accesses. The channel lifecycle is a small model of the isolation controller
+contract. A channel enters PREP in the cycle after its admission, moves on to
+ARMED, RUN, DRAIN and RELEASE at free times, leaves PREP or ARMED for DRAIN
+on a free exit, a miss or an ABORT, and gives its weight back in its first
+DRAIN cycle. With the real ``sgi_iso`` in place of this model the proof did
+not finish within 15 minutes.
+
+Stimulus order
+==============
+
+The order proof shows that every stimulus record reaches the wrapper exactly
+once and in order. The harness drives ``sgi_wport`` with free steps and
+records that stay stable at the queue heads until they are popped. Every
+step carries a legal port configuration, SHIFT and IDLE steps have a
+non-zero count and at-speed steps a window of at least 4 cycles. Jobs start
+while the engine is parked, run once and stay isolated while they run, as
+the isolation controller drives them.
+
+The harness picks one popped record at a free time and one lane, and counts
+the records popped but not yet shifted. A record reaches the chain at a WRCK
+rise under ShiftWR, or in the first cycle of a launch-off-shift window. The
+proof asserts that:
+
+* every such point uses a record popped before it, and at most two records
+  wait at any time;
+* the picked record reaches the chain at the point whose index equals its
+  own, with ShiftWR high, and its stimulus bit is on WSI (serial) or on its
+  lane of WPI (parallel) in that cycle and in the cycle before the WRCK rise.
+
+The port mode is fixed for a whole trace, and both modes are proved. SHIFT
+counts, divides and windows keep their full ranges.
+
+The order_timing proof uses the same harness with ``ORDER_TIMING`` defined.
+It shows that a stimulus lane changes only in the first low WRCK cycle of a
+shift period, never while WRCK is high under ShiftWR, and that WRCK rises
+only after a low cycle of the same period. The stimulus of a period is
+therefore on the lane for the whole period. To make the proof inductive, it
+also asserts a few facts about the port engine's sequencer (divide range,
+phase and the launch-off-shift window count) through hierarchical
+references. You must update those lines when the sequencer's internal names
+or state codes change.
+
+Strobe gating
+=============
+
+The strobe proof shows that a strobe of the channel (WRCK, SelectWIR,
+ShiftWR, CaptureWR, UpdateWR or ``occ_req_o``) is high only in a cycle that
+follows a cycle in which both ``prm_isolate_req_o`` and
+``prm_isolate_ack_i`` were high. The isolation controller, port engine and
+capture sequencer are connected as in ``sgi_chan``. The scheduler, fetch,
+interpreter, response side, PRM and OCC inputs are free, except that
+admission, dispatch and a miss come only in the states in which the
+scheduler gives them.
+
+Results
+=======
+
+============ ========= =====================================================
+Proof        Result    Run time in ``make formal``
+============ ========= =====================================================
+budget       pass      about 7 minutes
+order        pass      about 1.5 minutes
+order_timing pass      under half a minute
+strobe       pass      a few seconds
+============ ========= =====================================================
+
+The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain
+flop, so after ``prm_isolate_ack_i`` fell a strobe flop could still be set
+for one more cycle (CaptureWR during an at-speed capture in the
+counterexample). ``isolated_o`` now also needs the request and acknowledge
+of the current cycle, and the proof passes.
