@@ -33,7 +33,10 @@ class sgi_coverage;
   covergroup cg_job with function sample (int mode, int outcome, int cause);
     cp_mode: coverpoint mode {bins m[] = {[0 : 2]};}
     cp_outcome: coverpoint outcome {bins o[] = {[1 : 3]};}
-    cp_cause: coverpoint cause {bins c[] = {[0 : 12]};}
+    // RELEASE_TIMEOUT (10) is posted on its own and never ends a job
+    cp_cause: coverpoint cause {
+      bins c[] = {[0 : 9], 11, 12};
+    }
   endgroup
 
   function new();

@@ -618,16 +618,17 @@ class sgi_test_aborts extends sgi_test_base;
       wrapper.random_opcodes();
       wrapper.wrapper_reset();
       env.agent[c].wrapper = wrapper;
-      if (!cfg.randomize() with {
-            mode == 0;
-            divide == 2;
-            extra_lanes == 0;
-            wbr_access == 0;
-            atspeed_pct == 0;
-            mask_pct == 0;
-          }) begin
-        sgi_report::fail(name, "delivery settings did not randomize");
-      end
+      if (!cfg.randomize()) sgi_report::fail(name, "delivery settings did not randomize");
+
+      // Fix the delivery settings after the draw
+      // The simulators differ in solving the divide distribution together with an
+      // inline divide, so the fixed values are assigned after randomize().
+      cfg.mode = 0;
+      cfg.divide = 2;
+      cfg.extra_lanes = 0;
+      cfg.wbr_access = 0;
+      cfg.atspeed_pct = 0;
+      cfg.mask_pct = 0;
       cfg.num_patterns = 175;
       cfg.overlap = 1;
       prog = scan_program(c, cfg, $sformatf("delivery%0d", c));

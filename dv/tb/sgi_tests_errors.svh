@@ -367,6 +367,13 @@ class sgi_test_sched extends sgi_test_base;
     require(env.jobs_checked == 7, "seven periodic jobs checked");
   endtask
 
+  // Admission order: higher priority, then older, then lower channel
+  function bit admitted_first(sgi_job a, sgi_job b);
+    if (a.prio != b.prio) return a.prio > b.prio;
+    if (a.wait_cycle != b.wait_cycle) return a.wait_cycle < b.wait_cycle;
+    return a.channel < b.channel;
+  endfunction
+
   task automatic test_power();
     int     holder = 0;
     sgi_job jobs       [$];
@@ -413,8 +420,13 @@ class sgi_test_sched extends sgi_test_base;
     // Admission order: priority, then age, by the quiesce requests
     begin
       sgi_job sorted[$];
-      for (int i = 1; i < jobs.size(); i++) sorted.push_back(jobs[i]);
-      sorted.sort() with (item.prio * -1000000 + int'(item.wait_cycle % 1000000));
+      // Insert each waiting job in admission order
+      // A sort() with a negative key is wrong in Verilator, which compares keys as unsigned.
+      for (int i = 1; i < jobs.size(); i++) begin
+        int at = sorted.size();
+        while (at > 0 && admitted_first(jobs[i], sorted[at-1])) at--;
+        sorted.insert(at, jobs[i]);
+      end
       foreach (sorted[i]) begin
         longint rise = quiesce_rise(sorted[i].channel, sorted[i].start_cycle);
         order.push_back(sorted[i].channel);

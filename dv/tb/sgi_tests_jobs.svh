@@ -21,6 +21,7 @@ class sgi_test_jobs extends sgi_test_base;
     sgi_gen_cfg cfg = random_cfg(RES_CORE_MODE);
     sgi_job     job;
     sgi_job     jobs                            [$];
+    sgi_program prog;
     cfg.wbr_access = 1;
     cfg.atspeed_pct = 0;
     cfg.num_patterns = 3;
@@ -51,7 +52,9 @@ class sgi_test_jobs extends sgi_test_base;
     env.agent[c].wrapper.core.add_fault(urand(0, env.agent[c].wrapper.core.total_bits() - 1), 0);
     cfg.divide = urand(2, 8);
     cfg.base_offset = 4 * urand(0, 3);
-    job = new_job("fail", c, scan_program(c, cfg, "main_faulty"), 40'h00_8000_0000, RES_CORE_MODE);
+    prog = scan_program(c, cfg, "main_faulty");
+    add_failing_fault(c, prog);
+    job = new_job("fail", c, prog, 40'h00_8000_0000, RES_CORE_MODE);
     job.cause_en = 16'h2001;
     env.start_job(job);
     env.wait_job(job, 50000);
@@ -73,6 +76,33 @@ class sgi_test_jobs extends sgi_test_base;
     check_start_timing(job);
     require(env.jobs_checked == 3, "three jobs checked");
   endtask
+
+  // Add a stuck-at fault when the random faults of channel c escape the program
+  // The two random faults can miss every compared bit, so the first single fault
+  // that the model sees fail is added to make the failing job independent of the draw.
+  function void add_failing_fault(int c, sgi_program prog);
+    sgi_core_base core = env.agent[c].wrapper.core;
+    if (predicted_fails(c, prog, -1, 0) > 0) return;
+    for (int flat = 0; flat < core.total_bits(); flat++) begin
+      for (int value = 0; value < 2; value++) begin
+        if (predicted_fails(c, prog, flat, value[0]) > 0) begin
+          core.add_fault(flat, value[0]);
+          sgi_report::info(name, $sformatf("stuck-at-%0d on core bit %0d added", value, flat));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Failures the model predicts for prog on channel c, with one more fault unless flat is -1
+  function int predicted_fails(int c, sgi_program prog, int flat, bit value);
+    sgi_wrapper_model  trial = env.agent[c].wrapper.clone();
+    sgi_job_prediction pred;
+    if (flat >= 0) trial.core.add_fault(flat, value);
+    pred = sgi_ref_model::predict(prog.words, prog.length_bytes(), prog.base_offset, c,
+                                  RES_CORE_MODE, trial);
+    return pred.rsp.fail_count;
+  endfunction
 
   task automatic test_all_channels();
     sgi_job jobs[$];

@@ -182,16 +182,17 @@ class sgi_test_review extends sgi_test_base;
   function sgi_program delivery_program(int c, int patterns);
     sgi_gen_cfg cfg = new();
     void'(fresh_wrapper(c, 16, 64, c + 11));
-    if (!cfg.randomize() with {
-          mode == 0;
-          divide == 2;
-          extra_lanes == 0;
-          wbr_access == 0;
-          atspeed_pct == 0;
-          mask_pct == 0;
-        }) begin
-      sgi_report::fail(name, "delivery settings did not randomize");
-    end
+    if (!cfg.randomize()) sgi_report::fail(name, "delivery settings did not randomize");
+
+    // Fix the delivery settings after the draw
+    // The simulators differ in solving the divide distribution together with an
+    // inline divide, so the fixed values are assigned after randomize().
+    cfg.mode = 0;
+    cfg.divide = 2;
+    cfg.extra_lanes = 0;
+    cfg.wbr_access = 0;
+    cfg.atspeed_pct = 0;
+    cfg.mask_pct = 0;
     cfg.num_patterns = patterns;
     cfg.overlap = 1;
     return scan_program(c, cfg, $sformatf("delivery%0d", c));
