@@ -22,23 +22,34 @@ JOBS          ?= $(shell nproc)
 # Checks outside CI
 MODEL_DIR       ?= dv/murphi
 MODEL_TIMEOUT   ?= 300
+MODEL_BUILD     ?= $(BUILD)/model
 FORMAL_DIR      ?= dv/formal
+FORMAL_TIMEOUT  ?= 2400
 MUTANT_TABLE    ?= dv/mutants/mutants.tsv
 MUTANT_SCRIPT   ?= dv/scripts/run_mutants.py
 COVERAGE_MIN    ?= 90
+# Gate-level scan cores and the package that simulates them
+CORES           ?= sgi_core_alu sgi_core_crc sgi_core_mac
+CORES_VENV      ?= $(BUILD)/cores/venv
+KYUPY           ?= kyupy==0.0.5
 LAYOUT_CONFIG   ?= syn/config.mk
+# Layout takes the small build: the full one is far past 40,000 cells
+LAYOUT_FILE_F   ?= $(RTL_SMALL_F)
+GATE_F          ?= dv/gate/gate.f
+GATE_LAYOUT_F   ?= dv/gate/gate_small.f
+GATE_TEST       ?= main_path
 
 BUILD  ?= build
 PYTHON ?= python3
 
 include tools/flow.mk
 
-.PHONY: all check-tools lint test elab model synth pnr coverage formal mutants clean
+.PHONY: all check-tools lint test elab model synth pnr gate coverage formal mutants cores clean
 
 all: lint test elab
 
 # Tools of the machine image, which no package manager installs
-CI_TOOLS = verilator slang $(CI_TEAM_TOOLS)
+CI_TOOLS = verilator verilator_coverage slang yosys sby eqy yices-smt2 $(CI_TEAM_TOOLS)
 
 check-tools:
 	@for tool in $(CI_TOOLS); do \
@@ -69,47 +80,74 @@ elab:
 	$(call ELAB_CMD,$(RTL_F),$(BUILD)/elab/full)
 	$(call ELAB_CMD,$(RTL_SMALL_F),$(BUILD)/elab/small)
 
-# Murphi models of the read protocol
-model:
-	@models="$(wildcard $(MODEL_DIR)/*.m)"; \
-	if [ -z "$$models" ]; then echo "model: no Murphi model in $(MODEL_DIR)" >&2; exit 1; fi; \
-	command -v rumur >/dev/null || { echo "model: rumur is not installed (Debian package rumur)" >&2; exit 1; }; \
-	mkdir -p $(BUILD)/model; \
-	for model in $$models; do \
-	  name=$$(basename $$model .m); \
-	  echo "model: $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$model; \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  status=0; timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || status=$$?; \
-	  tail -n 5 $(BUILD)/model/$$name.log; echo; \
-	  if [ $$status -ne 0 ]; then echo "model: $$name failed (exit $$status, 124 is a time-out)" >&2; exit 1; fi; \
-	done
+# Murphi models of the read protocol, outside CI
+include dv/murphi/model.mk
+
+# Synthesis inputs; a netlist is built again after any change of these
+SYNTH_INPUTS = $(wildcard rtl/*.sv rtl/*.svh) $(RTL_F) $(RTL_SMALL_F) $(LAYOUT_CONFIG) \
+  $(wildcard syn/*.sdc) $(wildcard tools/*.mk tools/*.tcl)
+
+$(SYNTH_NETLIST): $(SYNTH_INPUTS)
+	{ $(call SYNTH_CMD,$(RTL_F),$(SYNTH_DIR)); } || { rm -f $@; exit 1; }
+
+$(LAYOUT_NETLIST): $(SYNTH_INPUTS) $(LAYOUT_FILE_F)
+	{ $(call SYNTH_CMD,$(LAYOUT_FILE_F),$(LAYOUT_SYNTH_DIR)); } || { rm -f $@; exit 1; }
 
 # Synthesis of the full design at the slow corner
-synth:
-	@test -f rtl/$(TOP).sv || { echo "synth: rtl/$(TOP).sv does not exist" >&2; exit 1; }
-	$(SYNTH_CMD)
+synth: $(SYNTH_NETLIST)
+	$(call SYNTH_CHECK,$(SYNTH_DIR))
 
 # Layout, timing at both corners, and equivalence of the routed netlist
-pnr: synth
+pnr: $(LAYOUT_NETLIST)
+	( $(call SYNTH_CHECK,$(LAYOUT_SYNTH_DIR)) ) || \
+	  echo "pnr: synthesis slack is negative before layout; the routed timing is the check"
 	$(LAYOUT_CMD)
 	$(PYTHON) syn/check_layout.py --reports $(LAYOUT_REPORTS) --logs $(LAYOUT_LOGS) \
 	  --results $(LAYOUT_RESULTS)
 	$(EQ_CMD)
 
-# Line and branch coverage of the RTL from the test list
-COVERAGE_SIM_CMD = verilator --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-lint -Wno-style -F {filelist} --top-module {top} -Mdir obj --quiet-exit \
-  && ./obj/V{top} +verilator+seed+{seed} {plusargs}
+# One gate-level run, judged by its exit status and its last line:
+# $(call GATE_RUN,name,file list,netlist,top,plusargs)
+GATE_DIR = $(BUILD)/pnr/gate
+GATE_RUN = echo "gate: $(1) on $(3)"; status=0; \
+  $(call GATE_CMD,$(2),$(3),$(4),$(5)) > $(GATE_DIR)/$(1).log 2>&1 || status=$$?; \
+  grep -E '^(gate:|ERROR|RESULT|TEST)|checks' $(GATE_DIR)/$(1).log || true; \
+  test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_DIR)/$(1).log
+
+# Synthesized netlists from unknown state: reset of both builds, then one top-level test
+gate: $(SYNTH_NETLIST) $(LAYOUT_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@$(call GATE_RUN,reset_full,$(GATE_F),$(SYNTH_NETLIST),tb_sgi_gate,)
+	@$(call GATE_RUN,reset_layout,$(GATE_LAYOUT_F),$(LAYOUT_NETLIST),tb_sgi_gate,)
+	@$(call GATE_RUN,$(GATE_TEST),$(GATE_F),$(SYNTH_NETLIST),tb_sgi_top,+TEST=$(GATE_TEST))
+
+# Line and branch coverage of the RTL and the cover points, from the test list
+COVERAGE_DIR    = $(BUILD)/coverage
+COVERAGE_POINTS = dv/tb/sgi_coverage.svh
+# Leave the model's C++ unoptimized: compiling the top-level testbench takes longer than all its runs
+COVERAGE_BUILD  = verilator --binary --timing --assert --coverage-line --coverage-user \
+  -Wno-lint -Wno-style --quiet-exit -MAKEFLAGS OPT_FAST=-O0
+COVERAGE_RUN    = $(PYTHON) $(abspath dv/scripts/coverage_run.py) run \
+  --out $(abspath $(COVERAGE_DIR)) --root $(CURDIR) --top {top} --filelist {filelist} --seed {seed} \
+  -- {plusargs}
+COVERAGE_ONLY   = $(if $(TESTS),--only '$(TESTS)')
+# Solve randomize() with yices: the simulator's default z3 takes about three times as long here
+COVERAGE_SOLVER = yices-smt2 --incremental
 
 coverage:
-	$(PYTHON) dv/scripts/run_tests.py --sim '$(COVERAGE_SIM_CMD)' --list $(TEST_LIST) \
-	  --known $(KNOWN_FAILING) --out $(BUILD)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --random-state '+verilator+rand+reset+2'
-	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/*/coverage.dat
-	$(PYTHON) dv/scripts/coverage_check.py --info $(BUILD)/coverage/merged.info --under rtl \
-	  --expect $(RTL_F) \
-	  --min $(COVERAGE_MIN)
+	@command -v $(firstword $(COVERAGE_SOLVER)) >/dev/null || \
+	  { echo "coverage: the constraint solver $(firstword $(COVERAGE_SOLVER)) is not installed" >&2; exit 1; }
+	@rm -rf $(COVERAGE_DIR)/runs; status=0; \
+	$(PYTHON) dv/scripts/coverage_run.py build --verilator '$(COVERAGE_BUILD)' --list $(TEST_LIST) \
+	  --out $(COVERAGE_DIR) --jobs $(JOBS) $(COVERAGE_ONLY) || status=1; \
+	VERILATOR_SOLVER='$(COVERAGE_SOLVER)' \
+	$(PYTHON) dv/scripts/run_tests.py --sim '$(COVERAGE_RUN)' --list $(TEST_LIST) \
+	  --known $(KNOWN_FAILING) --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --random-state '+verilator+rand+reset+2' $(COVERAGE_ONLY) || status=1; \
+	$(PYTHON) dv/scripts/coverage_check.py --runs $(COVERAGE_DIR)/runs --list $(TEST_LIST) \
+	  --known $(KNOWN_FAILING) --expect $(RTL_F) --cover-points $(COVERAGE_POINTS) \
+	  --min $(COVERAGE_MIN) $(COVERAGE_ONLY) || status=1; \
+	exit $$status
 
 # Proofs on the small build
 formal:
@@ -118,9 +156,22 @@ formal:
 	mkdir -p $(BUILD)/formal; \
 	for job in $$jobs; do \
 	  name=$$(basename $$job .sby); \
-	  echo "formal: $$name"; \
-	  sby -f -d $(BUILD)/formal/$$name $$job || { echo "formal: $$name did not pass" >&2; exit 1; }; \
-	done
+	  echo "formal: $$name started"; \
+	  ( status=0; timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$name $$job \
+	      > $(BUILD)/formal/$$name.log 2>&1 || status=$$?; \
+	    echo $$status > $(BUILD)/formal/$$name.status ) & \
+	done; \
+	wait; \
+	failed=0; \
+	for job in $$jobs; do \
+	  name=$$(basename $$job .sby); \
+	  status=$$(cat $(BUILD)/formal/$$name.status); \
+	  grep -h "summary: Elapsed clock\|DONE" $(BUILD)/formal/$$name.log | sed "s/^/formal: $$name: /"; \
+	  if [ "$$status" = 124 ]; then echo "formal: $$name ran out of time ($(FORMAL_TIMEOUT) s)" >&2; failed=1; \
+	  elif [ "$$status" != 0 ] || ! grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
+	    echo "formal: $$name did not pass" >&2; failed=1; fi; \
+	done; \
+	exit $$failed
 
 # Planted faults, each run against the test that should catch it
 mutants:
@@ -128,6 +179,21 @@ mutants:
 	@test -f $(MUTANT_SCRIPT) || { echo "mutants: no mutant runner $(MUTANT_SCRIPT)" >&2; exit 1; }
 	$(PYTHON) $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) --sim '$(SIM_CMD)' --list $(TEST_LIST) \
 	  --out $(BUILD)/mutants --jobs $(JOBS)
+
+# Gate-level scan cores: map each with Yosys, then the test cases from kyupy
+cores:
+	@mkdir -p $(BUILD)/cores
+	@$(CORES_VENV)/bin/python -c 'import kyupy' 2>/dev/null || { \
+	  echo "cores: installing $(KYUPY) into $(CORES_VENV)"; \
+	  $(PYTHON) -m venv $(CORES_VENV) && $(CORES_VENV)/bin/pip install -q '$(KYUPY)'; }
+	@for core in $(CORES); do \
+	  echo "cores: mapping dv/cores/$$core.v"; \
+	  yosys -q -l $(BUILD)/cores/$$core.log -p "read_verilog dv/cores/$$core.v; \
+	    hierarchy -top $$core; script dv/cores/map.ys; \
+	    write_verilog -noattr $(BUILD)/cores/$$core.v" || exit 1; \
+	done
+	$(CORES_VENV)/bin/python dv/scripts/gen_core_cases.py --netlists $(BUILD)/cores \
+	  --out dv/tests/cases $(CORES)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,61 @@
+============
+Known issues
+============
+
+This page lists every test that fails, every target that is missed and
+every feature that is not built yet, each with its reason. Tests listed in
+``dv/tests/known_failing.txt`` are run by ``make test`` and reported as
+expected failures; one that starts to pass fails the run until it is taken
+off the list.
+
+Failing tests
+=============
+
+None. ``make test`` passes every test of ``dv/tests/tests.list``.
+
+Missed targets
+==============
+
+None measured. See the README for the figures and the make target that
+measured each.
+
+Features not built yet
+======================
+
+* The later hardware work of the requirements is not built: the linear
+  decompressor interface, dispatch of memory BIST engines with repair data,
+  a CRC check of each program, ECC on the prefetch RAM, and a self-test of
+  the compare datapath.
+* The OCC drives the core's own at-speed shift enable for launch-off-shift.
+  The block has no port for it, so an LOS capture depends on that signal
+  outside the block.
+
+Weaknesses
+==========
+
+* Two PATTERN instructions with no step between them, reached in the middle
+  of a run right behind steps of one cycle, cost one boundary-wait cycle,
+  because the port engine takes one queue entry per cycle. The
+  specification says a released boundary takes no cycle. The random
+  programs avoid the case, and it is counted in BWAIT_COUNT when it
+  happens.
+* The line buffer of each prefetch ring (four lines) is sized from the worst
+  run of writes to one bank. The tests reach runs of eight beats, not the
+  sixteen of the analysis, so the sizing rests on the analysis alone.
+* The Murphi pipeline model of the read path runs at a smaller size than the
+  message model, never has two outside inputs on one edge, and leaves out
+  the one-cycle request lag of the RTL. Its counterexamples 1 (list overflow)
+  and 3 (a grant on the exit edge) have no directed test of their own in
+  the fetch testbench.
+* The gate-level cores are faulted on their capture logic only, because the
+  testbench's wrapper model shifts the chains. Seven faults per core are
+  simulated at the top level out of the 690 to 1244 that the case
+  generator simulates.
+* The fail log's record queue and channel-tag array are flip-flops, not
+  RAM macros, because they need a read and a write in one cycle.
+* The mutant table was run once before it was first committed. The rows
+  were not changed by that run, except that two were then marked
+  equivalent, which the runner proves again on every run.
+* The stimulus-order invariant is proved by formal and checked by the
+  unit testbenches' cycle models, but it is not written as a concurrent
+  assertion in the RTL.

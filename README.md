@@ -1,0 +1,92 @@
+# Sweetgum-IST
+
+Sweetgum-IST is an in-system structural test controller for sixteen
+IEEE 1500-wrapped cores. Software sets up a channel through an APB4 register
+target and starts it from a queue or at a timer value. The block fetches the
+channel's scan program over a 128-bit AXI4 manager into an on-chip ring,
+interprets it, and drives the core's wrapper on a schedule that memory
+timing cannot move. Responses are compacted in a MISR or compared bit by
+bit, and results come back in registers, through one interrupt and in a fail
+log in memory.
+
+```
+              APB4                                   AXI4 (128-bit)
+               |                                  AR/R |     | AW/W/B
+        +------+------+      +-----------+     +-------+--+  |
+        |  sgi_regs   |----->| sgi_sched |     | sgi_fetch|  |
+        | host target |<-----| timer,    |     | axi_rd + |  |
+        |  irq_o      |      | admission |     | prefetch |  |
+        +------+------+      +-----+-----+     +----+-----+  |
+               |                   | admit/dispatch  | lines  |
+               |     +-------------+-----------------+--+     |
+               |     |  sgi_chan x16                    |     |
+               +---->|  sgi_iso    lifecycle, PRM       |     |
+                     |  sgi_interp decode, records      |     |
+                     |  sgi_wport  WRCK and strobes     |     |
+                     |  sgi_capseq OCC handshake        |  +--+----------+
+                     |  sgi_cmp + sgi_misr  verdict  ---+->| sgi_faillog |
+                     +---+--------------+-----------+---+  +-------------+
+                         |              |           |
+                   IEEE 1500 wrapper   OCC         PRM
+```
+
+## Features
+
+- APB4 target with one wait state, a global page and one page per channel,
+  and one level interrupt with per-channel cause bits.
+- Queued, timed and periodic starts from a 64-bit timer, a waiting set
+  ordered by priority and age, and head-only admission against a power
+  budget.
+- AXI4 read manager with 16 outstanding bursts of up to 256 bytes, 4 KB
+  splitting, and out-of-order, interleaved return across IDs.
+- 16 KB of prefetch RAM in four striped banks, one 1 KB ring per channel,
+  reordered into program order, with every job's reads discarded on exit.
+- One interpreter and port engine per channel: serial WSI/WSO or up to 32
+  parallel lanes, WRCK divides 2 to 16, WIR opcodes from the program, and
+  pattern boundaries as the only legal wait points.
+- At-speed capture through a four-phase OCC handshake, launch-off-shift or
+  launch-off-capture, one to four pulses.
+- 64-bit MISR per channel with programmable taps and per-bit X masking, and
+  core, pattern and bit resolution.
+- Fail log written over AXI4 to a memory ring, capped per channel, always an
+  exact prefix of the failures.
+- Quiesce and isolate handshakes with the power and reset manager, timeouts
+  on every wait, and aborts that assert wrapper reset within a few cycles.
+
+The specification is [doc/interface.rst](doc/interface.rst), the C register
+header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Using it
+
+```
+make lint test elab coverage formal mutants   # the checks CI runs
+make model              # Murphi models of the read protocol
+make synth pnr          # synthesis, layout and equivalence
+make coverage formal mutants
+```
+
+`make test` runs every test of `dv/tests/tests.list` in parallel and ends
+with a line `N passed, N failed`. The commands of the simulator, the
+synthesis and layout tools and the equivalence checker live in
+[tools/](tools/README.rst), which also gives their versions.
+
+## Measured results
+
+Every figure below was measured on the machine that runs CI (8 cores) by
+the make target named with it.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Sustained delivery, 8 channels, 16 lanes, WRCK = clk/2, read latency 100 to 300 | 100% of the programmed rate over 20,000 cycles, no pause inside a pattern | at least 95% | `make test` (`top_delivery`) |
+| Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
+| Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
+| Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
+| Tests | every test of the list passes | all | `make test` |
+| RTL line and branch coverage | 100% of lines and branches after 4 listed exclusions | 90% | `make coverage` |
+| Invariants proved on the small build | 3 of 3, unbounded | 3 | `make formal` |
+| Mutants killed | 28 of 30, the other 2 proved equivalent | all killed or proved | `make mutants` |
+| Read protocol models | no error in either model | no error | `make model` |
+SYNTH_ROWS
+The synthesis and layout figures are in
+[doc/implementation.rst](doc/implementation.rst).
