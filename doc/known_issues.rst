@@ -16,8 +16,17 @@ None. ``make test`` passes every test of ``dv/tests/tests.list``.
 Missed targets
 ==============
 
-None measured. See the README for the figures and the make target that
-measured each.
+* Setup timing of the full build at 3125 ps (``make synth``). The synthesis
+  estimate meets the clock with 19.6 ps to spare, but the path report,
+  which estimates wires from the area, misses by 206.0 ps. The failing
+  paths are a channel's start time in the scheduler (the START_TIME write
+  select, the 32-bit PERIOD add and the high-half select in one cycle) and
+  the interpreter's count of program words left (three carry chains in a
+  row). Both need an extra pipeline stage in the RTL; the clock is not
+  relaxed.
+
+The other figures, and the make target that measured each, are in the
+README.
 
 Features not built yet
 ======================

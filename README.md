@@ -62,7 +62,7 @@ header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
 ```
 make lint test elab coverage formal mutants   # the checks CI runs
 make model              # Murphi models of the read protocol
-make synth pnr          # synthesis, layout and equivalence
+make synth pnr gate     # synthesis, layout, equivalence and gate-level runs
 make coverage formal mutants
 ```
 
@@ -87,6 +87,10 @@ the make target named with it.
 | Invariants proved on the small build | 3 of 3, unbounded | 3 | `make formal` |
 | Mutants killed | 28 of 30, the other 2 proved equivalent | all killed or proved | `make mutants` |
 | Read protocol models | no error in either model | no error | `make model` |
-SYNTH_ROWS
+| Synthesis of the full build at 3125 ps, slow corner | 496,681 cells, 4 RAM macros; worst slack +19.6 ps in the estimate and -206.0 ps in the path report (missed) | no negative slack | `make synth` |
+| Layout of the small build at both corners | every net routed, no router DRC violation, worst setup +785.8 ps (WC), worst hold +21.7 ps (BC) | no negative slack | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
+| Synthesized netlist from unknown state | every control output known after reset; `main_path` passes on the full build's netlist | known, passes | `make gate` |
+
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
