@@ -65,6 +65,17 @@ Weaknesses
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
+* The top-level testbench writes START_LEVEL = 24 by default, which the
+  small build refuses (its maximum is 4). ``make gate`` therefore runs its
+  top-level test on the full build's netlist; the small build's netlist is
+  checked for its reset only.
+* The run time of the formal order proof depends on the machine's load: it
+  took 81 s in an otherwise idle run and over ten minutes beside other
+  jobs. ``make formal`` limits each proof to 2400 s, and a proof that runs
+  out of time fails.
+* The small build keeps its prefetch rings in flip-flops, so the layout of
+  ``make pnr`` places no RAM macro. The full build is synthesized but not
+  laid out.
 * The stimulus-order invariant is proved by formal and checked by the
   unit testbenches' cycle models, but it is not written as a concurrent
   assertion in the RTL.
