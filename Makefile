@@ -49,7 +49,7 @@ include tools/flow.mk
 all: lint test elab
 
 # Tools of the machine image, which no package manager installs
-CI_TOOLS = verilator verilator_coverage slang yosys sby eqy yices-smt2 $(CI_TEAM_TOOLS)
+CI_TOOLS = verilator verilator_coverage slang verible-verilog-format yosys sby eqy yices-smt2 $(CI_TEAM_TOOLS)
 
 check-tools:
 	@for tool in $(CI_TOOLS); do \
@@ -67,6 +67,8 @@ lint:
 	slang --quiet -Werror -F $(RTL_F) --top $(TOP)
 	@echo "lint: slang on $(RTL_SMALL_F)"
 	slang --quiet -Werror -F $(RTL_SMALL_F) --top $(TOP)
+	@echo "lint: verible-verilog-format on rtl/"
+	verible-verilog-format --verify $(wildcard rtl/*.sv)
 	@echo "lint: pass"
 
 # Every test of the list, in parallel

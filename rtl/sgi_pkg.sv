@@ -116,18 +116,18 @@ package sgi_pkg;
 
   // Program opcodes
   typedef enum logic [7:0] {
-    OP_PORT     = 8'h01,
-    OP_SELECT   = 8'h02,
-    OP_MASK     = 8'h03,
-    OP_SHIFT    = 8'h10,
-    OP_CAPTURE  = 8'h11,
-    OP_UPDATE   = 8'h12,
-    OP_ATSPEED  = 8'h13,
-    OP_IDLE     = 8'h14,
-    OP_PATTERN  = 8'h20,
-    OP_MISR     = 8'h30,
-    OP_CHECK    = 8'h31,
-    OP_END      = 8'h3F
+    OP_PORT    = 8'h01,
+    OP_SELECT  = 8'h02,
+    OP_MASK    = 8'h03,
+    OP_SHIFT   = 8'h10,
+    OP_CAPTURE = 8'h11,
+    OP_UPDATE  = 8'h12,
+    OP_ATSPEED = 8'h13,
+    OP_IDLE    = 8'h14,
+    OP_PATTERN = 8'h20,
+    OP_MISR    = 8'h30,
+    OP_CHECK   = 8'h31,
+    OP_END     = 8'h3F
   } opcode_e;
 
   typedef enum logic [1:0] {
@@ -144,10 +144,10 @@ package sgi_pkg;
 
   // Wrapper port configuration carried by every step
   typedef struct packed {
-    logic              parallel;
-    logic [WIDTH_W-1:0] width;     // lanes, 1 to 32
-    logic [DIV_W-1:0]  div;        // WRCK divide, 2 to 16
-    logic              select_wir;
+    logic               parallel;
+    logic [WIDTH_W-1:0] width;       // lanes, 1 to 32
+    logic [DIV_W-1:0]   div;         // WRCK divide, 2 to 16
+    logic               select_wir;
   } port_cfg_t;
 
   // Steps queued from the interpreter to the port engine
@@ -163,23 +163,23 @@ package sgi_pkg;
   } step_kind_e;
 
   typedef struct packed {
-    step_kind_e              kind;
-    port_cfg_t               port;
-    logic [SHIFT_COUNT_W-1:0] count;      // shift cycles or idle cycles
-    logic                    respond;     // shift responses go to the response side
-    logic [1:0]              pulses;      // at-speed pulses minus one
-    logic                    los;         // launch off shift
-    logic [7:0]              spacing;     // OCC pulse spacing code
-    logic [WINDOW_W-1:0]     window;      // at-speed window in clk cycles
-    logic [PATTERN_W-1:0]    pattern;     // pattern index of this step
-    cause_e                  error;       // STEP_ERROR cause
+    step_kind_e               kind;
+    port_cfg_t                port;
+    logic [SHIFT_COUNT_W-1:0] count;    // shift cycles or idle cycles
+    logic                     respond;  // shift responses go to the response side
+    logic [1:0]               pulses;   // at-speed pulses minus one
+    logic                     los;      // launch off shift
+    logic [7:0]               spacing;  // OCC pulse spacing code
+    logic [WINDOW_W-1:0]      window;   // at-speed window in clk cycles
+    logic [PATTERN_W-1:0]     pattern;  // pattern index of this step
+    cause_e                   error;    // STEP_ERROR cause
   } step_t;
 
   // One shift record per shift cycle, fills already expanded
   typedef struct packed {
     logic [PORT_W-1:0] stim;
     logic [PORT_W-1:0] expect_bits;
-    logic [PORT_W-1:0] mask;       // set bit: lane is masked
+    logic [PORT_W-1:0] mask;          // set bit: lane is masked
     logic              expect_valid;
   } record_t;
 
@@ -187,10 +187,10 @@ package sgi_pkg;
   typedef struct packed {
     logic [PORT_W-1:0]        resp;
     logic [PORT_W-1:0]        expect_bits;
-    logic [PORT_W-1:0]        mask;      // includes lanes at or above the port width
+    logic [PORT_W-1:0]        mask;          // includes lanes at or above the port width
     logic                     expect_valid;
     logic [PATTERN_W-1:0]     pattern;
-    logic [SHIFT_COUNT_W-1:0] position;  // shift cycle within its SHIFT
+    logic [SHIFT_COUNT_W-1:0] position;      // shift cycle within its SHIFT
   } beat_t;
 
   // Response-side operations, applied in order once TAG beats have been taken
@@ -204,7 +204,7 @@ package sgi_pkg;
     rsp_op_e              op;
     logic [MISR_W-1:0]    arg;
     logic [PATTERN_W-1:0] pattern;
-    logic [COUNT_W-1:0]   tag;    // beats of the job that precede this operation
+    logic [COUNT_W-1:0]   tag;      // beats of the job that precede this operation
   } rsp_op_t;
 
   // Fail record, one 128-bit beat in the memory log
@@ -248,7 +248,7 @@ package sgi_pkg;
     logic [4:0]            log_size_log2;
     logic [AXI_ADDR_W-1:0] log_base;
     logic [31:0]           log_rptr;
-    logic                  log_restart;   // pulse: LOG_STATUS.ERROR written with one
+    logic                  log_restart;    // pulse: LOG_STATUS.ERROR written with one
   } glob_cfg_t;
 
   // Per-channel job counters and results reported to the register file
@@ -269,25 +269,25 @@ package sgi_pkg;
 
   // Fetch control from the channel to the fetch path
   typedef struct packed {
-    logic                  start;     // load base and length, begin fetching
-    logic                  flush;     // job exit: discard slots, reset ring
-    logic                  run;       // channel is in RUN (read priority)
-    logic                  fill;      // channel is in PREP or ARMED
+    logic start;  // load base and length, begin fetching
+    logic flush;  // job exit: discard slots, reset ring
+    logic run;    // channel is in RUN (read priority)
+    logic fill;   // channel is in PREP or ARMED
   } fetch_ctl_t;
 
   // Fetch progress for one channel
   typedef struct packed {
     logic                    first_fill_done;
-    logic [PROG_LINES_W-1:0] committed;    // lines committed in this job
-    logic                    bus_error;    // pulse
-    logic                    discard_busy; // discarded slots still outstanding
+    logic [PROG_LINES_W-1:0] committed;        // lines committed in this job
+    logic                    bus_error;        // pulse
+    logic                    discard_busy;     // discarded slots still outstanding
   } fetch_status_t;
 
   // Fail-log state of one channel
   typedef struct packed {
-    logic               pending;        // records accepted and not yet acknowledged
+    logic               pending;         // records accepted and not yet acknowledged
     logic               truncated;
-    logic               error_drop;     // a record was dropped because the log stopped
+    logic               error_drop;      // a record was dropped because the log stopped
     logic [COUNT_W-1:0] overflow_count;
   } log_status_t;
 
