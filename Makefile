@@ -68,7 +68,9 @@ lint:
 	@echo "lint: slang on $(RTL_SMALL_F)"
 	slang --quiet -Werror -F $(RTL_SMALL_F) --top $(TOP)
 	@echo "lint: verible-verilog-format on rtl/"
-	verible-verilog-format --verify $(wildcard rtl/*.sv)
+	for file in $(wildcard rtl/*.sv); do \
+	  verible-verilog-format --verify $$file || { echo "lint: $$file is not in Verible's format" >&2; exit 1; }; \
+	done
 	@echo "lint: pass"
 
 # Every test of the list, in parallel
