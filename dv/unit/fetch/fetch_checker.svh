@@ -33,6 +33,7 @@ class fetch_checker;
   int unsigned page_splits;
   int unsigned bank_run;
   int unsigned bank_run_max;
+  int unsigned bank_runs_full;
   int unsigned bank_last;
   longint      bank_cycle;
 
@@ -63,7 +64,8 @@ class fetch_checker;
     job = current[c];
     last_flush[c] = cycle;
     if (job == null) return;
-    job.flushed = 1'b1;
+    job.flushed     = 1'b1;
+    job.flush_cycle = cycle;
     stale_outstanding[c] += job.outstanding();
     flushes++;
     if (job.delivered == job.nlines) jobs_done++;
@@ -146,11 +148,12 @@ class fetch_checker;
       stale_outstanding[job.channel]++;
     end
 
-    burst      = new();
-    burst.job  = job;
-    burst.id   = id;
-    burst.line = line;
-    burst.len  = len;
+    burst          = new();
+    burst.job      = job;
+    burst.id       = id;
+    burst.line     = line;
+    burst.len      = len;
+    burst.ar_cycle = cycle;
     job.add_burst(burst);
     if (job.ar_lines >= job.nlines) fetching.delete(match);
     return burst;
@@ -173,6 +176,14 @@ class fetch_checker;
         bank_run = 1;
       end
       if (bank_run > bank_run_max) bank_run_max = bank_run;
+      if (bank_run == NUM_SLOTS) bank_runs_full++;
+
+      // Fail a run longer than the slots, which the line buffer size rests
+      // on. A single bank takes every beat, so the small build is left out.
+      if ((NUM_BANKS > 1) && (bank_run == NUM_SLOTS + 1)) begin
+        fail($sformatf("%0d writes to bank %0d in a row, more than the %0d slots", bank_run, bank,
+                       NUM_SLOTS));
+      end
       bank_last  = bank;
       bank_cycle = cycle;
     end

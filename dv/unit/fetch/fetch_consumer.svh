@@ -5,6 +5,7 @@ class fetch_consumer;
   int unsigned period;
   int unsigned fixed_period;
   int unsigned prep_budget;
+  int          quota        = -1;
   longint      next_due;
 
   // Take a few lines ahead in PREP, like the decoder does
@@ -12,6 +13,15 @@ class fetch_consumer;
     ready_percent = knobs.ready_percent;
     period        = (fixed_period != 0) ? fixed_period : knobs.period;
     prep_budget   = $urandom_range(knobs.prep_lines_max);
+    quota         = -1;
+  endfunction
+
+  // Take count lines in RUN, one every period cycles from first_due or at
+  // random with period 0. A negative count never runs out.
+  function void pace(int unsigned period, longint first_due, int count);
+    this.period = period;
+    next_due    = first_due;
+    quota       = count;
   endfunction
 
   function void run_start(longint cycle);
@@ -20,11 +30,12 @@ class fetch_consumer;
 
   // A periodic consumer wants a line every period cycles from RUN on
   function bit due(longint cycle);
-    return (period != 0) && (cycle >= next_due);
+    return (period != 0) && (quota != 0) && (cycle >= next_due);
   endfunction
 
   function bit ready(longint cycle, bit fill, bit run);
     if (run) begin
+      if (quota == 0) return 1'b0;
       if (period != 0) return due(cycle);
       return $urandom_range(99) < ready_percent;
     end
@@ -33,6 +44,7 @@ class fetch_consumer;
   endfunction
 
   function void taken(bit run);
+    if (run && (quota > 0)) quota--;
     if (run && (period != 0)) begin
       next_due += period;
     end else if (!run && (prep_budget != 0)) begin

@@ -243,7 +243,7 @@ class fetch_env;
       if (cmd_flush[c]) begin
         ctl.flush = 1'b1;
         check.flush(c);
-        if ($urandom_range(1)) begin
+        if ((knobs.exit_drop == 1) || ((knobs.exit_drop < 0) && $urandom_range(1))) begin
           drop_next[c] = 1'b1;
         end else begin
           fill_level[c] = 1'b0;
@@ -376,6 +376,7 @@ class fetch_env;
              check.status_checks, check.fill_share_max, FILL_SLOTS, mem.beats_sent);
     $display("         %0d error beats, %0d page splits, longest run of writes to one bank %0d,",
              mem.errors_sent, check.page_splits, check.bank_run_max);
+    $display("         %0d runs of %0d writes to one bank,", check.bank_runs_full, NUM_SLOTS);
     $display("         %0d waits of a consumer in RUN", check.stalls);
   endfunction
 endclass

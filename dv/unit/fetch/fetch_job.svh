@@ -19,6 +19,8 @@ class fetch_knobs;
   int unsigned arm_max            = 20;
   int unsigned idle_max           = 30;
   bit          ar_block           = 1'b0;
+  // Levels drop in the exit cycle (0), the cycle after (1), or either (-1)
+  int          exit_drop          = -1;
 endclass
 
 // One read burst as the memory sees it
@@ -30,6 +32,7 @@ class fetch_burst;
   int unsigned       len;
   int unsigned       beat;
   longint            ready_cycle;
+  longint            ar_cycle;
   longint            last_release;
   int                error_beat    = -1;
   logic        [1:0] error_resp;
@@ -58,6 +61,7 @@ class fetch_job;
   bit                 flushed;
   bit                 dead;
   longint             start_cycle;
+  longint             flush_cycle;
   int unsigned        ar_lines;
   int unsigned        delivered;
   longint             taken_cycle;

@@ -10,6 +10,13 @@ package fetch_tb_pkg;
   // document; the first fill check counts them apart from the ring
   localparam int unsigned BUFFER_LINES = 4;
 
+  // Entries of each channel's in-order list, from the fetch path document
+`ifdef SGI_SMALL
+  localparam int unsigned LIST_DEPTH = 4;
+`else
+  localparam int unsigned LIST_DEPTH = 8;
+`endif
+
   typedef logic [AXI_ADDR_W-1:0] addr_t;
   typedef logic [AXI_DATA_W-1:0] line_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;

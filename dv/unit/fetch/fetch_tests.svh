@@ -62,6 +62,78 @@ class fetch_test;
     if (!job.flushed) env.flush(c);
   endtask
 
+  // Bursts that the memory holds back
+  function int unsigned held_bursts();
+    int unsigned count;
+    count = 0;
+    foreach (env.mem.active[i]) begin
+      if (env.mem.active[i].hold) count++;
+    end
+    return count;
+  endfunction
+
+  // Let a burst return from a cycle on
+  function void release_burst(fetch_burst burst, longint cycle);
+    burst.hold        = 1'b0;
+    burst.ready_cycle = cycle;
+  endfunction
+
+  // Fill count slots with held bursts of channels in RUN, from channel first
+  // on. Each channel makes its first fill, which also refills the line
+  // buffer's share of the ring, then takes every line, and the memory holds
+  // the bursts that refill it.
+  task hold_slots(int unsigned first, int unsigned count, ref fetch_job holders[$]);
+    fetch_job    job;
+    int unsigned fill_lines;
+    int unsigned left;
+    int unsigned bursts;
+    int unsigned waited;
+    int unsigned c;
+    fill_lines = (RING_LINES + BUFFER_LINES) / MAX_BURST_BEATS * MAX_BURST_BEATS;
+    left       = count;
+    c          = first;
+    while (left != 0) begin
+      bursts = (left < RING_LINES / MAX_BURST_BEATS) ? left : RING_LINES / MAX_BURST_BEATS;
+      job = env.new_job((fill_lines + bursts * MAX_BURST_BEATS) * 4,
+                        (fill_lines + bursts * MAX_BURST_BEATS) * 4, 0, 0, 0, 0);
+      env.start_job(c, job);
+      holders.push_back(job);
+      left -= bursts;
+      c++;
+    end
+    foreach (holders[i]) begin
+      env.wait_fill(holders[i]);
+      holders[i].hold_bursts = 1'b1;
+      env.run(holders[i].channel);
+      env.consumer[holders[i].channel].pace(0, 0, -1);
+    end
+    waited = 0;
+    while ((held_bursts() < count) && (waited < 20000)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (held_bursts() != count) begin
+      env.check.fail($sformatf("%0d bursts held, %0d wanted", held_bursts(), count));
+    end
+    $display("cycle %0d: %0d slots held by %0d channels in RUN", env.cycle, count, holders.size());
+  endtask
+
+  // Let the held bursts return, deliver every line and end the jobs
+  task finish_holders(fetch_job holders[$]);
+    foreach (holders[i]) begin
+      holders[i].hold_bursts = 1'b0;
+      foreach (holders[i].bursts[b]) begin
+        if (holders[i].bursts[b].hold) begin
+          release_burst(holders[i].bursts[b], env.cycle + longint'($urandom_range(20)));
+        end
+      end
+    end
+    foreach (holders[i]) begin
+      env.wait_delivered(holders[i]);
+      if (!holders[i].flushed) env.flush(holders[i].channel);
+    end
+  endtask
+
   function bit require(string what, int unsigned seen, int unsigned need);
     if (seen < need) begin
       $error("check did not run: %s seen %0d times, need %0d", what, seen, need);
@@ -517,5 +589,414 @@ class test_random extends fetch_test;
     env.knobs.abort_percent   = 20;
     env.knobs.ready_percent   = 50;
     on_channels(0, NUM_CHANNELS, 4, 0, 1500);
+  endtask
+endclass
+
+// Sixteen bursts of several channels written back to back into one bank,
+// the worst run of the line buffer sizing. Channel 0 takes a line every 16
+// cycles throughout. In each run every channel asks that bank for a line in
+// the same cycle, and channel 0 was the last to read the bank before, so
+// the bank's round robin serves it last.
+class test_worst_bank_run extends fetch_test;
+  localparam int unsigned PERIOD = 16;
+  localparam int unsigned WAVES = 8;
+  localparam int unsigned LIMIT = 20000;
+
+  function new(fetch_env env);
+    super.new(env);
+    need_bank_run = NUM_SLOTS;
+  endfunction
+
+  // Wait until a neighbour has refilled its ring and asks for no burst
+  task wait_rest(fetch_job job);
+    int unsigned waited;
+    waited = 0;
+    while (((job.in_flight != 0)
+            || (job.ar_lines - job.delivered + MAX_BURST_BEATS <= RING_LINES + BUFFER_LINES))
+           && (waited < LIMIT)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (waited >= LIMIT) env.check.fail($sformatf("%s never refilled its ring", job.name()));
+  endtask
+
+  // Lines to take before the refill read after a take goes to bank 0
+  function int unsigned to_bank_zero(int unsigned delivered);
+    return (NUM_BANKS - (delivered + BUFFER_LINES) % NUM_BANKS) % NUM_BANKS;
+  endfunction
+
+  virtual task body();
+    fetch_job    job         [NUM_CHANNELS];
+    fetch_burst  held        [$];
+    int          phase       [WAVES] = '{-6, -4, -3, -2, -1, 0, 1, 2};
+    int unsigned share;
+    int unsigned extra;
+    int unsigned quota;
+    int unsigned waited;
+    int unsigned runs_before;
+    int unsigned runs_total;
+    longint      take;
+    bit          all_done;
+
+    env.knobs.lockstep        = 1'b1;
+    env.knobs.rgap_percent    = 0;
+    env.knobs.lat_min         = 100;
+    env.knobs.lat_max         = 200;
+    env.knobs.arready_percent = 100;
+    env.knobs.prep_lines_max  = 0;
+    env.knobs.ready_percent   = 100;
+
+    // Start channel 0 at the delivery rate, and the others idle in RUN
+    env.consumer[0].fixed_period = PERIOD;
+    job[0] = env.new_job(2048 * 4, 2048 * 4, 0, 0, 0, 0);
+    env.start_job(0, job[0]);
+    for (int c = 1; c < NUM_CHANNELS; c++) begin
+      job[c] = env.new_job(1024 * 4, 1024 * 4, 0, 0, 0, 0);
+      env.start_job(c, job[c]);
+    end
+    env.wait_fill(job[0]);
+    env.run(0);
+    for (int c = 1; c < NUM_CHANNELS; c++) begin
+      env.wait_fill(job[c]);
+      env.run(c);
+      env.consumer[c].pace(0, 0, 0);
+    end
+
+    share = NUM_SLOTS / (NUM_CHANNELS - 1);
+    extra = NUM_SLOTS % (NUM_CHANNELS - 1);
+    runs_total = 0;
+    for (int w = 0; w < WAVES; w++) begin
+      for (int c = 1; c < NUM_CHANNELS; c++) wait_rest(job[c]);
+
+      // Free the ring space of NUM_SLOTS bursts and hold the bursts that
+      // refill it. The few lines more bring each neighbour's refill reads
+      // into bank 0 with those of channel 0.
+      for (int c = 1; c < NUM_CHANNELS; c++) begin
+        quota = (share + ((c <= extra) ? 1 : 0)) * MAX_BURST_BEATS + to_bank_zero(job[c].delivered);
+        job[c].hold_bursts = 1'b1;
+        env.consumer[c].pace(0, 0, int'(quota));
+      end
+      waited = 0;
+      while ((held_bursts() < NUM_SLOTS) && (waited < LIMIT)) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      held.delete();
+      foreach (env.mem.active[i]) begin
+        if (env.mem.active[i].hold) held.push_back(env.mem.active[i]);
+      end
+      if (held.size() != NUM_SLOTS) begin
+        env.check.fail($sformatf("wave %0d: %0d bursts held, %0d wanted", w, held.size(), NUM_SLOTS
+                       ));
+      end
+      foreach (held[i]) begin
+        if ((held[i].len != MAX_BURST_BEATS)
+            || ((held[i].line - held[i].job.first_line) % NUM_BANKS != 0)) begin
+          env.check.fail($sformatf("wave %0d: held burst at line %0d of %s is not bank aligned",
+                         w, held[i].line - held[i].job.first_line, held[i].job.name()));
+        end
+      end
+
+      // Choose a take of channel 0 whose refill read goes to bank 0, late
+      // enough that channel 0 reads every bank after the neighbours did
+      take = env.consumer[0].next_due + longint'(PERIOD * to_bank_zero(job[0].delivered));
+      while (take < env.cycle + PERIOD * NUM_BANKS + 8) take += PERIOD * NUM_BANKS;
+
+      // Release the bursts in lockstep near that take, and let every
+      // neighbour take a line in the same cycles as channel 0
+      foreach (held[i]) release_burst(held[i], take + phase[w]);
+      for (int c = 1; c < NUM_CHANNELS; c++) begin
+        job[c].hold_bursts = 1'b0;
+        env.consumer[c].pace(PERIOD, take, MAX_BURST_BEATS);
+      end
+      runs_before = env.check.bank_runs_full;
+
+      // Wait for the last beat and the last paced take
+      waited = 0;
+      do begin
+        env.wait_cycles(1);
+        waited++;
+        all_done = 1'b1;
+        foreach (held[i]) all_done &= held[i].done;
+      end while ((!all_done || (env.cycle <= take + PERIOD * MAX_BURST_BEATS)) && (waited < LIMIT));
+      $display("wave %0d: release at take %0d with offset %0d, %0d runs of %0d writes to one bank, channel 0 at line %0d",
+               w, take, phase[w], env.check.bank_runs_full - runs_before, NUM_SLOTS,
+               job[0].delivered);
+      if (env.check.bank_runs_full - runs_before < MAX_BURST_BEATS) begin
+        env.check.fail($sformatf("wave %0d: %0d runs of %0d writes, %0d expected", w,
+                       env.check.bank_runs_full - runs_before, NUM_SLOTS, MAX_BURST_BEATS));
+      end
+      runs_total += env.check.bank_runs_full - runs_before;
+    end
+    $display("%0d runs of %0d writes to one bank in %0d waves, channel 0 took %0d lines without a wait",
+             runs_total, NUM_SLOTS, WAVES, job[0].delivered);
+    for (int c = 0; c < NUM_CHANNELS; c++) env.flush(c);
+  endtask
+endclass
+
+// Counterexample 1 of the read protocol, in-order list overflow. The oldest
+// burst of a channel holds back its RLAST while the later short bursts
+// return at once and their slots are granted again to the same channel.
+// With every other slot held, the channel gets exactly the slots that its
+// returned bursts free.
+class test_list_overflow extends fetch_test;
+  localparam int unsigned LIMIT = 20000;
+
+  int unsigned listed_max;
+  bit          list_watch;
+
+  function new(fetch_env env);
+    super.new(env);
+  endfunction
+
+  // Bursts listed: granted and not yet committed in whole, as far as the
+  // bus shows them
+  task watch_list(fetch_job job);
+    int unsigned lines;
+    int unsigned committed;
+    int unsigned listed;
+    while (list_watch) begin
+      lines     = 0;
+      committed = 0;
+      foreach (job.bursts[i]) begin
+        lines += job.bursts[i].len;
+        if (lines <= job.committed_seen) committed++;
+      end
+      listed = job.bursts.size() - committed;
+      if (listed > listed_max) listed_max = listed;
+      if (listed > LIST_DEPTH) begin
+        env.check.fail($sformatf("%s has %0d bursts listed, the list holds %0d", job.name(), listed,
+                       LIST_DEPTH));
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task wait_bursts_taken(fetch_job job, int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while ((job.bursts.size() < count) && (waited < LIMIT)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (job.bursts.size() < count) begin
+      env.check.fail($sformatf("%s: %0d bursts, %0d wanted", job.name(), job.bursts.size(), count));
+    end
+  endtask
+
+  virtual task body();
+    fetch_job    holders     [$];
+    fetch_job    job;
+    fetch_burst  head;
+    fetch_burst  returned;
+    fetch_burst  regranted;
+    int unsigned full_bursts;
+    int unsigned nlines;
+    int unsigned nbursts;
+    int unsigned reuses;
+    int unsigned granted;
+    int unsigned reused;
+    int unsigned waited;
+    int          ids         [int];
+    env.knobs.arready_percent = 100;
+    env.knobs.lat_min         = 20;
+    env.knobs.lat_max         = 60;
+    env.knobs.prep_lines_max  = 0;
+
+    // The program: a full burst H up to one line before a 4 KB boundary, a
+    // one-line burst A up to the boundary, full bursts as the ring allows,
+    // and a one-line burst at the program's end
+    full_bursts = (RING_LINES - MAX_BURST_BEATS - 2) / MAX_BURST_BEATS;
+    nlines      = MAX_BURST_BEATS + 1 + full_bursts * MAX_BURST_BEATS + 1;
+    nbursts     = full_bursts + 3;
+    reuses      = (nbursts >= 5) ? 2 : 1;
+    granted     = nbursts - reuses;
+    $display("%0d lines in %0d bursts, %0d granted with the slots held, %0d slots granted again",
+             nlines, nbursts, granted, reuses);
+
+    hold_slots(1, NUM_SLOTS - granted, holders);
+
+    job = env.new_job(nlines * 4, nlines * 4, PAGE_LINES - MAX_BURST_BEATS - 1,
+                      PAGE_LINES - MAX_BURST_BEATS - 1, 0, 0);
+    job.hold_bursts = 1'b1;
+    list_watch = 1'b1;
+    fork
+      watch_list(job);
+    join_none
+    env.start_job(0, job);
+
+    // The channel gets the free slots and no more
+    wait_bursts_taken(job, granted);
+    env.wait_cycles(40);
+    if (job.bursts.size() != granted) begin
+      env.check.fail($sformatf("%s got %0d bursts with %0d slots free", job.name(),
+                     job.bursts.size(), granted));
+    end
+
+    // H returns all but its RLAST
+    head           = job.bursts[0];
+    head.hold_last = 1'b1;
+    release_burst(head, env.cycle);
+
+    // A returns, and the next burst takes its slot; then B and the next
+    for (int unsigned r = 0; r < reuses; r++) begin
+      returned = job.bursts[1+r];
+      release_burst(returned, env.cycle);
+      wait_bursts_taken(job, granted + r + 1);
+      if (job.bursts.size() <= granted + r) break;
+      regranted = job.bursts[granted+r];
+      if (!returned.done || (regranted.id != returned.id)) begin
+        env.check.fail($sformatf("burst %0d of %s on ID %0d, the returned burst %0d had ID %0d",
+                       granted + r, job.name(), regranted.id, 1 + r, returned.id));
+      end else begin
+        reused++;
+      end
+      env.wait_cycles(8);
+    end
+
+    // Every burst behind H returns, and nothing commits
+    for (int unsigned i = 1; i < job.bursts.size(); i++) release_burst(job.bursts[i], env.cycle);
+    waited = 0;
+    while ((job.in_flight > 1) && (waited < LIMIT)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(40);
+    if (job.committed_seen != 0) begin
+      env.check.fail($sformatf("%s committed %0d lines behind its unfinished first burst",
+                     job.name(), job.committed_seen));
+    end
+    $display("cycle %0d: %0d bursts listed behind the held RLAST, %0d slots granted again",
+             env.cycle, listed_max, reused);
+
+    // H ends, and every line commits and is taken in order
+    head.hold_last = 1'b0;
+    run_one_started(0, job);
+    list_watch = 1'b0;
+    finish_holders(holders);
+
+    // No slot was lost: every slot can be held at once
+    holders.delete();
+    hold_slots(0, NUM_SLOTS, holders);
+    foreach (env.mem.active[i]) ids[env.mem.active[i].id] = 1;
+    if (ids.num() != NUM_SLOTS) begin
+      env.check.fail($sformatf("%0d IDs outstanding, %0d slots", ids.num(), NUM_SLOTS));
+    end
+    finish_holders(holders);
+
+    if (listed_max != nbursts) begin
+      env.check.fail($sformatf("%0d bursts listed at most, %0d expected", listed_max, nbursts));
+    end
+    if (reused != reuses) env.check.fail($sformatf("%0d slots granted again, %0d expected",
+                                               reused, reuses));
+  endtask
+endclass
+
+// Counterexample 3 of the read protocol, a grant on the exit edge. The exit
+// is swept across every grant of the first fill, with the levels dropping
+// in the exit cycle or the next and the new job starting with the exit or
+// later. The old bursts are held until the new job has started.
+class test_grant_exit_edge extends fetch_test;
+  localparam int unsigned START_TO_AR = 4;
+
+  function new(fetch_env env);
+    super.new(env);
+    need_stale_ars   = 4;
+    need_stale_beats = 4;
+  endfunction
+
+  virtual task body();
+    fetch_job    old_job;
+    fetch_job    new_job;
+    int unsigned fill_bursts;
+    int unsigned last_offset;
+    int unsigned rounds;
+    int unsigned after_exit;
+    int unsigned first_ars;
+    int          lags        [int];
+    bit          edge_bursts [int];
+    int          lag;
+    bit          late;
+    env.knobs.arready_percent = 100;
+    env.knobs.lat_min         = 30;
+    env.knobs.lat_max         = 80;
+    fill_bursts = (FILL_SLOTS < RING_LINES / MAX_BURST_BEATS) ? FILL_SLOTS :
+        RING_LINES / MAX_BURST_BEATS;
+    last_offset = START_TO_AR + 3 * fill_bursts;
+    rounds      = 0;
+    after_exit  = 0;
+    first_ars   = 0;
+    for (int unsigned offset = 1; offset <= last_offset; offset++) begin
+      for (int mode = 0; mode < 4; mode++) begin
+        automatic int c = int'(rounds % NUM_CHANNELS);
+        rounds++;
+        old_job = env.new_job(RING_LINES * 16, RING_LINES * 32, 0, PAGE_LINES - 1, 0, 0);
+        old_job.hold_bursts = 1'b1;
+        env.knobs.exit_drop = mode % 2;
+        env.start_job(c, old_job);
+
+        // Exit offset cycles after the start, with the start of the next job or later
+        while (env.cycle < old_job.start_cycle + offset - 1) env.wait_cycles(1);
+        new_job = env.new_job(40, 600);
+        env.cmd_flush[c] = 1'b1;
+        if (mode >= 2) begin
+          env.start_job(c, new_job);
+        end else begin
+          env.wait_cycles(1 + $urandom_range(3));
+          env.start_job(c, new_job);
+        end
+        env.wait_cycles(12);
+
+        // A granted AR enters the queue on the grant edge and, with ARREADY
+        // high, is on the bus in the next cycle. An AR of the old job in the
+        // cycle after its exit was therefore granted on the exit edge.
+        late = 1'b0;
+        foreach (old_job.bursts[i]) begin
+          lag = int'(old_job.bursts[i].ar_cycle - old_job.flush_cycle);
+          if (lag > 0) begin
+            late = 1'b1;
+            edge_bursts[i] = 1'b1;
+            if (lags.exists(lag)) lags[lag]++;
+            else lags[lag] = 1;
+            if (lag > 1) begin
+              env.check.fail($sformatf("AR of %s %0d cycles after its exit, granted after it",
+                             old_job.name(), lag));
+            end
+          end
+        end
+        if (late) after_exit++;
+        if ((old_job.bursts.size() != 0) && (old_job.flush_cycle > old_job.start_cycle + START_TO_AR))
+        begin
+          first_ars++;
+          if (old_job.bursts[0].ar_cycle != old_job.start_cycle + START_TO_AR) begin
+            env.check.fail($sformatf("first AR of %s %0d cycles after its start, expected %0d",
+                           old_job.name(), old_job.bursts[0].ar_cycle - old_job.start_cycle,
+                           START_TO_AR));
+          end
+        end
+        if ((old_job.outstanding() != 0) && (new_job.bursts.size() != 0)) begin
+          env.check.fail($sformatf("%s fetched while the old bursts were held", new_job.name()));
+        end
+
+        // The stale bursts return into the new job's time, then it runs
+        foreach (old_job.bursts[i]) begin
+          if (old_job.bursts[i].hold) begin
+            release_burst(old_job.bursts[i], env.cycle + longint'($urandom_range(10)));
+          end
+        end
+        old_job.hold_bursts = 1'b0;
+        run_one_started(c, new_job);
+      end
+    end
+    env.knobs.exit_drop = -1;
+    foreach (lags[lag_value]) begin
+      $display("%0d ARs of an exited job %0d cycles after the exit", lags[lag_value], lag_value);
+    end
+    $display("%0d of %0d rounds with an AR after the exit, on %0d bursts of the fill, %0d first ARs timed",
+             after_exit, rounds, edge_bursts.num(), first_ars);
+    if (edge_bursts.num() != fill_bursts) begin
+      env.check.fail($sformatf("the exit met the grants of %0d of the %0d first-fill bursts",
+                     edge_bursts.num(), fill_bursts));
+    end
   endtask
 endclass

@@ -71,6 +71,9 @@ module tb_sgi_fetch;
     test_delivery         delivery;
     test_reset            reset;
     test_random           random;
+    test_worst_bank_run   worst_bank_run;
+    test_list_overflow    list_overflow;
+    test_grant_exit_edge  grant_exit_edge;
     case (name)
       "unaligned_start": begin
         unaligned_start = new(env);
@@ -127,6 +130,18 @@ module tb_sgi_fetch;
       "random": begin
         random = new(env);
         chosen = random;
+      end
+      "worst_bank_run": begin
+        worst_bank_run = new(env);
+        chosen = worst_bank_run;
+      end
+      "list_overflow": begin
+        list_overflow = new(env);
+        chosen = list_overflow;
+      end
+      "grant_exit_edge": begin
+        grant_exit_edge = new(env);
+        chosen = grant_exit_edge;
       end
       default: chosen = null;
     endcase
