@@ -893,11 +893,17 @@ class test_list_overflow extends fetch_test;
 endclass
 
 // Counterexample 3 of the read protocol, a grant on the exit edge. The exit
-// is swept across every grant of the first fill, with the levels dropping
-// in the exit cycle or the next and the new job starting with the exit or
-// later. The old bursts are held until the new job has started.
+// is swept across every grant of the first fill, and then across a refill
+// grant in RUN, with the levels dropping in the exit cycle or the next and
+// the new job starting with the exit or later. The old bursts are held
+// until the new job has started.
 class test_grant_exit_edge extends fetch_test;
   localparam int unsigned START_TO_AR = 4;
+  localparam int unsigned LIMIT = 20000;
+
+  int unsigned rounds;
+  int unsigned after_exit;
+  int          lags[int];
 
   function new(fetch_env env);
     super.new(env);
@@ -905,66 +911,84 @@ class test_grant_exit_edge extends fetch_test;
     need_stale_beats = 4;
   endfunction
 
+  // End the job in a cycle and start the next one with the exit or later.
+  // Returns the index of the old job's burst whose AR came after the exit,
+  // or -1.
+  task exit_at(int c, fetch_job old_job, longint exit_cycle, int mode, output int late);
+    fetch_job new_job;
+    int       lag;
+    rounds++;
+    env.knobs.exit_drop = mode % 2;
+    while (env.cycle < exit_cycle - 1) env.wait_cycles(1);
+    new_job = env.new_job(40, 600);
+    env.cmd_flush[c] = 1'b1;
+    if (mode >= 2) begin
+      env.start_job(c, new_job);
+    end else begin
+      env.wait_cycles(1 + $urandom_range(3));
+      env.start_job(c, new_job);
+    end
+    env.wait_cycles(12);
+
+    // A granted AR enters the queue on the grant edge and, with ARREADY
+    // high, is on the bus in the next cycle. An AR of the old job in the
+    // cycle after its exit was therefore granted on the exit edge.
+    late = -1;
+    foreach (old_job.bursts[i]) begin
+      lag = int'(old_job.bursts[i].ar_cycle - old_job.flush_cycle);
+      if (lag > 0) begin
+        late = i;
+        if (lags.exists(lag)) lags[lag]++;
+        else lags[lag] = 1;
+        if (lag > 1) begin
+          env.check.fail($sformatf("AR of %s %0d cycles after its exit, granted after it",
+                         old_job.name(), lag));
+        end
+      end
+    end
+    if (late >= 0) after_exit++;
+    if ((old_job.outstanding() != 0) && (new_job.bursts.size() != 0)) begin
+      env.check.fail($sformatf("%s fetched while the old bursts were held", new_job.name()));
+    end
+
+    // The stale bursts return into the new job's time, then it runs
+    foreach (old_job.bursts[i]) begin
+      if (old_job.bursts[i].hold) begin
+        release_burst(old_job.bursts[i], env.cycle + longint'($urandom_range(10)));
+      end
+    end
+    old_job.hold_bursts = 1'b0;
+    run_one_started(c, new_job);
+  endtask
+
   virtual task body();
     fetch_job    old_job;
-    fetch_job    new_job;
     int unsigned fill_bursts;
-    int unsigned last_offset;
-    int unsigned rounds;
-    int unsigned after_exit;
     int unsigned first_ars;
-    int          lags        [int];
-    bit          edge_bursts [int];
-    int          lag;
-    bit          late;
+    int unsigned run_edges;
+    int unsigned waited;
+    int          credit;
+    int          late;
+    bit          fill_edges [int];
+    longint      take;
     env.knobs.arready_percent = 100;
     env.knobs.lat_min         = 30;
     env.knobs.lat_max         = 80;
+    env.knobs.prep_lines_max  = 0;
     fill_bursts = (FILL_SLOTS < RING_LINES / MAX_BURST_BEATS) ? FILL_SLOTS :
         RING_LINES / MAX_BURST_BEATS;
-    last_offset = START_TO_AR + 3 * fill_bursts;
-    rounds      = 0;
-    after_exit  = 0;
-    first_ars   = 0;
-    for (int unsigned offset = 1; offset <= last_offset; offset++) begin
+    first_ars = 0;
+    run_edges = 0;
+
+    // Grants of the first fill, one every three cycles from the start
+    for (int unsigned offset = 1; offset <= START_TO_AR + 3 * fill_bursts; offset++) begin
       for (int mode = 0; mode < 4; mode++) begin
         automatic int c = int'(rounds % NUM_CHANNELS);
-        rounds++;
         old_job = env.new_job(RING_LINES * 16, RING_LINES * 32, 0, PAGE_LINES - 1, 0, 0);
         old_job.hold_bursts = 1'b1;
-        env.knobs.exit_drop = mode % 2;
         env.start_job(c, old_job);
-
-        // Exit offset cycles after the start, with the start of the next job or later
-        while (env.cycle < old_job.start_cycle + offset - 1) env.wait_cycles(1);
-        new_job = env.new_job(40, 600);
-        env.cmd_flush[c] = 1'b1;
-        if (mode >= 2) begin
-          env.start_job(c, new_job);
-        end else begin
-          env.wait_cycles(1 + $urandom_range(3));
-          env.start_job(c, new_job);
-        end
-        env.wait_cycles(12);
-
-        // A granted AR enters the queue on the grant edge and, with ARREADY
-        // high, is on the bus in the next cycle. An AR of the old job in the
-        // cycle after its exit was therefore granted on the exit edge.
-        late = 1'b0;
-        foreach (old_job.bursts[i]) begin
-          lag = int'(old_job.bursts[i].ar_cycle - old_job.flush_cycle);
-          if (lag > 0) begin
-            late = 1'b1;
-            edge_bursts[i] = 1'b1;
-            if (lags.exists(lag)) lags[lag]++;
-            else lags[lag] = 1;
-            if (lag > 1) begin
-              env.check.fail($sformatf("AR of %s %0d cycles after its exit, granted after it",
-                             old_job.name(), lag));
-            end
-          end
-        end
-        if (late) after_exit++;
+        exit_at(c, old_job, old_job.start_cycle + offset, mode, late);
+        if (late >= 0) fill_edges[late] = 1'b1;
         if ((old_job.bursts.size() != 0) && (old_job.flush_cycle > old_job.start_cycle + START_TO_AR))
         begin
           first_ars++;
@@ -974,29 +998,51 @@ class test_grant_exit_edge extends fetch_test;
                            START_TO_AR));
           end
         end
-        if ((old_job.outstanding() != 0) && (new_job.bursts.size() != 0)) begin
-          env.check.fail($sformatf("%s fetched while the old bursts were held", new_job.name()));
-        end
+      end
+    end
 
-        // The stale bursts return into the new job's time, then it runs
-        foreach (old_job.bursts[i]) begin
-          if (old_job.bursts[i].hold) begin
-            release_burst(old_job.bursts[i], env.cycle + longint'($urandom_range(10)));
+    // A refill grant in RUN: the channel is one line short of a burst's
+    // credit, takes that line in a known cycle and exits offset cycles later
+    for (int unsigned offset = 1; offset <= 12; offset++) begin
+      for (int mode = 0; mode < 4; mode++) begin
+        automatic int c = int'(rounds % NUM_CHANNELS);
+        old_job = env.new_job(RING_LINES * 16, RING_LINES * 32, 0, 0, 0, 0);
+        env.start_job(c, old_job);
+        env.wait_fill(old_job);
+        env.run(c);
+        env.consumer[c].pace(0, 0, 0);
+        env.wait_cycles(10);
+        credit = int'(RING_LINES + BUFFER_LINES) - int'(old_job.ar_lines - old_job.delivered);
+        if (credit < int'(MAX_BURST_BEATS) - 1) begin
+          env.consumer[c].pace(0, 0, int'(MAX_BURST_BEATS) - 1 - credit);
+          waited = 0;
+          while ((env.consumer[c].quota != 0) && (waited < LIMIT)) begin
+            env.wait_cycles(1);
+            waited++;
           end
+          env.wait_cycles(10);
         end
-        old_job.hold_bursts = 1'b0;
-        run_one_started(c, new_job);
+        if (old_job.in_flight != 0) begin
+          env.check.fail($sformatf("%s asked for a burst one line short of its credit",
+                         old_job.name()));
+        end
+        old_job.hold_bursts = 1'b1;
+        take = env.cycle + 4;
+        env.consumer[c].pace(1, take, 1);
+        exit_at(c, old_job, take + offset, mode, late);
+        if (late >= 0) run_edges++;
       end
     end
     env.knobs.exit_drop = -1;
-    foreach (lags[lag_value]) begin
-      $display("%0d ARs of an exited job %0d cycles after the exit", lags[lag_value], lag_value);
-    end
-    $display("%0d of %0d rounds with an AR after the exit, on %0d bursts of the fill, %0d first ARs timed",
-             after_exit, rounds, edge_bursts.num(), first_ars);
-    if (edge_bursts.num() != fill_bursts) begin
+
+    foreach (lags[lag]) $display("%0d ARs of an exited job %0d cycles after the exit", lags[lag], lag);
+    $display("%0d of %0d rounds with an AR after the exit: %0d bursts of the first fill, %0d refills in RUN",
+             after_exit, rounds, fill_edges.num(), run_edges);
+    $display("%0d first ARs timed from the start", first_ars);
+    if (fill_edges.num() != fill_bursts) begin
       env.check.fail($sformatf("the exit met the grants of %0d of the %0d first-fill bursts",
-                     edge_bursts.num(), fill_bursts));
+                     fill_edges.num(), fill_bursts));
     end
+    if (run_edges == 0) env.check.fail("the exit never met a refill grant in RUN");
   endtask
 endclass
