@@ -48,14 +48,19 @@ Weaknesses
   specification says a released boundary takes no cycle. The random
   programs avoid the case, and it is counted in BWAIT_COUNT when it
   happens.
-* The line buffer of each prefetch ring (four lines) is sized from the worst
-  run of writes to one bank. The tests reach runs of eight beats, not the
-  sixteen of the analysis, so the sizing rests on the analysis alone.
+* ``top_worst_bank_run`` reaches runs of sixteen writes to one bank at the
+  top level, but it cannot place them against the victim's ring reads,
+  which the pins do not show. A copy of the design built with a two-line
+  buffer passed it, while ``fetch_worst_bank_run`` failed on that copy, so
+  the line buffer sizing is shown by the unit test alone.
 * The Murphi pipeline model of the read path runs at a smaller size than the
   message model, never has two outside inputs on one edge, and leaves out
-  the one-cycle request lag of the RTL. Its counterexamples 1 (list overflow)
-  and 3 (a grant on the exit edge) have no directed test of their own in
-  the fetch testbench.
+  the one-cycle request lag of the RTL.
+* At the RTL's sizes the in-order list cannot fill, because a channel lists
+  at most five bursts against eight entries (three against four in the
+  small build). ``fetch_list_overflow`` therefore shows the sequence of
+  counterexample 1 and the bound, but never a request held back by a full
+  list.
 * The gate-level cores are faulted on their capture logic only, because the
   testbench's wrapper model shifts the chains. Seven faults per core are
   simulated at the top level out of the 690 to 1244 that the case

@@ -191,6 +191,68 @@ cores_pass        Gate-level cores, fault-free, in all three resolutions:
 cores_faulty      Stuck-at faults of the gate-level cores: the failing
                   patterns, shift positions and lanes kyupy predicts, and
                   PASS for the faults it predicts undetected.
+worst_bank_run    Fifteen channels at half the delivery rate while channel 0
+                  shifts 16 lanes at divide 2. In eight waves the memory
+                  holds their full bursts until they fill every read ID,
+                  then returns one beat of each in turn, so that every round
+                  of beats writes one bank sixteen times in a row. The
+                  longest run on the read data channel must be exactly
+                  sixteen, and every job is replayed, with UNDERRUN_COUNT 0
+                  and BWAIT_COUNT equal to the waits seen.
+================= ============================================================
+
+Fetch path cases
+----------------
+
+The fetch path testbench (``dv/unit/fetch/``) runs the cases below besides
+those of the fetch path document. Two of them reproduce counterexamples of
+the read protocol models, named as in the read path protocol document. The
+list runs ``list_overflow`` and ``grant_exit_edge`` on the full and the
+small build, and ``worst_bank_run`` on the full build only, because the
+small build has one bank.
+
+.. code-block:: console
+
+   make test TESTS='^fetch_(small_)?(worst_bank_run|list_overflow|grant_exit_edge)'
+
+================= ============================================================
+Test              What it checks
+================= ============================================================
+worst_bank_run    The worst run of the line buffer sizing. Fifteen channels
+                  in RUN free the ring space of sixteen bank-aligned full
+                  bursts, and the memory holds those bursts until they take
+                  every slot, then returns them in lockstep. Each round of
+                  beats is then a run of sixteen writes to one bank. In every
+                  run, channel 0 and the fifteen others take a line whose
+                  refill read goes to that bank in the same cycle, and
+                  channel 0 read each bank last before the wave, so the
+                  bank's round robin serves it last. The release is swept
+                  from 6 cycles before to 2 cycles after that take over
+                  eight waves. The longest run must be exactly sixteen,
+                  every wave must give sixteen runs of sixteen, and no
+                  channel that takes a line every 16 cycles may wait.
+list_overflow     Counterexample 1, in-order list overflow. Channels in RUN
+                  hold all but three slots (two in the small build) with
+                  held bursts. Channel 0 then fetches a full burst H up to
+                  one line before a 4 KB boundary, a one-line burst A up to
+                  it, full bursts and a last line. H returns all but its
+                  RLAST, then A and B return, and each freed slot must be
+                  granted again to the channel's next burst. The bursts
+                  granted and not committed must reach five (three) and
+                  never exceed LIST_DEPTH, nothing may commit before H's
+                  RLAST, every line must then arrive once and in order, and
+                  every slot must still be usable at once afterwards.
+grant_exit_edge   Counterexample 3, a grant on the exit edge. The exit is
+                  swept over every cycle of the first fill's grants and of
+                  a refill grant in RUN, with the levels dropping in the
+                  exit cycle or the next, and the next job starting with the
+                  exit or later. The old bursts return only after the next
+                  job has started. An AR of the old job is allowed only in
+                  the cycle after its exit, which is a grant on the exit
+                  edge, and every grant edge of the sweep must be met. The
+                  first AR of a job must be on the bus 4 cycles after its
+                  start, and the next job must fetch only once the old
+                  bursts have returned and see only its own lines.
 ================= ============================================================
 
 Cover points
@@ -239,4 +301,8 @@ Start timing         first strobe at START_STAMP + 4 in all 99   + 4
                      jobs measured
 Abort latency        WRSTN low 1 cycle after an ABORT write or    64 cycles
                      an isolation loss, worst case seen
+Worst bank run       16 writes to one bank in a row, 128 such     no pause
+                     runs in 8 waves; channel 0 delivered every   in a
+                     programmed shift cycle, UNDERRUN_COUNT 0,    pattern
+                     no boundary wait (``top_worst_bank_run``)
 ==================== =========================================== ============
