@@ -62,7 +62,8 @@ class sgi_test_fetch extends sgi_test_review;
     for (int w = 0; w < WAVES && !steer_stop; w++) begin
       sgi_rd_burst held [$];
       sgi_rd_burst order[$];
-      longint      due  [sgi_rd_burst];
+      sgi_rd_burst other[$];
+      longint      due  [$];
       int          first_index = env.mem.ar_count;
 
       // Collect
@@ -93,14 +94,18 @@ class sgi_test_fetch extends sgi_test_review;
         @(negedge env.apb_vif.clk);
         foreach (env.mem.rd_pending[i]) begin
           sgi_rd_burst burst = env.mem.rd_pending[i];
-          bit          steered = 0;
-          foreach (held[j]) if (held[j] == burst) steered = 1;
-          if (!steered && !due.exists(burst)) due[burst] = burst.ready_cycle;
+          bit          known = 0;
+          foreach (held[j]) if (held[j] == burst) known = 1;
+          foreach (other[j]) if (other[j] == burst) known = 1;
+          if (!known) begin
+            other.push_back(burst);
+            due.push_back(burst.ready_cycle);
+          end
           burst.ready_cycle = burst == order[n] ? 0 : FAR;
         end
       end
       @(negedge env.apb_vif.clk);
-      foreach (due[burst]) burst.ready_cycle = due[burst];
+      foreach (other[i]) other[i].ready_cycle = due[i];
       waves_done++;
 
       // Let the rings refill, at a varied phase against the victim's reads
