@@ -66,7 +66,7 @@ class sgi_test_fetch extends sgi_test_review;
       longint      due  [$];
       int          first_index = env.mem.ar_count;
 
-      // Collect
+      // Hold the wave's bursts as they are taken
       while (held.size() < TB_NUM_SLOTS && !steer_stop) begin
         @(negedge env.apb_vif.clk);
         foreach (env.mem.rd_pending[i]) begin
@@ -183,7 +183,7 @@ class sgi_test_fetch extends sgi_test_review;
     finish_jobs(all, 200000);
     steer_stop = 1;
 
-    // Runs of writes to one bank, measured on the read data channel
+    // Measure the runs of writes to one bank on the read data channel
     measure_runs(longest, full_runs);
     sgi_report::check(longest == TB_NUM_SLOTS, name, $sformatf(
                       "longest run of writes to one bank %0d, expected %0d", longest, TB_NUM_SLOTS));
@@ -196,7 +196,7 @@ class sgi_test_fetch extends sgi_test_review;
                       ));
     require(waves_done == WAVES, $sformatf("%0d waves of bank runs", WAVES));
 
-    // The victim never paused inside a pattern
+    // Report the victim's delivery, which the replay has checked
     seen = env.replayer.count_shift_periods(
         VICTIM, jobs[VICTIM].first_step_cycle, jobs[VICTIM].end_cycle
     );

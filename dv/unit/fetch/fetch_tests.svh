@@ -749,7 +749,7 @@ class test_list_overflow extends fetch_test;
     super.new(env);
   endfunction
 
-  // Bursts listed: granted and not yet committed in whole, as far as the
+  // Count the bursts granted and not yet committed in whole, as far as the
   // bus shows them
   task watch_list(fetch_job job);
     int unsigned lines;
@@ -803,9 +803,9 @@ class test_list_overflow extends fetch_test;
     env.knobs.lat_max         = 60;
     env.knobs.prep_lines_max  = 0;
 
-    // The program: a full burst H up to one line before a 4 KB boundary, a
-    // one-line burst A up to the boundary, full bursts as the ring allows,
-    // and a one-line burst at the program's end
+    // Build the program from a full burst H up to one line before a 4 KB
+    // boundary, a one-line burst A up to the boundary, full bursts as the
+    // ring allows, and a one-line burst at the program's end
     full_bursts = (RING_LINES - MAX_BURST_BEATS - 2) / MAX_BURST_BEATS;
     nlines      = MAX_BURST_BEATS + 1 + full_bursts * MAX_BURST_BEATS + 1;
     nbursts     = full_bursts + 3;
@@ -825,7 +825,7 @@ class test_list_overflow extends fetch_test;
     join_none
     env.start_job(0, job);
 
-    // The channel gets the free slots and no more
+    // Check that the channel gets the free slots and no more
     wait_bursts_taken(job, granted);
     env.wait_cycles(40);
     if (job.bursts.size() != granted) begin
@@ -833,12 +833,12 @@ class test_list_overflow extends fetch_test;
                      job.bursts.size(), granted));
     end
 
-    // H returns all but its RLAST
+    // Return all of H but its RLAST
     head           = job.bursts[0];
     head.hold_last = 1'b1;
     release_burst(head, env.cycle);
 
-    // A returns, and the next burst takes its slot; then B and the next
+    // Return A, whose slot goes to the next burst, then B likewise
     for (int unsigned r = 0; r < reuses; r++) begin
       returned = job.bursts[1+r];
       release_burst(returned, env.cycle);
@@ -854,7 +854,7 @@ class test_list_overflow extends fetch_test;
       env.wait_cycles(8);
     end
 
-    // Every burst behind H returns, and nothing commits
+    // Return every burst behind H and check that nothing commits
     for (int unsigned i = 1; i < job.bursts.size(); i++) release_burst(job.bursts[i], env.cycle);
     waited = 0;
     while ((job.in_flight > 1) && (waited < LIMIT)) begin
@@ -869,13 +869,13 @@ class test_list_overflow extends fetch_test;
     $display("cycle %0d: %0d bursts listed behind the held RLAST, %0d slots granted again",
              env.cycle, listed_max, reused);
 
-    // H ends, and every line commits and is taken in order
+    // End H, then take every line in order
     head.hold_last = 1'b0;
     run_one_started(0, job);
     list_watch = 1'b0;
     finish_holders(holders);
 
-    // No slot was lost: every slot can be held at once
+    // Hold every slot at once, which shows that no slot was lost
     holders.delete();
     hold_slots(0, NUM_SLOTS, holders);
     foreach (env.mem.active[i]) ids[env.mem.active[i].id] = 1;
@@ -892,7 +892,7 @@ class test_list_overflow extends fetch_test;
   endtask
 endclass
 
-// Counterexample 3 of the read protocol, a grant on the exit edge. The exit
+// Counterexample 3 of the read protocol, grant on the exit edge. The exit
 // is swept across every grant of the first fill, and then across a refill
 // grant in RUN, with the levels dropping in the exit cycle or the next and
 // the new job starting with the exit or later. The old bursts are held
@@ -951,7 +951,7 @@ class test_grant_exit_edge extends fetch_test;
       env.check.fail($sformatf("%s fetched while the old bursts were held", new_job.name()));
     end
 
-    // The stale bursts return into the new job's time, then it runs
+    // Return the stale bursts into the new job's time, then run it
     foreach (old_job.bursts[i]) begin
       if (old_job.bursts[i].hold) begin
         release_burst(old_job.bursts[i], env.cycle + longint'($urandom_range(10)));
@@ -980,7 +980,7 @@ class test_grant_exit_edge extends fetch_test;
     first_ars = 0;
     run_edges = 0;
 
-    // Grants of the first fill, one every three cycles from the start
+    // Sweep the exit over the first fill's grants, one every three cycles
     for (int unsigned offset = 1; offset <= START_TO_AR + 3 * fill_bursts; offset++) begin
       for (int mode = 0; mode < 4; mode++) begin
         automatic int c = int'(rounds % NUM_CHANNELS);
@@ -1001,8 +1001,8 @@ class test_grant_exit_edge extends fetch_test;
       end
     end
 
-    // A refill grant in RUN: the channel is one line short of a burst's
-    // credit, takes that line in a known cycle and exits offset cycles later
+    // Sweep the exit over a refill grant in RUN. The channel is one line
+    // short of a burst's credit and takes that line in a known cycle.
     for (int unsigned offset = 1; offset <= 12; offset++) begin
       for (int mode = 0; mode < 4; mode++) begin
         automatic int c = int'(rounds % NUM_CHANNELS);
