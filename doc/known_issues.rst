@@ -49,7 +49,7 @@ Weaknesses
   programs avoid the case, and it is counted in BWAIT_COUNT when it
   happens.
 * ``top_worst_bank_run`` reaches runs of sixteen writes to one bank at the
-  top level, but it cannot place them against the victim's ring reads,
+  top level, but it does not place them against the victim's ring reads,
   which the pins do not show. A copy of the design built with a two-line
   buffer passed it, while ``fetch_worst_bank_run`` failed on that copy, so
   the line buffer sizing is shown by the unit test alone.
