@@ -302,7 +302,8 @@ Start timing         first strobe at START_STAMP + 4 in all 99   + 4
 Abort latency        WRSTN low 1 cycle after an ABORT write or    64 cycles
                      an isolation loss, worst case seen
 Worst bank run       16 writes to one bank in a row, 128 such     no pause
-                     runs in 8 waves; channel 0 delivered every   in a
-                     programmed shift cycle, UNDERRUN_COUNT 0,    pattern
-                     no boundary wait (``top_worst_bank_run``)
+                     runs in 8 waves, and channel 0 delivered     in a
+                     every programmed shift cycle with            pattern
+                     UNDERRUN_COUNT 0 and no boundary wait
+                     (``top_worst_bank_run``)
 ==================== =========================================== ============
