@@ -282,11 +282,16 @@ delivery                8 channels at one line per 16 cycles, latency 300
 delivery_spread         the same at latency 100 to 300
 reset                   reset in mid-traffic and a start in the first cycle after it
 random                  random latency, gaps, errors and aborts on every channel
+worst_bank_run          sixteen bursts written back to back into one bank beside a channel
+                        at the delivery rate
+list_overflow           the sequence of counterexample 1 of the read protocol models
+grant_exit_edge         the sequence of counterexample 3, swept across first-fill and refill
+                        grants
 ======================= ====================================================================
 
 ``fetch.f`` builds the full build and ``fetch_small.f`` the small build;
-the test list runs every case but ``bank_runs`` and the two delivery tests
-on both.
+the test list runs every case but ``bank_runs``, ``worst_bank_run`` and the
+two delivery tests on both.
 
 Results
 =======
@@ -301,7 +306,12 @@ delivery, 8 channels, latency 100 to 300  1250 lines per channel  ``make test``
 ========================================= ======================= =============
 
 The delivery tests fail below 95% of the rate, and fail at once if a
-consumer waits. The tests have not reached the worst case of the line
-buffer analysis: the longest run of writes to one bank seen in
-``bank_runs`` on seeds 1 to 4 is 5 to 8 beats, against 16 in the analysis,
-so the 4-line size rests on the analysis above.
+consumer waits. ``worst_bank_run`` reaches the worst case of the line buffer
+analysis: sixteen bursts of several channels are written back to back into
+one bank, in eight waves, while channel 0 takes a line every 16 cycles.
+The longest run of writes to one bank is 16 beats, and channel 0 took 481
+lines without a wait. A copy of the fetch path built with a 2-line buffer
+fails this test, and one with a 3-line buffer passed it on seeds 1 to 4,
+so the 4-line size keeps at least one line of margin over what the test
+needs. The longer wait of the analysis above (33 cycles) is not placed
+exactly by the test.
