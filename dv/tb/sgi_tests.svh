@@ -28,7 +28,7 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_buserr test = new(env, name);
       return test;
     end
-    "cores_pass", "cores_faulty": begin
+    "cores_pass", "cores_faulty", "cores_bit_faults": begin
       sgi_test_cores test = new(env, name);
       return test;
     end

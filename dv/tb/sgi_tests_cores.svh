@@ -63,6 +63,7 @@ class sgi_core_case;
   bit                     fault_detected[int];
   int                     fault_patterns[int];
   string                  fault_site[int];
+  string                  fault_modes[int];
   bit             [127:0] faulty[int][int];
   bit             [ 31:0] words               [3]      [$];
   int                     base_offset         [3];
@@ -153,13 +154,15 @@ class sgi_core_case;
           end
         end
         "fault": begin
-          ok = tokens.size() == 5;
+          ok = tokens.size() == 6;
           if (ok) begin
             int id = dec(tokens[1]);
             fault_ids.push_back(id);
             fault_detected[id] = dec(tokens[2]) != 0;
             fault_patterns[id] = dec(tokens[3]);
-            fault_site[id] = tokens[4];
+            fault_modes[id] = tokens[4];
+            fault_site[id] = tokens[5];
+            for (int i = 0; i < tokens[4].len(); i++) ok &= tokens[4][i] inside {"0", "1", "2"};
           end
         end
         "capture": begin
@@ -239,8 +242,16 @@ class sgi_core_case;
       end
       if (!results[m].exists(0)) problem($sformatf("no fault-free results for mode %0d", m));
       foreach (fault_ids[i]) begin
-        if (!results[m].exists(fault_ids[i])) begin
-          problem($sformatf("no results of fault %0d for mode %0d", fault_ids[i], m));
+        int id = fault_ids[i];
+        bit given = results[m].exists(id);
+        if (given != runs_in(id, m)) begin
+          problem($sformatf(
+                  "fault %0d: results for mode %0d %s, the fault line lists modes %s",
+                  id,
+                  m,
+                  given ? "given" : "missing",
+                  fault_modes[id]
+                  ));
         end
       end
       foreach (results[m][id]) begin
@@ -255,6 +266,21 @@ class sgi_core_case;
         end
       end
     end
+  endfunction
+
+  // Resolution modes that the case file gives results of for a fault
+  function bit runs_in(int fault, int mode);
+    string digit = $sformatf("%0d", mode);
+    if (!fault_modes.exists(fault)) return 0;
+    for (int i = 0; i < fault_modes[fault].len(); i++) begin
+      if (fault_modes[fault].substr(i, i) == digit) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit runs_in_all(int fault);
+    return runs_in(fault, RES_CORE_MODE) && runs_in(fault, RES_PATTERN_MODE) &&
+        runs_in(fault, RES_BIT_MODE);
   endfunction
 
   // Wrapper in front of the core, good (fault 0) or with one fault
@@ -304,6 +330,9 @@ class sgi_core_run;
   int           mode;
   int           fault;
   sgi_job       job;
+  bit           matched;
+  // The log held every record of the job
+  bit           complete;
 
   function new(sgi_core_case case_data, int mode, int fault);
     this.case_data = case_data;
@@ -319,11 +348,14 @@ endclass
 class sgi_test_cores extends sgi_test_base;
   localparam bit [39:0] LOG_BASE = 40'h0300_0000;
   localparam int LOG_SIZE_LOG2 = 12;
+  localparam int MAX_REPEATS = 64;
 
   sgi_core_case cases           [$];
   int           records_checked;
   int           runs_checked;
   int           rounds;
+  // Accept records dropped as the fail log allows, and leave the run incomplete
+  bit           allow_drops;
 
   function new(sgi_env env, string name);
     super.new(env, name);
@@ -333,6 +365,7 @@ class sgi_test_cores extends sgi_test_base;
     case (name)
       "cores_pass": test_pass();
       "cores_faulty": test_faulty();
+      "cores_bit_faults": test_bit_faults();
       default: super.body();
     endcase
   endtask
@@ -404,18 +437,22 @@ class sgi_test_cores extends sgi_test_base;
   endtask
 
   // Run jobs side by side, one channel each, then check them against kyupy
-  task automatic run_all(sgi_core_run runs[$]);
-    for (int first = 0; first < runs.size(); first += NCH) begin
+  task automatic run_all(sgi_core_run runs[$], int per_round = NCH);
+    for (int first = 0; first < runs.size(); first += per_round) begin
       sgi_core_run round_runs[$];
-      for (int i = first; i < runs.size() && i < first + NCH; i++) round_runs.push_back(runs[i]);
+      for (int i = first; i < runs.size() && i < first + per_round; i++) begin
+        round_runs.push_back(runs[i]);
+      end
       run_round(round_runs);
     end
   endtask
 
   task automatic run_round(sgi_core_run runs[$]);
-    sgi_job        jobs        [$];
+    sgi_job        jobs                              [$];
     bit     [31:0] wptr_before;
     bit     [31:0] wptr;
+    int            round_errors = sgi_report::errors;
+    bit            round_clean;
     rounds++;
     env.read(A_LOG_WPTR, wptr_before);
     foreach (runs[i]) begin
@@ -441,9 +478,15 @@ class sgi_test_cores extends sgi_test_base;
     foreach (jobs[i]) check_start_timing(jobs[i]);
 
     // Log against the reference model, then every run against kyupy
+    // An error before the checks of each run counts against every run of the round
     env.check_log(jobs, LOG_BASE, LOG_SIZE_LOG2, wptr_before, 1);
     env.read(A_LOG_WPTR, wptr);
-    foreach (runs[i]) check_run(runs[i], i, wptr_before, wptr);
+    round_clean = sgi_report::errors == round_errors;
+    foreach (runs[i]) begin
+      int run_errors = sgi_report::errors;
+      check_run(runs[i], i, wptr_before, wptr);
+      runs[i].matched = round_clean && sgi_report::errors == run_errors;
+    end
     env.wr(A_LOG_RPTR, wptr);
   endtask
 
@@ -478,14 +521,21 @@ class sgi_test_cores extends sgi_test_base;
                       "SIG %h, kyupy predicts %h", job.sig, expected.sig));
     sgi_report::check(job.fail_count == 32'(expected.fail_count), who, $sformatf(
                       "FAIL_COUNT %0d, kyupy predicts %0d", job.fail_count, expected.fail_count));
-    sgi_report::check(job.overflow_count == 0, who, $sformatf(
-                      "OVERFLOW_COUNT %0d, the log must hold every record", job.overflow_count));
+    if (!allow_drops) begin
+      sgi_report::check(job.overflow_count == 0, who, $sformatf(
+                        "OVERFLOW_COUNT %0d, the log must hold every record", job.overflow_count));
+    end
+    run.complete = job.overflow_count == 0;
 
-    // Fail records in log order, each with its channel
+    // Fail records in log order, each with its channel; dropped ones leave a prefix
     channel_records(c, from, to, seen);
-    sgi_report::check(
-        seen.size() == expected.records.size(), who, $sformatf(
-        "%0d fail records in the log, kyupy predicts %0d", seen.size(), expected.records.size()));
+    sgi_report::check(seen.size() + int'(job.overflow_count) == expected.records.size(), who,
+                      $sformatf(
+                      "%0d fail records in the log and %0d dropped, kyupy predicts %0d",
+                      seen.size(),
+                      job.overflow_count,
+                      expected.records.size()
+                      ));
     for (int i = 0; i < seen.size() && i < expected.records.size(); i++) begin
       bit [127:0] want = expected.records[i];
       bit [127:0] care = {128{1'b1}};
@@ -498,7 +548,7 @@ class sgi_test_cores extends sgi_test_base;
     end
 
     // Failing patterns in the log against the captures kyupy changed
-    if (run.mode != RES_CORE_MODE) begin
+    if (run.mode != RES_CORE_MODE && run.complete) begin
       int want[$];
       int got [$];
       run.case_data.failing_patterns(run.fault, want);
@@ -564,6 +614,7 @@ class sgi_test_cores extends sgi_test_base;
       bit core_undetected = 0;
       foreach (cases[k].fault_ids[i]) begin
         int fault = cases[k].fault_ids[i];
+        if (!cases[k].runs_in_all(fault)) continue;
         if (cases[k].fault_detected[fault]) core_detected = 1;
         else core_undetected = 1;
         for (int mode = 0; mode < 3; mode++) begin
@@ -593,10 +644,10 @@ class sgi_test_cores extends sgi_test_base;
       end
     end
     foreach (cases[k]) begin
+      int count = 0;
+      foreach (cases[k].fault_ids[i]) count += cases[k].runs_in_all(cases[k].fault_ids[i]);
       result($sformatf(
-             "%s: %0d faults at the failing patterns and bits kyupy predicts",
-             cases[k].name,
-             cases[k].fault_ids.size()
+             "%s: %0d faults at the failing patterns and bits kyupy predicts", cases[k].name, count
              ));
     end
     result($sformatf(
@@ -610,5 +661,135 @@ class sgi_test_cores extends sgi_test_base;
     require(records_checked > 0, "fail records compared with kyupy");
     require(runs.size() > 0 && runs_checked == runs.size(), "every faulty-core job checked");
     require(env.jobs_checked == runs.size(), "every job checked against the reference model");
+  endtask
+
+  // Faults listed for bit mode alone, after the good cores. +SLICE and
+  // +SLICES split the list across simulations, taking every SLICES-th fault.
+  task automatic test_bit_faults();
+    sgi_core_run runs         [$];
+    int          slice = 0;
+    int          slices = 1;
+    int          position = 0;
+    int          planned      [string];
+    int          matched      [string];
+    sgi_core_run final_runs   [$];
+    int          repeated = 0;
+    int          jobs_run;
+    void'($value$plusargs("SLICE=%d", slice));
+    void'($value$plusargs("SLICES=%d", slices));
+    if (slices < 1 || slice < 0 || slice >= slices) begin
+      sgi_report::fail(name, $sformatf("slice %0d of %0d", slice, slices));
+      return;
+    end
+    load_cases();
+    setup_log();
+
+    // Pick the good cores and this slice of the faults
+    foreach (cases[k]) begin
+      sgi_core_run run = new(cases[k], RES_BIT_MODE, 0);
+      runs.push_back(run);
+    end
+    foreach (cases[k]) begin
+      planned[cases[k].name] = 0;
+      matched[cases[k].name] = 0;
+      foreach (cases[k].fault_ids[i]) begin
+        int fault = cases[k].fault_ids[i];
+        if (cases[k].fault_modes[fault] != "2") continue;
+        if (position++ % slices != slice) continue;
+        require(cases[k].fault_detected[fault], $sformatf(
+                "%s: fault %0d of the bit-mode list is detected", cases[k].name, fault));
+        begin
+          sgi_core_run run = new(cases[k], RES_BIT_MODE, fault);
+          runs.push_back(run);
+        end
+        planned[cases[k].name]++;
+      end
+      require(planned[cases[k].name] > 0, $sformatf(
+              "%s: bit-mode faults in slice %0d of %0d", cases[k].name, slice, slices));
+    end
+    sgi_report::info(name, $sformatf(
+                     "slice %0d of %0d: %0d jobs, %0d of them faulty",
+                     slice,
+                     slices,
+                     runs.size(),
+                     runs.size() - cases.size()
+                     ));
+
+    // Allow each round of sixteen jobs 10,000 cycles, and as much again for runs repeated alone
+    if (env.watchdog_limit < 10000 * (runs.size() / NCH + 2) + 5000 * MAX_REPEATS) begin
+      env.watchdog_limit = 10000 * (runs.size() / NCH + 2) + 5000 * MAX_REPEATS;
+    end
+    allow_drops = 1;
+    final_runs  = runs;
+    run_all(runs);
+
+    // Run a job again, four and then one at a time, when the log dropped records of it
+    for (int pass = 0; pass < 2; pass++) begin
+      sgi_core_run again[$];
+      int          where[$];
+      foreach (final_runs[i]) begin
+        sgi_core_run run;
+        if (final_runs[i].complete) continue;
+        if (repeated == MAX_REPEATS) break;
+        run = new(final_runs[i].case_data, RES_BIT_MODE, final_runs[i].fault);
+        where.push_back(i);
+        again.push_back(run);
+        repeated++;
+      end
+      if (again.size() == 0) break;
+      sgi_report::info(name, $sformatf(
+                       "%0d jobs whose log dropped records run again, %0d at a time",
+                       again.size(),
+                       pass == 0 ? NCH / 4 : 1
+                       ));
+      run_all(again, pass == 0 ? NCH / 4 : 1);
+      foreach (again[i]) begin
+        again[i].matched &= final_runs[where[i]].matched;
+        final_runs[where[i]] = again[i];
+        jobs_run++;
+      end
+    end
+
+    // Good cores pass, every fault fails where kyupy says
+    foreach (final_runs[i]) begin
+      sgi_core_run run = final_runs[i];
+      sgi_report::check(
+          run.complete, run.job.name, $sformatf(
+          "the log dropped %0d records in every run of the job", run.job.overflow_count));
+      if (run.fault == 0) begin
+        sgi_report::check(run.job.verdict() == VD_PASS, run.job.name,
+                          "good gate-level core did not pass");
+        continue;
+      end
+      sgi_report::check(run.job.verdict() == VD_FAIL, run.job.name, $sformatf(
+                        "VERDICT %0d for a fault that kyupy detects (%s)",
+                        run.job.verdict(),
+                        run.case_data.fault_site[run.fault]
+                        ));
+      if (run.matched && run.job.verdict() == VD_FAIL) matched[run.case_data.name]++;
+      else begin
+        sgi_report::info(
+            run.job.name, $sformatf(
+            "fault %0d (%s) does not match kyupy", run.fault, run.case_data.fault_site[run.fault]));
+      end
+    end
+    foreach (cases[k]) begin
+      result($sformatf(
+             "%s: %0d of %0d faults matched kyupy in bit mode",
+             cases[k].name,
+             matched[cases[k].name],
+             planned[cases[k].name]
+             ));
+    end
+    result($sformatf(
+           "%0d fail records compared with kyupy, %0d jobs run again after the log dropped records",
+           records_checked,
+           repeated
+           ));
+    check_tables();
+    jobs_run += runs.size();
+    require(records_checked > 0, "fail records compared with kyupy");
+    require(runs_checked == jobs_run, "every job checked");
+    require(env.jobs_checked == jobs_run, "every job checked against the reference model");
   endtask
 endclass
