@@ -32,6 +32,10 @@ COVERAGE_MIN    ?= 90
 CORES           ?= sgi_core_alu sgi_core_crc sgi_core_mac
 CORES_VENV      ?= $(BUILD)/cores/venv
 KYUPY           ?= kyupy==0.0.5
+# Every detected fault at the top level, outside CI
+FAULTS_DIR      ?= $(BUILD)/faults
+FAULT_SLICES    ?= 16
+FAULT_TIMEOUT   ?= 1800
 LAYOUT_CONFIG   ?= syn/config.mk
 # Layout takes the small build: the full one is far past 40,000 cells
 LAYOUT_FILE_F   ?= $(RTL_SMALL_F)
@@ -44,7 +48,7 @@ PYTHON ?= python3
 
 include tools/flow.mk
 
-.PHONY: all check-tools lint test elab model synth pnr gate coverage formal mutants cores clean
+.PHONY: all check-tools lint test elab model synth pnr gate coverage formal mutants cores faults clean
 
 all: lint test elab
 
@@ -184,20 +188,51 @@ mutants:
 	$(PYTHON) $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) --sim '$(SIM_CMD)' --list $(TEST_LIST) \
 	  --out $(BUILD)/mutants --jobs $(JOBS)
 
-# Gate-level scan cores: map each with Yosys, then the test cases from kyupy
+# Gate-level scan cores: map each with Yosys into $(BUILD)/cores, with kyupy in its own venv
+CORES_MAP = mkdir -p $(BUILD)/cores; \
+  $(CORES_VENV)/bin/python -c 'import kyupy' 2>/dev/null || { \
+    echo "cores: installing $(KYUPY) into $(CORES_VENV)"; \
+    $(PYTHON) -m venv $(CORES_VENV) && $(CORES_VENV)/bin/pip install -q '$(KYUPY)'; }; \
+  for core in $(CORES); do \
+    echo "cores: mapping dv/cores/$$core.v"; \
+    yosys -q -l $(BUILD)/cores/$$core.log -p "read_verilog dv/cores/$$core.v; \
+      hierarchy -top $$core; script dv/cores/map.ys; \
+      write_verilog -noattr $(BUILD)/cores/$$core.v" || exit 1; \
+  done
+
+# The test cases of the cores from kyupy
 cores:
-	@mkdir -p $(BUILD)/cores
-	@$(CORES_VENV)/bin/python -c 'import kyupy' 2>/dev/null || { \
-	  echo "cores: installing $(KYUPY) into $(CORES_VENV)"; \
-	  $(PYTHON) -m venv $(CORES_VENV) && $(CORES_VENV)/bin/pip install -q '$(KYUPY)'; }
-	@for core in $(CORES); do \
-	  echo "cores: mapping dv/cores/$$core.v"; \
-	  yosys -q -l $(BUILD)/cores/$$core.log -p "read_verilog dv/cores/$$core.v; \
-	    hierarchy -top $$core; script dv/cores/map.ys; \
-	    write_verilog -noattr $(BUILD)/cores/$$core.v" || exit 1; \
-	done
+	@$(CORES_MAP)
 	$(CORES_VENV)/bin/python dv/scripts/gen_core_cases.py --netlists $(BUILD)/cores \
 	  --out dv/tests/cases $(CORES)
+
+# Every detected fault of every core in bit mode, FAULT_SLICES simulations of
+# sixteen channels a round; every fault must match kyupy
+FAULT_CASES = $(abspath $(FAULTS_DIR)/cases)
+FAULT_LIST  = $(FAULTS_DIR)/faults.list
+
+faults:
+	@$(CORES_MAP)
+	$(CORES_VENV)/bin/python dv/scripts/gen_core_cases.py --netlists $(BUILD)/cores \
+	  --out $(FAULT_CASES) --all-faults $(CORES)
+	@for slice in $$(seq 0 $$(($(FAULT_SLICES) - 1))); do \
+	  echo "faults_$$slice tb_sgi_top dv/tb/tb.f $$((slice + 1)) +TEST=cores_bit_faults" \
+	    "+CASES=$(FAULT_CASES) +SLICE=$$slice +SLICES=$(FAULT_SLICES)"; \
+	done > $(FAULT_LIST)
+	@rm -rf $(FAULTS_DIR)/runs; status=0; start=$$(date +%s); \
+	$(PYTHON) dv/scripts/run_tests.py --sim '$(SIM_CMD)' --list $(FAULT_LIST) --known /dev/null \
+	  --out $(FAULTS_DIR)/runs --jobs $(JOBS) --timeout $(FAULT_TIMEOUT) || status=1; \
+	echo "faults: simulations took $$(( $$(date +%s) - start )) s"; \
+	for core in $(CORES); do \
+	  total=$$(grep -c '^fault ' $(FAULT_CASES)/$$core.case); \
+	  matched=$$({ cat $(FAULTS_DIR)/runs/faults_*/sim.log 2>/dev/null || true; } | awk -v core="$$core:" \
+	    '$$1 == "RESULT" && $$3 == core && $$5 == "of" { sum += $$4 } END { print sum + 0 }'); \
+	  echo "faults: $$core: $$matched of $$total detected faults matched kyupy"; \
+	  test "$$matched" -eq "$$total" || status=1; \
+	  all_total=$$(( $${all_total:-0} + total )); all_matched=$$(( $${all_matched:-0} + matched )); \
+	done; \
+	echo "faults: $$all_matched of $$all_total detected faults matched kyupy in all"; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
