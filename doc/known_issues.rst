@@ -57,9 +57,16 @@ Weaknesses
   and 3 (a grant on the exit edge) have no directed test of their own in
   the fetch testbench.
 * The gate-level cores are faulted on their capture logic only, because the
-  testbench's wrapper model shifts the chains. Seven faults per core are
-  simulated at the top level out of the 690 to 1244 that the case
-  generator simulates.
+  testbench's wrapper model shifts the chains (Top-level verification,
+  Sites that are not modelled). ``make test`` runs 30 detected faults of
+  each core in bit mode, 5 of them also in core and pattern mode, out of
+  the 508 to 974 that kyupy detects. Every detected fault runs only in
+  ``make faults``, outside CI and in bit mode, where all 2382 matched. When
+  the fail log drops records, ``cores_bit_faults`` checks them as a prefix
+  and runs the job again with fewer channels. The testbench cannot see
+  whether a channel's staging register was full, so it does not check that
+  a drop was allowed, and a wrong drop is caught only if the job also drops
+  records when it runs alone.
 * The fail log's record queue and channel-tag array are flip-flops, not
   RAM macros, because they need a read and a write in one cycle.
 * The mutant table was run once before it was first committed. The rows

@@ -191,7 +191,127 @@ cores_pass        Gate-level cores, fault-free, in all three resolutions:
 cores_faulty      Stuck-at faults of the gate-level cores: the failing
                   patterns, shift positions and lanes kyupy predicts, and
                   PASS for the faults it predicts undetected.
+cores_bit_faults  A fixed draw of 25 more detected faults per gate-level
+                  core in bit mode, with the good cores, against kyupy's
+                  failing patterns, shift positions and lanes.
 ================= ============================================================
+
+Gate-level scan cores
+=====================
+
+Three small scan cores in ``dv/cores`` are mapped by Yosys to two-input
+gates, multiplexers and D flip-flops (``dv/cores/map.ys``). kyupy simulates
+each netlist for the core's loaded patterns, fault-free and with every
+single stuck-at fault, and ``dv/scripts/gen_core_cases.py`` turns the
+captures into the case files of ``dv/tests/cases``. You regenerate them with
+``make cores`` after a change of a core or of the generator, and never edit
+them by hand.
+
+A case file holds the core's WIR opcodes, its chain lengths, every loaded
+pattern with its fault-free capture, and for each listed fault the captures
+that it changes. It also holds the program of each resolution and, for the
+good core and each fault, the VERDICT, FAIL_COUNT, SIG and fail records. The
+generator predicts these from kyupy's captures with its own model of the
+MISR and the compare, written from the interface specification. In the
+testbench the core behind the wrapper model is the table of these captures,
+and a capture of a state that kyupy did not simulate is an error.
+
+============== ============= ======== ================= ======== ==========
+Core           Chains        Patterns Stuck-at faults   Detected Undetected
+============== ============= ======== ================= ======== ==========
+sgi_core_alu   12, 10, 9     12       1244              974      270
+sgi_core_crc   19, 15        10       690               508      182
+sgi_core_mac   8, 6, 5, 4    12       1120              900      220
+============== ============= ======== ================= ======== ==========
+
+Fault sample
+------------
+
+The generator keeps a few faults of each core for every resolution and
+draws a larger sample for bit mode. Both draws use the generator's fixed
+seed (``--seed``, 1 by default), each from a random stream of its own, so
+that changing one leaves the other as it was.
+
+================= ================================================ ============
+Run               Faults of each core                              Resolutions
+================= ================================================ ============
+cores_pass        none, the good core                              all three
+cores_faulty      5 detected (the fewest and the most failing      all three
+                  patterns and 3 drawn) and 2 undetected
+cores_bit_faults  25 more detected faults, drawn                   bit
+``make faults``   every detected fault                             bit
+================= ================================================ ============
+
+CI (``make test``) therefore runs 30 detected faults of each core in bit
+mode, and 5 of them also in core and pattern mode.
+
+A faulty job matches kyupy when it ends DONE with VERDICT FAIL, SIG and
+FAIL_COUNT as predicted, and the log holds the predicted fail records in
+order: pattern index, shift position, failing lanes and the response lanes
+below the port width. The patterns that the records name must be exactly
+the patterns whose capture the fault changes.
+
+The fail log may drop a channel's record while its staging register is
+still full, which happens when many channels fail in the same cycles. In
+that case ``cores_bit_faults`` checks the logged records as a prefix and
+OVERFLOW_COUNT as the rest, then runs the job again, four channels and then
+one channel at a time. A fault counts as matched only from a run whose log
+held every record. The tests ``cores_pass`` and ``cores_faulty`` require
+OVERFLOW_COUNT to be zero.
+
+Every detected fault
+--------------------
+
+``make faults`` runs outside CI. It writes a case file of every detected
+fault to ``build/faults/cases`` (``gen_core_cases.py --all-faults``, not
+committed) and runs ``cores_bit_faults`` on it in FAULT_SLICES simulations
+(16 by default), JOBS at a time. Each simulation takes the good cores and
+every FAULT_SLICES-th fault, sixteen channels a round. The target prints
+how many faults matched per core and in all, and fails if one did not match
+or a simulation failed.
+
+.. code-block:: console
+
+   make faults JOBS=4
+
+============== ======== ========
+Core           Detected Matched
+============== ======== ========
+sgi_core_alu   974      974
+sgi_core_crc   508      508
+sgi_core_mac   900      900
+All            2382     2382
+============== ======== ========
+
+The run compared every one of the 12,872 fail records that kyupy's
+captures give, and ran one job again after the log dropped records of it. Its 16 simulations took 115 s, four at
+a time, on the 8-core CI machine beside other jobs.
+
+Sites that are not modelled
+---------------------------
+
+The fault list of a core is every line of its mapped netlist except the
+clock, each stuck at 0 and at 1. It includes gate outputs, fan-out
+branches, the core's ports and the D and Q lines of every flop. The
+following are not modelled:
+
+* The scan path. The netlists hold no scan multiplexer, scan enable or
+  chain wiring, because the wrapper model shifts the chains. In silicon a
+  stuck-at fault there corrupts every bit shifted through it.
+* The shift side of a flop fault. A stuck Q line is simulated in the
+  capture only. In silicon it would also force every bit shifted out of
+  that cell, including the bits of the cells behind it in the chain.
+* The clock. ``clk_i`` has no fault site, because the capture is one ideal
+  clock edge.
+* The wrapper. WIR, WBY, the WBR and the wrapper cells that hold the core's
+  ports belong to the wrapper model and carry no fault.
+* Other fault models. Only single stuck-at faults are simulated, with one
+  capture per pattern, so there is no transition, bridging or multiple
+  fault and no at-speed capture.
+
+An undetected fault leaves kyupy's capture table equal to the good one, so
+its run at the top level is the run of the good core. ``cores_faulty``
+keeps two per core for that check, and ``make faults`` runs none.
 
 Cover points
 ============
@@ -221,8 +341,8 @@ What is not covered yet
   step, and the response lanes at or above W in a BIT record are not
   compared.
 * PC is checked for its reset value only.
-* Faults on the scan shift path of the gate-level cores, because the
-  wrapper model shifts the chains; faults sit on the capture logic.
+* Faults on the scan path of the gate-level cores and the other fault
+  sites of `Sites that are not modelled`_.
 
 Status
 ======
