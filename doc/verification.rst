@@ -284,8 +284,10 @@ All            2382     2382
 ============== ======== ========
 
 The run compared every one of the 12,872 fail records that kyupy's
-captures give, and ran one job again after the log dropped records of it. Its 16 simulations took 115 s, four at
-a time, on the 8-core CI machine beside other jobs.
+captures give, and ran one job again after the log dropped records of it.
+Its 16 simulations took 138 s, four at a time, on the 8-core CI machine
+beside other jobs, and the whole target, with the mapping and the case
+files, took 3 min 15 s.
 
 Sites that are not modelled
 ---------------------------
