@@ -753,9 +753,9 @@ class sgi_test_cores extends sgi_test_base;
     // Good cores pass, every fault fails where kyupy says
     foreach (final_runs[i]) begin
       sgi_core_run run = final_runs[i];
-      sgi_report::check(
-          run.complete, run.job.name, $sformatf(
-          "the log dropped %0d records in every run of the job", run.job.overflow_count));
+      sgi_report::check(run.complete, run.job.name, $sformatf(
+                        "the log dropped %0d records of the job's last run", run.job.overflow_count
+                        ));
       if (run.fault == 0) begin
         sgi_report::check(run.job.verdict() == VD_PASS, run.job.name,
                           "good gate-level core did not pass");
