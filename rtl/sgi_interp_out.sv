@@ -56,44 +56,54 @@ module sgi_interp_out
   localparam int unsigned REL_ENTRY_W = 2 * REL_W;
   localparam int unsigned FIRST_NEED_W = 2;
 
-  logic                    drain_q;
+  logic                     drain_q;
 
-  logic                    step_fifo_ready;
-  logic                    step_fifo_valid;
-  logic                    step_pop;
-  logic [STEP_COUNT_W-1:0] step_count;
+  logic                     step_fifo_ready;
+  logic                     step_fifo_valid;
+  logic                     step_pop;
+  logic  [STEP_COUNT_W-1:0] step_count;
+  logic                     step_fifo_push;
+  step_t                    step_fifo_data;
 
-  logic                    rec_fifo_ready;
-  logic                    rec_fifo_valid;
-  logic                    rec_pop;
-  logic [ REC_COUNT_W-1:0] rec_count;
+  logic                     mark_push;
+  logic                     real_push;
+  logic                     run_full;
+  logic                     run_hold;
+  logic                     run_flush;
+  logic  [     BOUND_W-1:0] run_q;
+  step_t                    run_mark_q;
 
-  logic                    op_fifo_ready;
-  logic                    op_fifo_valid;
-  logic                    op_pop;
-  logic [  OP_COUNT_W-1:0] op_count;
+  logic                     rec_fifo_ready;
+  logic                     rec_fifo_valid;
+  logic                     rec_pop;
+  logic  [ REC_COUNT_W-1:0] rec_count;
 
-  logic                    rel_fifo_ready;
-  logic                    rel_fifo_valid;
-  logic                    rel_pop;
-  logic [ REL_ENTRY_W-1:0] rel_head;
-  logic [       REL_W-1:0] rel_head_lines;
-  logic [       REL_W-1:0] rel_head_level;
-  logic [ REL_COUNT_W-1:0] rel_count;
-  logic [       REL_W-1:0] committed;
-  logic [       REL_W-1:0] num_lines;
-  logic                    release_now;
-  logic                    release_q;
+  logic                     op_fifo_ready;
+  logic                     op_fifo_valid;
+  logic                     op_pop;
+  logic  [  OP_COUNT_W-1:0] op_count;
 
-  logic                    first_seen_q;
-  logic [FIRST_NEED_W-1:0] first_need_q;
-  logic [FIRST_NEED_W-1:0] rec_seen_q;
-  logic [STEP_COUNT_W-1:0] held_boundaries_q;
-  logic                    ready_q;
-  logic                    ready_now;
-  logic                    closed_q;
-  logic                    step_is_first;
-  logic                    step_is_boundary;
+  logic                     rel_fifo_ready;
+  logic                     rel_fifo_valid;
+  logic                     rel_pop;
+  logic  [ REL_ENTRY_W-1:0] rel_head;
+  logic  [       REL_W-1:0] rel_head_lines;
+  logic  [       REL_W-1:0] rel_head_level;
+  logic  [ REL_COUNT_W-1:0] rel_count;
+  logic  [       REL_W-1:0] committed;
+  logic  [       REL_W-1:0] num_lines;
+  logic                     release_now;
+  logic                     release_q;
+
+  logic                     first_seen_q;
+  logic  [FIRST_NEED_W-1:0] first_need_q;
+  logic  [FIRST_NEED_W-1:0] rec_seen_q;
+  logic  [STEP_COUNT_W-1:0] held_boundaries_q;
+  logic                     ready_q;
+  logic                     ready_now;
+  logic                     closed_q;
+  logic                     step_is_first;
+  logic                     step_is_boundary;
 
   // Empty every queue after a flush
   // The queues have no clear, so a flush pops one entry of each per cycle and
@@ -108,7 +118,55 @@ module sgi_interp_out
     end
   end
 
-  assign busy_o       = drain_q;
+  assign busy_o    = drain_q;
+
+  // Fold boundaries into the step behind them
+  // A run of PATTERN marks is held back only while two or more entries wait
+  // ahead of it, and is pushed on its own once fewer do. The port engine
+  // therefore never finds the queue empty while a boundary is held here.
+  assign mark_push = step_push_i && step_is_boundary;
+  assign real_push = step_push_i && !step_is_boundary;
+  assign run_full  = (run_q == '1);
+  assign run_hold  = mark_push && !run_full && (step_count >= STEP_COUNT_W'(2));
+  assign run_flush = !step_push_i && (run_q != '0) && (step_count < STEP_COUNT_W'(2));
+
+  always_comb begin
+    step_fifo_data = step_i;
+    if (real_push) begin
+      step_fifo_data.bounds = run_q;
+    end else if (mark_push && !run_full) begin
+      step_fifo_data.bounds = run_q + 1'b1;
+    end else begin
+      step_fifo_data        = run_mark_q;
+      step_fifo_data.bounds = run_q;
+    end
+  end
+
+  assign step_fifo_push = real_push || (mark_push && !run_hold) || run_flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+    end else if (job_start_i || flush_i) begin
+      run_q <= '0;
+    end else if (mark_push) begin
+      if (run_full) begin
+        run_q <= BOUND_W'(1);
+      end else if (run_hold) begin
+        run_q <= run_q + 1'b1;
+      end else begin
+        run_q <= '0;
+      end
+    end else if (real_push || run_flush) begin
+      run_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mark_push) begin
+      run_mark_q <= step_i;
+    end
+  end
 
   // Step queue
   assign step_pop     = step_fifo_valid && (drain_q || step_ready_i);
@@ -121,9 +179,9 @@ module sgi_interp_out
   ) u_step_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(step_push_i),
+      .push_valid_i(step_fifo_push),
       .push_ready_o(step_fifo_ready),
-      .push_data_i (step_i),
+      .push_data_i (step_fifo_data),
       .pop_valid_o (step_fifo_valid),
       .pop_ready_i (step_pop),
       .pop_data_o  (step_o),
@@ -289,6 +347,15 @@ module sgi_interp_out
   `SGI_ASSERT(boundary_pairs_release_a, step_push_i && step_is_boundary |-> rel_push_i)
   `SGI_ASSERT(release_pairs_boundary_a, rel_push_i |-> step_push_i && step_is_boundary)
   `SGI_ASSERT(held_range_a, 32'(held_boundaries_q) <= 32'(rel_count))
+
+  // Boundary folding
+  `SGI_ASSERT(fold_push_room_a, step_fifo_push |-> step_fifo_ready)
+  `SGI_ASSERT(fold_visible_a, (run_q != '0) |-> (step_count != '0))
+  `SGI_ASSERT(
+      fold_count_a,
+      step_fifo_push && (step_fifo_data.kind == STEP_BOUNDARY) |-> step_fifo_data.bounds != '0)
+  `SGI_ASSERT(fold_mark_a, (run_q != '0) |-> (run_mark_q.kind == STEP_BOUNDARY))
+  `SGI_ASSERT(fold_absorb_a, real_push && !job_start_i && !flush_i |=> (run_q == '0))
   `SGI_ASSERT(step_hold_a, step_valid_o && !step_ready_i && !flush_i |=> step_valid_o && $stable
                            (step_o))
   `SGI_ASSERT(rec_hold_a, rec_valid_o && !rec_ready_i && !flush_i |=> rec_valid_o && $stable(rec_o))

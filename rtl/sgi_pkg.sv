@@ -54,6 +54,7 @@ package sgi_pkg;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned DIV_W = 5;
   localparam int unsigned WIDTH_W = 6;
+  localparam int unsigned BOUND_W = 8;
 
   localparam int unsigned START_LEVEL_MAX = RING_LINES - MAX_BURST_BEATS;
   localparam logic [LEVEL_W-1:0] START_LEVEL_RESET = LEVEL_W'((START_LEVEL_MAX < 24) ? START_LEVEL_MAX : 24);
@@ -173,6 +174,7 @@ package sgi_pkg;
     logic [WINDOW_W-1:0]      window;   // at-speed window in clk cycles
     logic [PATTERN_W-1:0]     pattern;  // pattern index of this step
     cause_e                   error;    // STEP_ERROR cause
+    logic [BOUND_W-1:0]       bounds;   // pattern boundaries in front of this step
   } step_t;
 
   // One shift record per shift cycle, fills already expanded

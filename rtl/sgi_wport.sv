@@ -52,7 +52,11 @@ module sgi_wport
     output logic   [COUNT_W-1:0] bwait_count_o
 );
 
-  localparam int unsigned CREDIT_W = 8;
+  // Credits never exceed the boundaries decoded and not yet passed: at most a
+  // full run in each of the eight step queue entries and in the interpreter's
+  // held run, the pending count, and two runs for the held step.
+  localparam int unsigned CREDIT_W = BOUND_W + 4;
+  localparam int unsigned NEEDS_W = BOUND_W + 1;
   localparam logic [PORT_W-1:0] PORT_LANES = PORT_W'((64'd1 << MAX_PORT_W) - 64'd1);
 
   // Sequencer states; the sequencer runs one cycle ahead of the outputs
@@ -74,10 +78,11 @@ module sgi_wport
   logic                          prestart_q;
   logic      [     CREDIT_W-1:0] credit_q;
   logic      [     CREDIT_W-1:0] credit_d;
-  logic      [     CREDIT_W-1:0] pend_q;
+  logic      [      BOUND_W-1:0] pend_q;
+  logic                          pend_seen_q;
   logic                          next_valid_q;
   step_t                         next_step_q;
-  logic      [     CREDIT_W-1:0] next_needs_q;
+  logic      [      NEEDS_W-1:0] next_needs_q;
   logic                          rec_valid_q;
   record_t                       rec_q;
   logic                          pop_enable;
@@ -85,11 +90,14 @@ module sgi_wport
   logic                          head_real;
   logic                          pop_bound;
   logic                          pop_real;
+  logic      [      NEEDS_W-1:0] head_needs;
+  logic                          bound_fits;
+  logic                          settle;
 
   // Step selection
   logic                          cand_valid;
   step_t                         cand_step;
-  logic      [     CREDIT_W-1:0] cand_needs;
+  logic      [      NEEDS_W-1:0] cand_needs;
   logic                          take;
   logic                          go;
   logic                          go_next;
@@ -182,6 +190,10 @@ module sgi_wport
   assign head_bound = step_valid_i && (step_i.kind == STEP_BOUNDARY);
   assign head_real  = step_valid_i && (step_i.kind != STEP_BOUNDARY);
 
+  // Add the boundaries folded into the head to those already popped
+  assign head_needs = NEEDS_W'(pend_q) + NEEDS_W'(step_i.bounds);
+  assign bound_fits = !head_needs[BOUND_W];
+
   // Decode the sequencer position
   assign wrck_step  = (seq_q == SEQ_SHIFT) || (seq_q == SEQ_CAPTURE) || (seq_q == SEQ_UPDATE);
   assign timed_step = (seq_q == SEQ_IDLE) || (seq_q == SEQ_ATSPEED);
@@ -210,31 +222,46 @@ module sgi_wport
   // Pick the next step: the held step, or the queue head when nothing is held
   assign cand_valid = next_valid_q || head_real;
   assign cand_step = next_valid_q ? next_step_q : step_i;
-  assign cand_needs = next_valid_q ? next_needs_q : pend_q;
+  assign cand_needs = next_valid_q ? next_needs_q : head_needs;
   assign take = active_q && run_i && step_done;
-  assign go = take && cand_valid && (credit_q >= cand_needs);
+  assign go = take && cand_valid && (credit_q >= CREDIT_W'(cand_needs));
   assign go_next = go && next_valid_q;
   assign go_head = go && !next_valid_q;
 
   // Pop boundaries at once; pop a real step when it has a place
-  assign pop_bound = (pop_enable || prestart_q) && head_bound && (pend_q != '1);
+  assign pop_bound = (pop_enable || prestart_q) && head_bound && bound_fits;
   assign pop_real = pop_enable && head_real && (go_head || !next_valid_q || go_next);
   assign step_ready_o = pop_bound || pop_real;
   assign rec_ready_o = pop_enable && rec_valid_i && (!rec_valid_q || load_stim);
 
+  // Pay popped boundaries as soon as their credits are in, while no step is
+  // held and the head is not a real step. A run longer than the pending count
+  // holds can then never stall the queue.
+  assign settle = !next_valid_q && !head_real && !pop_bound && (pend_q != '0)
+               && (credit_q >= CREDIT_W'(pend_q));
+
   // Count release credits against the boundaries passed
-  assign credit_d = credit_q + CREDIT_W'(pattern_release_i) - (go ? cand_needs : '0);
+  always_comb begin
+    credit_d = credit_q + CREDIT_W'(pattern_release_i);
+    if (go) begin
+      credit_d = credit_d - CREDIT_W'(cand_needs);
+    end else if (settle) begin
+      credit_d = credit_d - CREDIT_W'(pend_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q     <= '0;
       pend_q       <= '0;
+      pend_seen_q  <= 1'b0;
       next_valid_q <= 1'b0;
       next_needs_q <= '0;
       rec_valid_q  <= 1'b0;
     end else if (job_start_i) begin
       credit_q     <= '0;
       pend_q       <= '0;
+      pend_seen_q  <= 1'b0;
       next_valid_q <= 1'b0;
       next_needs_q <= '0;
       rec_valid_q  <= 1'b0;
@@ -243,13 +270,17 @@ module sgi_wport
 
       // Hold one step ahead, with the boundaries in front of it
       if (pop_real) begin
-        pend_q <= '0;
+        pend_q      <= '0;
+        pend_seen_q <= 1'b0;
       end else if (pop_bound) begin
-        pend_q <= pend_q + 1'b1;
+        pend_q      <= head_needs[BOUND_W-1:0];
+        pend_seen_q <= 1'b1;
+      end else if (settle) begin
+        pend_q <= '0;
       end
       if (pop_real && !go_head) begin
         next_valid_q <= 1'b1;
-        next_needs_q <= pend_q;
+        next_needs_q <= head_needs;
       end else if (go_next) begin
         next_valid_q <= 1'b0;
       end
@@ -350,7 +381,7 @@ module sgi_wport
             seq_d = SEQ_WAIT;
           end
         endcase
-      end else if (cand_valid || (pend_q != '0) || head_bound) begin
+      end else if (cand_valid || pend_seen_q || head_bound) begin
         first_d = (seq_q != SEQ_WAIT);
         seq_d   = SEQ_WAIT;
       end else begin
@@ -590,11 +621,19 @@ module sgi_wport
   `SGI_ASSERT_KNOWN(control_known_a, {job_start_i, run_i, start_i, isolated_i, pattern_release_i})
   `SGI_ASSERT(step_pop_valid_a, step_ready_o |-> step_valid_i)
   `SGI_ASSERT(rec_pop_valid_a, rec_ready_o |-> rec_valid_i)
-  `SGI_ASSERT(step_known_a, step_valid_i |-> !$isunknown(step_i.kind))
+  `SGI_ASSERT(step_known_a, step_valid_i |-> !$isunknown({step_i.kind, step_i.bounds}))
   `SGI_ASSERT(no_pop_parked_a, !run_i |-> !rec_ready_o && (!step_ready_o || prestart_q))
   `SGI_ASSERT(prestart_pop_a, !run_i && step_ready_o |-> step_i.kind == STEP_BOUNDARY)
   `SGI_ASSERT(credit_no_wrap_a, credit_q != '1)
   `SGI_ASSERT(next_real_a, next_valid_q |-> next_step_q.kind != STEP_BOUNDARY)
+
+  // Folded boundaries and their credits
+  `SGI_ASSERT(boundary_count_a, head_bound |-> step_i.bounds != '0)
+  `SGI_ASSERT(pend_seen_a, (pend_q != '0) |-> pend_seen_q)
+  `SGI_ASSERT(held_needs_a, next_valid_q |-> 32'(next_needs_q) <= 2 * ((1 << BOUND_W) - 1))
+  `SGI_ASSERT(cand_needs_a, cand_valid |-> cand_needs >= NEEDS_W'(cand_step.bounds))
+  `SGI_COVER(folded_go_c, go_head && (step_i.bounds > BOUND_W'(1)))
+  `SGI_COVER(settle_c, settle)
 
   // Step fields the interpreter guarantees
   `SGI_ASSERT(
