@@ -215,12 +215,15 @@ class chan_program;
   // PATTERN; its line count is filled in once the program is laid out
   function void pattern_mark(int index);
     chan_instr instr;
+    step_t     step;
     instr = begin_instr();
     pattern_words.push_back(words.size());
     words.push_back({8'h20, 24'(index)});
     words.push_back(32'd0);
-    instr.steps.push_back(base_step(STEP_BOUNDARY));
-    pattern = index;
+    pattern     = index;
+    step        = base_step(STEP_BOUNDARY);
+    step.bounds = BOUND_W'(1);
+    instr.steps.push_back(step);
     finish_instr(instr);
   endfunction
 

@@ -249,19 +249,23 @@ class port_model;
     for (int i = 0; i < job.steps.size() && !stopped; i++) begin
       step = job.steps[i];
       if (step.kind == STEP_BOUNDARY) begin
-        pend++;
+        pend += int'(step.bounds);
         continue;
       end
 
-      // Wait at boundaries for release credits and for the step itself
+      // Wait at boundaries for release credits. Boundaries folded into the
+      // step count like any other, but only a boundary queued on its own
+      // makes a late step a wait rather than an underrun.
       ready = t;
-      if (pend > 0) begin
-        need = passed + pend;
+      if (pend + int'(step.bounds) > 0) begin
+        need = passed + pend + int'(step.bounds);
         if (job.releases.size() < need) begin
           ready = PORT_NEVER;
         end else if (job.releases[need-1] + 3 > ready) begin
           ready = job.releases[need-1] + 3;
         end
+      end
+      if (pend > 0) begin
         if (job.step_push[i] + 2 > ready) begin
           ready = job.step_push[i] + 2;
         end
@@ -283,7 +287,7 @@ class port_model;
         sched[c].waiting = 1'b1;
       end
       t = ready;
-      passed += pend;
+      passed += pend + int'(step.bounds);
       pend   = 0;
 
       // Lay out the step

@@ -165,7 +165,14 @@ module tb_sgi_chanpath;
   int unsigned illegal_seen;
   int unsigned pc_checks;
   int unsigned surplus_recs;
+  int unsigned folds_seen;
+  int unsigned fold_errors;
   bit          widths_run       [PORT_W+1];
+
+  // Lines held back from the ring until a cycle, for late releases
+  int          hold_lines;
+  int          hold_until;
+  bit          full_rate;
 
   function automatic void stream_fail(string text);
     stream_errors++;
@@ -190,6 +197,33 @@ module tb_sgi_chanpath;
           && got.window === want.window;
       default: return 1'b1;
     endcase
+  endfunction
+
+  // Expand popped entries into one entry per boundary, as the program format has them
+  function automatic void expand_steps(ref step_t popped[$], ref step_t steps[$], ref bit last[$],
+                                       input string name);
+    step_t mark;
+    steps.delete();
+    last.delete();
+    foreach (popped[i]) begin
+      if (popped[i].kind == STEP_BOUNDARY && popped[i].bounds == '0) begin
+        stream_fail($sformatf("%s: entry %0d is a boundary with no count", name, i));
+      end
+      if (popped[i].bounds > BOUND_W'(1)) folds_seen++;
+      mark         = '0;
+      mark.kind    = STEP_BOUNDARY;
+      mark.pattern = popped[i].pattern;
+      mark.bounds  = BOUND_W'(1);
+      for (int b = 0; b < int'(popped[i].bounds); b++) begin
+        steps.push_back(mark);
+        last.push_back(b + 1 == int'(popped[i].bounds));
+      end
+      if (popped[i].kind != STEP_BOUNDARY) begin
+        steps.push_back(popped[i]);
+        steps[$].bounds = '0;
+        last.push_back(1'b0);
+      end
+    end
   endfunction
 
   function automatic bit same_rec(record_t got, record_t want, bit launch);
@@ -290,6 +324,8 @@ module tb_sgi_chanpath;
     port_cycle_t        trace         [$];
     port_cycle_t        now;
     step_t              popped_steps  [$];
+    step_t              expanded      [$];
+    bit                 last_mark     [$];
     record_t            popped_recs   [$];
     rsp_op_t            taken_ops     [$];
     int                 releases      [$];
@@ -318,8 +354,9 @@ module tb_sgi_chanpath;
     for (int i = 0; i < 8; i++) noise.push_back($urandom());
     lines        = prog.num_lines();
     commit_count = slow_commit ? 0 : lines;
+    if (hold_lines >= 0) commit_count = hold_lines;
     commit_every = $urandom_range(6, 1);
-    line_percent = $urandom_range(100, 70);
+    line_percent = (hold_lines >= 0 || full_rate) ? 100 : $urandom_range(100, 70);
     cycle        = 0;
     line_index   = 0;
     start_at     = -1;
@@ -344,6 +381,7 @@ module tb_sgi_chanpath;
       if (slow_commit && cycle >= 1 && commit_count < lines && (cycle % commit_every) == 0) begin
         commit_count++;
       end
+      if (hold_lines >= 0 && cycle == hold_until) commit_count = lines;
       job_start <= (cycle == 0);
       flush <= (cycle == flush_at);
       committed <= PROG_LINES_W'(commit_count);
@@ -437,19 +475,29 @@ module tb_sgi_chanpath;
       end
     end
 
-    // Streams against the expansion
-    foreach (popped_steps[i]) begin
+    // Streams against the expansion; each boundary carries the index of its PATTERN
+    expand_steps(popped_steps, expanded, last_mark, name);
+    foreach (expanded[i]) begin
       if (i >= prog.steps.size()) begin
         stream_fail($sformatf("%s: step %0d popped beyond the program", name, i));
         break;
       end
-      if (!same_step(popped_steps[i], prog.steps[i])) begin
+      if (!same_step(expanded[i], prog.steps[i])) begin
         stream_fail($sformatf(
                     "%s: step %0d is %s, expected %s",
                     name,
                     i,
-                    popped_steps[i].kind.name(),
+                    expanded[i].kind.name(),
                     prog.steps[i].kind.name()
+                    ));
+      end
+      if (last_mark[i] && expanded[i].pattern !== prog.steps[i].pattern) begin
+        stream_fail($sformatf(
+                    "%s: boundary %0d carries pattern %0d, expected %0d",
+                    name,
+                    i,
+                    expanded[i].pattern,
+                    prog.steps[i].pattern
                     ));
       end
       steps_checked++;
@@ -477,12 +525,12 @@ module tb_sgi_chanpath;
 
     // A job that reached END consumed the whole expansion
     if (prog.ends && trace.size() > 0) begin
-      if (popped_steps.size() != prog.steps.size() || popped_recs.size() != prog.recs.size()
+      if (expanded.size() != prog.steps.size() || popped_recs.size() != prog.recs.size()
           || taken_ops.size() != prog.ops.size() || releases.size() != prog.patterns_run) begin
         stream_fail($sformatf(
                     "%s: took %0d/%0d steps, %0d/%0d records, %0d/%0d ops, %0d/%0d releases",
                     name,
-                    popped_steps.size(),
+                    expanded.size(),
                     prog.steps.size(),
                     popped_recs.size(),
                     prog.recs.size(),
@@ -585,6 +633,119 @@ module tb_sgi_chanpath;
     end
   endtask
 
+  // Step in front of a run of boundaries: IDLE 1, CAPTURE or a one-cycle SHIFT
+  function automatic void add_short(chan_program prog, int kind);
+    case (kind)
+      0: prog.idle(1);
+      1: prog.capture();
+      default: add_shift(prog, 1, 1'b1);
+    endcase
+  endfunction
+
+  // Run a program that the model says takes no boundary wait, and check that
+  function automatic void expect_no_wait(int unsigned waits_before, string name);
+    if (model.waits_seen != waits_before) begin
+      fold_errors++;
+      $error("%s: the schedule has %0d wait cycles, expected none", name,
+             model.waits_seen - waits_before);
+    end
+    if (bwait_count !== '0) begin
+      fold_errors++;
+      $error("%s: BWAIT count %0d, expected 0", name, bwait_count);
+    end
+  endfunction
+
+  // Runs of boundaries with no step between them
+  task automatic test_folds();
+    chan_program prog;
+    int          runs   [4] = '{2, 3, 8, 12};
+    int unsigned waits_before;
+    string       name;
+    full_rate = 1'b1;
+
+    // A run in mid-job right behind IDLE 1, CAPTURE or a one-cycle SHIFT at
+    // divide 2, with one-cycle steps in front so that no pop is spare
+    foreach (runs[r]) begin
+      for (int last = 0; last < 3; last++) begin
+        prog = new(4 * (r % 4), START_LEVEL_MAX);
+        prog.port(1'b1, MAX_PORT_W, 2);
+        prog.pattern_mark(1);
+        prog.idle(60);
+        prog.capture();
+        add_shift(prog, 1, 1'b1);
+        prog.idle(1);
+        prog.idle(1);
+        add_short(prog, last);
+        for (int p = 0; p < runs[r]; p++) prog.pattern_mark(100 + p);
+        add_shift(prog, 2, 1'b1);
+        prog.idle(1);
+        prog.capture();
+        add_short(prog, last);
+        for (int p = 0; p < runs[r]; p++) prog.pattern_mark(200 + p);
+        prog.idle(1);
+        prog.capture();
+        prog.check({$urandom(), $urandom()});
+        prog.finish();
+        prog.seal(prog.words.size());
+        name = $sformatf("run of %0d behind %s", runs[r], (last == 0) ? "IDLE 1" :
+                         (last == 1) ? "CAPTURE" : "SHIFT 1");
+        waits_before = model.waits_seen;
+        run_program(prog, 1'b0, name);
+        expect_no_wait(waits_before, name);
+      end
+    end
+
+    // Runs before the first step of the job
+    foreach (runs[r]) begin
+      prog = new(4 * ((r + 1) % 4), START_LEVEL_MAX);
+      prog.port(1'b1, MAX_PORT_W, 2);
+      for (int p = 0; p < runs[r]; p++) prog.pattern_mark(300 + p);
+      prog.idle(1);
+      prog.capture();
+      add_shift(prog, 1, 1'b1);
+      for (int p = 0; p < 3; p++) prog.pattern_mark(400 + p);
+      prog.idle(1);
+      prog.finish();
+      prog.seal(prog.words.size());
+      name = $sformatf("run of %0d at job start", runs[r]);
+      waits_before = model.waits_seen;
+      run_program(prog, 1'b0, name);
+      expect_no_wait(waits_before, name);
+    end
+
+    // A run whose third boundary waits: its line count reaches into a line that
+    // is held back, so it is released late, and the two before it are not
+    for (int late = 6; late <= 30; late += 12) begin
+      int first;
+      prog = new(0, START_LEVEL_MAX);
+      prog.port(1'b1, MAX_PORT_W, 2);
+      prog.pattern_mark(1);
+      prog.idle(20);
+      prog.idle(1);
+      prog.capture();
+      add_shift(prog, 1, 1'b1);
+      while (prog.words.size() % 4 != 2) prog.select_wir(1'b0);
+      first = prog.words.size();
+      for (int p = 0; p < 5; p++) prog.pattern_mark(500 + p);
+      prog.idle(4);
+      prog.capture();
+      add_shift(prog, 2, 1'b1);
+      prog.finish();
+      prog.seal(prog.words.size());
+      hold_lines = prog.line_of(first + 4) + 1;
+      hold_until = 40 + late;
+      name = $sformatf("third of five released %0d cycles late", late);
+      waits_before = model.waits_seen;
+      run_program(prog, 1'b0, name);
+      hold_lines = -1;
+      if (model.waits_seen == waits_before) begin
+        fold_errors++;
+        $error("%s: the schedule has no wait", name);
+      end
+    end
+    full_rate = 1'b0;
+  endtask
+
   initial begin
     string test_name;
     int    programs;
@@ -605,6 +766,11 @@ module tb_sgi_chanpath;
     illegal_seen     = 0;
     pc_checks        = 0;
     surplus_recs     = 0;
+    folds_seen       = 0;
+    fold_errors      = 0;
+    hold_lines       = -1;
+    hold_until       = -1;
+    full_rate        = 1'b0;
 
     rst_n            = 1'b0;
     job_start        = 1'b0;
@@ -635,6 +801,11 @@ module tb_sgi_chanpath;
       test_errors();
       $display("errors: %0d programs so far, %0d errors", jobs_run, model.errors + stream_errors);
     end
+    if (test_name == "all" || test_name == "folds") begin
+      test_folds();
+      $display("folds: %0d programs so far, %0d errors", jobs_run,
+               model.errors + stream_errors + fold_errors);
+    end
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         run_program(random_program(n, MAX_PORT_W), $urandom_range(3) == 0, $sformatf("random %0d", n
@@ -655,6 +826,7 @@ module tb_sgi_chanpath;
           && unaligned_starts > 10 && model.waits_seen > 0;
     end
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
+    if (test_name == "all" || test_name == "folds") covered &= folds_seen > 10 && model.waits_seen > 0;
 
     $display(
         "tb_sgi_chanpath: %0d programs, %0d cycles, %0d beats, %0d steps, %0d records, %0d ops",
@@ -665,11 +837,13 @@ module tb_sgi_chanpath;
         releases_checked, model.ends_seen, model.errors_seen, model.underruns_seen,
         model.waits_seen, pc_checks);
     $display("tb_sgi_chanpath: %0d jobs popped a record past a program error", surplus_recs);
+    $display("tb_sgi_chanpath: %0d entries with folded boundaries", folds_seen);
     if (!covered) $error("too little seen for a verdict");
-    if (model.errors == 0 && stream_errors == 0 && covered) begin
+    if (model.errors == 0 && stream_errors == 0 && fold_errors == 0 && covered) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: %0d model errors, %0d stream errors", model.errors, stream_errors);
+      $display("TEST FAILED: %0d model errors, %0d stream errors, %0d wait errors", model.errors,
+               stream_errors, fold_errors);
     end
     $finish;
   end

@@ -173,6 +173,15 @@ module tb_sgi_port;
     result.count   = SHIFT_COUNT_W'(count);
     result.pattern = PATTERN_W'(pattern);
     result.error   = CAUSE_DONE;
+    result.bounds  = BOUND_W'(kind == STEP_BOUNDARY);
+    return result;
+  endfunction
+
+  // A step with boundaries folded in front of it, or a boundary entry for a whole run
+  function automatic step_t fold(step_t step, int bounds);
+    step_t result;
+    result        = step;
+    result.bounds = BOUND_W'(bounds);
     return result;
   endfunction
 
@@ -586,6 +595,104 @@ module tb_sgi_port;
     run_job(job);
   endtask
 
+  // The schedule of a job must have exactly the given wait cycles
+  function automatic void expect_waits(port_job job, int unsigned got, int unsigned want);
+    if (got != want) begin
+      $error("%s: the schedule has %0d wait cycles, expected %0d", job.name, got, want);
+      model.errors++;
+    end
+  endfunction
+
+  // Boundaries folded into a step or queued as one entry for a whole run
+  task automatic test_folds();
+    port_job   job;
+    port_cfg_t cfg;
+    int        runs   [5] = '{2, 3, 8, 12, 255};
+    int        late   [5] = '{0, 1, 2, 3, 9};
+    int        first;
+    int        waits;
+    cfg = make_cfg(1'b1, 4, 2, 1'b0);
+
+    // A run right behind one-cycle steps, folded into the step after it or
+    // queued as one entry, with every credit in well before
+    foreach (runs[r]) begin
+      for (int entry = 0; entry < 2; entry++) begin
+        job = new($sformatf("run of %0d %s", runs[r], entry ? "as one entry" : "folded"));
+        job.add_step(make_step(STEP_IDLE, cfg, 4));
+        add_shift(job, cfg, 1, 1'b1, 0);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        job.add_step(make_step(STEP_IDLE, cfg, 1));
+        job.add_step(make_step(STEP_IDLE, cfg, 1));
+        if (entry) job.add_step(fold(make_step(STEP_BOUNDARY, cfg, 1, runs[r]), runs[r]));
+        add_shift(job, cfg, 1, 1'b1, runs[r]);
+        if (!entry) job.steps[$] = fold(job.steps[$], runs[r]);
+        job.add_step(make_step(STEP_IDLE, cfg, 1, runs[r]));
+        job.add_step(make_step(STEP_CAPTURE, cfg, 1, runs[r]));
+        job.add_step(make_step(STEP_END, cfg));
+        for (int b = 0; b < runs[r]; b++) job.releases.push_back(2 + b);
+        job.start_at = runs[r] + 4;
+        waits = model.waits_seen;
+        run_job(job);
+        expect_waits(job, model.waits_seen - waits, 0);
+      end
+    end
+
+    // The third boundary of a folded run of five is released late
+    foreach (late[i]) begin
+      job = new($sformatf("third of five released late by %0d", late[i]));
+      job.add_step(make_step(STEP_IDLE, cfg, 1));
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      job.add_step(make_step(STEP_IDLE, cfg, 1));
+      job.add_step(fold(make_step(STEP_IDLE, cfg, 2, 5), 5));
+      job.add_step(make_step(STEP_CAPTURE, cfg, 1, 5));
+      job.add_step(make_step(STEP_END, cfg));
+      first = job.start_at + 3 + 4 - 3;
+      job.releases.push_back(2);
+      job.releases.push_back(3);
+      job.releases.push_back(first + late[i] - 2);
+      job.releases.push_back(first + late[i] - 1);
+      job.releases.push_back(first + late[i]);
+      waits = model.waits_seen;
+      run_job(job);
+      expect_waits(job, model.waits_seen - waits, late[i]);
+    end
+
+    // Runs longer than the pending count holds, paid off while they wait
+    job = new("three entries of 200 and a step of 10");
+    for (int e = 0; e < 3; e++) job.add_step(fold(make_step(STEP_BOUNDARY, cfg, 1, e + 1), 200));
+    job.add_step(fold(make_step(STEP_IDLE, cfg, 3, 4), 10));
+    job.add_step(make_step(STEP_CAPTURE, cfg, 1, 4));
+    job.add_step(make_step(STEP_END, cfg));
+    for (int b = 0; b < 610; b++) job.releases.push_back(2 + b);
+    run_job(job);
+    job = new("entries of 200 behind a held step");
+    job.add_step(make_step(STEP_IDLE, cfg, 300));
+    job.add_step(make_step(STEP_CAPTURE, cfg));
+    for (int e = 0; e < 3; e++) job.add_step(fold(make_step(STEP_BOUNDARY, cfg, 1, e + 1), 200));
+    job.add_step(make_step(STEP_IDLE, cfg, 1, 3));
+    job.add_step(make_step(STEP_END, cfg));
+    for (int b = 0; b < 600; b++) job.releases.push_back(2 + b);
+    run_job(job);
+
+    // A step behind a boundary entry arrives late and is waited for; one with
+    // its boundaries folded in and nothing queued ahead underruns
+    foreach (late[i]) begin
+      job = new($sformatf("step behind an entry of 3 late by %0d", late[i]));
+      job.add_step(make_step(STEP_IDLE, cfg, 2));
+      job.add_step(fold(make_step(STEP_BOUNDARY, cfg, 1, 1), 3));
+      job.add_step(fold(make_step(STEP_IDLE, cfg, 1, 2), 2), job.start_at + 3 + 2 - 2 + late[i]);
+      job.add_step(make_step(STEP_END, cfg), job.start_at + 3 + 2 - 2 + late[i]);
+      for (int b = 0; b < 5; b++) job.releases.push_back(2 + b);
+      run_job(job);
+      job = new($sformatf("folded step late by %0d", late[i]));
+      job.add_step(make_step(STEP_IDLE, cfg, 2));
+      job.add_step(fold(make_step(STEP_IDLE, cfg, 1, 2), 2), job.start_at + 3 + 2 - 2 + late[i]);
+      job.add_step(make_step(STEP_END, cfg), job.start_at + 3 + 2 - 2 + late[i]);
+      for (int b = 0; b < 2; b++) job.releases.push_back(2 + b);
+      run_job(job);
+    end
+  endtask
+
   // Missing steps and records inside a pattern
   task automatic test_underrun();
     port_job   job;
@@ -724,6 +831,9 @@ module tb_sgi_port;
     int        atspeed_w;
     int        boundary_w;
     int        release_at;
+    int        run;
+    int        folded;
+    int        steps_before;
     knobs = new();
     for (int n = 0; n < count; n++) begin
       if (knobs.randomize() == 0) begin
@@ -737,6 +847,7 @@ module tb_sgi_port;
       pattern        = 0;
       last_release   = 1;
       after_boundary = 1'b0;
+      folded         = 0;
       shift_w        = int'(knobs.shift_weight);
       capture_w      = int'(knobs.capture_weight);
       update_w       = int'(knobs.update_weight);
@@ -753,18 +864,27 @@ module tb_sgi_port;
           pick = boundary_w;
         end
         if (pick < boundary_w) begin
-          pattern++;
-          job.add_step(make_step(STEP_BOUNDARY, cfg, 1, pattern));
-          release_at   = estimate - 33 + int'($urandom_range(30 + knobs.late_release));
-          last_release = last_release + 1 + int'($urandom_range(2));
-          if (release_at > last_release) begin
-            last_release = release_at;
+          run = ($urandom_range(3) == 0) ? $urandom_range(4, 2) : 1;
+          for (int b = 0; b < run; b++) begin
+            pattern++;
+            release_at   = estimate - 33 + int'($urandom_range(30 + knobs.late_release));
+            last_release = last_release + 1 + int'($urandom_range(2));
+            if (release_at > last_release) begin
+              last_release = release_at;
+            end
+            job.releases.push_back(last_release);
           end
-          job.releases.push_back(last_release);
+          // Fold the run into the next step now and then, as the interpreter does
+          if ($urandom_range(1) == 0) begin
+            job.add_step(fold(make_step(STEP_BOUNDARY, cfg, 1, pattern), run));
+          end else begin
+            folded = run;
+          end
           after_boundary = 1'b1;
           continue;
         end
         after_boundary = 1'b0;
+        steps_before   = job.steps.size();
         pick -= boundary_w;
         if (pick < shift_w) begin
           length = $urandom_range(knobs.max_count, 1);
@@ -797,14 +917,21 @@ module tb_sgi_port;
           add_atspeed(job, cfg, window, $urandom_range(1), delay, hold, pattern);
           estimate += window;
         end
+        if (folded > 0) begin
+          job.steps[steps_before] = fold(job.steps[steps_before], folded);
+          folded = 0;
+        end
       end
       case ($urandom_range(
           19
       ))
-        0: job.add_step(make_error(cfg, CAUSE_ILLEGAL_INSTR));
-        1: job.add_step(make_error(cfg, CAUSE_LENGTH_ERROR));
-        2: if (job.steps[$].kind == STEP_BOUNDARY) job.add_step(make_step(STEP_END, cfg));
-        default: job.add_step(make_step(STEP_END, cfg));
+        0: job.add_step(fold(make_error(cfg, CAUSE_ILLEGAL_INSTR), folded));
+        1: job.add_step(fold(make_error(cfg, CAUSE_LENGTH_ERROR), folded));
+        2: begin
+          if (folded > 0) job.add_step(fold(make_step(STEP_BOUNDARY, cfg, 1, pattern), folded));
+          if (job.steps[$].kind == STEP_BOUNDARY) job.add_step(make_step(STEP_END, cfg));
+        end
+        default: job.add_step(fold(make_step(STEP_END, cfg), folded));
       endcase
 
       // Occasional faults: host abort, isolation loss, a late record, stale acknowledge
@@ -827,9 +954,11 @@ module tb_sgi_port;
   endtask
 
   initial begin
-    string test_name;
-    int    random_jobs;
-    bit    covered;
+    string       test_name;
+    int          random_jobs;
+    bit          covered;
+    int unsigned waits_before;
+    int unsigned fold_waits;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("JOBS=%d", random_jobs)) random_jobs = 300;
@@ -871,6 +1000,12 @@ module tb_sgi_port;
       test_boundaries();
       $display("boundaries: %0d jobs so far, %0d errors", jobs_run, model.errors);
     end
+    if (test_name == "all" || test_name == "folds") begin
+      waits_before = model.waits_seen;
+      test_folds();
+      $display("folds: %0d jobs so far, %0d errors", jobs_run, model.errors);
+      fold_waits = model.waits_seen - waits_before;
+    end
     if (test_name == "all" || test_name == "underrun") begin
       test_underrun();
       $display("underrun: %0d jobs so far, %0d errors", jobs_run, model.errors);
@@ -904,6 +1039,7 @@ module tb_sgi_port;
     if (test_name == "all" || test_name == "occ") covered &= model.timeouts_seen > 10;
     if (test_name == "all" || test_name == "aborts") covered &= model.parks_seen > 20;
     if (test_name == "all" || test_name == "wir") covered &= model.wrapper_checks >= 5;
+    if (test_name == "all" || test_name == "folds") covered &= fold_waits > 600;
 
     $display("tb_sgi_port: %0d jobs, %0d cycles, %0d beats, %0d windows, %0d timeouts", jobs_run,
              model.cycles_checked, model.beats_checked, model.windows_checked, model.timeouts_seen);
