@@ -61,7 +61,7 @@ Instruction                     Step pushed                Sequencer busy
 =============================== ========================== ======================
 PORT, SELECT, MASK              none                       d
 CAPTURE, UPDATE, IDLE, END      d                          d
-PATTERN                         d (BOUNDARY)               d
+PATTERN                         d (BOUNDARY), or folded    d
 ATSPEED, LOC                    d                          d
 ATSPEED, LOS                    d, record in d + 2         d, d + 1
 MISR                            TAPS in d, SEED in d + 1   d, d + 1
@@ -98,8 +98,8 @@ CHECK (one cycle each) and MISR (two cycles) take decode time without adding
 run time. The port engine never waits for a step as long as, in every run of
 consecutive instructions, these extra cycles are covered by the spare run
 time of the steps of that run and of the up to eight steps queued before it.
-Note that a PATTERN step runs in zero cycles when its start rule already
-holds.
+Note that a run of PATTERN instructions runs in zero cycles when their start
+rules already hold, because the run is folded into the step behind it.
 
 The decoder stops when a queue it needs is full: the step queue for a step,
 the operation queue for MISR and CHECK, the start queue for PATTERN, and the
@@ -118,8 +118,25 @@ pattern starts    8     P + L_p and P + START_LEVEL of one PATTERN
 ================= ===== =====================================================
 
 Every step carries the port set-up and the pattern index that were current
-when it was decoded. A STEP_BOUNDARY carries the index of the pattern that it
-starts. Unused fields of a step are zero.
+when it was decoded, and in ``bounds`` the number of PATTERN instructions
+decoded directly in front of it. A STEP_BOUNDARY entry carries the set-up
+and index of the last PATTERN of its run. Unused fields of a step are zero.
+
+Boundary folding
+----------------
+
+The decoder pushes one STEP_BOUNDARY for each PATTERN, and the step queue
+folds runs of them. A boundary pushed while two or more entries are queued
+is held back in a run count. The next step that is not a STEP_BOUNDARY takes
+the count in its ``bounds`` field and clears it. If fewer than two entries
+are queued, the boundary goes into the queue as a STEP_BOUNDARY entry with
+``bounds`` set to the held count plus one. A run held back from earlier is
+pushed the same way in the first cycle in which fewer than two entries are
+queued and nothing else is pushed, and a run that reaches 255 is pushed as
+an entry of its own. The queue is therefore never empty while a boundary is
+held back, and every entry reaches the head no later than it would with one
+entry per boundary, so the port engine never takes a boundary wait for an
+underrun.
 
 A record of a SHIFT has stim set to the streamed stimulus or to the fill
 value, expect_bits to the streamed expected data (zero with EXP = 0), and
@@ -153,7 +170,7 @@ The rule C − P ≥ min(L_p, START_LEVEL, N − P) is then the same as
 three compares against the committed line count C (``committed_i``) with no
 subtraction. The head of the start queue is compared every cycle. When the
 rule holds it is popped and ``pattern_release_o`` is high in the next cycle,
-so a release comes at least two cycles after its STEP_BOUNDARY was pushed.
+so a release comes at least two cycles after its PATTERN was decoded.
 There is at most one release per cycle, in program order. START_LEVEL and N
 are taken at ``job_start_i``.
 
@@ -161,13 +178,15 @@ Ready
 =====
 
 ``ready_o`` rises when the first step that is not a STEP_BOUNDARY has been
-pushed, every STEP_BOUNDARY pushed before it has been released, and the
-records of that step are queued: min(N, 2) for a SHIFT, one for an LOS
-at-speed capture. A STEP_END or STEP_ERROR counts as such a first step. A
-step queue full of released STEP_BOUNDARY entries also raises ``ready_o``, so
-that a program that begins with more than eight PATTERN instructions cannot
-hold the channel in PREP. ``ready_o`` then stays high until the next
-``job_start_i`` or ``flush_i``.
+pushed, every PATTERN decoded before it has been released, and the records
+of that step are queued: min(N, 2) for a SHIFT, one for an LOS at-speed
+capture. A STEP_END or STEP_ERROR counts as such a first step. Leading
+PATTERN instructions are queued as entries of their own until two entries
+wait, and the rest are folded into the first step. A step queue full of
+released STEP_BOUNDARY entries also raises ``ready_o``, so that a program
+that begins with more PATTERN instructions than the queue holds (1,533 or
+more when nothing is popped) cannot hold the channel in PREP. ``ready_o``
+then stays high until the next ``job_start_i`` or ``flush_i``.
 
 Errors
 ======

@@ -16,11 +16,12 @@ Structure
 The engine has three stages.
 
 * The intake holds one step ahead of the running one, and one shift record
-  ahead of the running period. A boundary step is popped as soon as it
-  reaches the queue head and counted against the next real step, so a
-  boundary with a release credit takes no cycle. Boundaries are popped from
-  ``job_start_i`` on, before the run starts, and nothing else is popped
-  while ``run_i`` is low.
+  ahead of the running period. Every queue entry carries the number of
+  pattern boundaries in front of it (``bounds``). A boundary entry is popped
+  as soon as it reaches the queue head and its count is added to the next
+  real step, so boundaries with release credits take no cycle. Boundaries
+  are popped from ``job_start_i`` on, before the run starts, and nothing
+  else is popped while ``run_i`` is low.
 * The sequencer runs one cycle ahead of the outputs. It keeps the step kind,
   the WRCK phase ``k`` within the period, the periods or cycles left, the
   period index and the step's port set-up. In the cycle that describes the
@@ -125,19 +126,35 @@ from the step and ``position`` is the period index within the SHIFT.
 Boundaries
 ----------
 
-A boundary consumes one release credit. The engine selects a step two
-cycles before it begins and counts a release pulse from the cycle after it
+Each boundary consumes one release credit. A real step with ``bounds`` = *n*
+needs the credits of its own *n* boundaries and of every boundary entry
+popped since the last real step. The engine selects a step two cycles
+before it begins and counts a release pulse from the cycle after it
 arrives, so a release in cycle *r* lets a step begin in cycle *r* + 3 or
-later. Without the credit the engine waits as in IDLE, and
+later. Without the credits the engine waits as in IDLE, and
 ``bwait_count_o`` counts each cycle of the wait.
 
-The engine pops one queue entry per cycle. Two boundaries with no step
-between them can therefore cost a wait cycle when they are reached right
-behind one-cycle steps, and that cycle is counted as a boundary wait. At
-job start they cost nothing, because boundaries are popped before the run
-starts. When the step after a credited boundary is not yet in the queue
-the engine also waits there, since a boundary is the one place where the
-schedule may move.
+The interpreter folds a run of PATTERN instructions into the step behind
+it, so the engine takes a whole run with the step, in the same cycle, and
+a run of credited boundaries takes no cycle whatever its length. A run
+reaches the engine as a boundary entry of its own only when fewer than
+two entries are queued ahead of it, or when it holds more than 255
+boundaries. Such an entry is popped at once, like a step that takes no
+time, and at job start it costs nothing, because boundaries are popped
+before the run starts.
+
+The count of boundaries popped ahead of the next real step holds at most
+255. While no step is held and the head is not a real step, the engine pays
+that count from its credits as soon as they cover it, so a longer run of
+boundary entries never stalls the queue. The credit counter has room for
+every boundary that can be decoded and not yet passed (at most 3,060).
+
+When the step after a boundary entry is not yet in the queue the engine
+waits there, since a boundary is the one place where the schedule may
+move. A real step that is late with its boundaries folded in, and no
+boundary entry popped ahead of it, is an underrun. The interpreter never
+produces that case, because it only holds a run back while two entries are
+queued ahead of it.
 
 Underrun
 --------
@@ -207,6 +224,10 @@ Set            Content
 ``widths``     every width from 1 to MAX_PORT_W
 ``wir``        WIR loads of 3 to 31 bits, then data shifts and updates
 ``boundaries`` credited, late and missing releases, late steps after a boundary
+``folds``      runs of 2 to 255 boundaries folded into a step or queued as one
+               entry right behind one-cycle steps, the third of a folded run
+               released late, runs longer than the pending count, and late
+               steps behind a boundary entry and behind a folded run
 ``underrun``   missing steps and records, one cycle either side of the due cycle
 ``aborts``     a host abort at every cycle of a job, and isolation loss
 ``occ``        acknowledge delays and hold times around the window edge, an
@@ -220,11 +241,17 @@ assembles each program itself, feeds its lines at a random rate and commits
 them either all at once or line by line, and expands the program into the
 steps, records and response operations that the program format defines.
 Against that expansion it checks every step, record and operation taken
-from the interpreter, that each pattern is released only once its start
-rule holds, the program counter at the end, and every wrapper output in
-every cycle through the same cycle model. Its sets are ``widths`` (every
-width, with records straddling words and lines), ``errors`` (every illegal
-form, and the program cut at every word) and ``random``.
+from the interpreter, with folded boundaries expanded again, that each
+pattern is released only once its start rule holds, the program counter at
+the end, and every wrapper output in every cycle through the same cycle
+model. Its sets are ``widths`` (every width, with records straddling words
+and lines), ``errors`` (every illegal form, and the program cut at every
+word), ``folds`` and ``random``. The ``folds`` set runs 2, 3, 8 and 12
+PATTERN instructions in a row, right behind IDLE 1, CAPTURE at divide 2 or
+a one-cycle SHIFT at divide 2, and at job start, and checks that the
+schedule and BWAIT_COUNT show no wait. It also holds a line back so that
+the third boundary of a run of five is released late, and checks that the
+run waits for it.
 
 Run each testbench with its file list in ``dv/unit/chan`` (``port.f``,
 ``chanpath.f``, and ``port_small.f`` or ``chanpath_small.f`` for the small
