@@ -274,6 +274,10 @@ module tb_sgi_chanpath;
     add_port(prog, width, 1'b1);
     if ($urandom_range(1)) prog.misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
     for (int p = 0; p < patterns; p++) begin
+      // Now and then a run of empty patterns in front
+      if ($urandom_range(3) == 0) begin
+        for (int e = $urandom_range(3, 1); e > 0; e--) prog.pattern_mark(100 * index + 50 + e);
+      end
       prog.pattern_mark(100 * index + p + 1);
       body = $urandom_range(6, 1);
       for (int i = 0; i < body; i++) begin
