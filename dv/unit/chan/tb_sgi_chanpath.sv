@@ -166,6 +166,7 @@ module tb_sgi_chanpath;
   int unsigned pc_checks;
   int unsigned surplus_recs;
   int unsigned folds_seen;
+  int unsigned largest_fold;
   int unsigned fold_errors;
   bit          widths_run       [PORT_W+1];
 
@@ -210,6 +211,7 @@ module tb_sgi_chanpath;
         stream_fail($sformatf("%s: entry %0d is a boundary with no count", name, i));
       end
       if (popped[i].bounds > BOUND_W'(1)) folds_seen++;
+      if (int'(popped[i].bounds) > largest_fold) largest_fold = int'(popped[i].bounds);
       mark         = '0;
       mark.kind    = STEP_BOUNDARY;
       mark.pattern = popped[i].pattern;
@@ -699,6 +701,24 @@ module tb_sgi_chanpath;
       end
     end
 
+    // A run longer than one entry holds, behind a long step
+    prog = new(4, START_LEVEL_MAX);
+    prog.port(1'b1, MAX_PORT_W, 2);
+    prog.pattern_mark(1);
+    prog.idle(700);
+    prog.capture();
+    add_shift(prog, 1, 1'b1);
+    prog.idle(1);
+    prog.idle(1);
+    for (int p = 0; p < 300; p++) prog.pattern_mark(1000 + p);
+    add_shift(prog, 2, 1'b1);
+    prog.idle(1);
+    prog.finish();
+    prog.seal(prog.words.size());
+    waits_before = model.waits_seen;
+    run_program(prog, 1'b0, "run of 300");
+    expect_no_wait(waits_before, "run of 300");
+
     // Runs before the first step of the job
     foreach (runs[r]) begin
       prog = new(4 * ((r + 1) % 4), START_LEVEL_MAX);
@@ -771,6 +791,7 @@ module tb_sgi_chanpath;
     pc_checks        = 0;
     surplus_recs     = 0;
     folds_seen       = 0;
+    largest_fold     = 0;
     fold_errors      = 0;
     hold_lines       = -1;
     hold_until       = -1;
@@ -830,7 +851,9 @@ module tb_sgi_chanpath;
           && unaligned_starts > 10 && model.waits_seen > 0;
     end
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
-    if (test_name == "all" || test_name == "folds") covered &= folds_seen > 10 && model.waits_seen > 0;
+    if (test_name == "all" || test_name == "folds") begin
+      covered &= folds_seen > 10 && largest_fold == (1 << BOUND_W) - 1 && model.waits_seen > 0;
+    end
 
     $display(
         "tb_sgi_chanpath: %0d programs, %0d cycles, %0d beats, %0d steps, %0d records, %0d ops",
@@ -841,7 +864,8 @@ module tb_sgi_chanpath;
         releases_checked, model.ends_seen, model.errors_seen, model.underruns_seen,
         model.waits_seen, pc_checks);
     $display("tb_sgi_chanpath: %0d jobs popped a record past a program error", surplus_recs);
-    $display("tb_sgi_chanpath: %0d entries with folded boundaries", folds_seen);
+    $display("tb_sgi_chanpath: %0d entries with folded boundaries, up to %0d in one", folds_seen,
+             largest_fold);
     if (!covered) $error("too little seen for a verdict");
     if (model.errors == 0 && stream_errors == 0 && fold_errors == 0 && covered) begin
       $display("TEST PASSED");
