@@ -119,9 +119,15 @@ advance in the previous cycle, TIMED_EN, catch-up step: advance and count it
 periodic, reached
 ======================================== ==================================================
 
-An advance adds PERIOD to START_TIME (a 32-bit add with the high half
-carry-selected). Counted occurrences go to the channel's 32-bit missed
-counter.
+An advance adds PERIOD to START_TIME. The live and the written start time
+each have their own adder, fed straight from flops, and the write select
+comes after the adders. No sum can be prepared a cycle early, because an
+advance can fall in the cycle of the ``start_time_write_i`` pulse (a catch-up
+step that runs across the write, or a miss right after a timed entry in the
+cycle of the write) or in the first cycle of a new PERIOD. The adders are
+parallel-prefix trees, because synthesis maps a plain add to a ripple chain,
+which does not meet the clock here. Counted occurrences go to the channel's
+32-bit missed counter.
 
 Output timing
 =============

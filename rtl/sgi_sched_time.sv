@@ -42,6 +42,25 @@ module sgi_sched_time
     output logic [COUNT_W-1:0] missed_count_o
 );
 
+  // Sum of two words and a carry in, with the carries from a parallel-prefix
+  // tree. Synthesis maps a plain add to a ripple chain, which is too slow for
+  // the advance.
+  function automatic logic [TIMER_W:0] prefix_add(logic [TIMER_W-1:0] a, logic [TIMER_W-1:0] b,
+                                                  logic carry_in);
+    logic [TIMER_W-1:0] carry_out;
+    logic [TIMER_W-1:0] propagate;
+    carry_out    = a & b;
+    propagate    = a ^ b;
+    carry_out[0] = carry_out[0] | (propagate[0] & carry_in);
+    for (int span = 1; span < TIMER_W; span = 2 * span) begin
+      for (int i = TIMER_W - 1; i >= span; i--) begin
+        carry_out[i] = carry_out[i] | (propagate[i] & carry_out[i-span]);
+        propagate[i] = propagate[i] & propagate[i-span];
+      end
+    end
+    return {carry_out[TIMER_W-1], (a ^ b) ^ {carry_out[TIMER_W-2:0], carry_in}};
+  endfunction
+
   logic [TIMER_W-1:0] start_time_q;
   logic [TIMER_W-1:0] start_time;
   logic [TIMER_W-1:0] start_time_next;
@@ -65,8 +84,8 @@ module sgi_sched_time
   logic               skip;
   logic               busy;
   logic               advance;
-  logic [       32:0] advance_low;
-  logic [       31:0] start_hi_inc;
+  logic [TIMER_W-1:0] own_sum;
+  logic [TIMER_W-1:0] written_sum;
 
   // Take a fresh START_TIME in the cycle after its write
   assign start_time = start_time_write_i ? start_time_i : start_time_q;
@@ -110,14 +129,24 @@ module sgi_sched_time
   assign busy_missed_o = busy;
   assign timed_clear_o = (entry_o || busy) && !periodic;
 
-  // Advance by one PERIOD, high half carry-selected
+  // Advance by one PERIOD
+  // Each candidate gets its own adder fed straight from flops, and the write
+  // select follows the adders. An advance can fall in the very cycle that
+  // brings a new START_TIME or PERIOD, so no sum can be made a cycle early.
   assign advance = (own_end && periodic) || skip || (busy && periodic);
-  assign advance_low = {1'b0, start_time[31:0]} + {1'b0, period_i};
-  assign start_hi_inc = start_time[63:32] + 32'd1;
+  assign own_sum = TIMER_W'(prefix_add(start_time_q, TIMER_W'(period_i), 1'b0));
+  assign written_sum = TIMER_W'(prefix_add(start_time_i, TIMER_W'(period_i), 1'b0));
 
-  assign start_time_next = advance ?
-                           {(advance_low[32] ? start_hi_inc : start_time[63:32]), advance_low[31:0]} :
-                           start_time;
+  always_comb begin
+    unique case ({
+      advance, start_time_write_i
+    })
+      2'b11:   start_time_next = written_sum;
+      2'b10:   start_time_next = own_sum;
+      2'b01:   start_time_next = start_time_i;
+      default: start_time_next = start_time_q;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,6 +187,8 @@ module sgi_sched_time
   `SGI_ASSERT(not_both_a, !(dispatch_o && missed_o))
   `SGI_ASSERT(armed_time_stable_a,
               owned_q && (iso_state_i == CH_ARMED) |-> !start_time_write_i && $stable(start_time_q))
+  `SGI_ASSERT(advance_sum_a, advance |=> start_time_q == $past(start_time) + TIMER_W'($past
+                             (period_i)))
   `SGI_ASSERT(
       hit_exact_a,
       owned_q && (iso_state_i == CH_ARMED) |-> hit_q == ({timer_hi_i, timer_lo_i} == start_time))
