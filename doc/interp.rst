@@ -223,7 +223,13 @@ It checks:
 Directed jobs cover the worked example of the interface specification, every
 width from 1 to MAX_PORT_W with every field mix and mask mode, every kind of
 illegal instruction, one program cut after each of its words, a program that
-begins with eleven PATTERN instructions, rates, and a slow compare side. The
+begins with eleven PATTERN instructions, rates, and a slow compare side.
+Further directed jobs end PROG_LEN inside the extension words of every
+multi-word instruction (at every base offset), at every word of the data of a
+SHIFT and just after it, for three field mixes, and exactly at END or one word
+short of it, with END at every word of a line. For these jobs the testbench
+also checks the model's last step and final PC against the word that the
+program format names. The
 random jobs start at every word offset of a line, end at every word offset,
 and contain records that straddle words and lines. The run fails if any of
 these corner cases was not met.

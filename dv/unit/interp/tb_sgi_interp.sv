@@ -721,6 +721,7 @@ module tb_sgi_interp;
   int                               flushes;
   int                               resets;
   int                               slow_ready_checks;
+  int                               edge_jobs;
 
   function automatic void fail(string text);
     errors++;
@@ -1233,6 +1234,128 @@ module tb_sgi_interp;
     end
   endtask
 
+  // Check how the model ended a job against the word the program format names
+  function automatic void expect_end(string name, step_kind_e kind, int pc_word);
+    step_t last;
+    if (model.steps.size() == 0) begin
+      fail($sformatf("%s: the model gave no step", name));
+      return;
+    end
+    last = model.steps[model.steps.size()-1];
+    if ((last.kind != kind) || ((kind == STEP_ERROR) && (last.error != CAUSE_LENGTH_ERROR))) begin
+      fail($sformatf("%s: the model ended with %s", name, step_text(last)));
+    end
+    if (model.pc_final != 4 * pc_word) begin
+      fail($sformatf(
+           "%s: the model ended at byte %0d, expected %0d", name, model.pc_final, 4 * pc_word));
+    end
+    edge_jobs++;
+  endfunction
+
+  // PROG_LEN inside extension words, inside SHIFT data and exactly at END
+  task automatic length_edges();
+    int lanes;
+    int runs;
+    lanes = (MAX_PORT_W < 7) ? MAX_PORT_W : 7;
+    runs  = edge_jobs;
+    $display("directed: PROG_LEN inside extension words, inside SHIFT data and at END");
+
+    // Cut inside the extension words of each multi-word instruction
+    for (int kind = 0; kind < 8; kind++) begin
+      sgi_prog_builder prog;
+      int              at;
+      int              size;
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, lanes, 3);
+      prog.capture();
+      at = prog.words.size();
+      case (kind)
+        0: prog.static_mask($urandom());
+        1: prog.shift(5, 1'b0, 0, 1'b1, 0, 1'b1);
+        2: prog.shift(5, 1'b1, $urandom(), 1'b0, 0, 1'b0);
+        3: prog.atspeed(2, 1'b0, 3, 10, 0);
+        4: prog.atspeed(1, 1'b1, 2, 8, $urandom());
+        5: prog.pattern(3);
+        6: prog.misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
+        default: prog.check({$urandom(), $urandom()});
+      endcase
+      size = (kind == 6) ? 5 : ((kind == 2) || (kind == 4) || (kind == 7)) ? 3 : 2;
+      prog.update();
+      prog.finish();
+      for (int cut = 1; cut < size; cut++) begin
+        for (int base_word = 0; base_word < 4; base_word++) begin
+          prog.set_line_counts(base_word, 0);
+          random_traffic();
+          run_job(prog, base_word, at + cut, 24);
+          expect_end($sformatf("kind %0d cut %0d into the instruction", kind, cut), STEP_ERROR, at);
+        end
+      end
+    end
+
+    // Cut at each word of the data of a SHIFT, and just after it
+    for (int mix = 0; mix < 3; mix++) begin
+      sgi_prog_builder prog;
+      int              at;
+      int              first;
+      int              after;
+      prog = new(MAX_PORT_W);
+      case (mix)
+        0: begin
+          prog.port(1'b0, 1, 2);
+          at = prog.words.size();
+          prog.shift(70, 1'b0, 0, 1'b0, 0, 1'b1);
+        end
+        1: begin
+          prog.port(1'b1, lanes, 2);
+          at = prog.words.size();
+          prog.shift(9, 1'b0, 0, 1'b1, 2, 1'b1);
+        end
+        default: begin
+          prog.port(1'b1, MAX_PORT_W, 2);
+          prog.static_mask(32'h0F0F_0F0F);
+          at = prog.words.size();
+          prog.shift(5, 1'b1, $urandom(), 1'b1, 2, 1'b0);
+        end
+      endcase
+      first = at + ((mix == 2) ? 3 : 2);
+      after = prog.words.size();
+      prog.capture();
+      prog.finish();
+      for (int cut = first; cut < after; cut++) begin
+        random_traffic();
+        run_job(prog, cut % 4, cut, 24);
+        expect_end($sformatf("mix %0d cut %0d words into the data", mix, cut - first), STEP_ERROR,
+                   at);
+      end
+      random_traffic();
+      run_job(prog, after % 4, after, 24);
+      expect_end($sformatf("mix %0d cut after the data", mix), STEP_ERROR, after);
+    end
+
+    // End exactly at END, at every word of a line, and one word short of it
+    for (int lead = 0; lead < 4; lead++) begin
+      for (int base_word = 0; base_word < 4; base_word++) begin
+        sgi_prog_builder prog;
+        prog = new(MAX_PORT_W);
+        prog.port(1'b1, lanes, 2);
+        prog.shift(3 + lead, 1'b0, 0, 1'b1, 0, 1'b1);
+        repeat (lead) prog.capture();
+        prog.finish();
+        prog.idle(7);
+        random_traffic();
+        run_job(prog, base_word, prog.end_at + 1, 24);
+        expect_end($sformatf("END at word %0d of a line", (base_word + prog.end_at) % 4), STEP_END,
+                   prog.end_at);
+        random_traffic();
+        run_job(prog, base_word, prog.end_at, 24);
+        expect_end($sformatf(
+                   "PROG_LEN one word short of END at word %0d", (base_word + prog.end_at) % 4),
+                   STEP_ERROR, prog.end_at);
+      end
+    end
+    $display("  %0d jobs", edge_jobs - runs);
+  endtask
+
   // More leading boundaries than the step queue holds
   task automatic leading_boundaries();
     sgi_prog_builder prog;
@@ -1419,6 +1542,7 @@ module tb_sgi_interp;
     width_sweep();
     illegal_sweep();
     length_sweep();
+    length_edges();
     leading_boundaries();
     rate_checks();
     op_pressure();
