@@ -39,7 +39,12 @@ cycle the sequencer does one of three things:
 * issues one shift record of B bits at any bit offset.
 
 The cursor then moves by the words or bits used. When it passes the end of
-the first line, that line leaves the buffer. The buffer takes a new line
+the first line, that line leaves the buffer. The count of program words left
+falls by the words used in the same cycle. For a record this count is taken
+from the record's bit offset within its word and its size, rounded up on the
+last record of a SHIFT, so it does not wait for the new cursor. The
+subtraction works on the low three bits and selects the upper bits from a
+decrement made in parallel. The buffer takes a new line
 whenever it holds fewer than three, so a sustained 96-bit record per cycle
 (0.75 line per cycle) never waits for the buffer.
 
@@ -229,10 +234,9 @@ multi-word instruction (at every base offset), at every word of the data of a
 SHIFT and just after it, for three field mixes, and exactly at END or one word
 short of it, with END at every word of a line. For these jobs the testbench
 also checks the model's last step and final PC against the word that the
-program format names. The
-random jobs start at every word offset of a line, end at every word offset,
-and contain records that straddle words and lines. The run fails if any of
-these corner cases was not met.
+program format names. The random jobs start at every word offset of a line,
+end at every word offset, and contain records that straddle words and lines.
+The run fails if any of these corner cases was not met.
 
 ========================================= ==============
 Rate, every queue drained at once         Measured

@@ -48,6 +48,7 @@ module sgi_interp
   localparam int unsigned BIT_SEL_W = $clog2(WORD_W);
   localparam int unsigned CURSOR_W = WORD_SEL_W + BIT_SEL_W;
   localparam int unsigned SUM_W = CURSOR_W + 1;
+  localparam int unsigned USED_W = 3;
   localparam int unsigned PAIR_W = 2 * AXI_DATA_W;
   localparam int unsigned BUF_LINES = 3;
   localparam int unsigned BUF_COUNT_W = $clog2(BUF_LINES + 1);
@@ -116,6 +117,17 @@ module sgi_interp
     SEQ_STOP   = 3'd4
   } seq_e;
 
+  // Words left after taking up to seven, with the upper bits borrow-selected
+  function automatic logic [PROG_WORDS_W-1:0] take_words(logic [PROG_WORDS_W-1:0] left,
+                                                         logic [USED_W-1:0] words);
+    logic [USED_W:0] low;
+    low = {1'b0, left[USED_W-1:0]} - {1'b0, words};
+    return {
+      (low[USED_W] ? left[PROG_WORDS_W-1:USED_W] - 1'b1 : left[PROG_WORDS_W-1:USED_W]),
+      low[USED_W-1:0]
+    };
+  endfunction
+
   // Job set-up
   logic         [ PROG_WORDS_W-1:0]                 prog_words_q;
   logic         [ PROG_LINES_W-1:0]                 num_lines_q;
@@ -142,6 +154,7 @@ module sgi_interp
   logic         [ PROG_WORDS_W-1:0]                 left_q;
   logic         [   WORD_SEL_W-1:0]                 word_sel;
   logic         [        SUM_W-1:0]                 advance_sum;
+  logic         [       USED_W-1:0]                 used_words;
   logic                                             advance;
   logic         [INSTR_WORDS_W-1:0]                 advance_words;
 
@@ -204,6 +217,8 @@ module sgi_interp
   logic         [   REC_BITS_W-1:0]                 rec_mask_offset_q;
   logic         [        SUM_W-1:0]                 rec_sum;
   logic         [        SUM_W-1:0]                 rec_sum_up;
+  logic         [        SUM_W-1:0]                 rec_end_bit;
+  logic         [       USED_W-1:0]                 rec_words;
   logic                                             rec_last;
   logic                                             rec_have;
   logic                                             rec_fire;
@@ -453,6 +468,13 @@ module sgi_interp
   assign rec_last = (rec_left_q == SHIFT_COUNT_W'(1));
   assign rec_sum_up = (rec_last && (rec_sum[BIT_SEL_W-1:0] != '0))
                       ? {rec_sum[SUM_W-1:BIT_SEL_W] + 1'b1, BIT_SEL_W'(0)} : rec_sum;
+
+  // Count the words a record uses from its bit offset in the word, which
+  // needs no cursor sum, and round the last record of a SHIFT up
+  assign rec_end_bit = SUM_W'(cursor_q[BIT_SEL_W-1:0]) + SUM_W'(rec_bits_q)
+                       + (rec_last ? SUM_W'(WORD_W - 1) : '0);
+  assign rec_words = USED_W'(rec_end_bit >> BIT_SEL_W);
+
   assign rec_have   = ((rec_bits_q == '0) || have_first)
                       && ((rec_sum <= SUM_W'(AXI_DATA_W)) || have_second);
   assign rec_fire = (seq_q == SEQ_RECORD) && !out_busy && rec_credit && rec_have;
@@ -466,6 +488,8 @@ module sgi_interp
       advance_words = INSTR_WORDS_W'(2);
     end
   end
+
+  assign used_words = rec_fire ? rec_words : USED_W'(advance_words);
 
   assign advance = decode_fire || seed_fire || rec_fire;
   assign advance_sum = rec_fire ? rec_sum_up : SUM_W'(cursor_q) + SUM_W'({advance_words, BIT_SEL_W'(0)});
@@ -528,7 +552,7 @@ module sgi_interp
       end else if (advance) begin
         cursor_q     <= advance_sum[CURSOR_W-1:0];
         line_index_q <= line_index_q + PROG_LINES_W'(line_pop);
-        left_q       <= left_q - PROG_WORDS_W'(advance_sum[SUM_W-1:BIT_SEL_W] - {1'b0, word_sel});
+        left_q       <= take_words(left_q, used_words);
       end
     end
   end
@@ -617,7 +641,7 @@ module sgi_interp
       shift_count_q    <= count_word.count;
       shift_rsp_q      <= shift_arg.respond;
       shift_streams_q  <= streams;
-      shift_left_q     <= left_q - PROG_WORDS_W'(instr_words);
+      shift_left_q     <= take_words(left_q, USED_W'(instr_words));
     end
   end
 
@@ -777,6 +801,8 @@ module sgi_interp
   `SGI_ASSERT(one_step_source_a, $onehot0({shift_push, error_push, decode_fire && instr_step}))
   `SGI_ASSERT(pop_has_line_a, line_pop |-> have_first)
   `SGI_ASSERT(buffer_range_a, 32'(buf_count_q) <= BUF_LINES)
+  `SGI_ASSERT(used_words_a,
+              advance |-> 32'(used_words) == 32'(advance_sum >> BIT_SEL_W) - 32'(word_sel))
   `SGI_ASSERT(record_count_a, (seq_q == SEQ_RECORD) |-> (rec_left_q != '0))
   `SGI_ASSERT(fast_is_exact_a,
               check_valid_q[CHECK_STAGES-1] && check_fast_q[CHECK_STAGES-1] |=> fits_q)
