@@ -74,6 +74,8 @@ module sgi_sched_time
   logic               hi_ge_dec;
   logic               lo_ge;
   logic [       31:0] start_lo_inv;
+  logic [       31:0] lead_sum_bits;
+  logic [       31:0] lead_carry_bits;
   logic [        1:0] lead_carry;
   logic               reached;
   logic               lead_reached;
@@ -100,8 +102,15 @@ module sgi_sched_time
   // The low sum is timer_lo + PREP_LEAD - start_lo + 2^32, so its bits 33:32
   // (0 to 2) are the carry into the high half plus one. The high half then
   // needs timer_hi >= start_hi + 1 - carry, taken from three parallel compares.
+  // The three terms are reduced to two in carry-save form first, so the one
+  // add left is a prefix tree.
   assign start_lo_inv = ~start_time[31:0];
-  assign lead_carry = 2'((34'(timer_lo_i) + 34'(prep_lead_i) + 34'(start_lo_inv) + 34'd1) >> 32);
+  assign lead_sum_bits = timer_lo_i ^ prep_lead_i ^ start_lo_inv;
+  assign lead_carry_bits = (timer_lo_i & prep_lead_i) | (timer_lo_i & start_lo_inv)
+                           | (prep_lead_i & start_lo_inv);
+  assign lead_carry = 2'(prefix_add(
+      TIMER_W'(lead_sum_bits), TIMER_W'({lead_carry_bits, 1'b0}), 1'b1
+  ) >> 32);
   assign hi_ge_dec = timer_hi_inc_i >= {1'b0, start_time[63:32]};
 
   always_comb begin
@@ -187,6 +196,9 @@ module sgi_sched_time
   `SGI_ASSERT(not_both_a, !(dispatch_o && missed_o))
   `SGI_ASSERT(armed_time_stable_a,
               owned_q && (iso_state_i == CH_ARMED) |-> !start_time_write_i && $stable(start_time_q))
+  `SGI_ASSERT(
+      lead_carry_a,
+      lead_carry == 2'((34'(timer_lo_i) + 34'(prep_lead_i) + 34'(start_lo_inv) + 34'd1) >> 32))
   `SGI_ASSERT(advance_sum_a, advance |=> start_time_q == $past(start_time) + TIMER_W'($past
                              (period_i)))
   `SGI_ASSERT(
