@@ -78,6 +78,20 @@ module sgi_faillog
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
+  // Add 0 to 3 to a count. The carry out of the low two bits flips the upper
+  // bits through a mask made from the count alone, because the addend comes
+  // late from the drop decision and a plain add would ripple behind it.
+  function automatic logic [COUNT_W-1:0] count_up(logic [COUNT_W-1:0] count, logic [1:0] add);
+    logic [        2:0] low;
+    logic [COUNT_W-3:0] ones_below;
+    low           = {1'b0, count[1:0]} + {1'b0, add};
+    ones_below[0] = 1'b1;
+    for (int i = 1; i < COUNT_W - 2; i++) begin
+      ones_below[i] = ones_below[i-1] & count[i+1];
+    end
+    return {count[COUNT_W-1:2] ^ (ones_below & {(COUNT_W - 2) {low[2]}}), low[1:0]};
+  endfunction
+
   // Configuration
   logic                                       log_en;
   logic                                       log_en_q;
@@ -299,7 +313,7 @@ module sgi_faillog
           staged_count_q[c] <= staged_count_q[c] + CAP_W'(stage[c]);
           truncated_q[c]    <= truncated_q[c] || (overflow_add[c] != '0);
           error_drop_q[c]   <= error_drop_q[c] || error_loss[c];
-          overflow_q[c]     <= overflow_q[c] + overflow_add[c];
+          overflow_q[c]     <= count_up(overflow_q[c], overflow_add[c][1:0]);
         end
       end
     end
@@ -578,6 +592,8 @@ module sgi_faillog
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel_checks
     `SGI_ASSERT(prefix_a, stage[c] |-> !truncated_q[c] && !drop_staged[c] && !drop_walk[c])
     `SGI_ASSERT(drop_marks_a, (overflow_add[c] != '0) && !job_start_i[c] |=> truncated_q[c])
+    `SGI_ASSERT(overflow_count_a,
+                !job_start_i[c] |=> overflow_q[c] == $past(overflow_q[c] + overflow_add[c]))
     `SGI_ASSERT(start_quiet_a, job_start_i[c] |-> !rec_valid_i[c] && !staged_q[c])
     `SGI_ASSERT(pending_known_a, !$isunknown(log_status_o[c].pending))
   end
