@@ -100,29 +100,50 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       496,681                  ``synth``
-Cell area                                   81,409 um2, 48% in       ``synth``
+Cells                                       506,801                  ``synth``
+Cell area                                   82,423 um2, 47% in       ``synth``
                                             registers
 Flip-flops                                  125,006                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +19.6 ps                 ``synth``
-Worst setup slack, path report              -206.0 ps (missed)       ``synth``
+Worst setup slack, synthesis estimate       +43.9 ps                 ``synth``
+Worst setup slack, path report              +111.3 ps                ``synth``
 =========================================== ======================== =========
 
-The path report estimates wires from the area and is the stricter of the
-two. Its 40 worst endpoints all have a negative slack, in two groups:
+The path report estimates wires from the area. Its worst endpoints, and the
+worst paths of the estimate, are these:
 
-* A channel's start time in the scheduler (``start_time_q``), worst
-  -206.0 ps. The path starts at the START_TIME write strobe
-  (``start_time_write_q``), selects the written value, adds PERIOD in a
-  32-bit carry chain and selects the high half by that carry.
-* The interpreter's count of program words left (``left_q``), from the
-  read cursor (``cursor_q``), through the cursor advance, the word count
-  that it consumes and the subtraction from ``left_q``, three carry chains
-  in a row.
+=========== ================================ ================================== ========= =========
+Report      Start                            End                                Slack     Target
+=========== ================================ ================================== ========= =========
+Estimate    ``u_faillog.error_q``            ``u_faillog.ring_used_q[31]``      +43.9 ps  ``synth``
+Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +61.5 ps  ``synth``
+Path report ``u_faillog.error_q``            ``u_faillog.ring_used_q[31]``      +111.3 ps ``synth``
+Path report ``u_interp.cfg_q[11]`` of        ``u_interp.product_q[29]`` of the  +161.5 ps ``synth``
+            channel 10                       same channel
+Path report ``u_regs.g_chan[4].u_chan``      ``u_sched.g_time[4].u_time``       +173.1 ps ``synth``
+            ``.period_q[0]``                 ``.start_time_q[62]``
+=========== ================================ ================================== ========= =========
 
-These paths must be shortened in the RTL, because the clock is not
-relaxed.
+The fail log's ring count subtracts LOG_RPTR behind the reservation of the
+cycle, which follows the write-error flag. The interpreter path is the
+multiply of the SHIFT length check, and the scheduler path is the advance of
+a start time.
+
+Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
+bits at WC. Adds that follow a late select are therefore restructured in the
+RTL:
+
+* A channel's start time in the scheduler adds PERIOD in two
+  parallel-prefix adders, one for the live and one for the written start
+  time, both fed from flops, and the START_TIME write select follows them.
+  The lead compare reduces its three terms in carry-save form and adds them
+  in one prefix tree.
+* The interpreter's count of program words left takes the words that an
+  advance uses from the record's bit offset within its word, not from the
+  new cursor, and subtracts them from the low three bits only.
+* The fail log adds the overflow of a cycle to the low two bits of each
+  overflow count, and the carry flips the upper bits through a mask made
+  from the count.
 
 Layout build
 ------------
