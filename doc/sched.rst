@@ -221,3 +221,9 @@ Test                 What it checks
 ``regs_small``       cycle, with random channel-side events and resets with a transfer
                      held across them.
 ==================== ======================================================================
+
+The testbench ``tb_sgi_sched_period.sv`` (file list ``sched_period.f``) runs the
+same bench and model with two more host actions on idle channels: PERIOD is
+written alone, most often while a catch-up runs, and START_TIME is written into
+the past during a catch-up. It fails unless it sees an advance in the first
+cycle of a new PERIOD and one in the cycle of a START_TIME write.
