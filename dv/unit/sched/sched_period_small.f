@@ -1,0 +1,2 @@
++define+SGI_SMALL
+-F sched_period.f
