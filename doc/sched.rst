@@ -87,7 +87,8 @@ hit             timer == START_TIME              registered, from the next cycle
 
 The lead compare never builds a 65-bit sum. The low halves give
 timer_lo + PREP_LEAD − start_lo + 2\ :sup:`32`, whose bits 33:32 (0 to 2)
-give the carry into the high half, plus one. The result then
+give the carry into the high half, plus one. The three terms are reduced to
+two in carry-save form and added in one parallel-prefix tree. The result then
 selects one of three parallel compares of the high halves: timer_hi >
 start_hi, timer_hi >= start_hi, or timer_hi + 1 >= start_hi. Nothing can
 overflow or underflow. The precomputed hit is exact because the start time of
