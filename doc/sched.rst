@@ -87,7 +87,8 @@ hit             timer == START_TIME              registered, from the next cycle
 
 The lead compare never builds a 65-bit sum. The low halves give
 timer_lo + PREP_LEAD − start_lo + 2\ :sup:`32`, whose bits 33:32 (0 to 2)
-give the carry into the high half, plus one. The result then
+give the carry into the high half, plus one. The three terms are reduced to
+two in carry-save form and added in one parallel-prefix tree. The result then
 selects one of three parallel compares of the high halves: timer_hi >
 start_hi, timer_hi >= start_hi, or timer_hi + 1 >= start_hi. Nothing can
 overflow or underflow. The precomputed hit is exact because the start time of
@@ -119,9 +120,15 @@ advance in the previous cycle, TIMED_EN, catch-up step: advance and count it
 periodic, reached
 ======================================== ==================================================
 
-An advance adds PERIOD to START_TIME (a 32-bit add with the high half
-carry-selected). Counted occurrences go to the channel's 32-bit missed
-counter.
+An advance adds PERIOD to START_TIME. The live and the written start time
+each have their own adder, fed straight from flops, and the write select
+comes after the adders. No sum can be prepared a cycle early, because an
+advance can fall in the cycle of the ``start_time_write_i`` pulse (a catch-up
+step that runs across the write, or a miss right after a timed entry in the
+cycle of the write) or in the first cycle of a new PERIOD. The adders are
+parallel-prefix trees, because synthesis maps a plain add to a ripple chain,
+which does not meet the clock here. Counted occurrences go to the channel's
+32-bit missed counter.
 
 Output timing
 =============
@@ -215,3 +222,9 @@ Test                 What it checks
 ``regs_small``       cycle, with random channel-side events and resets with a transfer
                      held across them.
 ==================== ======================================================================
+
+The testbench ``tb_sgi_sched_period.sv`` (file list ``sched_period.f``) runs the
+same bench and model with two more host actions on idle channels: PERIOD is
+written alone, most often while a catch-up runs, and START_TIME is written into
+the past during a catch-up. It fails unless it sees an advance in the first
+cycle of a new PERIOD and one in the cycle of a START_TIME write.
