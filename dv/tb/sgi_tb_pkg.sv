@@ -22,5 +22,6 @@ package sgi_tb_pkg;
   `include "sgi_tests_cores.svh"
   `include "sgi_tests_review.svh"
   `include "sgi_tests_buserr.svh"
+  `include "sgi_tests_boundary.svh"
   `include "sgi_tests.svh"
 endpackage

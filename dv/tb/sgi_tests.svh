@@ -28,6 +28,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_buserr test = new(env, name);
       return test;
     end
+    "boundary_runs": begin
+      sgi_test_boundary test = new(env, name);
+      return test;
+    end
     "cores_pass", "cores_faulty": begin
       sgi_test_cores test = new(env, name);
       return test;

@@ -1,0 +1,246 @@
+// Consecutive pattern boundaries
+
+class sgi_test_boundary extends sgi_test_base;
+  localparam int RUN_LENGTHS[3] = '{2, 3, 8};
+  localparam bit [39:0] LOG_BASE = 40'h0300_0000;
+  localparam int LOG_SIZE_LOG2 = 10;
+
+  // Index of the last PATTERN of each run, per job
+  int run_last_index[string][$];
+
+  function new(sgi_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    case (name)
+      "boundary_runs": test_boundary_runs();
+      default: super.body();
+    endcase
+  endtask
+
+  function string lead_name(int lead);
+    case (lead)
+      0: return "idle1";
+      1: return "capture_d2";
+      default: return "shift1";
+    endcase
+  endfunction
+
+  function string mode_name(int mode);
+    case (mode)
+      RES_CORE_MODE: return "core";
+      RES_PATTERN_MODE: return "pattern";
+      default: return "bit";
+    endcase
+  endfunction
+
+  // Decode cycles that a step takes beyond one per instruction
+  function int decode_cycles(sgi_step step);
+    case (step.kind)
+      SK_SHIFT: return 1 + step.count;
+      SK_ATSPEED: return step.los ? 2 : 1;
+      SK_MISR: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Spare decode cycles left for the run of untimed instructions that starts at step first,
+  // from the run itself and the eight timed steps before it
+  function int decode_margin(sgi_step steps[$], int first);
+    int extra = 0;
+    int spare = 0;
+    int timed_seen = 0;
+    for (int j = first; j < steps.size() && !steps[j].timed(); j++) begin
+      if (steps[j].kind inside {SK_END, SK_ERROR}) break;
+      extra += decode_cycles(steps[j]);
+    end
+    for (int j = first - 1; j >= 0 && timed_seen < 8; j--) begin
+      if (steps[j].timed()) begin
+        spare += steps[j].length() - decode_cycles(steps[j]);
+        timed_seen++;
+      end else spare -= decode_cycles(steps[j]);
+    end
+    return spare - extra;
+  endfunction
+
+  // Fresh wrapper with short chains, so that the whole program fits in the ring
+  function void fresh_core(int c, int chains, int length);
+    sgi_core_behav    core = new(c * 5 + 3);
+    sgi_wrapper_model wrapper;
+    int               lengths[$];
+    repeat (chains) lengths.push_back(length + urand(0, 2));
+    core.set_lengths(lengths);
+    for (int j = 0; j < core.total_bits(); j++) core.set_flat(j, $urandom() & 1);
+    wrapper = new($sformatf("runs%0d", c), core, 4, 8);
+    wrapper.random_opcodes();
+    wrapper.wrapper_reset();
+    env.agent[c].wrapper = wrapper;
+  endfunction
+
+  // Runs of 2, 3 and 8 PATTERNs, each behind three one-cycle steps of one kind
+  function sgi_program runs_program(int c, int mode, int lead, string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_gen_cfg       cfg = random_cfg(mode);
+    sgi_scan_gen      gen;
+    sgi_instr         unloads[$];
+    sgi_instr         checks[$];
+    sgi_program       prog;
+    int               depth = wrapper.core.max_len();
+    int               index = 0;
+    cfg.base_offset = 4 * urand(1, 3);
+    gen = new(wrapper, cfg, prog_name);
+    gen.begin_program();
+    gen.load_wir(wrapper.op_intest_parallel);
+    gen.set_port(wrapper.core.num_chains(), 1, 2);
+    foreach (RUN_LENGTHS[r]) begin
+      index = 10 * (r + 1);
+      gen.prog.pattern(index);
+      void'(gen.add_shift(depth, 0, 0, 0, 0));
+
+      // At-speed capture; its window also pays for the decode of the run
+      gen.prog.atspeed(urand(1, 4), 0, 8'(urand(0, 255)), 32);
+
+      // Lead-in steps of one cycle each at divide 2
+      repeat (3) begin
+        case (lead)
+          0: gen.prog.idle(1);
+          1: gen.prog.capture();
+          default: begin
+            sgi_instr instr = gen.prog.shift(1, 0, 0, 0, 0);
+            instr.stim[0] = $urandom() & low_mask(gen.width);
+          end
+        endcase
+      end
+
+      // The run, then the unload of the pattern that follows it
+      for (int k = 0; k < RUN_LENGTHS[r]; k++) gen.prog.pattern(++index);
+      unloads.push_back(gen.add_shift(depth, 1, mode == RES_BIT_MODE, 0, 1, $urandom()));
+      if (mode == RES_PATTERN_MODE) checks.push_back(gen.prog.check());
+      run_last_index[prog_name].push_back(index);
+    end
+    if (mode != RES_PATTERN_MODE) void'(gen.prog.check());
+    prog = gen.finish_program();
+
+    // Wrong expected data and signatures in the patterns after the runs
+    if (mode == RES_BIT_MODE) begin
+      foreach (unloads[u]) begin
+        sgi_instr instr = unloads[u];
+        instr.expv[0] ^= 32'h1 << urand(0, instr.width - 1);
+        instr.expv[instr.count-1] ^= 32'h1 << urand(0, instr.width - 1);
+      end
+    end
+    foreach (checks[k]) checks[k].ext[0] ^= 32'h1 << urand(0, 31);
+    prog.pack();
+    return prog;
+  endfunction
+
+  task automatic test_boundary_runs();
+    sgi_job jobs[$];
+    int     c = 0;
+    env.wr(A_LOG_BASE_LO, LOG_BASE[31:0]);
+    env.wr(A_LOG_CTRL, 32'(LOG_SIZE_LOG2) << 8 | 32'h1);
+    env.mem.ring_base  = LOG_BASE;
+    env.mem.ring_bytes = 16 * (longint'(1) << LOG_SIZE_LOG2);
+
+    // One job per resolution and lead-in kind
+    for (int mode = RES_CORE_MODE; mode <= RES_BIT_MODE; mode++) begin
+      for (int lead = 0; lead < 3; lead++) begin
+        string      job_name = $sformatf("%s_%s", mode_name(mode), lead_name(lead));
+        sgi_program prog;
+        sgi_job     job;
+        fresh_core(c, urand(3, 8), urand(6, 10));
+        prog = runs_program(c, mode, lead, job_name);
+        job = new_job(job_name, c, prog, 40'h50_0000_0000 + 40'(c) * 40'h10_0000, mode);
+        job.cause_en = 16'hFFFF;
+        sgi_report::info(name, $sformatf(
+                         "%s on channel %0d: %0d lines, base offset %0d",
+                         job_name,
+                         c,
+                         prog.num_lines(),
+                         prog.base_offset
+                         ));
+        jobs.push_back(job);
+        c++;
+      end
+    end
+    foreach (jobs[i]) env.start_job(jobs[i]);
+    finish_jobs(jobs, 100000);
+    env.check_log(jobs, LOG_BASE, LOG_SIZE_LOG2, 0, 1);
+
+    // Boundaries, waits and fail records of each job
+    foreach (jobs[i]) begin
+      sgi_job job = jobs[i];
+      int     patterns = 0;
+      int     worst_margin = 1 << 30;
+      int     last_of_run[$] = run_last_index[job.name];
+      check_start_timing(job);
+      require(job.pred.num_lines <= TB_RING_LINES, $sformatf(
+              "%s: whole program in the ring", job.name));
+      require(job.pin_cycles_checked > 0, $sformatf("%s: pins compared", job.name));
+      foreach (job.pred.steps[s]) begin
+        int run = 0;
+        if (job.pred.steps[s].kind != SK_BOUNDARY) continue;
+        patterns++;
+        if (s > 0 && job.pred.steps[s-1].kind == SK_BOUNDARY) continue;
+        begin
+          int margin = decode_margin(job.pred.steps, s);
+          if (margin < worst_margin) worst_margin = margin;
+        end
+
+        // Print where each run is due, for the wait cases
+        for (int j = s; j < job.pred.steps.size() && job.pred.steps[j].kind == SK_BOUNDARY; j++)
+          run++;
+        if (run > 1) begin
+          longint due = job.first_step_cycle;
+          for (int j = 0; j < s; j++) if (job.pred.steps[j].timed()) due += job.pred.steps[j].length();
+          sgi_report::info(job.name, $sformatf(
+                           "run of %0d PATTERNs from pattern %0d due in cycle %0d (START_STAMP + %0d) without waits",
+                           run,
+                           job.pred.steps[s].pattern,
+                           due,
+                           due - job.dispatch_cycle
+                           ));
+        end
+      end
+      require(worst_margin >= 0, $sformatf("%s: every run within the decode budget", job.name));
+      sgi_report::check(job.cause() == CA_DONE, job.name, "job did not end DONE");
+      sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
+                        "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
+      sgi_report::check(job.bwait_count == 0, job.name, $sformatf(
+                        "BWAIT_COUNT %0d, expected 0", job.bwait_count));
+      sgi_report::check(job.waits_seen == 0, job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, expected none", job.waits_seen));
+      sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
+                        "%0d cycles off the model's schedule", job.pin_mismatches));
+
+      // Every run must have produced records that carry the index of its last PATTERN
+      if (job.mode != RES_CORE_MODE) begin
+        foreach (last_of_run[r]) begin
+          int carried = 0;
+          foreach (job.pred.rsp.records[k]) begin
+            if (int'(job.pred.rsp.records[k][23:0]) == last_of_run[r]) carried++;
+          end
+          sgi_report::check(carried > 0, job.name, $sformatf(
+                            "no fail record predicted for pattern %0d after a run", last_of_run[r]));
+        end
+        foreach (job.pred.rsp.records[k]) begin
+          sgi_report::check(int'(job.pred.rsp.records[k][23:0]) inside {last_of_run}, job.name,
+                            $sformatf("record %0d names pattern %0d, not the last of a run", k,
+                                      job.pred.rsp.records[k][23:0]));
+        end
+        sgi_report::check(job.logged == job.pred.rsp.records.size(), job.name, $sformatf(
+                          "%0d of %0d records logged", job.logged, job.pred.rsp.records.size()));
+      end
+      result($sformatf(
+             "%s: %0d boundaries, decode margin %0d, BWAIT_COUNT %0d, %0d records logged",
+             job.name,
+             patterns,
+             worst_margin,
+             job.bwait_count,
+             job.logged
+             ));
+    end
+    require(env.jobs_checked == 9, "nine jobs checked");
+  endtask
+endclass
