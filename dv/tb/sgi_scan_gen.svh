@@ -18,6 +18,8 @@ class sgi_gen_cfg;
   rand bit fill_stim;
   // Percentage of CHECK values deliberately wrong
   int      bad_check_pct    = 0;
+  // Percentage of random-step patterns entered through a run of PATTERNs behind short steps
+  int      pattern_run_pct  = 35;
   // Lowest WRCK divide the delivery figures allow is applied on top
   int      min_divide       = 2;
   // Streams faster than the delivery figures, for boundary waits
@@ -133,6 +135,38 @@ class sgi_scan_gen;
     note_step(cycles);
   endfunction
 
+  // Steps of one WRCK period or one cycle, kept out of note_step so that no IDLE lands behind them
+  function void add_short_step();
+    case (urand(0, 2))
+      0: begin
+        prog.idle(1);
+        step_lengths.push_back(1);
+      end
+      1: begin
+        prog.capture();
+        step_lengths.push_back(divide);
+      end
+      default: begin
+        void'(prog.shift(1, 1, 0, 0, 0, $urandom()));
+        step_lengths.push_back(divide);
+      end
+    endcase
+  endfunction
+
+  // PATTERNs with no step between them, reached right behind short steps. The IDLE in front
+  // pays for the decode of the run and of the instructions that follow it, so that the
+  // schedule has no reason to wait.
+  function void pattern_run();
+    int run = urand(1, 7);
+    if (chance(40)) run = urand(1, 2);
+    add_idle(run + 6);
+    repeat (urand(1, 3)) add_short_step();
+    repeat (run) begin
+      prog.pattern(pattern_index);
+      pattern_index += urand(1, 3);
+    end
+  endfunction
+
   function void add_atspeed(bit los);
     int window = urand(24, 60);
     prog.atspeed(urand(1, 4), los, 8'(urand(0, 255)), window, $urandom());
@@ -189,6 +223,7 @@ class sgi_scan_gen;
       bit exp_en = cfg.mode == RES_BIT_MODE;
       int mask_mode;
       pattern_index += urand(1, 5);
+      if (cfg.random_steps && chance(cfg.pattern_run_pct)) pattern_run();
       prog.pattern(pattern_index);
       if (cfg.random_steps && chance(30)) begin
         bit [31:0] lanes_masked = $urandom() & low_mask(width);
