@@ -1,6 +1,32 @@
 // Functional cover points of the top-level tests
 
+typedef class sgi_env;
+
+// Corner cases of the requirements, as seen in the runs
+typedef enum int {
+  CORNER_UNALIGNED_MID_BURST,
+  CORNER_RAGGED_CHAIN,
+  CORNER_MASKED_CYCLE,
+  CORNER_ABORT_READS_RETURNING,
+  CORNER_OVERFLOW_BACKPRESSURE
+} tb_corner_e;
+
 class sgi_coverage;
+  sgi_env env;
+  // Cycles in which AW or W was valid and not ready
+  longint write_stalls[$];
+  int     corners_seen[tb_corner_e];
+
+  covergroup cg_corner with function sample (int corner);
+    cp_corner: coverpoint corner {
+      bins unaligned_mid_burst = {CORNER_UNALIGNED_MID_BURST};
+      bins ragged_chain = {CORNER_RAGGED_CHAIN};
+      bins masked_cycle = {CORNER_MASKED_CYCLE};
+      bins abort_reads_returning = {CORNER_ABORT_READS_RETURNING};
+      bins overflow_backpressure = {CORNER_OVERFLOW_BACKPRESSURE};
+    }
+  endgroup
+
   covergroup cg_step with function sample (int kind);
     cp_kind: coverpoint kind {
       bins shift = {SK_SHIFT};
@@ -40,9 +66,130 @@ class sgi_coverage;
   endgroup
 
   function new();
-    cg_step  = new();
-    cg_shift = new();
-    cg_job   = new();
+    cg_step   = new();
+    cg_shift  = new();
+    cg_job    = new();
+    cg_corner = new();
+  endfunction
+
+  // Take the bus logs of the environment and watch the write channel
+  function void attach(sgi_env env);
+    this.env = env;
+    fork
+      watch_writes();
+    join_none
+  endfunction
+
+  local task watch_writes();
+    forever begin
+      longint n;
+      @(posedge env.axi_vif.clk);
+      n = now_cycle() - 1;
+      if (env.in_reset(n)) continue;
+      if ((env.axi_vif.awvalid === 1'b1 && env.axi_vif.awready !== 1'b1) ||
+          (env.axi_vif.wvalid === 1'b1 && env.axi_vif.wready !== 1'b1)) begin
+        write_stalls.push_back(n);
+      end
+    end
+  endtask
+
+  local function void hit(tb_corner_e corner, sgi_job job);
+    if (!corners_seen.exists(corner)) begin
+      sgi_report::info("coverage", $sformatf("%s first reached by %s", corner.name(), job.name));
+      corners_seen[corner] = 0;
+    end
+    corners_seen[corner]++;
+    cg_corner.sample(corner);
+  endfunction
+
+  // Program from a byte inside its first line, whose last burst the program end cut short
+  local function bit unaligned_mid_burst(sgi_job job);
+    bit [35:0] last_line = 36'((job.base + 40'(job.prog_len) - 1) >> 4);
+    longint    stop_at = job.post_cycle >= 0 ? job.post_cycle : env.last_cycle();
+    if (job.base[3:0] == 0) return 0;
+    foreach (env.mem.ar_log[i]) begin
+      tb_ar_t    ar = env.mem.ar_log[i];
+      bit [35:0] first = ar.addr[39:4];
+      bit [35:0] last = first + 36'(ar.len);
+      if (ar.cycle < job.start_cycle || ar.cycle > stop_at) continue;
+      if (last_line < first || last_line > last) continue;
+      return ar.len < 15 && (last + 1) % 256 != 0;
+    end
+    return 0;
+  endfunction
+
+  // Full-depth parallel shift into chains whose bits do not fill every lane
+  local function bit ragged_chain(sgi_job job, sgi_step step);
+    sgi_core_base core = job.wrapper_at_start.core;
+    return step.par && step.width > 1 && step.count >= core.max_len() &&
+        core.total_bits() % step.width != 0;
+  endfunction
+
+  // Sampled response cycle with every lane of the port masked
+  local function bit masked_cycle(sgi_step step);
+    bit [31:0] lanes = low_mask(step.width);
+    if (!step.rsp) return 0;
+    case (step.mask_mode)
+      1: return (step.static_mask & lanes) == lanes;
+      2: foreach (step.maskv[p]) if ((step.maskv[p] & lanes) == lanes) return 1;
+      3: return 1;
+      default: ;
+    endcase
+    return 0;
+  endfunction
+
+  // Bursts of the job issued before its abort and not fully returned by then
+  local function bit reads_after_abort(sgi_job job);
+    bit [35:0] first_line = job.base[39:4];
+    bit [35:0] last_line = 36'((job.base + 40'(job.prog_len) - 1) >> 4);
+    longint    abort_at = job.abort_cycle >= 0 ? job.abort_cycle : job.end_cycle;
+    int        beats_before[int];
+    if (job.outcome() != OC_ABORTED || abort_at < 0) return 0;
+    foreach (env.mem.ar_log[i]) begin
+      tb_ar_t ar = env.mem.ar_log[i];
+      if (ar.cycle < job.start_cycle || ar.cycle > abort_at) continue;
+      if (ar.addr[39:4] < first_line || ar.addr[39:4] > last_line) continue;
+      beats_before[i] = 0;
+    end
+    if (beats_before.size() == 0) return 0;
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (beat.cycle <= abort_at && beats_before.exists(beat.burst)) beats_before[beat.burst]++;
+    end
+    foreach (beats_before[i]) if (beats_before[i] <= env.mem.ar_log[i].len) return 1;
+    return 0;
+  endfunction
+
+  // Records dropped below the cap and without a write error, while AW or W stalled in RUN
+  local function bit overflow_backpressure(sgi_job job);
+    int     accepted = job.pred.rsp.records.size() - int'(job.overflow_count);
+    longint from = job.first_step_cycle >= 0 ? job.first_step_cycle : job.dispatch_cycle;
+    longint stop_at = job.end_cycle >= 0 ? job.end_cycle : job.post_cycle;
+    if (job.overflow_count == 0 || job.cause_reg[CA_LOG_ERROR]) return 0;
+    if (accepted >= job.log_cap || from < 0 || stop_at < 0) return 0;
+    foreach (write_stalls[i]) if (write_stalls[i] >= from && write_stalls[i] <= stop_at) return 1;
+    return 0;
+  endfunction
+
+  // Corner cases of one checked job
+  local function void sample_corners(sgi_job job);
+    bit ragged = 0;
+    bit masked = 0;
+    if (env == null) return;
+    if (job.dispatched && job.cause() == CA_DONE) begin
+      if (unaligned_mid_burst(job)) hit(CORNER_UNALIGNED_MID_BURST, job);
+      foreach (job.pred.steps[i]) begin
+        sgi_step step = job.pred.steps[i];
+        if (i > job.pred.last_step) break;
+        if (step.kind != SK_SHIFT) continue;
+        ragged |= ragged_chain(job, step);
+        masked |= masked_cycle(step);
+      end
+      if (ragged) hit(CORNER_RAGGED_CHAIN, job);
+      if (masked) hit(CORNER_MASKED_CYCLE, job);
+    end
+    if (reads_after_abort(job)) hit(CORNER_ABORT_READS_RETURNING, job);
+    if (job.dispatched && overflow_backpressure(job)) hit(CORNER_OVERFLOW_BACKPRESSURE, job);
   endfunction
 
   function void sample_job(sgi_job job);
@@ -56,10 +203,13 @@ class sgi_coverage;
       end
     end
     cg_job.sample(job.mode, job.outcome(), job.cause());
+    sample_corners(job);
   endfunction
 
   function void report(string name);
-    $display("COVER %s: steps %0.1f%%, shifts %0.1f%%, outcomes %0.1f%%", name,
-             cg_step.get_coverage(), cg_shift.get_coverage(), cg_job.get_coverage());
+    $display("COVER %s: steps %0.1f%%, shifts %0.1f%%, outcomes %0.1f%%, corner cases %0.1f%%",
+             name, cg_step.get_coverage(), cg_shift.get_coverage(), cg_job.get_coverage(),
+             cg_corner.get_coverage());
+    if (env != null) $display("COVER %s: AW or W stalled in %0d cycles", name, write_stalls.size());
   endfunction
 endclass

@@ -1,6 +1,7 @@
 // Test by name
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
+  env.coverage.attach(env);
   case (name)
     "model_check", "reg_map": begin
       sgi_test_regs test = new(env, name);

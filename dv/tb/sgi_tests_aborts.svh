@@ -596,6 +596,63 @@ class sgi_test_aborts extends sgi_test_base;
              ));
     end
     require(env.jobs_checked == 5, "five log jobs checked");
+    overflow_under_backpressure();
+  endtask
+
+  // Bit-mode records faster than a back-pressured write channel takes them, in a ring
+  // large enough that the drops come from the full record path, not from the ring or the cap
+  task automatic overflow_under_backpressure();
+    sgi_job    jobs[$];
+    bit [31:0] data;
+    int        dropped = 0;
+    env.read(A_LOG_STATUS, data);
+    require(data[0] == 0, "log restarted before the back-pressure jobs");
+    env.mem.awready_pct = 5;
+    env.mem.wready_pct  = 10;
+    env.mem.bdelay_min  = 20;
+    env.mem.bdelay_max  = 60;
+    env.wr(A_LOG_CTRL, 32'h0000_0A00);
+    env.wr(A_LOG_BASE_LO, 32'h0210_0000);
+    env.wr(A_LOG_CTRL, 32'h0000_0A01);
+    env.wr(A_LOG_RPTR, 0);
+    env.mem.ring_base  = 40'h0210_0000;
+    env.mem.ring_bytes = 16 * 1024;
+    for (int i = 0; i < 3; i++) begin
+      int           c = 4 * i + 2;
+      sgi_gen_cfg   cfg = random_cfg(RES_BIT_MODE);
+      sgi_core_base core = env.agent[c].wrapper.core;
+      sgi_job       job;
+      cfg.num_patterns = 4;
+      cfg.mask_pct = 0;
+      cfg.atspeed_pct = 0;
+      cfg.divide = 2;
+      cfg.overlap = 0;
+      core.clear_faults();
+      for (int j = 0; j < core.total_bits(); j += 3) core.add_fault(j, urand(0, 1));
+      job = new_job($sformatf("backpressure%0d", i), c, scan_program(c, cfg, "flood"),
+                    40'hA2_0000_0000 + 40'(i) * 40'h10_0000, RES_BIT_MODE);
+      job.cause_en = 16'hC000;
+      jobs.push_back(job);
+      env.start_job(job);
+    end
+    finish_jobs(jobs, 100000);
+    env.check_log(jobs, 40'h0210_0000, 10, 0, 1);
+    foreach (jobs[i]) begin
+      int predicted = jobs[i].pred.rsp.records.size();
+      dropped += int'(jobs[i].overflow_count);
+      sgi_report::check(predicted - int'(jobs[i].overflow_count) < jobs[i].log_cap, jobs[i].name,
+                        "records reached LOG_CAP");
+      result($sformatf(
+             "%s: %0d records predicted, %0d logged, OVERFLOW_COUNT %0d with AW and W mostly stalled",
+             jobs[i].name,
+             predicted,
+             jobs[i].logged,
+             jobs[i].overflow_count
+             ));
+    end
+    require(dropped > 0, "records dropped under write back-pressure");
+    env.mem.awready_pct = 80;
+    env.mem.wready_pct  = 80;
   endtask
 
   // Eight channels, 16 lanes at divide 2, memory latency 100 to 300
