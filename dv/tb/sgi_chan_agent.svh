@@ -61,9 +61,11 @@ class sgi_hs_model;
     end else if (req && !ack && !never) begin
       if (countdown < 0) countdown = urand(rise_min, rise_max) - 1;
       if (countdown <= 0) begin
-        ack = 1;
-        last_ack_cycle = n + 1;
-        countdown = -1;
+        if (may_raise(n)) begin
+          ack = 1;
+          last_ack_cycle = n + 1;
+          countdown = -1;
+        end else countdown = 0;
       end else countdown--;
     end else if (!req && ack && !hold_high) begin
       if (countdown < 0) countdown = urand(fall_min, fall_max) - 1;
@@ -77,10 +79,159 @@ class sgi_hs_model;
     return fell;
   endfunction
 
+  // Whether the acknowledge may rise for cycle n+1 once its delay has run out
+  virtual function bit may_raise(longint n);
+    return 1;
+  endfunction
+
   // Block reset: the partner keeps its acknowledge as it was
-  function void block_reset();
+  virtual function void block_reset();
     prev_req  = 0;
     seen_high = 0;
+  endfunction
+endclass
+
+// Clock controller: the acknowledge of sgi_hs_model and the at-speed pulses into the core.
+// It drives occ_ack_i and nothing else on the pins. The pulses and the core's at-speed shift
+// enable act on the core chains only, never on a wrapper input that the block drives.
+class sgi_occ_model extends sgi_hs_model;
+  // The model counts the spacing code in 1/64 of a clk_i cycle: pulses are spacing + 1 ticks apart
+  localparam int TICKS_PER_CYCLE = 64;
+
+  // Train of the open handshake, latched as the request rises
+  bit               train_open;
+  int               train_pulses;
+  bit       [  7:0] train_spacing;
+  bit               train_los;
+  longint           train_rise;
+  longint           next_tick;
+  int               given;
+  longint           pulse_ticks    [$];
+  // At-speed shift enable of the core, high only for the launch pulse of an LOS capture
+  bit               shift_enable;
+  int               trains;
+  int               trains_complete;
+  int               trains_abandoned;
+  int               pulses_given;
+
+  function new(string name);
+    super.new(name);
+    rise_min = 2;
+    rise_max = 6;
+    fall_min = 1;
+    fall_max = 3;
+  endfunction
+
+  // The acknowledge comes only after the last pulse of the train
+  virtual function bit may_raise(longint n);
+    return !train_open || given == train_pulses;
+  endfunction
+
+  virtual function void block_reset();
+    super.block_reset();
+    if (train_open) trains_abandoned++;
+    train_open = 0;
+    shift_enable = 0;
+  endfunction
+
+  // Values of cycle n: start a train on a rising request, give the pulses due in cycle n,
+  // then drive the acknowledge of cycle n+1. Returns 1 when the acknowledge rose.
+  function bit cycle(longint n, virtual sgi_wrap_if vif, sgi_wrapper_model wrapper, bit relaxed);
+    bit req = vif.occ_req === 1'b1;
+    bit was_ack = ack;
+    if (req && !prev_req) begin
+      train_open = 1;
+      train_pulses = int'(vif.occ_pulses) + 1;
+      train_spacing = vif.occ_spacing;
+      train_los = vif.occ_los === 1'b1;
+      train_rise = n;
+      next_tick = (n + 1) * TICKS_PER_CYCLE;
+      given = 0;
+      pulse_ticks.delete();
+      trains++;
+    end
+
+    // Pulses due in this cycle; a request withdrawn early stops the train
+    while (train_open && given < train_pulses && next_tick < (n + 1) * TICKS_PER_CYCLE) begin
+      if (!req) begin
+        train_open = 0;
+        trains_abandoned++;
+        break;
+      end
+      shift_enable = train_los && given == 0;
+      if (!relaxed) check_window(n, vif);
+      wrapper.atspeed(1, shift_enable, vif.wsi === 1'b1, vif.wpi, vif.selectwir === 1'b1);
+      shift_enable = 0;
+      pulse_ticks.push_back(next_tick);
+      given++;
+      pulses_given++;
+      next_tick += longint'(train_spacing) + 1;
+    end
+
+    void'(tick(req, n));
+    if (ack && !was_ack) begin
+      check_train(n);
+      train_open = 0;
+      trains_complete++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // A pulse lands inside the at-speed window: WRCK parked low, the wrapper out of reset, and
+  // ShiftWR (LOS) or CaptureWR (LOC) held high by the block
+  local function void check_window(longint n, virtual sgi_wrap_if vif);
+    bit held = train_los ? (vif.shiftwr === 1'b1 && vif.capturewr === 1'b0) :
+        (vif.capturewr === 1'b1 && vif.shiftwr === 1'b0);
+    assert (vif.wrck === 1'b0 && vif.wrstn === 1'b1 && held && vif.updatewr === 1'b0)
+    else
+      sgi_report::fail(name, $sformatf(
+                       "pulse %0d in cycle %0d outside an at-speed window (wrck %b wrstn %b shift %b capt %b upd %b, LOS %0b)",
+                       given,
+                       n,
+                       vif.wrck,
+                       vif.wrstn,
+                       vif.shiftwr,
+                       vif.capturewr,
+                       vif.updatewr,
+                       train_los
+                       ));
+  endfunction
+
+  // A closed train: the programmed count, the programmed spacing, between the request and
+  // the cycle of the acknowledge, and the shift enable on the launch pulse only
+  local function void check_train(longint n);
+    assert (train_open && pulse_ticks.size() == train_pulses)
+    else
+      sgi_report::fail(name, $sformatf(
+                       "acknowledge in cycle %0d after %0d pulses, request asked for %0d",
+                       n + 1,
+                       pulse_ticks.size(),
+                       train_pulses
+                       ));
+    foreach (pulse_ticks[k]) begin
+      assert (pulse_ticks[k] >= (train_rise + 1) * TICKS_PER_CYCLE &&
+              pulse_ticks[k] < (n + 1) * TICKS_PER_CYCLE)
+      else
+        sgi_report::fail(name, $sformatf(
+                         "pulse %0d at tick %0d outside the handshake, request cycle %0d, acknowledge cycle %0d",
+                         k,
+                         pulse_ticks[k],
+                         train_rise,
+                         n + 1
+                         ));
+      if (k > 0) begin
+        assert (pulse_ticks[k] - pulse_ticks[k-1] == longint'(train_spacing) + 1)
+        else
+          sgi_report::fail(name, $sformatf(
+                           "pulses %0d and %0d %0d ticks apart, spacing code %0d",
+                           k - 1,
+                           k,
+                           pulse_ticks[k] - pulse_ticks[k-1],
+                           train_spacing
+                           ));
+      end
+    end
   endfunction
 endclass
 
@@ -91,7 +242,7 @@ class sgi_chan_agent;
   sgi_wrapper_model          wrapper;
   sgi_hs_model               quiesce;
   sgi_hs_model               isolate;
-  sgi_hs_model               occ;
+  sgi_occ_model              occ;
 
   // Previous pin values, negedge side
   bit                        p_wrck;
@@ -125,10 +276,6 @@ class sgi_chan_agent;
     quiesce = new($sformatf("ch%0d.prm_quiesce", channel));
     isolate = new($sformatf("ch%0d.prm_isolate", channel));
     occ = new($sformatf("ch%0d.occ", channel));
-    occ.rise_min = 2;
-    occ.rise_max = 6;
-    occ.fall_min = 1;
-    occ.fall_max = 3;
     vif.wso = 0;
     vif.wpo = 0;
     vif.occ_ack = 0;
@@ -189,7 +336,6 @@ class sgi_chan_agent;
     bit oreq = vif.occ_req === 1'b1;
     bit q_fell;
     bit i_fell;
-    bit o_fell;
     if (in_reset) begin
       if (!first_edge && {vif.quiesce_req, vif.isolate_req, vif.occ_req, vif.wrstn, vif.wrck,
                           vif.selectwir, vif.shiftwr, vif.capturewr, vif.updatewr, vif.wsi,
@@ -231,16 +377,7 @@ class sgi_chan_agent;
 
     q_fell = quiesce.tick(qreq, n);
     i_fell = isolate.tick(ireq, n);
-    begin
-      bit was_ack = occ.ack;
-      o_fell = occ.tick(oreq, n);
-      // At-speed pulses arrive with the acknowledge
-      if (occ.ack && !was_ack) begin
-        occ_pulses_applied++;
-        wrapper.atspeed(int'(vif.occ_pulses) + 1, vif.occ_los === 1'b1, vif.wsi === 1'b1, vif.wpi,
-                        vif.selectwir === 1'b1);
-      end
-    end
+    if (occ.cycle(n, vif, wrapper, relaxed)) occ_pulses_applied++;
     vif.quiesce_ack <= quiesce.ack;
     vif.isolate_ack <= isolate.ack;
     vif.occ_ack <= occ.ack;
