@@ -999,6 +999,66 @@ The channel starts fetching for a new job only after its discarded reads
 have all returned. A bus error on a read of the current job aborts the job
 with BUS_ERROR.
 
+Integration with the clock controller
+=====================================
+
+The block does not make capture pulses. For an at-speed capture it parks the
+wrapper, asks the OCC for the pulses through one four-phase handshake and
+starts the next step when the window ends. The OCC owns the core's
+functional clock and the core's own at-speed shift enable. The block owns
+every wrapper input (WRCK, WRSTN, SelectWIR, ShiftWR, CaptureWR, UpdateWR,
+WSI and WPI), and the OCC must never drive them.
+
+Each step of the handshake falls in a cycle of the window, counted from 0
+at the first cycle of the at-speed step. "Seen" means sampled on the clock
+edge that ends the cycle.
+
+=========== ============================================= ==============================================
+Cycle       Block                                         OCC
+=========== ============================================= ==============================================
+0           raises ``occ_req_o`` with ``occ_pulses_o``,
+            ``occ_spacing_o`` and ``occ_los_o``; WRCK
+            low; CaptureWR high (LOC), or ShiftWR high
+            and the launch stimulus on WSI or WPI (LOS)
+1 to a − 1                                                gives occ_pulses_o + 1 pulses, spaced by
+                                                          occ_spacing_o
+a                                                         ``occ_ack_i`` high, after the last pulse
+a + 1       drops ``occ_req_o``
+b                                                         ``occ_ack_i`` low, after it has seen the
+                                                          request low
+window − 1  last cycle: the handshake must be closed
+            (b ≤ window − 1)
+window      next step starts
+=========== ============================================= ==============================================
+
+The block holds the fields stable while the request is high and keeps the
+wrapper as in cycle 0 for the whole window, so every pulse that the OCC
+gives between the request and its acknowledge finds the wrapper parked. The
+spacing code is passed as the program gives it, and its unit is the OCC's.
+You choose the window from the OCC's figures, so that its latency to the
+first pulse, the pulse train at the largest spacing code that your programs
+use and both edges of the acknowledge fit in it. A window too short ends in
+CAPTURE_TIMEOUT, and the OCC must then still complete the handshake.
+
+Launch-off-capture
+------------------
+
+With ``occ_los_o`` low the OCC keeps the at-speed shift enable low and every
+pulse captures into the core's chains. CaptureWR stays high for the whole
+window.
+
+Launch-off-shift
+----------------
+
+With ``occ_los_o`` high the ATSPEED instruction carries one shift record,
+the launch stimulus, and the block drives it on WSI or WPI with ShiftWR high
+for the whole window. The OCC asserts the core's at-speed shift enable for
+the first pulse only. That pulse shifts the chains one bit from the wrapper's
+scan inputs, and the following pulses capture with the shift enable low. The
+at-speed shift enable overrides ShiftWR and CaptureWR inside the wrapper for
+the window. The bit that the launch pulse shifts out is not sampled, and an
+LOS capture of one pulse is a launch shift only.
+
 Targets
 =======
 

@@ -35,9 +35,6 @@ Features not built yet
   decompressor interface, dispatch of memory BIST engines with repair data,
   a CRC check of each program, ECC on the prefetch RAM, and a self-test of
   the compare datapath.
-* The OCC drives the core's own at-speed shift enable for launch-off-shift.
-  The block has no port for it, so an LOS capture depends on that signal
-  outside the block.
 
 Weaknesses
 ==========

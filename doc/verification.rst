@@ -36,9 +36,13 @@ Wrapper model      One per channel, driven by the pins. It holds a WIR with
 Core model         Parallel chains of unequal length and a fixed capture
                    function, with optional stuck-at faults. It is a class
                    of its own, so a gate-level core can replace it.
-OCC model          Acknowledges after a random delay, inside or outside the
-                   window, or keeps its acknowledge high. The capture pulses
-                   are applied to the core with the acknowledge.
+OCC model          Latches the request's fields as it rises and gives the core
+                   the programmed number of pulses from the next cycle on,
+                   spaced by the spacing code counted in 1/64 of a cycle, with
+                   the core's at-speed shift enable on the launch pulse of an
+                   LOS capture. It acknowledges after the last pulse and a
+                   random delay, inside or outside the window, or keeps its
+                   acknowledge high. On the pins it drives ``occ_ack_i`` only.
 PRM model          One quiesce and one isolate partner per channel, with
                    random delays, a partner that answers late, an
                    acknowledge left high across jobs and resets, and an
@@ -48,7 +52,10 @@ Program builder    Writes every instruction of the program format, packs
                    line count for any base offset.
 Scan generator     Builds WIR loads, WBR accesses and scan patterns for a
                    core, and fills expected data and signatures from a run
-                   of the reference model on the fault-free core.
+                   of the reference model on the fault-free core. With
+                   random steps, about a third of the patterns are entered
+                   through a run of up to eight PATTERNs right behind steps
+                   of one cycle or one WRCK period.
 Reference model    Decodes a program image, turns it into steps and runs
                    them against its own copy of the wrapper. It predicts the
                    responses, the MISR signature, the fail records in order,
@@ -69,6 +76,10 @@ Each model also checks the protocol it sees:
   exactly one falling edge, and that SelectWIR holds while UpdateWR is high;
 * the handshake models check the four-phase rules, the order of the quiesce
   and isolate requests and the OCC request fields;
+* the OCC model checks that every pulse finds the wrapper parked for the
+  window (WRCK low, WRSTN high, CaptureWR or ShiftWR held) and that every
+  train has the requested count and spacing and ends before its
+  acknowledge;
 * every cycle, no strobe may be high unless the isolate request and its
   acknowledge were both high in the cycle before, and every output is
   low in reset.
@@ -133,7 +144,8 @@ all_channels      Sixteen channels at once, mixed widths, divides and modes,
                   with the fail log.
 random_programs   Random programs: unaligned bases, programs ending in a
                   line, records across word and line boundaries, fill
-                  values, every mask mode, port changes and at-speed steps.
+                  values, every mask mode, port changes, at-speed steps and
+                  runs of PATTERNs behind short steps.
 diagnosis         Pattern and bit modes with faulty cores: fail records in
                   the log, FAIL_COUNT and the verdict.
 illegal           Each kind of illegal instruction and programs that run
@@ -160,7 +172,10 @@ reset_traffic     Reset during traffic, a transfer set up inside reset, a
                   in the first cycle after reset, and new jobs.
 random_state      The main path from the simulator's random start state.
 log_overflow      Fail-log overflow, cap and ring full with a back-pressured
-                  write channel, then a write error and the restart.
+                  write channel, then a write error and the restart, then
+                  bit-mode records faster than a write channel that takes
+                  AW and W in 5% and 10% of the cycles, dropped below the
+                  cap in a ring with room.
 delivery          Eight channels, 16 lanes at divide 2, read latency 100 to
                   300 cycles: the delivered shift cycles over 20,000 cycles.
 boundary_waits    Patterns streamed faster than memory delivers, with
@@ -191,6 +206,12 @@ cores_pass        Gate-level cores, fault-free, in all three resolutions:
 cores_faulty      Stuck-at faults of the gate-level cores: the failing
                   patterns, shift positions and lanes kyupy predicts, and
                   PASS for the faults it predicts undetected.
+boundary_runs     Runs of 2, 3 and 8 PATTERNs with no step between them,
+                  behind three IDLE 1, CAPTURE at divide 2 or one-cycle
+                  SHIFT steps, in each resolution: no boundary wait and
+                  BWAIT_COUNT 0 with the whole program in the ring, every
+                  pin and OCC request on the model's cycle, and fail records
+                  that carry the index of the last PATTERN of each run.
 ================= ============================================================
 
 Cover points
@@ -203,7 +224,27 @@ The class ``sgi_coverage`` samples every checked job:
 * for every SHIFT, the divide (2 to 16), the width (1, 2 to 8, 9 to 16, 17
   to 32 lanes), the mask mode crossed with fill or streamed stimulus, RSP and
   the serial or parallel port;
-* the resolution, the outcome and the cause of every job.
+* the resolution, the outcome and the cause of every job;
+* the corner cases of the requirements, each from a job as it ran and the
+  bus as the memory model saw it:
+
+  ========================= ===================================================
+  Bin                       Hit by a job that
+  ========================= ===================================================
+  unaligned_mid_burst       ended DONE from a PROG_BASE inside a line, and whose
+                            last line came in a read burst of fewer than 16
+                            beats that does not end at a 4 KB boundary
+  ragged_chain              ended DONE and shifted at least the longest chain
+                            through W ≥ 2 parallel lanes into a core whose
+                            chain bits are not a multiple of W
+  masked_cycle              ended DONE and sampled a response cycle with every
+                            lane masked (static, streamed or MASK mode 3)
+  abort_reads_returning     was aborted while a read burst that it issued had
+                            not returned every beat
+  overflow_backpressure     dropped records below LOG_CAP without a write error,
+                            while AW or W was valid and not ready during its
+                            RUN
+  ========================= ===================================================
 
 The simulator prints the coverage of each group at the end of a test.
 Verilator collects the same points with ``--coverage-user`` for the
