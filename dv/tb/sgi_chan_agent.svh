@@ -151,7 +151,7 @@ class sgi_occ_model extends sgi_hs_model;
       trains++;
     end
 
-    // Pulses due in this cycle; a request withdrawn early stops the train
+    // Give the pulses due in this cycle, and stop the train if the request was withdrawn
     while (train_open && given < train_pulses && next_tick < (n + 1) * TICKS_PER_CYCLE) begin
       if (!req) begin
         train_open = 0;

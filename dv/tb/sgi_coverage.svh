@@ -171,7 +171,7 @@ class sgi_coverage;
     return 0;
   endfunction
 
-  // Corner cases of one checked job
+  // Sample the corner cases of one checked job
   local function void sample_corners(sgi_job job);
     bit ragged = 0;
     bit masked = 0;

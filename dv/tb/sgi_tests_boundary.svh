@@ -98,10 +98,10 @@ class sgi_test_boundary extends sgi_test_base;
       gen.prog.pattern(index);
       void'(gen.add_shift(depth, 0, 0, 0, 0));
 
-      // At-speed capture; its window also pays for the decode of the run
+      // Capture at speed, in a window that also pays for decoding the run
       gen.prog.atspeed(urand(1, 4), 0, 8'(urand(0, 255)), 32);
 
-      // Lead-in steps of one cycle each at divide 2
+      // Lead in with three steps of one cycle or one WRCK period at divide 2
       repeat (3) begin
         case (lead)
           0: gen.prog.idle(1);
@@ -113,7 +113,7 @@ class sgi_test_boundary extends sgi_test_base;
         endcase
       end
 
-      // The run, then the unload of the pattern that follows it
+      // Add the run, then unload the pattern that follows it
       for (int k = 0; k < RUN_LENGTHS[r]; k++) gen.prog.pattern(++index);
       unloads.push_back(gen.add_shift(depth, 1, mode == RES_BIT_MODE, 0, 1, $urandom()));
       if (mode == RES_PATTERN_MODE) checks.push_back(gen.prog.check());
@@ -122,7 +122,7 @@ class sgi_test_boundary extends sgi_test_base;
     if (mode != RES_PATTERN_MODE) void'(gen.prog.check());
     prog = gen.finish_program();
 
-    // Wrong expected data and signatures in the patterns after the runs
+    // Corrupt expected data and signatures in the patterns after the runs
     if (mode == RES_BIT_MODE) begin
       foreach (unloads[u]) begin
         sgi_instr instr = unloads[u];
@@ -143,7 +143,7 @@ class sgi_test_boundary extends sgi_test_base;
     env.mem.ring_base  = LOG_BASE;
     env.mem.ring_bytes = 16 * (longint'(1) << LOG_SIZE_LOG2);
 
-    // One job per resolution and lead-in kind
+    // Build one job per resolution and lead-in kind
     for (int mode = RES_CORE_MODE; mode <= RES_BIT_MODE; mode++) begin
       for (int lead = 0; lead < 3; lead++) begin
         string      job_name = $sformatf("%s_%s", mode_name(mode), lead_name(lead));
@@ -168,7 +168,7 @@ class sgi_test_boundary extends sgi_test_base;
     finish_jobs(jobs, 100000);
     env.check_log(jobs, LOG_BASE, LOG_SIZE_LOG2, 0, 1);
 
-    // Boundaries, waits and fail records of each job
+    // Check the boundaries, waits and fail records of each job
     foreach (jobs[i]) begin
       sgi_job job = jobs[i];
       int     patterns = 0;
@@ -188,7 +188,7 @@ class sgi_test_boundary extends sgi_test_base;
           if (margin < worst_margin) worst_margin = margin;
         end
 
-        // Print where each run is due, for the wait cases
+        // Print the cycle each run is due in, for the wait cases
         for (int j = s; j < job.pred.steps.size() && job.pred.steps[j].kind == SK_BOUNDARY; j++)
           run++;
         if (run > 1) begin
@@ -214,7 +214,7 @@ class sgi_test_boundary extends sgi_test_base;
       sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                         "%0d cycles off the model's schedule", job.pin_mismatches));
 
-      // Every run must have produced records that carry the index of its last PATTERN
+      // Check that every run left records with the index of its last PATTERN
       if (job.mode != RES_CORE_MODE) begin
         foreach (last_of_run[r]) begin
           int carried = 0;
