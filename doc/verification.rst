@@ -225,6 +225,9 @@ The class ``sgi_coverage`` samples every checked job:
   to 32 lanes), the mask mode crossed with fill or streamed stimulus, RSP and
   the serial or parallel port;
 * the resolution, the outcome and the cause of every job;
+* the PATTERN runs of every job that ended DONE with its pins on the
+  schedule, by length (2, 3 to 7, 8 or more), where the step before the run
+  took at most two cycles;
 * the corner cases of the requirements, each from a job as it ran and the
   bus as the memory model saw it:
 

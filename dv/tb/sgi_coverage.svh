@@ -16,6 +16,7 @@ class sgi_coverage;
   // Cycles in which AW or W was valid and not ready
   longint write_stalls[$];
   int     corners_seen[tb_corner_e];
+  int     short_runs;
 
   covergroup cg_corner with function sample (int corner);
     cp_corner: coverpoint corner {
@@ -25,6 +26,11 @@ class sgi_coverage;
       bins abort_reads_returning = {CORNER_ABORT_READS_RETURNING};
       bins overflow_backpressure = {CORNER_OVERFLOW_BACKPRESSURE};
     }
+  endgroup
+
+  // PATTERNs with no step between them, right behind a step of at most two cycles
+  covergroup cg_run with function sample (int length);
+    cp_length: coverpoint length {bins two = {2}; bins few = {[3 : 7]}; bins many = {[8 : $]};}
   endgroup
 
   covergroup cg_step with function sample (int kind);
@@ -70,6 +76,7 @@ class sgi_coverage;
     cg_shift  = new();
     cg_job    = new();
     cg_corner = new();
+    cg_run    = new();
   endfunction
 
   // Take the bus logs of the environment and watch the write channel
@@ -171,6 +178,28 @@ class sgi_coverage;
     return 0;
   endfunction
 
+  // Sample the PATTERN runs of a job whose pins followed the schedule
+  local function void sample_runs(sgi_job job);
+    int run = 0;
+    int previous = -1;
+    if (job.cause() != CA_DONE || !job.dispatched || job.pin_mismatches != 0) return;
+    foreach (job.pred.steps[i]) begin
+      sgi_step step = job.pred.steps[i];
+      if (i > job.pred.last_step) break;
+      if (step.kind == SK_BOUNDARY) begin
+        run++;
+        continue;
+      end
+      if (!step.timed()) continue;
+      if (run >= 2 && previous >= 0 && previous <= 2) begin
+        short_runs++;
+        cg_run.sample(run);
+      end
+      run = 0;
+      previous = step.length();
+    end
+  endfunction
+
   // Sample the corner cases of one checked job
   local function void sample_corners(sgi_job job);
     bit ragged = 0;
@@ -204,6 +233,7 @@ class sgi_coverage;
     end
     cg_job.sample(job.mode, job.outcome(), job.cause());
     sample_corners(job);
+    sample_runs(job);
   endfunction
 
   function void report(string name);
@@ -211,5 +241,7 @@ class sgi_coverage;
              name, cg_step.get_coverage(), cg_shift.get_coverage(), cg_job.get_coverage(),
              cg_corner.get_coverage());
     if (env != null) $display("COVER %s: AW or W stalled in %0d cycles", name, write_stalls.size());
+    $display("COVER %s: %0d PATTERN runs behind short steps, runs %0.1f%%", name, short_runs,
+             cg_run.get_coverage());
   endfunction
 endclass
