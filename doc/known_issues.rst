@@ -45,18 +45,30 @@ Weaknesses
   specification says a released boundary takes no cycle. The random
   programs avoid the case, and it is counted in BWAIT_COUNT when it
   happens.
-* The line buffer of each prefetch ring (four lines) is sized from the worst
-  run of writes to one bank. The tests reach runs of eight beats, not the
-  sixteen of the analysis, so the sizing rests on the analysis alone.
+* ``top_worst_bank_run`` reaches runs of sixteen writes to one bank at the
+  top level, but it does not place them against the victim's ring reads,
+  which the pins do not show. A copy of the design built with a two-line
+  buffer passed it, while ``fetch_worst_bank_run`` failed on that copy, so
+  the line buffer sizing is shown by the unit test alone.
 * The Murphi pipeline model of the read path runs at a smaller size than the
   message model, never has two outside inputs on one edge, and leaves out
-  the one-cycle request lag of the RTL. Its counterexamples 1 (list overflow)
-  and 3 (a grant on the exit edge) have no directed test of their own in
-  the fetch testbench.
+  the one-cycle request lag of the RTL.
+* At the RTL's sizes the in-order list cannot fill, because a channel lists
+  at most five bursts against eight entries (three against four in the
+  small build). ``fetch_list_overflow`` therefore shows the sequence of
+  counterexample 1 and the bound, but never a request held back by a full
+  list.
 * The gate-level cores are faulted on their capture logic only, because the
-  testbench's wrapper model shifts the chains. Seven faults per core are
-  simulated at the top level out of the 690 to 1244 that the case
-  generator simulates.
+  testbench's wrapper model shifts the chains (Top-level verification,
+  Sites that are not modelled). ``make test`` runs 30 detected faults of
+  each core in bit mode, 5 of them also in core and pattern mode, out of
+  the 508 to 974 that kyupy detects. Every detected fault runs only in
+  ``make faults``, outside CI and in bit mode, where all 2382 matched. When
+  the fail log drops records, ``cores_bit_faults`` checks them as a prefix
+  and runs the job again with fewer channels. The testbench cannot see
+  whether a channel's staging register was full, so it does not check that
+  a drop was allowed, and a wrong drop is caught only if the job also drops
+  records when it runs alone.
 * The fail log's record queue and channel-tag array are flip-flops, not
   RAM macros, because they need a read and a write in one cycle.
 * The mutant table was run once before it was first committed. The rows
