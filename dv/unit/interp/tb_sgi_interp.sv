@@ -750,6 +750,35 @@ module tb_sgi_interp;
   function automatic void check_step(step_t got);
     step_t want;
     bit    same;
+    // Boundaries folded into the entry come first; a boundary entry carries
+    // the set-up and index of the last PATTERN of its run
+    for (int b = 0; b < int'(got.bounds); b++) begin
+      if (steps_got >= model.steps.size()) begin
+        fail($sformatf("extra boundary in %s", step_text(got)));
+        return;
+      end
+      want = model.steps[steps_got];
+      same = (want.kind == STEP_BOUNDARY);
+      if ((got.kind == STEP_BOUNDARY) && (b + 1 == int'(got.bounds))) begin
+        same &= (got.port == want.port) && (got.pattern == want.pattern);
+      end
+      if (!same) begin
+        fail($sformatf("step %0d is a boundary of %s, expected %s", steps_got, step_text(got),
+                       step_text(want)));
+      end
+      boundaries_got++;
+      if (steps_got == 0) begin
+        first_step_cycle = cycle;
+      end
+      last_step_cycle = cycle;
+      steps_got++;
+    end
+    if (got.kind == STEP_BOUNDARY) begin
+      if (got.bounds == '0) begin
+        fail("boundary entry with no count");
+      end
+      return;
+    end
     if (steps_got >= model.steps.size()) begin
       fail($sformatf("extra step %s", step_text(got)));
       return;
@@ -769,9 +798,6 @@ module tb_sgi_interp;
     endcase
     if (!same) begin
       fail($sformatf("step %0d is %s, expected %s", steps_got, step_text(got), step_text(want)));
-    end
-    if (got.kind == STEP_BOUNDARY) begin
-      boundaries_got++;
     end
     if (steps_got == 0) begin
       first_step_cycle = cycle;
@@ -891,14 +917,10 @@ module tb_sgi_interp;
     if (releases < need) begin
       fail($sformatf("ready with %0d of %0d leading boundaries released", releases, need));
     end
-    if (model.lead_boundaries < QUEUE_STEPS) begin
-      burst_steps = (model.lead_boundaries + 1 <= model.steps.size()) ? model.lead_boundaries + 1
-                                                                      : model.steps.size();
-      burst_recs = model.first_need;
-    end else begin
-      burst_steps = QUEUE_STEPS;
-      burst_recs  = 0;
-    end
+    // The first two leading boundaries are queued on their own, and the rest
+    // are folded into the first step
+    burst_steps = ((model.lead_boundaries < 2) ? model.lead_boundaries : 2) + 1;
+    burst_recs  = model.first_need;
     armed = 1'b1;
   endfunction
 
