@@ -1,6 +1,7 @@
 // Test by name
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
+  env.coverage.attach(env);
   case (name)
     "model_check", "reg_map": begin
       sgi_test_regs test = new(env, name);
@@ -30,6 +31,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "worst_bank_run": begin
       sgi_test_fetch test = new(env, name);
+      return test;
+    end
+    "boundary_runs": begin
+      sgi_test_boundary test = new(env, name);
       return test;
     end
     "cores_pass", "cores_faulty", "cores_bit_faults": begin
