@@ -192,7 +192,8 @@ Global page
 ====== ============= ====== =========== ============================================
 Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ============================================
-0x000  ID            RO     0x53474901  block identity and version
+0x000  ID            RO     0x53474910  [3:0] MINOR, [7:4] MAJOR release number,
+                                        [31:8] block identity 0x534749 ("SGI")
 0x004  CONFIG        RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
                                         [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
 0x008  BUDGET        RW     0xFFF       [11:0] power budget
@@ -209,6 +210,9 @@ Offset Name          Access Reset       Fields
 0x040  LOG_RPTR      RW     0           [31:0] records read by software
 0x044  LOG_STATUS    W1C    0           [0] ERROR, write error seen, log stopped
 ====== ============= ====== =========== ============================================
+
+ID tells software which block and which release it talks to. This document
+specifies release 1.0, so ID reads 0x53474910 (MAJOR 1, MINOR 0).
 
 The timer is 64 bits wide. It is zero in the first cycle after reset and
 counts every cycle. A read of TIMER_LO returns the timer value of the first

@@ -59,7 +59,11 @@ package sgi_pkg;
   localparam int unsigned START_LEVEL_MAX = RING_LINES - MAX_BURST_BEATS;
   localparam logic [LEVEL_W-1:0] START_LEVEL_RESET = LEVEL_W'((START_LEVEL_MAX < 24) ? START_LEVEL_MAX : 24);
 
-  localparam logic [31:0] ID_VALUE = 32'h5347_4901;
+  // Block identity and release
+  localparam logic [23:0] ID_BLOCK = 24'h53_4749;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // Channel lifecycle, as seen in STATUS.STATE
   typedef enum logic [2:0] {

@@ -54,7 +54,7 @@ class sgi_test_regs extends sgi_test_base;
 
   function void global_regs(ref tb_reg_t regs[$]);
     regs = '{
-        '{8'h00, 32'h5347_4901, 0, "ID"},
+        '{8'h00, 32'h5347_4910, 0, "ID"},
         '{
             8'h04,
             32'(
