@@ -22,23 +22,23 @@ ELAB_CMD = mkdir -p $(2) && rm -f $(2)/record.json && status=0 && \
   $(PYTHON) tools/check_run_record.py --name "elab $(1)" --step lint --record $(2)/record.json \
     --status $$status --require chip --require=--no-latches --log $(2)/lint.log
 
-# Flow of OpenROAD-flow-scripts on one build: $(call FLOW_MAKE,file list,folder)
+# Flow of OpenROAD-flow-scripts on one block of syn/config.mk: $(call FLOW_MAKE,block,folder)
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) WORK_HOME=$(abspath $(2)) \
-  SGI_FILE_LIST=$(abspath $(1)) NUM_CORES=$(JOBS)
-FLOW_STEP = $(1)/%s/asap7/$(TOP)/base
+  SGI_BLOCK=$(1) NUM_CORES=$(JOBS)
+FLOW_STEP = $(1)/%s/asap7/$(2)/base
 
-# Synthesis from the flow's own variables: $(call SYNTH_CMD,file list,folder)
+# Synthesis from the flow's own variables: $(call SYNTH_CMD,block,folder)
 SYNTH_CMD = test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }; \
   rm -rf $(2) && mkdir -p $(2) && \
   $(call FLOW_MAKE,$(1),$(2)/flow) vars > $(2)/vars.log && \
-  cp $(subst %s,objects,$(call FLOW_STEP,$(2)/flow))/vars.sh $(2)/vars.sh && status=0 && \
+  cp $(subst %s,objects,$(call FLOW_STEP,$(2)/flow,$(1)))/vars.sh $(2)/vars.sh && status=0 && \
   ( source $(2)/vars.sh && \
     export RESULTS_DIR=$(2) REPORTS_DIR=$(2) PNR_TOOL=laypnr \
       SYNTH_GATESYN_TCL=$(abspath tools/synth_hooks.tcl) && \
     $(GATESYN) --run-record $(2)/synth.run.json --orfs ) \
     > $(2)/synth.log 2>&1 || status=$$?; \
-  $(PYTHON) tools/check_run_record.py --name synth --step 1_2_yosys --record $(2)/synth.run.json \
+  $(PYTHON) tools/check_run_record.py --name "synth $(1)" --step 1_2_yosys --record $(2)/synth.run.json \
     --status $$status --log $(2)/synth.log && \
   grep -v '^generated-by' $(2)/synth_stat.txt | tail -4
 
@@ -52,20 +52,22 @@ SYNTH_CHECK = status=0; \
     $(1)/synth_paths.txt || status=1; \
   test $$status -eq 0 || { echo "synth: negative slack or no report in $(1)" >&2; exit 1; }
 
-# Folders of the full synthesis and of the layout build
-SYNTH_DIR        = $(abspath $(BUILD)/synth)
-SYNTH_NETLIST    = $(SYNTH_DIR)/1_2_yosys.v
-LAYOUT_SYNTH_DIR = $(abspath $(BUILD)/pnr/synth)
-LAYOUT_DIR       = $(abspath $(BUILD)/pnr/flow)
-LAYOUT_NETLIST   = $(LAYOUT_SYNTH_DIR)/1_2_yosys.v
-LAYOUT_RESULTS   = $(subst %s,results,$(call FLOW_STEP,$(LAYOUT_DIR)))
-LAYOUT_REPORTS   = $(subst %s,reports,$(call FLOW_STEP,$(LAYOUT_DIR)))
-LAYOUT_LOGS      = $(subst %s,logs,$(call FLOW_STEP,$(LAYOUT_DIR)))
+# Folders of the full synthesis and of each layout block: $(call LAYOUT_..,block)
+SYNTH_DIR           = $(abspath $(BUILD)/synth)
+SYNTH_NETLIST       = $(SYNTH_DIR)/1_2_yosys.v
+PNR_DIR             = $(abspath $(BUILD)/pnr)
+LAYOUT_SYNTH_DIR    = $(PNR_DIR)/$(1)/synth
+LAYOUT_NETLIST      = $(PNR_DIR)/$(1)/synth/1_2_yosys.v
+LAYOUT_DIR          = $(PNR_DIR)/$(1)/flow
+LAYOUT_RESULTS      = $(subst %s,results,$(call FLOW_STEP,$(call LAYOUT_DIR,$(1)),$(1)))
+LAYOUT_REPORTS      = $(subst %s,reports,$(call FLOW_STEP,$(call LAYOUT_DIR,$(1)),$(1)))
+LAYOUT_LOGS         = $(subst %s,logs,$(call FLOW_STEP,$(call LAYOUT_DIR,$(1)),$(1)))
+LAYOUT_ROUTED       = $(call LAYOUT_RESULTS,$(1))/6_final.v
 
-# Layout of the synthesized netlist to the end of the flow
-LAYOUT_CMD = rm -rf $(LAYOUT_DIR) && \
-  $(call FLOW_MAKE,$(LAYOUT_FILE_F),$(LAYOUT_DIR)) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-    SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) finish
+# Layout of a block's synthesized netlist to the end of the flow: $(call LAYOUT_CMD,block)
+LAYOUT_CMD = rm -rf $(call LAYOUT_DIR,$(1)) && \
+  $(call FLOW_MAKE,$(1),$(call LAYOUT_DIR,$(1))) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+    SYNTH_NETLIST_FILES=$(call LAYOUT_NETLIST,$(1)) finish
 
 # Gate-level simulation with the PDK's cell models: $(call GATE_CMD,file list,netlist,top,plusargs)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -74,14 +76,18 @@ GATE_CMD = test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set" >&2; ex
   $(POPPY) sim -F $(1) $(2) $(addprefix -v ,$(GATE_CELLS) $(MACRO_MODELS)) \
     -nospecify --timescale 1ns/1ps --top $(3) --seed 1 $(4)
 
-# Equivalence of the routed netlist with the RTL, in two jobs split at the
-# output of the reset synchronizer (tools/eq_cut.py): the design with that
-# output as an input, and the synchronizer alone
-EQ_DIR           = $(abspath $(BUILD)/pnr/eq)
+# Equivalence of a block's routed netlist with its RTL: $(call EQ_CMD,block)
+# The reference is written from the block's own flow variables, so that it
+# reads the same sources, defines and top parameters as synthesis. Macros are
+# black boxes on both sides and are compared at their pins.
+EQ_DIR           = $(PNR_DIR)/$(1)/eq
 EQ_SYNC_MODULE   = sgi_rst_sync
 EQ_SYNC_REGISTER = u_rst_sync.sync_q
 EQ_DESIGN_RESET  = {rst_ni: 0, rst_cut_ni: 0}
 EQ_SYNC_RESET    = {rst_ni: 0}
+EQ_BLOCK_RESET   = {rst_ni: 0}
+# Blocks that hold the reset synchronizer, proved in two jobs (below)
+EQ_SPLIT_BLOCKS  = top
 
 # One job file: $(call EQ_JOB,reference,netlist,boxes,top,reset,report)
 EQ_JOB = { echo "input_paths:"; \
@@ -101,22 +107,40 @@ EQ_JOB = { echo "input_paths:"; \
   echo "budget_wall_s: 3600"; \
   echo "report_json: '$(6).json'"; }
 
-EQ_CMD = rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in && \
-  ( source $(LAYOUT_SYNTH_DIR)/vars.sh && \
-    libs="[$$(printf "'%s', " $$WC_LIB_FILES | sed 's/, $$//')]" && \
-    $(GATESYN) ref --top $(TOP) $$(printf -- '--lib %s ' $$WC_LIB_FILES) \
-      -o $(EQ_DIR)/in/reference.v --findings $(EQ_DIR)/in/reference.found -F $(abspath $(LAYOUT_FILE_F)) && \
+# Reference of one block: $(call EQ_REFERENCE,block)
+EQ_REFERENCE = rm -rf $(call EQ_DIR,$(1)) && mkdir -p $(call EQ_DIR,$(1))/in && \
+  source $(call LAYOUT_SYNTH_DIR,$(1))/vars.sh && \
+  libs="[$$(printf "'%s', " $$WC_LIB_FILES | sed 's/, $$//')]" && \
+  ( export RESULTS_DIR=$(call EQ_DIR,$(1))/in REPORTS_DIR=$(call EQ_DIR,$(1))/in && \
+    $(GATESYN) --orfs -ref $(call EQ_DIR,$(1))/in/reference.v ) > $(call EQ_DIR,$(1))/reference.log 2>&1
+
+# A block without the synchronizer: one proof of the whole netlist
+EQ_WHOLE_CMD = ( $(call EQ_REFERENCE,$(1)) && \
+    cp $(call LAYOUT_ROUTED,$(1)) $(call EQ_DIR,$(1))/in/routed.v && \
+    $(call EQ_JOB,reference.v,routed.v,reference.v.boxes,$$DESIGN_NAME,$(EQ_BLOCK_RESET),design) \
+      > $(call EQ_DIR,$(1))/design.yaml ) && \
+  cd $(call EQ_DIR,$(1)) && echo "pnr: $(1): equivalence of the routed netlist" && \
+  $(EQCHECK) --config design.yaml
+
+# A block with the synchronizer: two jobs split at its output (tools/eq_cut.py),
+# the design with that output as an input, and the synchronizer alone
+EQ_SPLIT_CMD = ( $(call EQ_REFERENCE,$(1)) && \
     $(GATESYN) ref --top $(EQ_SYNC_MODULE) $$(printf -- '--lib %s ' $$WC_LIB_FILES) \
-      -o $(EQ_DIR)/in/sync_reference.v --findings $(EQ_DIR)/in/sync_reference.found \
+      -o $(call EQ_DIR,$(1))/in/sync_reference.v --findings $(call EQ_DIR,$(1))/in/sync_reference.found \
       -I $(abspath rtl) $(abspath rtl/$(EQ_SYNC_MODULE).sv) && \
-    $(PYTHON) tools/eq_cut.py --top $(TOP) --register $(EQ_SYNC_REGISTER) \
-      --reference $(EQ_DIR)/in/reference.v --netlist $(LAYOUT_RESULTS)/6_final.v --out $(EQ_DIR)/in \
-      --sync-module $(EQ_SYNC_MODULE) --sync-ports clk_i rst_ni rst_no && \
-    $(call EQ_JOB,reference_cut.v,routed_cut.v,reference.v.boxes,$(TOP),$(EQ_DESIGN_RESET),design) \
-      > $(EQ_DIR)/design.yaml && \
+    $(PYTHON) tools/eq_cut.py --top $$DESIGN_NAME --register $(EQ_SYNC_REGISTER) \
+      --reference $(call EQ_DIR,$(1))/in/reference.v --netlist $(call LAYOUT_ROUTED,$(1)) \
+      --out $(call EQ_DIR,$(1))/in --sync-module $(EQ_SYNC_MODULE) --sync-ports clk_i rst_ni rst_no && \
+    $(call EQ_JOB,reference_cut.v,routed_cut.v,reference.v.boxes,$$DESIGN_NAME,$(EQ_DESIGN_RESET),design) \
+      > $(call EQ_DIR,$(1))/design.yaml && \
     $(call EQ_JOB,sync_reference.v,routed_sync.v,sync_reference.v.boxes,$(EQ_SYNC_MODULE),$(EQ_SYNC_RESET),sync) \
-      > $(EQ_DIR)/sync.yaml ) && \
-  cd $(EQ_DIR) && echo "pnr: equivalence of the design, cut at the reset synchronizer" && \
+      > $(call EQ_DIR,$(1))/sync.yaml ) && \
+  cd $(call EQ_DIR,$(1)) && echo "pnr: $(1): equivalence of the design, cut at the reset synchronizer" && \
   $(EQCHECK) --config design.yaml && \
-  echo "pnr: equivalence of the reset synchronizer" && \
+  echo "pnr: $(1): equivalence of the reset synchronizer" && \
   $(EQCHECK) --config sync.yaml
+
+EQ_CMD = $(if $(filter $(1),$(EQ_SPLIT_BLOCKS)),$(call EQ_SPLIT_CMD,$(1)),$(call EQ_WHOLE_CMD,$(1)))
+
+# The step lines and verdicts of an equivalence log: $(call EQ_SUMMARY,log)
+EQ_SUMMARY = grep -o -E '^pnr: .*|Verdict: [A-Z]+ \(exit [0-9]+\)' $(1) || true
