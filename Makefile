@@ -37,10 +37,10 @@ FAULTS_DIR      ?= $(BUILD)/faults
 FAULT_SLICES    ?= 16
 FAULT_TIMEOUT   ?= 1800
 LAYOUT_CONFIG   ?= syn/config.mk
-# Layout takes the small build: the full one is far past 40,000 cells
-LAYOUT_FILE_F   ?= $(RTL_SMALL_F)
+# Blocks of syn/config.mk that make pnr lays out: the full build is far past
+# 40,000 cells, so the small top, the fetch path and one channel instead
+LAYOUT_BLOCKS   ?= top fetch chan
 GATE_F          ?= dv/gate/gate.f
-GATE_LAYOUT_F   ?= dv/gate/gate_small.f
 GATE_TEST       ?= main_path
 
 BUILD  ?= build
@@ -48,7 +48,7 @@ PYTHON ?= python3
 
 include tools/flow.mk
 
-.PHONY: all check-tools lint test elab model synth pnr gate coverage formal mutants cores faults clean
+.PHONY: all check-tools lint test elab model synth pnr pnr-block gate coverage formal mutants cores faults clean
 
 all: lint test elab
 
@@ -96,38 +96,91 @@ SYNTH_INPUTS = $(wildcard rtl/*.sv rtl/*.svh) $(RTL_F) $(RTL_SMALL_F) $(LAYOUT_C
   $(wildcard syn/*.sdc) $(wildcard tools/*.mk tools/*.tcl)
 
 $(SYNTH_NETLIST): $(SYNTH_INPUTS)
-	{ $(call SYNTH_CMD,$(RTL_F),$(SYNTH_DIR)); } || { rm -f $@; exit 1; }
+	{ $(call SYNTH_CMD,full,$(SYNTH_DIR)); } || { rm -f $@; exit 1; }
 
-$(LAYOUT_NETLIST): $(SYNTH_INPUTS) $(LAYOUT_FILE_F)
-	{ $(call SYNTH_CMD,$(LAYOUT_FILE_F),$(LAYOUT_SYNTH_DIR)); } || { rm -f $@; exit 1; }
+$(PNR_DIR)/%/synth/1_2_yosys.v: $(SYNTH_INPUTS)
+	{ $(call SYNTH_CMD,$*,$(PNR_DIR)/$*/synth); } || { rm -f $@; exit 1; }
+
+LAYOUT_NETLISTS = $(foreach block,$(LAYOUT_BLOCKS),$(call LAYOUT_NETLIST,$(block)))
 
 # Synthesis of the full design at the slow corner
 synth: $(SYNTH_NETLIST)
 	$(call SYNTH_CHECK,$(SYNTH_DIR))
 
-# Layout, timing at both corners, and equivalence of the routed netlist
-pnr: $(LAYOUT_NETLIST)
-	( $(call SYNTH_CHECK,$(LAYOUT_SYNTH_DIR)) ) || \
-	  echo "pnr: synthesis slack is negative before layout; the routed timing is the check"
-	$(LAYOUT_CMD)
-	$(PYTHON) syn/check_layout.py --reports $(LAYOUT_REPORTS) --logs $(LAYOUT_LOGS) \
-	  --results $(LAYOUT_RESULTS)
-	$(EQ_CMD)
+# Layout of every block, then one result line each; a failed block does not
+# stop the others
+pnr:
+	@status=0; \
+	for block in $(LAYOUT_BLOCKS); do \
+	  rm -f $(PNR_DIR)/$$block/result.txt; \
+	  $(MAKE) --no-print-directory pnr-block LAYOUT_BLOCK=$$block || status=1; \
+	done; \
+	echo "pnr: results"; \
+	for block in $(LAYOUT_BLOCKS); do \
+	  if [ -s $(PNR_DIR)/$$block/result.txt ]; then cat $(PNR_DIR)/$$block/result.txt; \
+	  else echo "pnr: $$block: FAIL (no result)"; status=1; fi; \
+	done; \
+	exit $$status
+
+# Layout, timing at both corners, and equivalence of the routed netlist, of
+# the block LAYOUT_BLOCK
+LAYOUT_BLOCK ?= top
+pnr-block: $(call LAYOUT_NETLIST,$(LAYOUT_BLOCK))
+	@echo "pnr: $(LAYOUT_BLOCK): synthesized, $$(grep -m1 -o '[0-9]* *[0-9.]* cells' \
+	  $(call LAYOUT_SYNTH_DIR,$(LAYOUT_BLOCK))/synth_stat.txt)"
+	@( $(call SYNTH_CHECK,$(call LAYOUT_SYNTH_DIR,$(LAYOUT_BLOCK))) ) || \
+	  echo "pnr: $(LAYOUT_BLOCK): synthesis slack is negative before layout; the routed timing is the check"
+	@echo "pnr: $(LAYOUT_BLOCK): layout started at $$(date -u +%H:%M:%S), log $(PNR_DIR)/$(LAYOUT_BLOCK)/flow.log"; \
+	start=$$(date +%s); flow_status=0; \
+	( $(call LAYOUT_CMD,$(LAYOUT_BLOCK)) ) > $(PNR_DIR)/$(LAYOUT_BLOCK)/flow.log 2>&1 || flow_status=$$?; \
+	echo "pnr: $(LAYOUT_BLOCK): layout took $$(( $$(date +%s) - start )) s, exit status $$flow_status"; \
+	if [ $$flow_status -ne 0 ]; then tail -n 30 $(PNR_DIR)/$(LAYOUT_BLOCK)/flow.log; fi; \
+	equivalence=not-run; \
+	if [ -s $(call LAYOUT_ROUTED,$(LAYOUT_BLOCK)) ]; then \
+	  start=$$(date +%s); \
+	  if ( $(call EQ_CMD,$(LAYOUT_BLOCK)) ) > $(PNR_DIR)/$(LAYOUT_BLOCK)/eq.log 2>&1; \
+	  then equivalence=pass; else equivalence=fail; fi; \
+	  $(call EQ_SUMMARY,$(PNR_DIR)/$(LAYOUT_BLOCK)/eq.log); \
+	  echo "pnr: $(LAYOUT_BLOCK): equivalence $$equivalence in $$(( $$(date +%s) - start )) s, log $(PNR_DIR)/$(LAYOUT_BLOCK)/eq.log"; \
+	fi; \
+	$(PYTHON) syn/check_layout.py --block $(LAYOUT_BLOCK) --flow-status $$flow_status \
+	  --equivalence $$equivalence --reports $(call LAYOUT_REPORTS,$(LAYOUT_BLOCK)) \
+	  --logs $(call LAYOUT_LOGS,$(LAYOUT_BLOCK)) --results $(call LAYOUT_RESULTS,$(LAYOUT_BLOCK)) \
+	  --macros $(LAYOUT_MACROS_$(LAYOUT_BLOCK)) --summary $(PNR_DIR)/$(LAYOUT_BLOCK)/result.txt
+
+# RAM macros that each block must place
+LAYOUT_MACROS_top   = 0
+LAYOUT_MACROS_fetch = 4
+LAYOUT_MACROS_chan  = 0
 
 # One gate-level run, judged by its exit status and its last line:
 # $(call GATE_RUN,name,file list,netlist,top,plusargs)
-GATE_DIR = $(BUILD)/pnr/gate
+GATE_DIR = $(BUILD)/gate
 GATE_RUN = echo "gate: $(1) on $(3)"; status=0; \
   $(call GATE_CMD,$(2),$(3),$(4),$(5)) > $(GATE_DIR)/$(1).log 2>&1 || status=$$?; \
   grep -E '^(gate:|ERROR|RESULT|TEST)|checks' $(GATE_DIR)/$(1).log || true; \
   test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_DIR)/$(1).log
 
-# Synthesized netlists from unknown state: reset of both builds, then one top-level test
-gate: $(SYNTH_NETLIST) $(LAYOUT_NETLIST)
-	@mkdir -p $(GATE_DIR)
-	@$(call GATE_RUN,reset_full,$(GATE_F),$(SYNTH_NETLIST),tb_sgi_gate,)
-	@$(call GATE_RUN,reset_layout,$(GATE_LAYOUT_F),$(LAYOUT_NETLIST),tb_sgi_gate,)
-	@$(call GATE_RUN,$(GATE_TEST),$(GATE_F),$(SYNTH_NETLIST),tb_sgi_top,+TEST=$(GATE_TEST))
+# Testbench file list and top of each block's reset check
+GATE_F_full   = $(GATE_F)
+GATE_F_top    = dv/gate/gate_small.f
+GATE_F_fetch  = dv/gate/gate_fetch.f
+GATE_F_chan   = dv/gate/gate_chan.f
+GATE_TB_full  = tb_sgi_gate
+GATE_TB_top   = tb_sgi_gate
+GATE_TB_fetch = tb_sgi_fetch_gate
+GATE_TB_chan  = tb_sgi_chan_gate
+
+# Synthesized netlists from unknown state: reset of the full build and of
+# every layout block, then one top-level test on the full build; every run
+# goes ahead even when one before it fails
+gate: $(SYNTH_NETLIST) $(LAYOUT_NETLISTS)
+	@mkdir -p $(GATE_DIR); failed=""; \
+	{ $(call GATE_RUN,reset_full,$(GATE_F_full),$(SYNTH_NETLIST),$(GATE_TB_full),); } || failed="$$failed reset_full"; \
+	$(foreach block,$(LAYOUT_BLOCKS),{ $(call GATE_RUN,reset_$(block),$(GATE_F_$(block)),$(call LAYOUT_NETLIST,$(block)),$(GATE_TB_$(block)),); } || failed="$$failed reset_$(block)"; ) \
+	{ $(call GATE_RUN,$(GATE_TEST),$(GATE_F),$(SYNTH_NETLIST),tb_sgi_top,+TEST=$(GATE_TEST)); } || failed="$$failed $(GATE_TEST)"; \
+	if [ -n "$$failed" ]; then echo "gate: FAIL:$$failed"; exit 1; fi; \
+	echo "gate: pass"
 
 # Line and branch coverage of the RTL and the cover points, from the test list
 COVERAGE_DIR    = $(BUILD)/coverage

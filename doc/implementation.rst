@@ -5,23 +5,54 @@ Implementation
 Sweetgum-IST is implemented on the ASAP7 PDK with one system clock,
 ``clk_i``, at 320 MHz (3125 ps). Synthesis is timed at the slow corner (WC).
 The layout is timed at the slow and the fast corner (WC and BC) after
-routing. Every step reads the same constraints (``syn/sgi_top.sdc``) and
-the same layout settings (``syn/config.mk``), which hold only
-OpenROAD-flow-scripts variables. The commands of the synthesis, layout,
-simulation and equivalence tools are in ``tools/``, whose README gives
-their versions.
+routing. Every step reads the same constraints (``syn/sgi.sdc``) and the
+same layout settings (``syn/config.mk``), which hold only
+OpenROAD-flow-scripts variables and OpenROAD hooks. The commands of the
+synthesis, layout, simulation and equivalence tools are in ``tools/``,
+whose README gives their versions.
 
-Builds
+Blocks
 ======
 
-``make synth`` synthesizes and times the full build (``rtl/sgi.f``). The
-full build is far past 40,000 cells, so the layout takes the small build
-(``rtl/sgi_small.f``, define ``SGI_SMALL``) instead, with the same
-configuration and constraints. The small build has two channels and the
-other sizes that the specification lists for it. Its prefetch ring is
-small enough to be held in flip-flops, so its layout places no RAM macro.
-The four ``fakeram_256x128`` macros of the full build are placed only by
-synthesis.
+``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
+about 500,000 cells the full build is far past 40,000 cells, the size above
+which a design is laid out at reduced size or unit by unit. ``make pnr``
+therefore lays out three blocks instead, the small top at reduced size and
+two units at full size, each from the same configuration and constraints.
+The variable ``SGI_BLOCK`` of ``syn/config.mk`` selects the block.
+
+========= =============== ============================= ====================
+Block     Top module      Sources                       Contains
+========= =============== ============================= ====================
+``full``  ``sgi_top``     ``rtl/sgi.f``                 The full build, for
+                                                        ``make synth`` only
+``top``   ``sgi_top``     ``rtl/sgi_small.f``           The small build: two
+                                                        channels of four
+                                                        lanes, rings in
+                                                        flip-flops, no macro
+``fetch`` ``sgi_fetch``   ``rtl/sgi.f``                 The full fetch path:
+                                                        read manager,
+                                                        sixteen rings and the
+                                                        four
+                                                        ``fakeram_256x128``
+                                                        macros
+``chan``  ``sgi_chan``    ``rtl/sgi.f``,                One full-size
+          (``CHANNEL`` 5) ``VERILOG_TOP_PARAMS``        channel: 32 lanes
+                                                        and the full queue
+                                                        depths
+========= =============== ============================= ====================
+
+The channel block is tied to channel 5 through its ``CHANNEL`` parameter,
+as ``sgi_top`` ties each instance to its index, so that its fail records
+carry a real channel number. The units outside these blocks (register
+file, scheduler and fail log) are laid out only as part of the small top.
+
+The macros of the fetch block are placed by the flow's macro placer with a
+halo of 2 um (``MACRO_PLACE_HALO``). The power grid reaches them on M4 and
+M5. After the grid is built, ``syn/check_pdn.tcl`` checks that every shape
+of both supply nets is connected, and it stops the flow otherwise. At the
+end, ``syn/report_final.tcl`` writes the worst setup and hold slack of each
+corner and counts the cells that reach into a macro halo.
 
 Running the flow
 ================
@@ -37,32 +68,46 @@ Target       What it does
 ``synth``    Synthesizes the full build at WC into ``build/synth``. It fails
              on a negative slack in the synthesis estimate or in the path
              report (``synth_paths.txt``).
-``pnr``      Synthesizes the layout build into ``build/pnr/synth`` and
-             prints its synthesis slack, runs the flow to the end in
-             ``build/pnr/flow`` and checks the result
-             (``syn/check_layout.py``). It then proves the routed netlist
-             equal to the RTL in ``build/pnr/eq``. A negative slack before
+``pnr``      For each block of ``LAYOUT_BLOCKS``, synthesizes the block into
+             ``build/pnr/BLOCK/synth`` and prints its synthesis slack, runs
+             the flow to the end in ``build/pnr/BLOCK/flow``, proves the
+             routed netlist equal to the RTL in ``build/pnr/BLOCK/eq`` and
+             checks the result (``syn/check_layout.py``). A failed block
+             does not stop the next one. It ends with one result line per
+             block and fails if any block failed. A negative slack before
              layout does not stop it, because the routed timing at both
              corners is its check.
 ``gate``     Simulates the synthesized netlists with the PDK's cell models,
              with every register unknown at the start. The reset check
-             (``dv/gate/tb_sgi_gate.sv``) runs on the full and on the
-             layout build, then the top-level test named by ``GATE_TEST``
-             runs on the full build.
+             runs on the full build and on each layout block, then the
+             top-level test named by ``GATE_TEST`` runs on the full build.
 ============ ================================================================
 
-The layout check fails unless every net with two or more pins is routed,
-the router reports no DRC violation, and the setup and hold slack is not
-negative at either corner, with no setup or hold violation left.
+A block passes ``make pnr`` only if all of these hold:
+
+* every net with two or more pins is routed, and the router reports no
+  DRC violation;
+* the worst setup and hold slack is not negative at either corner, and no
+  setup or hold violation is left;
+* the block places exactly its RAM macros (four in ``fetch``, none in the
+  others), with no cell inside a macro halo;
+* the routed netlist is proved equal to the RTL.
+
+The result line of a block reads as follows::
+
+  pnr: fetch: pass, 74,152 cells, 9,313 um2, utilization 43.7%, 4 macros,
+  setup +529.4 ps (WC), hold +16.1 ps (BC), DRC 0, unrouted 0, equivalence pass
 
 You can change these make variables:
 
 ================= ======================== ================================
 Variable          Default                  Use
 ================= ======================== ================================
-``LAYOUT_FILE_F`` ``rtl/sgi_small.f``      File list of the layout build
-``GATE_F``        ``dv/gate/gate.f``       Testbench file list of ``gate``
-``GATE_LAYOUT_F`` ``dv/gate/gate_small.f`` The same for the layout build
+``LAYOUT_BLOCKS`` ``top fetch chan``       Blocks that ``pnr`` lays out
+``LAYOUT_BLOCK``  ``top``                  Block of ``make pnr-block``,
+                                           which lays out one block
+``GATE_F``        ``dv/gate/gate.f``       Testbench file list of the
+                                           full build in ``gate``
 ``GATE_TEST``     ``main_path``            Top-level test of ``gate``
 ``JOBS``          ``nproc``                Threads of the flow
 ================= ======================== ================================
@@ -70,12 +115,16 @@ Variable          Default                  Use
 Constraints
 ===========
 
+One SDC file constrains every block. It names no port of one block alone,
+so that each block gets every constraint that applies to it.
+
 ===================== ========================================================
 Item                  Constraint
 ===================== ========================================================
 ``clk_i``             3125 ps
-``wrck_o[c]``         Generated clock, ``clk_i`` divided by 2, the fastest
-                      divide
+``wrck_o``            Generated clock, ``clk_i`` divided by 2, the fastest
+                      divide, on every WRCK output (``wrck_o[c]`` of the
+                      small top, ``wrck_o`` of the channel)
 Inputs                Input delay of 1250 ps maximum (40%) and 156 ps minimum
                       (5%), on every input but ``clk_i``
 Outputs               Output delay of 1250 ps maximum (40%) and 0 ps minimum,
@@ -85,7 +134,9 @@ Exceptions            None
 
 The reset is not buffered before layout, so the synthesis path report times
 register data pins and outputs only. The recovery and removal checks of the
-reset are timed after layout, at both corners.
+reset are timed after layout, at both corners. In the fetch and channel
+blocks the reset input drives the registers directly, so its 40% input
+delay applies to their recovery checks.
 
 Results
 =======
@@ -145,56 +196,98 @@ RTL:
   overflow count, and the carry flips the upper bits through a mask made
   from the count.
 
-Layout build
-------------
+Layout blocks
+-------------
 
-=========================================== ======================== =========
-Figure                                      Value                    Target
-=========================================== ======================== =========
-Cells after synthesis                       81,109                   ``pnr``
-Worst setup slack after synthesis           +28.9 ps (estimate),     ``pnr``
-                                            -7.1 ps (path report)
-Standard cells placed (no fill)             91,804                   ``pnr``
-Standard cell area                          13,209 um2               ``pnr``
-Die area                                    31,791 um2               ``pnr``
-Utilization                                 42.6%                    ``pnr``
-Nets, and nets of two or more pins left     89,241, 0                ``pnr``
-unrouted
-Router DRC violations                       0                        ``pnr``
-Worst setup slack (WC)                      +785.8 ps                ``pnr``
-Worst hold slack (BC)                       +21.7 ps                 ``pnr``
-Total negative setup and hold slack         0                        ``pnr``
-Equivalence of the routed netlist           Equivalent (both proofs) ``pnr``
-=========================================== ======================== =========
+The figures below are of one ``make pnr`` run from an empty build folder,
+on 4 threads. It took 10 minutes in all, synthesis and equivalence checks
+included.
 
-The routed worst setup path is the one that the path report of the layout
-build finds before layout (``ring_used_q`` of the fail log), so the path
-report is pessimistic by far on this build.
+=========================================== ============ ============ ============ =========
+Figure                                      ``top``      ``fetch``    ``chan``     Target
+=========================================== ============ ============ ============ =========
+Cells after synthesis                       82,808       56,205       22,743       ``pnr``
+Worst setup slack after synthesis,          +17.6 ps     +3.2 ps      +156.9 ps    ``pnr``
+estimate
+Worst setup slack after synthesis, path     -36.7 ps     -11.1 ps     +265.7 ps    ``pnr``
+report
+Standard cells placed (no fill)             94,304       74,152       26,159       ``pnr``
+Standard cell area                          13,524 um2   9,313 um2    3,754 um2    ``pnr``
+RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
+Macro area                                  0            5,618 um2    0            ``pnr``
+Cells inside a macro halo                   0            0            0            ``pnr``
+Die area                                    32,527 um2   34,928 um2   9,194 um2    ``pnr``
+Utilization                                 42.6%        43.7%        42.7%        ``pnr``
+Nets                                        91,668       74,192       25,758       ``pnr``
+Nets of two or more pins left unrouted      0            0            0            ``pnr``
+Router DRC violations                       0            0            0            ``pnr``
+Worst setup slack (WC)                      +653.8 ps    +529.4 ps    +1042.7 ps   ``pnr``
+Worst hold slack (WC)                       +64.5 ps     +61.5 ps     +55.0 ps     ``pnr``
+Worst setup slack (BC)                      +1353.8 ps   +1245.3 ps   +1479.9 ps   ``pnr``
+Worst hold slack (BC)                       +27.6 ps     +16.1 ps     +26.9 ps     ``pnr``
+Total negative setup and hold slack         0            0            0            ``pnr``
+Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
+                                            (both
+                                            proofs)
+Layout time, flow alone                     174 s        167 s        87 s         ``pnr``
+=========================================== ============ ============ ============ =========
 
-The equivalence check is split at the output of the reset synchronizer,
-because the checker's rule on glitch-free resets cannot pair the
-synchronizer's last flop with the reference. One proof compares the design
-with the synchronizer output taken as an input, and the other compares the
-synchronizer alone, both taken from the same routed netlist and with the
-checks of clocks and resets on. Together they cover the whole netlist.
+The synthesis path report estimates wires from the area and is
+pessimistic. Its worst endpoints in the small top (``ring_used_q`` of the
+fail log) and in the fetch path (a ring's count of lines left,
+``left_q``, from the channel control inputs) meet the clock with room to
+spare after routing.
+
+The equivalence check of the small top is split at the output of the
+reset synchronizer, because the checker's rule on glitch-free resets
+cannot pair the synchronizer's last flop with the reference. One proof
+compares the design with the synchronizer output taken as an input, and
+the other compares the synchronizer alone, both taken from the same routed
+netlist and with the checks of clocks and resets on. Together they cover
+the whole netlist. The fetch path and the channel have no synchronizer of
+their own and are proved whole, with their macros compared at their pins.
 
 Gate-level simulation
 ---------------------
 
+Each block's reset check runs on the same synthesized netlist that
+``make pnr`` lays out.
+
 =========================================== ======================== =========
 Check                                       Result                   Target
 =========================================== ======================== =========
-Reset from unknown state, full build        Passed, no unknown       ``gate``
-                                            control output in reset
-                                            or in 64 cycles after
-Reset from unknown state, layout build      Passed, as above         ``gate``
+Reset from unknown state, full build        Passed, 1,040 checks, no ``gate``
+(``tb_sgi_gate``)                           unknown control output
+                                            in reset or in the 64
+                                            cycles after
+Reset from unknown state, small top         Passed, 1,040 checks, as ``gate``
+(``tb_sgi_gate``)                           above
+Reset from unknown state, fetch path        Passed, 263 checks, as   ``gate``
+(``tb_sgi_fetch_gate``)                     above, valids and RREADY
+                                            low in reset
+Reset from unknown state, channel           Passed, 1,111 checks, as ``gate``
+(``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
+                                            asserted and no request
+                                            in reset
 Top-level test ``main_path`` on the full    Passed, 477 checks, no   ``gate``
 build's netlist                             error
 =========================================== ======================== =========
 
 The reset check counts a control output as known when it holds neither x
-nor z: the APB ready, the interrupt, the AXI valids and readies, the
-wrapper clocks, resets and strobes, and the OCC and PRM requests. Data
-outputs that are read only beside a valid or a strobe may stay unknown
-after reset. The check reports how many of their bits do (166 in the full
-build).
+nor z. These are the control outputs of each block:
+
+========= ====================================================================
+Block     Control outputs
+========= ====================================================================
+Top       APB ready, interrupt, AXI valids and readies, wrapper clocks,
+          resets and strobes, OCC and PRM requests
+Fetch     Fetch status of every channel, line valids, ARVALID, RREADY
+Channel   State, drain entry, fetch control, line ready, fail record valid,
+          job end valid, cause pulses, job start, wrapper clock, reset and
+          strobes, OCC and PRM requests
+========= ====================================================================
+
+Data outputs that are read only beside a valid or a strobe may stay unknown
+after reset. The check reports how many of their bits do: 166 in the full
+build, 161 in the small top, 2,096 in the fetch path (line data and the
+read address fields) and none in the channel.

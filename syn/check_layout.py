@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check a finished layout: routing, router DRC and slack at both corners."""
+"""Check a finished layout: routing, router DRC, macros, slack at both corners."""
 
 import argparse
 import json
@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+EQUIVALENCE = ("pass", "fail", "not-run")
 
 
 def metric(metrics, name, faults):
@@ -17,7 +18,7 @@ def metric(metrics, name, faults):
     return metrics[name]
 
 
-def check_metrics(logs, faults):
+def check_metrics(logs, faults, figures):
     try:
         finish = json.loads((logs / "6_report.json").read_text())
         route = json.loads((logs / "5_2_route.json").read_text())
@@ -43,11 +44,23 @@ def check_metrics(logs, faults):
     value = metric(route, "detailedroute__route__drc_errors", faults)
     if value is not None:
         print(f"detailedroute__route__drc_errors = {value}")
+        figures["drc"] = int(value)
         if int(value) != 0:
             faults.append(f"{value} router DRC violations")
 
+    # Size of the layout
+    for key, name in (("cells", "finish__design__instance__count__stdcell"),
+                      ("area", "finish__design__instance__area__stdcell"),
+                      ("utilization", "finish__design__instance__utilization"),
+                      ("macros", "finish__design__instance__count__macros"),
+                      ("die", "finish__design__die__area")):
+        value = metric(finish, name, faults)
+        if value is not None:
+            print(f"{name} = {value}")
+            figures[key] = float(value)
 
-def check_corners(reports, faults):
+
+def check_corners(reports, faults, figures):
     path = reports / "6_finish.rpt"
     if not path.exists():
         faults.append(f"{path} is missing")
@@ -60,8 +73,32 @@ def check_corners(reports, faults):
     if violated:
         faults.append(f"{violated} violated paths in {path.name}")
 
+    # Worst slack of each corner, from syn/corner_slack.tcl
+    path = reports / "6_corner_slack.rpt"
+    if not path.exists():
+        faults.append(f"{path} is missing")
+        return
+    found = {}
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"^(\w+) (setup|hold): .*?(-?\d+(?:\.\d+)?(?:e-?\d+)?)\s*$", line)
+        if match:
+            found[(match.group(1), match.group(2))] = float(match.group(3))
+        elif line.strip():
+            faults.append(f"unparsed line in {path.name}: {line.strip()}")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in found:
+                faults.append(f"no worst {check} slack for corner {corner}")
+                continue
+            value = found[(corner, check)]
+            print(f"worst {check} slack {corner} = {value:.1f} ps")
+            if value < 0:
+                faults.append(f"worst {check} slack at {corner} is negative ({value:.1f} ps)")
+    figures["setup_wc"] = found.get(("WC", "setup"))
+    figures["hold_bc"] = found.get(("BC", "hold"))
 
-def check_routed(results, faults):
+
+def check_routed(results, faults, figures):
     path = results / "6_final.def"
     if not path.exists():
         faults.append(f"{path} is missing")
@@ -81,27 +118,94 @@ def check_routed(results, faults):
         if pins >= 2 and "ROUTED" not in net:
             unrouted.append(words[1])
     print(f"nets: {match.group(1)}, unrouted with two or more pins: {len(unrouted)}")
+    figures["unrouted"] = len(unrouted)
     if unrouted:
         faults.append(f"{len(unrouted)} nets not routed, first {unrouted[:5]}")
 
 
+def check_macros(reports, results, expected, faults):
+    """Count the placed RAM macros, and the cells inside their halos."""
+    path = results / "6_final.def"
+    if not path.exists():
+        return
+    text = path.read_text(errors="replace")
+    placed = re.findall(r"^\s*-\s+\S+\s+fakeram_\w+\s+\+\s+(?:FIXED|PLACED)\b", text, re.M)
+    print(f"macros placed: {len(placed)}")
+    if len(placed) != expected:
+        faults.append(f"{len(placed)} RAM macros placed, expected {expected}")
+
+    # Halos, from syn/report_final.tcl
+    path = reports / "6_macro_halo.rpt"
+    if not path.exists():
+        faults.append(f"{path} is missing")
+        return
+    report = dict(line.split(":", 1) for line in path.read_text().splitlines() if ":" in line)
+    try:
+        macros = int(report["macros"])
+        inside = int(report["cells in halos"])
+    except (KeyError, ValueError) as error:
+        faults.append(f"unreadable {path.name}: {error}")
+        return
+    print(f"halo {report.get('halo', '?').strip()} um around {macros} macros, "
+          f"cells inside: {inside}")
+    if macros != len(placed):
+        faults.append(f"{path.name} counts {macros} macros, the DEF {len(placed)}")
+    if inside:
+        faults.append(f"{inside} cells inside the macro halos")
+
+
+def summary(block, faults, figures, equivalence):
+    """One line per block with its main figures."""
+    def number(key, form):
+        value = figures.get(key)
+        return "?" if value is None else form.format(value)
+
+    verdict = "pass" if not faults else "FAIL"
+    line = (f"pnr: {block}: {verdict}, {number('cells', '{:,.0f}')} cells, "
+            f"{number('area', '{:,.0f}')} um2, utilization {number('utilization', '{:.1%}')}, "
+            f"{number('macros', '{:.0f}')} macros, setup {number('setup_wc', '{:+.1f}')} ps (WC), "
+            f"hold {number('hold_bc', '{:+.1f}')} ps (BC), "
+            f"DRC {number('drc', '{}')}, unrouted {number('unrouted', '{}')}, "
+            f"equivalence {equivalence}")
+    return line
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", required=True)
     parser.add_argument("--reports", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
+    parser.add_argument("--flow-status", type=int, required=True,
+                        help="exit status of the flow")
+    parser.add_argument("--equivalence", choices=EQUIVALENCE, required=True)
+    parser.add_argument("--macros", type=int, required=True,
+                        help="RAM macros that the block must place")
+    parser.add_argument("--summary", help="file for the one-line result")
     args = parser.parse_args()
 
     faults = []
-    check_metrics(Path(args.logs), faults)
-    check_corners(Path(args.reports), faults)
-    check_routed(Path(args.results), faults)
+    figures = {}
+    if args.flow_status != 0:
+        faults.append(f"the flow ended with status {args.flow_status}")
+    check_metrics(Path(args.logs), faults, figures)
+    check_corners(Path(args.reports), faults, figures)
+    check_routed(Path(args.results), faults, figures)
+    check_macros(Path(args.reports), Path(args.results), args.macros, faults)
+    if args.equivalence != "pass":
+        faults.append(f"equivalence of the routed netlist: {args.equivalence}")
+
+    line = summary(args.block, faults, figures, args.equivalence)
+    if args.summary:
+        Path(args.summary).write_text(line + "\n")
     if faults:
-        print("layout: FAIL")
+        print(f"layout {args.block}: FAIL")
         for fault in faults:
             print(f"  {fault}")
+        print(line)
         return 1
-    print("layout: pass")
+    print(f"layout {args.block}: pass")
+    print(line)
     return 0
 
 

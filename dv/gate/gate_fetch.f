@@ -1,0 +1,3 @@
++incdir+../../rtl
+../../rtl/sgi_pkg.sv
+tb_sgi_fetch_gate.sv

@@ -87,10 +87,20 @@ the make target named with it.
 | Invariants proved on the small build | 3 of 3, unbounded | 3 | `make formal` |
 | Mutants killed | 28 of 30, the other 2 proved equivalent | all killed or proved | `make mutants` |
 | Read protocol models | no error in either model | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 496,681 cells, 4 RAM macros; worst slack +19.6 ps in the estimate and -206.0 ps in the path report (missed) | no negative slack | `make synth` |
-| Layout of the small build at both corners | every net routed, no router DRC violation, worst setup +785.8 ps (WC), worst hold +21.7 ps (BC) | no negative slack | `make pnr` |
-| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
-| Synthesized netlist from unknown state | every control output known after reset; `main_path` passes on the full build's netlist | known, passes | `make gate` |
+| Synthesis of the full build at 3125 ps, slow corner | 510,595 cells, 4 RAM macros; worst slack +52.7 ps in the estimate and +54.2 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 94,304 cells, 13,524 um2, 42.6% utilization, no macro; worst setup +653.8 ps (WC), worst hold +27.6 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the fetch path at full size (`fetch`), both corners | 74,152 cells, 9,313 um2, 43.7% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +529.4 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 26,159 cells, 3,754 um2, 42.7% utilization, no macro; worst setup +1042.7 ps (WC), worst hold +26.9 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block; `main_path` passes on the full build's netlist | known, passes | `make gate` |
+
+`make pnr` lays out three blocks from one layout configuration and one SDC
+file: the small top at reduced size, and the fetch path with its four RAM
+macros and one channel, both at full size. The full top is not laid out.
+At about 500,000 cells it is far past 40,000 cells, the size above which a
+design is laid out at reduced size or unit by unit, and `make synth`
+synthesizes and times it instead. The register file, scheduler and fail log
+are therefore laid out only at the small build's size. From an empty build
+folder, `make pnr` took 10 minutes on 4 threads and `make gate` 4 minutes.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
