@@ -151,13 +151,13 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       506,801                  ``synth``
-Cell area                                   82,423 um2, 47% in       ``synth``
+Cells                                       510,734                  ``synth``
+Cell area                                   83,795 um2, 48% in       ``synth``
                                             registers
-Flip-flops                                  125,006                  ``synth``
+Flip-flops                                  127,454                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +43.9 ps                 ``synth``
-Worst setup slack, path report              +111.3 ps                ``synth``
+Worst setup slack, synthesis estimate       +6.5 ps                  ``synth``
+Worst setup slack, path report              +63.2 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
@@ -166,19 +166,21 @@ worst paths of the estimate, are these:
 =========== ================================ ================================== ========= =========
 Report      Start                            End                                Slack     Target
 =========== ================================ ================================== ========= =========
-Estimate    ``u_faillog.error_q``            ``u_faillog.ring_used_q[31]``      +43.9 ps  ``synth``
-Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +61.5 ps  ``synth``
-Path report ``u_faillog.error_q``            ``u_faillog.ring_used_q[31]``      +111.3 ps ``synth``
-Path report ``u_interp.cfg_q[11]`` of        ``u_interp.product_q[29]`` of the  +161.5 ps ``synth``
-            channel 10                       same channel
-Path report ``u_regs.g_chan[4].u_chan``      ``u_sched.g_time[4].u_time``       +173.1 ps ``synth``
-            ``.period_q[0]``                 ``.start_time_q[62]``
+Estimate    ``u_faillog.error_q``            ``u_faillog.ring_used_q[31]``      +6.5 ps   ``synth``
+Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +26.0 ps  ``synth``
+Path report ``u_faillog.error_q``            ``u_faillog.ring_used_q[30]``      +63.2 ps  ``synth``
+Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +64.3 ps  ``synth``
+            channel 0                        same channel
+Path report ``u_interp.cursor_q[6]`` of      ``u_out.u_step_fifo.storage_q[0]`` +185.5 ps ``synth``
+            channel 8                        of the same channel
 =========== ================================ ================================== ========= =========
 
 The fail log's ring count subtracts LOG_RPTR behind the reservation of the
 cycle, which follows the write-error flag. The interpreter path is the
-multiply of the SHIFT length check, and the scheduler path is the advance of
-a start time.
+multiply of the SHIFT length check, and the last one is the decode of a step
+into the step queue. The margins are small, and they moved by up to 90 ps
+between runs when unrelated RTL changed, so run ``make synth`` after every
+change of the RTL.
 
 Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
 bits at WC. Adds that follow a late select are therefore restructured in the
@@ -199,42 +201,41 @@ RTL:
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run from an empty build folder,
-on 4 threads. It took 10 minutes in all, synthesis and equivalence checks
-included.
+The figures below are of one ``make pnr`` run on 6 threads. It took 9
+minutes in all, synthesis and equivalence checks included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       82,808       56,205       22,743       ``pnr``
-Worst setup slack after synthesis,          +17.6 ps     +3.2 ps      +156.9 ps    ``pnr``
+Cells after synthesis                       82,890       56,205       22,743       ``pnr``
+Worst setup slack after synthesis,          +5.1 ps      +3.2 ps      +156.9 ps    ``pnr``
 estimate
-Worst setup slack after synthesis, path     -36.7 ps     -11.1 ps     +265.7 ps    ``pnr``
+Worst setup slack after synthesis, path     +5.1 ps      -11.1 ps     +265.7 ps    ``pnr``
 report
-Standard cells placed (no fill)             94,304       74,152       26,159       ``pnr``
-Standard cell area                          13,524 um2   9,313 um2    3,754 um2    ``pnr``
+Standard cells placed (no fill)             93,906       74,152       26,159       ``pnr``
+Standard cell area                          13,499 um2   9,313 um2    3,754 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 Macro area                                  0            5,618 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
 Die area                                    32,527 um2   34,928 um2   9,194 um2    ``pnr``
-Utilization                                 42.6%        43.7%        42.7%        ``pnr``
-Nets                                        91,668       74,192       25,758       ``pnr``
+Utilization                                 42.5%        43.7%        42.7%        ``pnr``
+Nets                                        91,266       74,192       25,758       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +653.8 ps    +529.4 ps    +1042.7 ps   ``pnr``
-Worst hold slack (WC)                       +64.5 ps     +61.5 ps     +55.0 ps     ``pnr``
-Worst setup slack (BC)                      +1353.8 ps   +1245.3 ps   +1479.9 ps   ``pnr``
-Worst hold slack (BC)                       +27.6 ps     +16.1 ps     +26.9 ps     ``pnr``
+Worst setup slack (WC)                      +657.9 ps    +529.4 ps    +1042.7 ps   ``pnr``
+Worst hold slack (WC)                       +63.4 ps     +61.5 ps     +55.0 ps     ``pnr``
+Worst setup slack (BC)                      +1343.4 ps   +1245.3 ps   +1479.9 ps   ``pnr``
+Worst hold slack (BC)                       +24.5 ps     +16.1 ps     +26.9 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     174 s        167 s        87 s         ``pnr``
+Layout time, flow alone                     159 s        146 s        94 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is
 pessimistic. Its worst endpoints in the small top (``ring_used_q`` of the
-fail log) and in the fetch path (a ring's count of lines left,
+fail log, +5.1 ps) and in the fetch path (a ring's count of lines left,
 ``left_q``, from the channel control inputs) meet the clock with room to
 spare after routing.
 
@@ -269,7 +270,7 @@ Reset from unknown state, channel           Passed, 1,111 checks, as ``gate``
 (``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
                                             asserted and no request
                                             in reset
-Top-level test ``main_path`` on the full    Passed, 477 checks, no   ``gate``
+Top-level test ``main_path`` on the full    Passed, 765 checks, no   ``gate``
 build's netlist                             error
 =========================================== ======================== =========
 

@@ -63,7 +63,7 @@ header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
 make lint test elab coverage formal mutants   # the checks CI runs
 make model              # Murphi models of the read protocol
 make synth pnr gate     # synthesis, layout, equivalence and gate-level runs
-make coverage formal mutants
+make faults             # every kyupy-detected fault of the gate-level cores
 ```
 
 `make test` runs every test of `dv/tests/tests.list` in parallel and ends
@@ -87,8 +87,8 @@ the make target named with it.
 | Invariants proved on the small build | 3 of 3, unbounded | 3 | `make formal` |
 | Mutants killed | 28 of 30, the other 2 proved equivalent | all killed or proved | `make mutants` |
 | Read protocol models | no error in either model | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 510,595 cells, 4 RAM macros; worst slack +52.7 ps in the estimate and +54.2 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 94,304 cells, 13,524 um2, 42.6% utilization, no macro; worst setup +653.8 ps (WC), worst hold +27.6 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner | 510,734 cells, 4 RAM macros; worst slack +6.5 ps in the estimate and +63.2 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 93,906 cells, 13,499 um2, 42.5% utilization, no macro; worst setup +657.9 ps (WC), worst hold +24.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 74,152 cells, 9,313 um2, 43.7% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +529.4 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 26,159 cells, 3,754 um2, 42.7% utilization, no macro; worst setup +1042.7 ps (WC), worst hold +26.9 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block; `main_path` passes on the full build's netlist | known, passes | `make gate` |
@@ -99,8 +99,8 @@ macros and one channel, both at full size. The full top is not laid out.
 At about 500,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. From an empty build
-folder, `make pnr` took 10 minutes on 4 threads and `make gate` 4 minutes.
+are therefore laid out only at the small build's size. `make pnr` took 9
+minutes on 6 threads, and `make gate` took 10 seconds on the netlists that `make synth` and `make pnr` leave.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
