@@ -966,9 +966,10 @@ the bus timing. The test never waits for the log and an accepted record
 never waits for software.
 
 With LOG_CTRL.EN clear no record is logged or counted as dropped, and
-FAIL_COUNT still counts. When EN is set while the log has not stopped,
-LOG_WPTR and the reserved count return to zero, so you write LOG_RPTR = 0
-together with it.
+FAIL_COUNT still counts. When a write takes EN from 0 to 1 while the log
+has not stopped, LOG_WPTR and the reserved count return to zero, so you
+write LOG_RPTR = 0 together with it. A write that finds EN already set
+leaves them as they are.
 
 A B response with SLVERR or DECERR sets LOG_STATUS.ERROR and stops the log.
 LOG_WPTR does not move for that response or any later one, no further AW is
