@@ -3,53 +3,67 @@ Known issues
 ============
 
 This page lists every test that fails, every target that is missed and
-every feature that is not built yet, each with its reason. Tests listed in
-``dv/tests/known_failing.txt`` are run by ``make test`` and reported as
-expected failures; one that starts to pass fails the run until it is taken
-off the list.
+every feature that is not built yet, each with its reason, for release 1.0.
+Tests listed in ``dv/tests/known_failing.txt`` are run by ``make test`` and
+reported as expected failures; one that starts to pass fails the run until
+it is taken off the list.
 
 Failing tests
 =============
 
-None. ``make test`` passes every test of ``dv/tests/tests.list``.
+None. ``make test`` passes every test of ``dv/tests/tests.list``, and
+``make faults`` matches every detected fault of the gate-level cores.
 
 Missed targets
 ==============
 
-* Setup timing of the full build at 3125 ps (``make synth``). The synthesis
-  estimate meets the clock with 19.6 ps to spare, but the path report,
-  which estimates wires from the area, misses by 206.0 ps. The failing
-  paths are a channel's start time in the scheduler (the START_TIME write
-  select, the 32-bit PERIOD add and the high-half select in one cycle) and
-  the interpreter's count of program words left (three carry chains in a
-  row). Both need an extra pipeline stage in the RTL; the clock is not
-  relaxed.
-
-The other figures, and the make target that measured each, are in the
-README.
+None. Every target of the requirements is met by the figures in the README,
+each measured by the make target named with it. The full build meets the
+clock in synthesis with small margins (see Weaknesses).
 
 Features not built yet
 ======================
 
-* The later hardware work of the requirements is not built: the linear
-  decompressor interface, dispatch of memory BIST engines with repair data,
-  a CRC check of each program, ECC on the prefetch RAM, and a self-test of
-  the compare datapath.
+* The later hardware work of the requirements is not part of release 1.0:
+  the linear decompressor interface, dispatch of memory BIST engines with
+  repair data, a CRC check of each program, ECC on the prefetch RAM, and a
+  self-test of the compare datapath.
 
 Weaknesses
 ==========
 
-* Two PATTERN instructions with no step between them, reached in the middle
-  of a run right behind steps of one cycle, cost one boundary-wait cycle,
-  because the port engine takes one queue entry per cycle. The
-  specification says a released boundary takes no cycle. The random
-  programs avoid the case, and it is counted in BWAIT_COUNT when it
-  happens.
+Design
+------
+
+* A run of PATTERN instructions is folded into the step behind it only
+  while two or more entries wait in the step queue, and a run longer than
+  255 is split. Otherwise the run reaches the port engine as a boundary
+  entry of its own. By reasoning, not by a test, two such entries close
+  together right behind one-cycle steps can still cost one boundary-wait
+  cycle, which BWAIT_COUNT counts. ``top_boundary_runs`` and the random
+  programs, which now contain runs of 2 to 8 PATTERNs behind short steps,
+  have not shown it.
+* The full build meets 3125 ps in synthesis by +6.5 ps in the estimate and
+  +63.2 ps in the path report. Slacks moved by up to 90 ps between runs
+  when unrelated RTL changed. The start time advance and the fail log's
+  overflow counts rely on adders written as parallel-prefix trees and
+  masks, because synthesis maps a plain add to a ripple chain, and it was
+  seen to turn a carry-selected increment back into one.
+* A channel's start time advance is not precomputed into a register. An
+  advance can fall in the first cycle of a new START_TIME or PERIOD, so the
+  two candidate sums are added in the same cycle from flops instead.
+* The fail log's record queue and channel-tag array are flip-flops, not
+  RAM macros, because they need a read and a write in one cycle.
+
+Verification
+------------
+
 * ``top_worst_bank_run`` reaches runs of sixteen writes to one bank at the
   top level, but it does not place them against the victim's ring reads,
   which the pins do not show. A copy of the design built with a two-line
   buffer passed it, while ``fetch_worst_bank_run`` failed on that copy, so
-  the line buffer sizing is shown by the unit test alone.
+  the line buffer sizing is shown by the unit test alone. The 33-cycle
+  wait of the sizing analysis is not placed exactly by either test.
 * The Murphi pipeline model of the read path runs at a smaller size than the
   message model, never has two outside inputs on one edge, and leaves out
   the one-cycle request lag of the RTL.
@@ -58,33 +72,71 @@ Weaknesses
   small build). ``fetch_list_overflow`` therefore shows the sequence of
   counterexample 1 and the bound, but never a request held back by a full
   list.
+* ``fetch_grant_exit_edge`` finds the exit-edge grant from the cycle of its
+  AR, which assumes that a granted AR is on the bus in the next cycle with
+  ARREADY high. An exit-edge grant whose AR waits for ARREADY is covered
+  only by ``fetch_flush_pending_ar``.
 * The gate-level cores are faulted on their capture logic only, because the
   testbench's wrapper model shifts the chains (Top-level verification,
   Sites that are not modelled). ``make test`` runs 30 detected faults of
   each core in bit mode, 5 of them also in core and pattern mode, out of
   the 508 to 974 that kyupy detects. Every detected fault runs only in
-  ``make faults``, outside CI and in bit mode, where all 2382 matched. When
-  the fail log drops records, ``cores_bit_faults`` checks them as a prefix
-  and runs the job again with fewer channels. The testbench cannot see
-  whether a channel's staging register was full, so it does not check that
-  a drop was allowed, and a wrong drop is caught only if the job also drops
-  records when it runs alone.
-* The fail log's record queue and channel-tag array are flip-flops, not
-  RAM macros, because they need a read and a write in one cycle.
+  ``make faults``, outside CI and in bit mode.
+* The specification does not give the rate at which staged fail records
+  enter the record queue, nor the queue's depth, so the reference model
+  cannot predict which job drops records when many channels fail in the
+  same cycles. The log is checked as an exact prefix and the counts as
+  complete. ``cores_bit_faults`` runs a job whose log dropped records again
+  with fewer channels, so a drop that the specification does not allow is
+  caught only if it also happens then.
+* The port engine's unit testbench treats a boundary entry as free, so its
+  random jobs keep boundary entries at least one step apart, and back to
+  back entries are tested there only in folded form. The ready rule's case
+  of a step queue full of boundaries now needs 1,533 or more leading
+  PATTERNs with nothing popped, and no test reaches it.
+* The testbench's clock controller spaces pulses in units of 1/64 of a clock
+  cycle, a choice of the testbench, so real pulse timing is not verified.
+  Its window check reads the pins only and is skipped after a host ABORT.
+* The corner-case cover points read the requirements as follows: a chain
+  is ragged when its length in bits is not a multiple of the port width;
+  an abort meets returning reads when a burst of the channel is still
+  outstanding at the abort; and a log overflow under back-pressure is any
+  drop below LOG_CAP without a write error while AW or W stalled, whether
+  the staging register or the ring was full. Only ``top_log_overflow``
+  hits the last one.
+* ``sched_period`` reaches a start time advance in the cycle of a START_TIME
+  write only 1 to 4 times per seed in the small build, and no top-level
+  test does so at all.
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
 * The top-level testbench writes START_LEVEL = 24 by default, which the
   small build refuses (its maximum is 4). ``make gate`` therefore runs its
-  top-level test on the full build's netlist; the small build's netlist is
-  checked for its reset only.
+  top-level test on the full build's netlist. The netlists of the layout
+  blocks are checked for their reset only, and that check runs on the
+  synthesized netlists, while the routed ones are covered by the
+  equivalence proofs.
 * The run time of the formal order proof depends on the machine's load: it
-  took 81 s in an otherwise idle run and over ten minutes beside other
-  jobs. ``make formal`` limits each proof to 2400 s, and a proof that runs
-  out of time fails.
-* The small build keeps its prefetch rings in flip-flops, so the layout of
-  ``make pnr`` places no RAM macro. The full build is synthesized but not
-  laid out.
-* The stimulus-order invariant is proved by formal and checked by the
-  unit testbenches' cycle models, but it is not written as a concurrent
-  assertion in the RTL.
+  took 17 minutes beside other jobs and about 10 minutes with less load.
+  ``make formal`` limits each proof to 2400 s, and a proof that runs out of
+  time fails.
+
+Implementation
+--------------
+
+* The full top is synthesized and timed by ``make synth`` but not laid
+  out, because it is past 40,000 cells. The register file, scheduler and
+  fail log are laid out only at the small build's size, and the paths
+  between the laid-out blocks are timed only through each block's port
+  budgets.
+* The fetch path has 56,205 cells after synthesis, past 40,000, and is
+  laid out whole as one unit.
+* Only channel 5 is laid out. Another channel number changes only a
+  constant. Only the fastest WRCK divide (2) is timed.
+* The power grid of each block is checked for connection at the floorplan.
+  No IR-drop analysis is run.
+* The fetch path's hold slack at BC is +16.1 ps, and no extra hold margin
+  is set in the flow.
+* The synthesis path report of the fetch path shows -11.1 ps before layout
+  (a ring's count of lines left, from the channel control inputs). The
+  path meets the clock after routing, which is the check of ``make pnr``.
