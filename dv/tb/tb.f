@@ -1,4 +1,5 @@
 -F ../../rtl/sgi.f
+../sva/sgi_order_check.sv
 +incdir+.
 sgi_tb_if.sv
 sgi_tb_pkg.sv

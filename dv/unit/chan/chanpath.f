@@ -7,4 +7,5 @@
 ../../../rtl/sgi_interp.sv
 ../../../rtl/sgi_wport.sv
 ../../../rtl/sgi_capseq.sv
+../../sva/sgi_order_check.sv
 tb_sgi_chanpath.sv

@@ -3,4 +3,5 @@
 ../../../rtl/sgi_pkg.sv
 ../../../rtl/sgi_wport.sv
 ../../../rtl/sgi_capseq.sv
+../../sva/sgi_order_check.sv
 tb_sgi_port.sv
