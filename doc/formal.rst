@@ -89,6 +89,69 @@ interpreter, response side, PRM and OCC inputs are free, except that
 admission, dispatch and a miss come only in the states in which the
 scheduler gives them.
 
+Assertions in simulation
+========================
+
+Each proved invariant is also written as a concurrent assertion, which runs
+in every test whose testbench contains the unit (``make test``, and the
+Verilator builds of ``make coverage``, which compile with ``--assert``).
+The table gives the proved assertion of each harness and its counterpart.
+
+============ ========================= ========================================
+Proof        Proved assertion          Concurrent assertion
+============ ========================= ========================================
+order        ``point_has_record``      ``point_has_record_a``
+order        ``held_bounded``          ``records_bounded_a``
+order        ``due_stimulus``          ``serial_bit_a``, ``parallel_lanes_a``
+order        ``due_shift``             ``launch_shift_a`` (a WRCK rise counts
+                                       as a point only under ShiftWR)
+order        ``due_stable``            ``held_to_rise_a``
+order_timing ``still_while_low``,      ``data_on_fall_a`` of ``sgi_wport``
+             ``still_while_high``
+order_timing ``rise_after_low``        ``held_to_rise_a`` checks the stimulus
+                                       of the cycle before the rise, not that
+                                       WRCK was low in it
+strobe       ``wrck_gated`` to         ``strobe_isolated_a`` of ``sgi_chan``
+             ``occ_req_gated``
+budget       ``admitted_in_budget``    ``admitted_in_budget_a`` of
+                                       ``sgi_sched``
+============ ========================= ========================================
+
+The order assertions are in the checker ``sgi_order_check``
+(``dv/sva/sgi_order_check.sv``), which a bind statement in the same file
+places in every ``sgi_wport``. It is in the file lists of the top-level
+testbench and of the port and channel-path testbenches, so it runs on all
+16 channels of the top level and in both unit testbenches. The harness
+facts of ``order_timing`` about the sequencer's internal state have no
+counterpart, because the checker reads only ports.
+
+The checker follows the same stream as the order proof, but every record
+rather than one picked record. It keeps the SHIFT and launch-off-shift
+steps and the shift records in the order the port engine takes them, and
+at each point compares the head record's stimulus with WSI (serial) or
+with each lane of WPI (parallel). Lanes at or above the step's width W
+must be low on WPI and zero in the record. It also checks that:
+
+* every point has a step and a record taken before it, and the point is
+  of the kind the step asks for (``point_has_step_a``, ``point_kind_a``);
+* no step or record is left over when the port engine reports END
+  (``none_left_at_end_a``).
+
+A lost or repeated record therefore fails either on a value compare or on
+the count at the next END, and a swapped lane fails on the value compare.
+The checker stops judging a job in which ``run_i`` is seen high while
+``isolated_i`` is low, because the strobes are then gated while the port
+engine still takes records, and the job is aborted. Fill values are
+expanded by the interpreter before the record queue, so the checker sees
+them as ordinary stimulus. The reference model of the top-level testbench
+checks the fill values themselves.
+
+To see the checker fail, plant a fault in a copy of ``rtl/`` (for example,
+skip the record load of the third shift period of every SHIFT, or swap
+WPI lanes 0 and 1) and run ``top_main_path`` or ``chanpath_random`` on the
+copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
+``point_has_record_a``, in the simulator and in a Verilator build alike.
+
 Results
 =======
 

@@ -76,6 +76,3 @@ Weaknesses
 * The small build keeps its prefetch rings in flip-flops, so the layout of
   ``make pnr`` places no RAM macro. The full build is synthesized but not
   laid out.
-* The stimulus-order invariant is proved by formal and checked by the
-  unit testbenches' cycle models, but it is not written as a concurrent
-  assertion in the RTL.
