@@ -85,6 +85,17 @@ The test of each row is the unit's own broadest test: the random test of the
 unit's own testbench on the full build. You can name another with
 ``--test UNIT=TEST``.
 
+A draw can be repeated only on the RTL it was drawn from, because the line
+numbers and the candidate checksum depend on it. The first draw (seed
+``sweetgum-1``) was made on the RTL of the commit "Add the top-level
+testbench, reference model and tests". The commit that added the table
+already had one more line in ``sgi_capseq.sv``, so a draw on its own RTL
+gives another checksum and line 117 for M027. To repeat the first draw,
+extract that commit's tree into a scratch folder, run the command of the
+table header there with ``--table`` naming a new file, and compare the
+result with the table. The rows must be equal except for a status that was
+changed later (M006 and M022).
+
 Running mutants
 ===============
 
