@@ -129,7 +129,10 @@ The checker follows the same stream as the order proof, but every record
 rather than one picked record. It keeps the SHIFT and launch-off-shift
 steps and the shift records in the order the port engine takes them, and
 at each point compares the head record's stimulus with WSI (serial) or
-with each lane of WPI (parallel). Lanes at or above the step's width W
+with each lane of WPI (parallel). As in the proof, a point is a WRCK rise
+under ShiftWR, or the first cycle of a launch-off-shift window, which the
+checker finds from the capture start of the port engine (``cap_start_o``
+with ``cap_los_o``). Lanes at or above the step's width W
 must be low on WPI and zero in the record. It also checks that:
 
 * every point has a step and a record taken before it, and the point is
@@ -143,8 +146,8 @@ The checker stops judging a job in which ``run_i`` is seen high while
 ``isolated_i`` is low, because the strobes are then gated while the port
 engine still takes records, and the job is aborted. Fill values are
 expanded by the interpreter before the record queue, so the checker sees
-them as ordinary stimulus. The reference model of the top-level testbench
-checks the fill values themselves.
+them as ordinary stimulus. The fill values themselves are checked by the
+replay checker of the top-level testbench against the reference model.
 
 To see the checker fail, plant a fault in a copy of ``rtl/`` (for example,
 skip the record load of the third shift period of every SHIFT, or swap
