@@ -62,9 +62,9 @@ def read_exclusions(path, problems):
     return excluded
 
 
-def read_points(path):
-    """Every point of a coverage data file, as its fields and count."""
-    points = []
+def read_points(path, root, cover_points):
+    """Hits per branch and per cover bin, from the merged coverage data."""
+    branches, bins, found = defaultdict(lambda: defaultdict(int)), defaultdict(int), False
     for number, raw in enumerate(Path(path).read_bytes().decode("latin-1").splitlines(), 1):
         if raw.startswith("#"):
             continue
@@ -75,11 +75,16 @@ def read_points(path):
             count = None
         if count is None:
             raise SystemExit(f"error: {path}:{number}: unreadable line")
-        points.append((dict(item.partition("\x02")[::2] for item in raw[3:quote].split("\x01")[1:]),
-                       count))
-    if not points:
+        fields, found = dict(item.partition("\x02")[::2] for item in raw[3:quote].split("\x01")[1:]), True
+        if fields.get("t") == "branch":
+            key = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+            branches[relative(fields["f"], root)][key] += count
+        elif (fields.get("t") == "covergroup" and not fields.get("bin_type")
+              and relative(fields.get("f", ""), root) == os.path.normpath(cover_points)):
+            bins[fields["h"].replace("__vlAnonCG_", "")] += count
+    if not found:
         raise SystemExit(f"error: no coverage point in {path}")
-    return points
+    return branches, bins
 
 
 def read_lines(path, root):
@@ -237,16 +242,8 @@ def main():
             print(f"error: {problem}")
         return 1
 
-    # Sort the points into lines, branches and cover bins
-    lines, branches, bins = read_lines(info, root), defaultdict(lambda: defaultdict(int)), defaultdict(int)
-    for fields, count in read_points(merged):
-        if fields.get("t") == "branch":
-            key = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
-            branches[relative(fields["f"], root)][key] += count
-        elif (fields.get("t") == "covergroup" and not fields.get("bin_type")
-              and relative(fields.get("f", ""), root) == os.path.normpath(args.cover_points)):
-            bins[fields["h"].replace("__vlAnonCG_", "")] += count
-
+    lines = read_lines(info, root)
+    branches, bins = read_points(merged, root, args.cover_points)
     gaps = []
     problems += check_code(args, root, lines, branches, excluded, gaps)
     problems += check_bins(args, bins, gaps)
