@@ -240,16 +240,16 @@ def allocate(counts, total):
     return share
 
 
-def listed_files(path, seen):
+def filelist_files(path, seen=None):
     """Every source file of a file list, following -F and -f."""
-    path = Path(path)
+    path, seen = Path(path), set() if seen is None else seen
     if not path.is_file() or path.resolve() in seen:
         return set()
     seen.add(path.resolve())
     files, words = set(), shlex.split(path.read_text(), comments=True)
     for index, word in enumerate(words):
         if word in ("-F", "-f") and index + 1 < len(words):
-            files |= listed_files(path.parent / words[index + 1] if word == "-F" else words[index + 1], seen)
+            files |= filelist_files(path.parent / words[index + 1] if word == "-F" else words[index + 1], seen)
         elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] not in ("-F", "-f")):
             files.add((path.parent / word).resolve())
     return files
@@ -260,7 +260,7 @@ def own_test(path, tests):
     unit, target = Path(path).stem, Path(path).resolve()
     ranked = [(top != "tb_" + unit, not filelist.startswith("dv/unit/"), "random" not in name,
                "small" in name, bool(re.search(r"_s\d+$", name)), order, name)
-              for order, (name, top, filelist) in enumerate(tests) if target in listed_files(filelist, set())]
+              for order, (name, top, filelist) in enumerate(tests) if target in filelist_files(filelist)]
     return min(ranked)[-1] if ranked else None
 
 
