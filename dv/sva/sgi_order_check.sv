@@ -68,8 +68,8 @@ module sgi_order_check
   assign los_point   = los_next_q && run_q;
   assign point       = shift_point || los_point;
 
-  // Stop judging a job once it runs without isolation: its strobes are gated
-  // while the port engine still takes records, and the job is aborted.
+  // Stop judging a job once it runs without isolation, because its strobes are
+  // then gated while the port engine still takes records, and it is aborted.
   logic lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
