@@ -108,7 +108,7 @@ def regions(tokens):
 
     while index < len(tokens):
         text, after, procedural = texts[index], texts[index + 1], depth or pending
-        if tokens[index].kind == "ident" and text.startswith("`"):
+        if text == "for" or (tokens[index].kind == "ident" and text.startswith("`")):
             index = close(index + 1) + 1 if after == "(" else index + 1
         elif text in SKIP_WORDS:
             depth = 1 if text == "function" else depth
@@ -130,8 +130,6 @@ def regions(tokens):
             elif depth:
                 depth += 1 if text == "begin" else -1
             index += 3 if after == ":" else 1
-        elif text == "for":
-            index = close(index + 1) + 1
         elif text in ("if", "case", "casez", "casex"):
             stop = close(index + 1)
             if procedural and texts[index + 2:stop] == ["!", "rst_ni"]:
@@ -311,21 +309,17 @@ def main():
     if len(shuffled) != len(pool):
         sys.exit("draw: shuf returned a different number of lines")
 
-    # Take lines in shuffled order until each unit's class share is full
-    picked = []
-    for path, number in (entry.rsplit(":", 1) for entry in shuffled):
-        klass, options = pool[(path, int(number))]
-        if shares[klass][path] > 0:
-            shares[klass][path] -= 1
-            picked.append((path, int(number), klass, options))
-    missing = sum(sum(share.values()) for share in shares.values())
-    if missing:
-        sys.exit(f"draw: {missing} shares could not be filled")
-
-    # Pick each line's fault from its choices by a hash of the seed and the place
+    # Take lines in shuffled order until each unit's class share is full, and pick
+    # each line's fault from its choices by a hash of the seed and the place
     first_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
     drawn = []
-    for path, number, klass, options in picked:
+    for entry in shuffled:
+        path, number = entry.rsplit(":", 1)
+        number = int(number)
+        klass, options = pool[(path, number)]
+        if shares[klass][path] == 0:
+            continue
+        shares[klass][path] -= 1
         options.sort(key=lambda item: (OPERATORS.index(item[0]), item[1][item[2]].col))
         key = hashlib.sha256(f"{args.seed}:{path}:{number}".encode()).digest()
         operator, toks, first, last, new = options[int.from_bytes(key[:4], "big") % len(options)]
@@ -336,6 +330,9 @@ def main():
             sys.exit(f"draw: no test found for {unit}; name one with --test {unit}=TEST")
         drawn.append([f"M{first_id + len(drawn):03d}", unit, path, str(number), source.strip(),
                       mutated.strip(), klass, operator, test, "active"])
+    missing = sum(sum(share.values()) for share in shares.values())
+    if missing:
+        sys.exit(f"draw: {missing} shares could not be filled")
 
     # Append to the table, never touching earlier rows
     lines = [] if rows or table.exists() else HEADER + ["\t".join(COLUMNS)]
