@@ -107,6 +107,19 @@ Verification
 * ``sched_period`` reaches a start time advance in the cycle of a START_TIME
   write only 1 to 4 times per seed in the small build, and no top-level
   test does so at all.
+* The stimulus-order checker (``dv/sva/sgi_order_check.sv``) is bound to
+  each port engine rather than to the channel, because the channel unit
+  testbenches contain no ``sgi_chan``. It cannot check fill values, which
+  the record interface does not carry (the top-level replay compares them
+  with the reference model). It compares LOS stimulus only in the first
+  cycle of the window, stops judging a job once the job runs without
+  isolation, and checks for leftover records only at END, so an aborted
+  job gets no leftover check.
+* ``dv/scripts/draw_mutants.py`` (353 lines) and
+  ``dv/scripts/coverage_check.py`` (262 lines) are still longer than their
+  jobs need. The draw's line scanner is kept as it was so that the first
+  draw repeats byte for byte, and the coverage check keeps every failure
+  case it had.
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
