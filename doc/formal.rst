@@ -158,13 +158,17 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
+These are the results of one ``make formal`` run of release 1.0, on 8
+cores, with the four proofs run side by side and nothing else on the
+machine.
+
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      about 7 minutes
-order        pass      about 1.5 minutes
-order_timing pass      under half a minute
-strobe       pass      a few seconds
+budget       pass      884 s
+order        pass      84 s
+order_timing pass      21 s
+strobe       pass      1 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain

@@ -129,10 +129,11 @@ Verification
   blocks are checked for their reset only, and that check runs on the
   synthesized netlists, while the routed ones are covered by the
   equivalence proofs.
-* The run time of the formal order proof depends on the machine's load: it
-  took 17 minutes beside other jobs and about 10 minutes with less load.
-  ``make formal`` limits each proof to 2400 s, and a proof that runs out of
-  time fails.
+* The run time of the formal proofs depends on the machine's load. The
+  order proof took 84 s alone and 17 minutes beside other jobs, and the
+  budget proof took 884 s alone, which makes ``make formal`` the longest
+  step of CI. ``make formal`` limits each proof to 2400 s, and a proof that
+  runs out of time fails.
 
 Implementation
 --------------

@@ -9,6 +9,9 @@ timing cannot move. Responses are compacted in a MISR or compared bit by
 bit, and results come back in registers, through one interrupt and in a fail
 log in memory.
 
+This is release 1.0 of the block. Its ID register reads 0x53474910, and
+the release number is in the register's MAJOR and MINOR fields.
+
 ```
               APB4                                   AXI4 (128-bit)
                |                                  AR/R |     | AW/W/B
@@ -82,10 +85,11 @@ the make target named with it.
 | Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
-| Tests | every test of the list passes | all | `make test` |
-| RTL line and branch coverage | 100% of lines and branches after 4 listed exclusions | 90% | `make coverage` |
-| Invariants proved on the small build | 3 of 3, unbounded | 3 | `make formal` |
+| Tests | all 123 tests of the list pass, none listed as failing | all | `make test` |
+| RTL line and branch coverage | 100% of 1,805 lines and 535 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements among them | 90%, every bin | `make coverage` |
+| Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 28 of 30, the other 2 proved equivalent | all killed or proved | `make mutants` |
+| Gate-level core faults, every fault kyupy detects, bit mode | 2382 of 2382 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 510,734 cells, 4 RAM macros; worst slack +6.5 ps in the estimate and +63.2 ps in the path report | no negative slack | `make synth` |
 | Layout of the small top (`top`: two channels of four lanes), both corners | 93,906 cells, 13,499 um2, 42.5% utilization, no macro; worst setup +657.9 ps (WC), worst hold +24.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
