@@ -1,3 +1,4 @@
++incdir+.
 +incdir+../../rtl
 +incdir+../tb
 ../../rtl/sgi_pkg.sv

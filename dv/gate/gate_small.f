@@ -1,3 +1,4 @@
++incdir+.
 +define+SGI_SMALL
 +incdir+../../rtl
 +incdir+../tb
