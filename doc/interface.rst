@@ -35,7 +35,7 @@ While the block is in reset:
   accepts or starts a transfer;
 * every ``wrstn_o`` is low (wrapper reset asserted), and ``wrck_o``,
   ``selectwir_o``, ``shiftwr_o``, ``capturewr_o``, ``updatewr_o``, ``wsi_o``,
-  ``wpi_o`` and ``occ_req_o`` are low;
+  ``wpi_o``, ``dcmp_o`` and ``occ_req_o`` are low;
 * ``prm_quiesce_req_o`` and ``prm_isolate_req_o`` are low.
 
 An APB transfer whose setup phase falls in reset is held with ``pready_o``
@@ -165,6 +165,7 @@ wsi_o[c]            out   1      serial input WSI
 wso_i[c]            in    1      serial output WSO
 wpi_o[c]            out   32     parallel input WPI, lane 0 at bit 0
 wpo_i[c]            in    32     parallel output WPO
+dcmp_o[c]           out   4      decompressor control, DCMP_W = 4 bits
 occ_req_o[c]        out   1      at-speed capture request
 occ_ack_i[c]        in    1      at-speed capture acknowledge
 occ_pulses_o[c]     out   2      capture pulses minus one
@@ -177,7 +178,9 @@ prm_isolate_ack_i   in    1      isolate acknowledge
 =================== ===== ====== =========================================
 
 WRCK, SelectWIR, ShiftWR, CaptureWR, UpdateWR and ``occ_req_o`` are called
-the strobes below.
+the strobes below. ``dcmp_o`` drives the control inputs of a compressed
+core's decompressor (see `Compressed cores`_). It is not a strobe, but it
+is gated like one.
 
 Register map
 ============
@@ -192,7 +195,7 @@ Global page
 ====== ============= ====== =========== ============================================
 Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ============================================
-0x000  ID            RO     0x53474910  [3:0] MINOR, [7:4] MAJOR release number,
+0x000  ID            RO     0x53474911  [3:0] MINOR, [7:4] MAJOR release number,
                                         [31:8] block identity 0x534749 ("SGI")
 0x004  CONFIG        RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
                                         [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
@@ -212,7 +215,7 @@ Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ============================================
 
 ID tells software which block and which release it talks to. This document
-specifies release 1.0, so ID reads 0x53474910 (MAJOR 1, MINOR 0).
+specifies release 1.1, so ID reads 0x53474911 (MAJOR 1, MINOR 1).
 
 The timer is 64 bits wide. It is zero in the first cycle after reset and
 counts every cycle. A read of TIMER_LO returns the timer value of the first
@@ -510,7 +513,9 @@ RELEASE      the outcome, and an abort after an earlier abort does not change
 ============ ===================================================================
 
 An ABORT write always clears TIMED_EN, in every state, so an aborted timed
-job cannot enter WAIT again. For an abort in RUN, every strobe is low and
+job cannot enter WAIT again. Every abort, whatever its cause and state, sets
+``dcmp_o`` to zero in the cycle after the abort cycle, the same cycle in which
+``wrstn_o`` is first low. For an abort in RUN, every strobe is low and
 ``wrck_o`` is parked low no later than 4 cycles after the abort cycle, and
 ``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
 ABORT write is the second access-phase cycle of the write. The requirement
@@ -588,7 +593,8 @@ Strobe gating
 A strobe output of a channel is high only in a cycle that follows a cycle in
 which both ``prm_isolate_req_o`` and ``prm_isolate_ack_i`` of that channel
 were high. No strobe therefore reaches a core whose isolation is not
-acknowledged. This is one of the block's proved invariants.
+acknowledged. This is one of the block's proved invariants. Every bit of
+``dcmp_o`` is gated in the same way, and the proof covers it too.
 
 OCC
 ---
@@ -633,7 +639,8 @@ END                 —                 all strobes low; the channel enters DRAI
 =================== ================= ===============================================
 
 SelectWIR takes the value of the latest SELECT instruction from the first
-cycle of the next step, and keeps its value through a boundary wait. WSI and
+cycle of the next step, and keeps its value through a boundary wait.
+``dcmp_o`` follows the rules of `Decompressor control`_. WSI and
 WPI hold their last values in steps that drive no stimulus, and the one not
 selected by PORT keeps its last value too. WPI lanes at or above W are low
 while WPI carries stimulus. Before dispatch every strobe, WSI and WPI are
@@ -680,6 +687,36 @@ D    L   H   WRCK rises in cycle k
 The SDC declares each ``wrck_o`` as a clock generated from ``clk_i`` by the
 fastest divide, 2.
 
+Decompressor control
+--------------------
+
+Each bit b of ``dcmp_o`` has a level LEVEL[b] and a capture-follow flag
+FOLLOW[b], both set by the latest DCMP instruction and both zero at the start
+of a job. Like SELECT, a DCMP takes effect from the first cycle of the next
+step, so a DCMP placed before the first step of a program applies from that
+step on.
+
+============================= ==============================================
+Cycles                        ``dcmp_o``
+============================= ==============================================
+before dispatch               0
+SHIFT, UPDATE, IDLE step      LEVEL
+CAPTURE step, at-speed step   LEVEL | FOLLOW, for every cycle of the step,
+(LOC and LOS)                 the whole window of an at-speed step included
+boundary wait                 the LEVEL in force before the wait
+after END or an underrun      0 within 4 cycles, with the strobes
+from the cycle after an       0
+abort cycle
+isolation not acknowledged    0, as for the strobes
+============================= ==============================================
+
+``dcmp_o`` changes only in the first cycle of a step or of a boundary wait.
+That is a cycle with k = 0 in which WRCK is low and UpdateWR is low, the
+cycle in which SelectWIR may change, so every decompressor control input is
+stable across each WRCK edge of a step. A capture-follow bit returns to its
+level in the first cycle of the step that follows the capture. Two steps in a
+row with the same value leave ``dcmp_o`` unchanged.
+
 Pattern boundaries
 ------------------
 
@@ -721,7 +758,7 @@ The interpreter keeps up to eight steps queued. With data in hand it spends
 one cycle on every instruction (two on MISR) and one more on every shift
 cycle of a SHIFT and on the record of an LOS capture. A SHIFT of N cycles
 runs for N × D ≥ 2N cycles and a CAPTURE for D ≥ 2, so these steps pay for
-their own decode. PORT, SELECT, MASK, PATTERN and CHECK (one cycle each) and
+their own decode. PORT, SELECT, MASK, DCMP, PATTERN and CHECK (one cycle each) and
 MISR (two) take decode time without adding run time. The port engine never
 waits for a step as long as, in every run of consecutive instructions, these
 extra cycles are covered by the spare run time of the steps of that run and
@@ -746,6 +783,7 @@ Name      Opcode Operand                               Words that follow
 PORT      0x01   [4:0] W − 1, [5] PAR, [11:8] D − 1    none
 SELECT    0x02   [0] SelectWIR value                   none
 MASK      0x03   0                                     static lane mask
+DCMP      0x04   [3:0] LEVEL, [11:8] FOLLOW            none
 SHIFT     0x10   [0] STIM, [1] EXP, [3:2] MASK mode,   count N; fill value if STIM = 1;
                  [4] RSP                               data words
 CAPTURE   0x11   0                                     none
@@ -772,6 +810,11 @@ SELECT
 MASK
    Sets the static lane mask used by SHIFT with MASK mode 1. A set bit masks
    its lane. The mask is zero at the start of a job.
+DCMP
+   Sets the level and the capture-follow flag of each bit of ``dcmp_o`` for
+   the following steps, as `Decompressor control`_ gives. Bit b of LEVEL and
+   bit b of FOLLOW belong to ``dcmp_o[b]``. The other operand bits are
+   reserved.
 SHIFT
    Shifts N cycles, N from 1 to 2\ :sup:`24` − 1 (bits 31:24 of the count
    word must be zero). STIM = 0 streams the stimulus, STIM = 1 drives the
@@ -1063,6 +1106,42 @@ scan inputs, and the following pulses capture with the shift enable low. The
 at-speed shift enable overrides ShiftWR and CaptureWR inside the wrapper for
 the window. The bit that the launch pulse shifts out is not sampled, and an
 LOS capture of one pulse is a launch shift only.
+
+Compressed cores
+================
+
+A compressed core holds a linear decompressor between its WPI lanes and its
+internal scan chains, and an XOR space compactor between those chains and its
+WPO lanes, both inside its wrapper. The block treats the decompressor's
+inputs as W parallel lanes. A compressed load is a SHIFT of W channel bits
+per cycle, with streamed stimulus, and its responses are the compactor
+outputs on WPO, sampled as for any parallel port. The block does not know
+how the core expands or compacts the data, and the delivery figures hold
+unchanged, because the stimulus rate per shift cycle is the same.
+
+The block drives the decompressor's control through ``dcmp_o``. The meaning
+of each bit is the core's, as WIR opcodes are, and typical uses are an
+update or reset of the decompressor at each capture, a bypass, a
+configuration select or a low-power shift. What each bit sees follows from
+`Decompressor control`_.
+
+* Every bit is stable across every WRCK edge of a step, and changes only
+  while WRCK and UpdateWR are low.
+* A bit with FOLLOW set is high across the WRCK edge of every CAPTURE step
+  and across every pulse that the OCC gives in the window of an at-speed
+  step, LOC or LOS. So a decompressor that resets or updates on the capture
+  clock while that bit is high starts each load from a known state, with no
+  instruction per pattern.
+* A bit that the program sets with LEVEL stays high in every step from the
+  next one to the next DCMP that clears it, through boundary waits.
+* Every bit is low before dispatch, after the job, while isolation is not
+  acknowledged and from the cycle after an abort cycle on, so the core sees
+  its decompressor controls at rest whenever the wrapper is not under test.
+
+The decompressor's initialization cycles are ordinary shift cycles. The
+program streams their channel data like the rest of the load and masks the
+responses that the shift moves out in those cycles, with MASK mode 3 or a
+streamed mask.
 
 Targets
 =======

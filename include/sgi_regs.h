@@ -6,7 +6,7 @@
 #include <stdint.h>
 
 /* Block identity */
-#define SGI_ID_VALUE 0x53474910u
+#define SGI_ID_VALUE 0x53474911u
 #define SGI_ID_BLOCK(v) (((uint32_t)(v) >> 8) & 0xFFFFFFu)
 #define SGI_ID_MAJOR(v) (((uint32_t)(v) >> 4) & 0xFu)
 #define SGI_ID_MINOR(v) ((uint32_t)(v) & 0xFu)

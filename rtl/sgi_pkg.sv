@@ -55,6 +55,7 @@ package sgi_pkg;
   localparam int unsigned DIV_W = 5;
   localparam int unsigned WIDTH_W = 6;
   localparam int unsigned BOUND_W = 8;
+  localparam int unsigned DCMP_W = 4;
 
   localparam int unsigned START_LEVEL_MAX = RING_LINES - MAX_BURST_BEATS;
   localparam logic [LEVEL_W-1:0] START_LEVEL_RESET = LEVEL_W'((START_LEVEL_MAX < 24) ? START_LEVEL_MAX : 24);
@@ -62,7 +63,7 @@ package sgi_pkg;
   // Block identity and release
   localparam logic [23:0] ID_BLOCK = 24'h53_4749;
   localparam logic [3:0] ID_MAJOR = 4'd1;
-  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [3:0] ID_MINOR = 4'd1;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // Channel lifecycle, as seen in STATUS.STATE
@@ -124,6 +125,7 @@ package sgi_pkg;
     OP_PORT    = 8'h01,
     OP_SELECT  = 8'h02,
     OP_MASK    = 8'h03,
+    OP_DCMP    = 8'h04,
     OP_SHIFT   = 8'h10,
     OP_CAPTURE = 8'h11,
     OP_UPDATE  = 8'h12,
@@ -149,9 +151,11 @@ package sgi_pkg;
 
   // Wrapper port configuration carried by every step
   typedef struct packed {
+    logic [DCMP_W-1:0]  dcmp_level;   // dcmp_o in every step
+    logic [DCMP_W-1:0]  dcmp_follow;  // also high in CAPTURE and at-speed steps
     logic               parallel;
-    logic [WIDTH_W-1:0] width;       // lanes, 1 to 32
-    logic [DIV_W-1:0]   div;         // WRCK divide, 2 to 16
+    logic [WIDTH_W-1:0] width;        // lanes, 1 to 32
+    logic [DIV_W-1:0]   div;          // WRCK divide, 2 to 16
     logic               select_wir;
   } port_cfg_t;
 
