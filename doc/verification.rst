@@ -372,6 +372,67 @@ Its 16 simulations took 138 s, four at a time, on the 8-core CI machine
 beside other jobs, and the whole target, with the mapping and the case
 files, took 3 min 15 s.
 
+Compressed core
+---------------
+
+``sgi_core_comp`` is a scan core behind a linear decompressor and an XOR
+space compactor, all inside its wrapper. Its functional logic is mapped and
+fault-simulated like the other cores, and its four internal chains are the
+chains of its case file. The decompressor and the compactor are a second
+module, ``sgi_core_comp_codec``, mapped the same way. The testbench's wrapper
+model and the generator each implement the equations below on their own,
+and the generator checks them against the mapped codec before it writes a
+case file.
+
+The WIR selects one of five registers. BYPASS (opcode 0) selects WBY, and
+EXTEST and serial INTEST are as for the other cores. Parallel INTEST is the
+decompressor bypass: lane i of WPI feeds chain i and chain i drives lane i of
+WPO, four lanes. Compressed INTEST puts the codec between three WPI lanes
+(the channels x0 to x2) and the four chains, and between the chains and
+three WPO lanes (the outputs o0 to o2). Its opcode is given on the case
+file's ``compress`` line.
+
+The decompressor is a 12-bit register s[11:0] with three injectors. On a
+rising WRCK edge with ShiftWR high in compressed INTEST, chain i takes the
+phase shifter output p_i, computed from s before the edge, and s then takes
+the next state below if ``dcmp_o[1]`` (ENABLE) is high, or keeps its value
+if it is low. All XORs are over GF(2).
+
+=========== ===================================== ==================================
+Bit         Next state                            Phase shifter output
+=========== ===================================== ==================================
+s'[0]       s[11] ⊕ x0                            p0 = s[0] ⊕ s[5] ⊕ s[9]
+s'[1]       s[0]                                  p1 = s[1] ⊕ s[6] ⊕ s[11]
+s'[2]       s[1]                                  p2 = s[2] ⊕ s[7] ⊕ s[10]
+s'[3]       s[2]                                  p3 = s[3] ⊕ s[4] ⊕ s[8]
+s'[4]       s[3] ⊕ s[11] ⊕ x1
+s'[5]       s[4]
+s'[6]       s[5] ⊕ s[11]
+s'[7]       s[6]
+s'[8]       s[7] ⊕ x2
+s'[9]       s[8]
+s'[10]      s[9]
+s'[11]      s[10] ⊕ s[11]
+=========== ===================================== ==================================
+
+``dcmp_o[0]`` (UPDATE) clears s to zero on every capture clock while it is
+high, in every WIR mode: a rising WRCK edge with CaptureWR high, or a pulse
+of the OCC. On a launch pulse of an LOS capture the chains first take p_i
+as on a shift. ``dcmp_o[2]`` and ``dcmp_o[3]`` are not used by this core.
+WRSTN low clears s together with the WIR.
+
+The compactor drives o0 = c0 ⊕ c3, o1 = c1 ⊕ c3 and o2 = c2 ⊕ c3, where
+c_i is the scan output (bit 0) of chain i. In compressed INTEST these are
+WPO lanes 0 to 2, and WPO lanes 3 and up are zero.
+
+A compressed program sets ``DCMP`` with LEVEL = 2 (ENABLE) and FOLLOW = 1
+(UPDATE at each capture) before its first load, so every load starts from
+s = 0. A load of chains of length L is L + I shift cycles, I being the
+initialization cycles of the case file's ``compress`` line. The bits shifted
+in during the first I cycles leave the chains again in the last I cycles, so
+the responses of those cycles are masked, and the first L responses unload
+the previous capture.
+
 Sites that are not modelled
 ---------------------------
 

@@ -51,6 +51,7 @@ module sgi_chan
     input  logic              wso_i,
     output logic [PORT_W-1:0] wpi_o,
     input  logic [PORT_W-1:0] wpo_i,
+    output logic [DCMP_W-1:0] dcmp_o,
 
     // Clock controller
     output logic       occ_req_o,
@@ -215,6 +216,7 @@ module sgi_chan
       .wso_i            (wso_i),
       .wpi_o            (wpi_o),
       .wpo_i            (wpo_i),
+      .dcmp_o           (dcmp_o),
       .beat_valid_o     (beat_valid),
       .beat_o           (beat),
       .cap_start_o      (cap_start),

@@ -74,6 +74,7 @@ module sgi_top
     input  logic [NUM_CHANNELS-1:0]             wso_i,
     output logic [NUM_CHANNELS-1:0][PORT_W-1:0] wpi_o,
     input  logic [NUM_CHANNELS-1:0][PORT_W-1:0] wpo_i,
+    output logic [NUM_CHANNELS-1:0][DCMP_W-1:0] dcmp_o,
 
     // On-chip clock controller, one handshake per channel
     output logic [NUM_CHANNELS-1:0]      occ_req_o,
@@ -270,6 +271,7 @@ module sgi_top
         .wso_i            (wso_i[c]),
         .wpi_o            (wpi_o[c]),
         .wpo_i            (wpo_i[c]),
+        .dcmp_o           (dcmp_o[c]),
         .occ_req_o        (occ_req_o[c]),
         .occ_ack_i        (occ_ack_i[c]),
         .occ_pulses_o     (occ_pulses_o[c]),

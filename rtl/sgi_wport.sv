@@ -33,6 +33,7 @@ module sgi_wport
     input  logic              wso_i,
     output logic [PORT_W-1:0] wpi_o,
     input  logic [PORT_W-1:0] wpo_i,
+    output logic [DCMP_W-1:0] dcmp_o,
 
     // Sampled responses
     output logic  beat_valid_o,
@@ -596,6 +597,7 @@ module sgi_wport
     end
   end
 
+  assign dcmp_o        = '0;
   assign wrck_o        = wrck_q;
   assign selectwir_o   = selectwir_q;
   assign shiftwr_o     = shiftwr_q;

@@ -44,6 +44,7 @@ module tb_sgi_chan_gate;
   logic                           wso;
   logic          [    PORT_W-1:0] wpi;
   logic          [    PORT_W-1:0] wpo;
+  logic          [    DCMP_W-1:0] dcmp;
 
   logic                           occ_req;
   logic                           occ_ack;
@@ -91,6 +92,7 @@ module tb_sgi_chan_gate;
       .wso_i            (wso),
       .wpi_o            (wpi),
       .wpo_i            (wpo),
+      .dcmp_o           (dcmp),
       .occ_req_o        (occ_req),
       .occ_ack_i        (occ_ack),
       .occ_pulses_o     (occ_pulses),
@@ -129,6 +131,7 @@ module tb_sgi_chan_gate;
     check_control("shiftwr_o", 64'(shiftwr));
     check_control("capturewr_o", 64'(capturewr));
     check_control("updatewr_o", 64'(updatewr));
+    check_control("dcmp_o", 64'(dcmp));
     check_control("occ_req_o", 64'(occ_req));
     check_control("prm_quiesce_req_o", 64'(quiesce_req));
     check_control("prm_isolate_req_o", 64'(isolate_req));

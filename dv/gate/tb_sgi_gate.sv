@@ -66,6 +66,7 @@ module tb_sgi_gate;
   logic [NUM_CHANNELS-1:0]             wso;
   logic [NUM_CHANNELS-1:0][PORT_W-1:0] wpi;
   logic [NUM_CHANNELS-1:0][PORT_W-1:0] wpo;
+  logic [NUM_CHANNELS-1:0][DCMP_W-1:0] dcmp;
   logic [NUM_CHANNELS-1:0]             occ_req;
   logic [NUM_CHANNELS-1:0]             occ_ack;
   logic [NUM_CHANNELS-1:0][       1:0] occ_pulses;
@@ -136,6 +137,7 @@ module tb_sgi_gate;
       .wso_i            (wso),
       .wpi_o            (wpi),
       .wpo_i            (wpo),
+      .dcmp_o           (dcmp),
       .occ_req_o        (occ_req),
       .occ_ack_i        (occ_ack),
       .occ_pulses_o     (occ_pulses),
@@ -164,6 +166,7 @@ module tb_sgi_gate;
     check_control("shiftwr_o", 64'(shiftwr));
     check_control("capturewr_o", 64'(capturewr));
     check_control("updatewr_o", 64'(updatewr));
+    check_control("dcmp_o", 64'(dcmp));
     check_control("occ_req_o", 64'(occ_req));
     check_control("prm_quiesce_req_o", 64'(quiesce_req));
     check_control("prm_isolate_req_o", 64'(isolate_req));

@@ -140,6 +140,7 @@ class sgi_env;
     f.upd = w.updatewr;
     f.wsi = w.wsi;
     f.wpi = w.wpi;
+    f.dcmp = w.dcmp;
     f.occ_req = w.occ_req;
     f.pulses = w.occ_pulses;
     f.spacing = w.occ_spacing;
@@ -182,6 +183,7 @@ class sgi_env;
                 f.upd,
                 f.wsi,
                 f.wpi,
+                f.dcmp,
                 f.occ_req,
                 f.qreq,
                 f.ireq

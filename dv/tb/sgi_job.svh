@@ -9,6 +9,7 @@ typedef struct packed {
   logic        upd;
   logic        wsi;
   logic [31:0] wpi;
+  logic [3:0]  dcmp;
   logic        occ_req;
   logic [1:0]  pulses;
   logic [7:0]  spacing;

@@ -69,6 +69,7 @@ interface sgi_wrap_if (
   logic        wso;
   logic [31:0] wpi;
   logic [31:0] wpo;
+  logic [ 3:0] dcmp;
   logic        occ_req;
   logic        occ_ack;
   logic [ 1:0] occ_pulses;

@@ -15,6 +15,7 @@ module tb_sgi_top;
   logic [NUM_CHANNELS-1:0]             wso;
   logic [NUM_CHANNELS-1:0][PORT_W-1:0] wpi;
   logic [NUM_CHANNELS-1:0][PORT_W-1:0] wpo;
+  logic [NUM_CHANNELS-1:0][DCMP_W-1:0] dcmp;
   logic [NUM_CHANNELS-1:0]             occ_req;
   logic [NUM_CHANNELS-1:0]             occ_ack;
   logic [NUM_CHANNELS-1:0][       1:0] occ_pulses;
@@ -91,6 +92,7 @@ module tb_sgi_top;
       .wso_i            (wso),
       .wpi_o            (wpi),
       .wpo_i            (wpo),
+      .dcmp_o           (dcmp),
       .occ_req_o        (occ_req),
       .occ_ack_i        (occ_ack),
       .occ_pulses_o     (occ_pulses),
@@ -113,6 +115,7 @@ module tb_sgi_top;
     assign wrap.updatewr    = updatewr[c];
     assign wrap.wsi         = wsi[c];
     assign wrap.wpi         = wpi[c];
+    assign wrap.dcmp        = dcmp[c];
     assign wrap.occ_req     = occ_req[c];
     assign wrap.occ_pulses  = occ_pulses[c];
     assign wrap.occ_spacing = occ_spacing[c];
