@@ -150,3 +150,15 @@ severity, what was done about it, and the test or run that covers it.
        aborts with CAPTURE_TIMEOUT; a handshake that closes in the last
        cycle of a window lets the next window raise its request on time.
      - port_occ, top_r2_occ_late_fall
+
+Decompressor control
+====================
+
+The plan for compressed cores (release 1.1) was reviewed before its design by
+a reviewer who had only the requirements, the plan and the released
+specification. The reviewer worked the decompressor control outputs through
+steps that meet at a capture, boundary waits, aborts and the isolation
+gating, and found no serious fault in this part, so it adds no row to the
+table above. The rules it checked are covered by ``port_dcmp``,
+``chanpath_random``, ``top_dcmp_follow``, ``top_dcmp_abort`` and the proof
+``strobe``.

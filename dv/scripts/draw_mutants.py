@@ -227,6 +227,17 @@ def candidates(path):
             if "\t" not in lines[number - 1]], lines
 
 
+def added_lines(path, since):
+    """Line numbers of a file that were added or changed after the commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match[1]), int(match[2] if match[2] is not None else 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def allocate(counts, total):
     """Largest-remainder shares of total in proportion to counts."""
     whole = sum(counts.values())
@@ -272,6 +283,7 @@ def main():
     parser.add_argument("--test", action="append", default=[],
                         help="UNIT=TEST, the test for a unit whose own test cannot be found")
     parser.add_argument("--out", default="build/mutants/draw")
+    parser.add_argument("--since", help="draw only from lines added after this commit")
     args = parser.parse_args()
     table, listing = Path(args.table), Path(args.out) / "candidates.txt"
     rows = [line.split("\t") for line in (table.read_text().splitlines() if table.exists() else [])
@@ -286,6 +298,9 @@ def main():
     pool, sources, counts = {}, {}, {"control": {}, "data": {}}
     for path in args.files:
         found, sources[path] = candidates(path)
+        if args.since:
+            fresh = added_lines(path, args.since)
+            found = [entry for entry in found if entry[0] in fresh]
         pool.update({(path, number): (klass, options) for number, klass, options in found
                      if (path, str(number)) not in taken})
         for klass in counts:
@@ -337,7 +352,7 @@ def main():
     # Append to the table, never touching earlier rows
     lines = [] if rows or table.exists() else HEADER + ["\t".join(COLUMNS)]
     call = " ".join(["dv/scripts/draw_mutants.py", "--count", str(args.count), "--seed", args.seed]
-                    + args.files)
+                    + (["--since", args.since] if args.since else []) + args.files)
     lines += [f"# Draw of {args.count} from {len(pool)} candidate lines (sha256 {digest[:16]} of",
               f"# {listing.name}), seed {args.seed}: {call}",
               f"# shuf: {command.replace(str(listing), listing.name)}"] + ["\t".join(row) for row in drawn]
