@@ -73,6 +73,7 @@ module sgi_chan
   logic                    run_start;
   logic                    job_start;
   logic                    job_exit;
+  logic                    job_abort;
   logic                    end_seen_q;
   logic                    interp_flush;
   logic                    interp_ready;
@@ -144,6 +145,7 @@ module sgi_chan
       .run_start_o       (run_start),
       .job_start_o       (job_start),
       .job_exit_o        (job_exit),
+      .abort_o           (job_abort),
       .drain_enter_o     (drain_enter_o),
       .job_end_o         (job_end_o),
       .cause_set_o       (cause_set_o)
@@ -200,6 +202,7 @@ module sgi_chan
       .run_i            (run),
       .start_i          (run_start),
       .isolated_i       (isolated),
+      .job_abort_i      (job_abort),
       .step_valid_i     (step_valid),
       .step_i           (step),
       .step_ready_o     (step_ready),
@@ -287,10 +290,14 @@ module sgi_chan
 
   assign result_o.signature = misr_sig;
 
-  // No strobe without an acknowledged isolation in the cycle before
+  // No strobe or decompressor control without an acknowledged isolation in the cycle before
   `SGI_ASSERT(
       strobe_isolated_a,
-      (wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o || occ_req_o) |-> $past
+      (wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o || occ_req_o || (dcmp_o != '0)) |-> $past
       (prm_isolate_req_o && prm_isolate_ack_i))
+
+  // Decompressor control at rest outside RUN and from the first cycle of wrapper reset
+  `SGI_ASSERT(dcmp_run_a, !run |-> (dcmp_o == '0))
+  `SGI_ASSERT(dcmp_wrstn_a, !wrstn_o |-> (dcmp_o == '0))
 
 endmodule

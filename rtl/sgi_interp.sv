@@ -88,6 +88,13 @@ module sgi_interp
   } select_arg_t;
 
   typedef struct packed {
+    logic [11:0]       reserved_hi;
+    logic [DCMP_W-1:0] follow;
+    logic [3:0]        reserved_lo;
+    logic [DCMP_W-1:0] level;
+  } dcmp_arg_t;
+
+  typedef struct packed {
     logic [18:0] reserved;
     logic        respond;
     mask_mode_e  mask_mode;
@@ -163,6 +170,7 @@ module sgi_interp
   instr_t                                           instr;
   port_arg_t                                        port_arg;
   select_arg_t                                      select_arg;
+  dcmp_arg_t                                        dcmp_arg;
   shift_arg_t                                       shift_arg;
   atspeed_arg_t                                     atspeed_arg;
   count_word_t                                      count_word;
@@ -308,6 +316,7 @@ module sgi_interp
   assign instr          = window[0];
   assign port_arg       = instr.operand;
   assign select_arg     = instr.operand;
+  assign dcmp_arg       = instr.operand;
   assign shift_arg      = instr.operand;
   assign atspeed_arg    = instr.operand;
   assign count_word     = window[1];
@@ -332,6 +341,9 @@ module sgi_interp
       end
       OP_SELECT: begin
         head_ok = (select_arg.reserved == '0);
+      end
+      OP_DCMP: begin
+        head_ok = (dcmp_arg.reserved_hi == '0) && (dcmp_arg.reserved_lo == '0);
       end
       OP_MASK: begin
         instr_words = INSTR_WORDS_W'(2);
@@ -566,14 +578,16 @@ module sgi_interp
       tag_q         <= '0;
       pc_q          <= '0;
     end else if (job_start_i) begin
-      cfg_q.parallel   <= 1'b0;
-      cfg_q.width      <= WIDTH_W'(1);
-      cfg_q.div        <= DIV_W'(2);
-      cfg_q.select_wir <= 1'b0;
-      static_mask_q    <= '0;
-      pattern_q        <= '0;
-      tag_q            <= '0;
-      pc_q             <= '0;
+      cfg_q.parallel    <= 1'b0;
+      cfg_q.width       <= WIDTH_W'(1);
+      cfg_q.div         <= DIV_W'(2);
+      cfg_q.select_wir  <= 1'b0;
+      cfg_q.dcmp_level  <= '0;
+      cfg_q.dcmp_follow <= '0;
+      static_mask_q     <= '0;
+      pattern_q         <= '0;
+      tag_q             <= '0;
+      pc_q              <= '0;
     end else begin
       if (decode_fire || error_push) begin
         pc_q <= PC_W'({prog_words_q - left_q, 2'b00});
@@ -587,6 +601,10 @@ module sgi_interp
           end
           OP_SELECT: begin
             cfg_q.select_wir <= select_arg.select_wir;
+          end
+          OP_DCMP: begin
+            cfg_q.dcmp_level  <= dcmp_arg.level;
+            cfg_q.dcmp_follow <= dcmp_arg.follow;
           end
           OP_MASK: begin
             static_mask_q <= window[1];

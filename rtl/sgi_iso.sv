@@ -47,6 +47,7 @@ module sgi_iso
     output logic        run_start_o,
     output logic        job_start_o,
     output logic        job_exit_o,
+    output logic        abort_o,
     output logic        drain_enter_o,
     output job_end_t    job_end_o,
     output cause_vec_t  cause_set_o
@@ -392,6 +393,9 @@ module sgi_iso
   assign run_start_o       = run_start_q;
   assign job_start_o       = job_start_q;
   assign job_exit_o        = job_exit_q;
+  // The abort cycle itself, unregistered, so that the port engine clears its
+  // decompressor control on the edge that ends it
+  assign abort_o           = abort;
   assign drain_enter_o     = job_exit_q;
 
   always_comb begin

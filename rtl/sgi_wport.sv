@@ -13,6 +13,7 @@ module sgi_wport
     input logic run_i,
     input logic start_i,
     input logic isolated_i,
+    input logic job_abort_i,
 
     // Steps and shift records from the interpreter
     input  logic    step_valid_i,
@@ -149,6 +150,10 @@ module sgi_wport
   logic                          park;
   logic                          select_value_q;
   logic                          select_value_d;
+  logic                          follow_step;
+  logic      [       DCMP_W-1:0] dcmp_value_q;
+  logic      [       DCMP_W-1:0] dcmp_value_d;
+  logic      [       DCMP_W-1:0] dcmp_q;
   logic                          wrck_q;
   logic                          selectwir_q;
   logic                          shiftwr_q;
@@ -473,6 +478,23 @@ module sgi_wport
     end
   end
 
+  // Decompressor control follows the step from its first cycle. A boundary
+  // wait drops the follow bits of the step before it: masking the held value
+  // with that step's level does so, and gives zero before the first step.
+  assign follow_step = (seq_q == SEQ_CAPTURE) || (seq_q == SEQ_ATSPEED);
+
+  always_comb begin
+    dcmp_value_d = dcmp_value_q;
+    if (first_q && (wrck_step || timed_step)) begin
+      dcmp_value_d = cfg_q.dcmp_level | (follow_step ? cfg_q.dcmp_follow : '0);
+    end else if (first_q && (seq_q == SEQ_WAIT)) begin
+      dcmp_value_d = dcmp_value_q & cfg_q.dcmp_level;
+    end
+    if (park || job_abort_i) begin
+      dcmp_value_d = '0;
+    end
+  end
+
   // Enable the lanes below the port width
   always_comb begin
     for (int unsigned lane = 0; lane < PORT_W; lane++) begin
@@ -484,6 +506,8 @@ module sgi_wport
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_value_q <= 1'b0;
+      dcmp_value_q   <= '0;
+      dcmp_q         <= '0;
       wrck_q         <= 1'b0;
       selectwir_q    <= 1'b0;
       shiftwr_q      <= 1'b0;
@@ -500,6 +524,8 @@ module sgi_wport
       free_q         <= 1'b0;
     end else begin
       select_value_q <= select_value_d;
+      dcmp_value_q <= dcmp_value_d;
+      dcmp_q <= isolated_i ? dcmp_value_d : '0;
       wrck_q <= !park && isolated_i && wrck_step && high_q;
       selectwir_q <= isolated_i && select_value_d;
       shiftwr_q      <= !park && isolated_i
@@ -597,7 +623,7 @@ module sgi_wport
     end
   end
 
-  assign dcmp_o        = '0;
+  assign dcmp_o        = dcmp_q;
   assign wrck_o        = wrck_q;
   assign selectwir_o   = selectwir_q;
   assign shiftwr_o     = shiftwr_q;
@@ -616,6 +642,19 @@ module sgi_wport
   assign abort_o       = abort_q;
   assign abort_cause_o = abort_cause_q;
   assign bwait_count_o = bwait_q;
+
+`ifdef SGI_ASSERTIONS_ON
+  // First output cycle of each step and boundary wait
+  logic step_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_first_q <= 1'b0;
+    end else begin
+      step_first_q <= first_q;
+    end
+  end
+`endif
 
   // Queue handshakes
   `SGI_ASSERT_KNOWN(step_valid_known_a, step_valid_i)
@@ -651,17 +690,28 @@ module sgi_wport
 
   // Wrapper outputs
   `SGI_ASSERT_KNOWN(strobes_known_a, {wrck_o, selectwir_o, shiftwr_o, capturewr_o, updatewr_o})
+  `SGI_ASSERT_KNOWN(dcmp_known_a, {job_abort_i, dcmp_o})
   `SGI_ASSERT_KNOWN(data_known_a, {wsi_o, wpi_o})
   `SGI_ASSERT(strobe_isolated_a,
               (wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) |-> $past
               (isolated_i))
   `SGI_ASSERT(
       park_on_run_low_a,
-      !run_i |=> !(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) && !wsi_o && (wpi_o == '0))
+      !run_i |=> !(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) && !wsi_o && (wpi_o == '0) && (dcmp_o == '0))
   `SGI_ASSERT(
       park_on_stop_a,
-      end_o || abort_o |-> !(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) && !wsi_o && (wpi_o == '0))
+      end_o || abort_o |-> !(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) && !wsi_o && (wpi_o == '0) && (dcmp_o == '0))
   `SGI_ASSERT(unused_lanes_low_a, (wpi_o & ~PORT_LANES) == '0)
+
+  // Decompressor control: gated, cleared after an abort cycle, and changed
+  // only where a step or boundary wait begins, with WRCK and UpdateWR low
+  `SGI_ASSERT(dcmp_isolated_a, (dcmp_o != '0) |-> $past(isolated_i))
+  `SGI_ASSERT(dcmp_abort_a, job_abort_i |=> (dcmp_o == '0))
+  `SGI_ASSERT(dcmp_on_step_start_a,
+              $changed(dcmp_o)
+              |-> (step_first_q && !wrck_o && !updatewr_o) || ((dcmp_o == '0) && $past
+              (park || job_abort_i || !isolated_i)) || $past(!isolated_i, 2))
+  `SGI_COVER(dcmp_follow_c, step_first_q && capturewr_o && (dcmp_o != '0))
 
   // Phases: data and SelectWIR where WRCK falls, UpdateWR where it rises
   `SGI_ASSERT(data_on_fall_a, free_q && $past(free_q) && $changed
@@ -695,6 +745,7 @@ module sgi_wport
       strobe_isolated_f :
       assert (!(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o)
               || isolated_seen_q);
+      dcmp_isolated_f : assert ((dcmp_o == '0) || isolated_seen_q);
     end
   end
 `endif
