@@ -43,6 +43,7 @@ class chan_program;
   function new(int base_offset, int start_level);
     this.base_offset = base_offset;
     this.start_level = start_level;
+    cfg              = '0;
     cfg.parallel     = 1'b0;
     cfg.width        = WIDTH_W'(1);
     cfg.div          = DIV_W'(2);
@@ -90,6 +91,16 @@ class chan_program;
     instr = begin_instr();
     words.push_back({8'h02, 23'd0, value});
     cfg.select_wir = value;
+    finish_instr(instr);
+  endfunction
+
+  // Decompressor control for the following steps
+  function void dcmp(logic [DCMP_W-1:0] level, logic [DCMP_W-1:0] follow);
+    chan_instr instr;
+    instr = begin_instr();
+    words.push_back({8'h04, 12'd0, 4'(follow), 4'd0, 4'(level)});
+    cfg.dcmp_level  = level;
+    cfg.dcmp_follow = follow;
     finish_instr(instr);
   endfunction
 
@@ -290,6 +301,7 @@ class chan_program;
         words.push_back(32'd0);
       end
       4: words.push_back({8'h14, 24'd0});
+      5: words.push_back({8'h04, 12'd0, 4'hF, 4'h2, 4'hF});
       default: words.push_back({8'h12, 24'h000100});
     endcase
     instr.illegal = 1'b1;

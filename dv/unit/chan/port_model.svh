@@ -6,6 +6,7 @@ typedef struct packed {
   logic                run;
   logic                start;
   logic                isolated;
+  logic                job_abort;
   logic                release_pulse;
   logic                wso;
   logic [PORT_W-1:0]   wpo;
@@ -17,6 +18,7 @@ typedef struct packed {
   logic                updatewr;
   logic                wsi;
   logic [PORT_W-1:0]   wpi;
+  logic [DCMP_W-1:0]   dcmp;
   logic                beat_valid;
   beat_t               beat;
   logic                cap_start;
@@ -45,6 +47,8 @@ typedef struct packed {
   logic              selectwir;
   logic              wsi;
   logic [PORT_W-1:0] wpi;
+  logic [DCMP_W-1:0] dcmp;
+  logic              following;
   logic              waiting;
 } port_sched_t;
 
@@ -138,10 +142,11 @@ class port_job;
              start_at, abort_at, iso_drop_at, ack_high_until);
     foreach (steps[i]) begin
       $display(
-          "  step %0d at %0d: %s par %0d w %0d d %0d sel %0d count %0d rsp %0d los %0d window %0d",
+          "  step %0d at %0d: %s par %0d w %0d d %0d sel %0d dcmp %h/%h count %0d rsp %0d los %0d window %0d",
           i, step_push[i], steps[i].kind.name(), steps[i].port.parallel, steps[i].port.width,
-          steps[i].port.div, steps[i].port.select_wir, steps[i].count, steps[i].respond,
-          steps[i].los, steps[i].window);
+          steps[i].port.div, steps[i].port.select_wir, steps[i].port.dcmp_level,
+          steps[i].port.dcmp_follow, steps[i].count, steps[i].respond, steps[i].los,
+          steps[i].window);
     end
     foreach (releases[i]) begin
       $display("  release %0d at %0d", i, releases[i]);
@@ -173,6 +178,10 @@ class port_model;
   int unsigned  waits_seen;
   int unsigned  wrapper_checks;
   int unsigned  parks_seen;
+  int unsigned  dcmp_cycles;
+  int unsigned  follow_cycles;
+  int unsigned  dcmp_wait_cycles;
+  int unsigned  dcmp_abort_drops;
   bit           divides_seen    [      17];
   bit           widths_seen     [PORT_W+1];
 
@@ -189,12 +198,14 @@ class port_model;
   endfunction
 
   // Extend the schedule to cover a cycle, holding the data lanes
-  function void reach(int cycle, logic select_wir, logic wsi, logic [PORT_W-1:0] wpi);
+  function void reach(int cycle, logic select_wir, logic wsi, logic [PORT_W-1:0] wpi,
+                      logic [DCMP_W-1:0] dcmp);
     port_sched_t entry;
     entry           = '0;
     entry.selectwir = select_wir;
     entry.wsi       = wsi;
     entry.wpi       = wpi;
+    entry.dcmp      = dcmp;
     while (sched.size() <= cycle) begin
       sched.push_back(entry);
     end
@@ -227,6 +238,9 @@ class port_model;
     port_window_t              window;
     port_stim_t                stim;
     bit                        stopped;
+    logic         [DCMP_W-1:0] dcmp_level;
+    logic         [DCMP_W-1:0] dcmp_step;
+    logic                      following;
 
     sched.delete();
     samples.delete();
@@ -244,7 +258,8 @@ class port_model;
     wpi         = '0;
     stopped     = 1'b0;
     horizon     = (job.abort_at >= 0) ? job.abort_at + 8 : PORT_NEVER;
-    reach(t - 1, 1'b0, 1'b0, '0);
+    dcmp_level  = '0;
+    reach(t - 1, 1'b0, 1'b0, '0, '0);
 
     for (int i = 0; i < job.steps.size() && !stopped; i++) begin
       step = job.steps[i];
@@ -276,14 +291,14 @@ class port_model;
       end
       if (ready >= horizon || ready >= t + 4000) begin
         for (int c = t; c < horizon && c < t + 4000; c++) begin
-          reach(c, select_wir, wsi, wpi);
+          reach(c, select_wir, wsi, wpi, dcmp_level);
           sched[c].waiting = 1'b1;
         end
         stopped = 1'b1;
         break;
       end
       for (int c = t; c < ready; c++) begin
-        reach(c, select_wir, wsi, wpi);
+        reach(c, select_wir, wsi, wpi, dcmp_level);
         sched[c].waiting = 1'b1;
       end
       t = ready;
@@ -296,6 +311,11 @@ class port_model;
       if (step.kind inside {STEP_SHIFT, STEP_CAPTURE, STEP_UPDATE, STEP_IDLE, STEP_ATSPEED}) begin
         select_wir = step.port.select_wir;
       end
+
+      // Decompressor control of the step; the follow bits only in captures
+      following = (step.kind inside {STEP_CAPTURE, STEP_ATSPEED}) && (step.port.dcmp_follow != '0);
+      dcmp_step = step.port.dcmp_level;
+      if (step.kind inside {STEP_CAPTURE, STEP_ATSPEED}) dcmp_step |= step.port.dcmp_follow;
       case (step.kind)
         STEP_SHIFT: begin
           divides_seen[divide] = 1'b1;
@@ -324,13 +344,14 @@ class port_model;
                 stim.value      = step.port.parallel ? wpi : PORT_W'(wsi);
                 stims.push_back(stim);
               end
-              reach(c, select_wir, wsi, wpi);
+              reach(c, select_wir, wsi, wpi, dcmp_level);
               entry           = sched[c];
               entry.wrck      = (k >= low);
               entry.shiftwr   = 1'b1;
               entry.selectwir = select_wir;
               entry.wsi       = wsi;
               entry.wpi       = wpi;
+              entry.dcmp      = dcmp_step;
               sched[c]        = entry;
               if (step.respond && (k == low - 1)) begin
                 sample.cycle        = c;
@@ -350,20 +371,23 @@ class port_model;
         STEP_CAPTURE, STEP_UPDATE: begin
           length = (step.kind == STEP_CAPTURE) ? divide : 2 * divide;
           for (int j = 0; j < length; j++) begin
-            reach(t + j, select_wir, wsi, wpi);
+            reach(t + j, select_wir, wsi, wpi, dcmp_level);
             entry           = sched[t+j];
             entry.wrck      = ((j % divide) >= low);
             entry.capturewr = (step.kind == STEP_CAPTURE);
             entry.updatewr  = (step.kind == STEP_UPDATE) && (j >= low) && (j <= divide + low - 1);
             entry.selectwir = select_wir;
+            entry.dcmp      = dcmp_step;
+            entry.following = following;
             sched[t+j]      = entry;
           end
         end
         STEP_IDLE: begin
           length = int'(step.count);
           for (int j = 0; j < length; j++) begin
-            reach(t + j, select_wir, wsi, wpi);
+            reach(t + j, select_wir, wsi, wpi, dcmp_level);
             sched[t+j].selectwir = select_wir;
+            sched[t+j].dcmp      = dcmp_step;
           end
         end
         STEP_ATSPEED: begin
@@ -390,11 +414,13 @@ class port_model;
             window.los     = step.los;
             windows.push_back(window);
             for (int j = 0; j < length; j++) begin
-              reach(t + j, select_wir, wsi, wpi);
+              reach(t + j, select_wir, wsi, wpi, dcmp_level);
               entry           = sched[t+j];
               entry.shiftwr   = step.los;
               entry.capturewr = !step.los;
               entry.selectwir = select_wir;
+              entry.dcmp      = dcmp_step;
+              entry.following = following;
               sched[t+j]      = entry;
             end
           end
@@ -410,6 +436,7 @@ class port_model;
       endcase
       if (!stopped) begin
         t += length;
+        dcmp_level = step.port.dcmp_level;
       end
     end
 
@@ -417,7 +444,7 @@ class port_model;
     if (!stopped) begin
       if (pend > 0) begin
         for (int c = t; c < horizon && c < t + 4000; c++) begin
-          reach(c, select_wir, wsi, wpi);
+          reach(c, select_wir, wsi, wpi, dcmp_level);
           sched[c].waiting = 1'b1;
         end
       end else begin
@@ -445,6 +472,8 @@ class port_model;
     port_cycle_t               now;
     logic                      iso_before;
     logic                      run_before;
+    int                        abort_cycle;
+    logic         [DCMP_W-1:0] want_dcmp;
     logic                      want;
     logic         [PORT_W-1:0] want_bus;
     int                        sample_index;
@@ -468,6 +497,16 @@ class port_model;
       end
     end
     park_from = run_low + 1;
+
+    // The first abort cycle; decompressor control is low from the cycle after it
+    abort_cycle = last;
+    for (int c = 0; c < last; c++) begin
+      if (trace[c].job_abort) begin
+        abort_cycle = c;
+        break;
+      end
+    end
+
     if (stop_at >= 0 && stop_at < park_from) begin
       park_from = stop_at;
     end
@@ -561,6 +600,15 @@ class port_model;
       if (now.selectwir !== want)
         fail($sformatf("%s cycle %0d: selectwir %b, expected %b", job.name, c, now.selectwir, want
              ));
+
+      // Decompressor control, gated like the strobes and cleared after an abort cycle
+      want_dcmp = (iso_before && c <= abort_cycle) ? entry.dcmp : '0;
+      if (now.dcmp !== want_dcmp)
+        fail($sformatf("%s cycle %0d: dcmp %h, expected %h", job.name, c, now.dcmp, want_dcmp));
+      if (want_dcmp != '0) dcmp_cycles++;
+      if (want_dcmp != '0 && entry.following) follow_cycles++;
+      if (want_dcmp != '0 && entry.waiting) dcmp_wait_cycles++;
+      if (want_dcmp != '0 && c == abort_cycle) dcmp_abort_drops++;
 
       // Data lanes
       if (now.wsi !== entry.wsi)

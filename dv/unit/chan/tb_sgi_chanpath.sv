@@ -34,6 +34,8 @@ module tb_sgi_chanpath;
   logic                       run;
   logic                       start;
   logic                       isolated;
+  logic                       abort_now;
+  logic                       job_abort;
   logic                       wrck;
   logic                       selectwir;
   logic                       shiftwr;
@@ -43,6 +45,7 @@ module tb_sgi_chanpath;
   logic                       wso;
   logic    [      PORT_W-1:0] wpi;
   logic    [      PORT_W-1:0] wpo;
+  logic    [      DCMP_W-1:0] dcmp;
   logic                       beat_valid;
   beat_t                      beat;
   logic                       cap_start;
@@ -95,6 +98,7 @@ module tb_sgi_chanpath;
       .run_i            (run),
       .start_i          (start),
       .isolated_i       (isolated),
+      .job_abort_i      (job_abort),
       .step_valid_i     (step_valid),
       .step_i           (step),
       .step_ready_o     (step_ready),
@@ -111,6 +115,7 @@ module tb_sgi_chanpath;
       .wso_i            (wso),
       .wpi_o            (wpi),
       .wpo_i            (wpo),
+      .dcmp_o           (dcmp),
       .beat_valid_o     (beat_valid),
       .beat_o           (beat),
       .cap_start_o      (cap_start),
@@ -142,6 +147,9 @@ module tb_sgi_chanpath;
       .timeout_o    (cap_timeout),
       .idle_o       (cap_idle)
   );
+
+  // Abort cycle as the isolation controller gives it
+  assign job_abort = run && (abort_now || port_abort || cap_timeout);
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -284,7 +292,7 @@ module tb_sgi_chanpath;
       body = $urandom_range(6, 1);
       for (int i = 0; i < body; i++) begin
         case ($urandom_range(
-            11
+            12
         ))
           0: add_port(prog, $urandom_range(widest, 1), $urandom_range(3) != 0);
           1: prog.select_wir($urandom_range(1));
@@ -303,6 +311,7 @@ module tb_sgi_chanpath;
             prog.atspeed($urandom_range(4, 1), $urandom_range(1), $urandom_range(255), window,
                          $urandom(), delay, $urandom_range(window - 2 - delay, 1));
           end
+          7: prog.dcmp(($urandom_range(1) == 0) ? '0 : DCMP_W'($urandom()), DCMP_W'($urandom()));
           default: add_shift(prog, $urandom_range(40, 2), $urandom_range(3) != 0);
         endcase
       end
@@ -311,7 +320,7 @@ module tb_sgi_chanpath;
     case ($urandom_range(
         9
     ))
-      0: prog.illegal($urandom_range(5));
+      0: prog.illegal($urandom_range(6));
       default: ;
     endcase
     prog.finish();
@@ -330,6 +339,9 @@ module tb_sgi_chanpath;
     port_cycle_t        trace         [$];
     port_cycle_t        now;
     step_t              popped_steps  [$];
+    int                 popped_at     [$];
+    int                 expanded_at   [$];
+    int                 head_at;
     step_t              expanded      [$];
     bit                 last_mark     [$];
     record_t            popped_recs   [$];
@@ -376,6 +388,7 @@ module tb_sgi_chanpath;
     run_next     = 1'b0;
     ack_next     = 1'b0;
     limit        = 400000;
+    head_at      = -1;
     if (prog.base_offset != 0) unaligned_starts++;
 
     prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
@@ -394,6 +407,7 @@ module tb_sgi_chanpath;
       run <= run_next;
       start <= (cycle == start_at);
       isolated <= (cycle >= 2) && (drain_done < 0);
+      abort_now <= (cycle >= limit);
       line_valid <= (cycle >= 1) && (flush_at < 0 || cycle < flush_at) && (line_index < lines)
           && (line_index < commit_count) && ($urandom_range(
           99
@@ -411,6 +425,8 @@ module tb_sgi_chanpath;
       now.run           = run;
       now.start         = start;
       now.isolated      = isolated;
+      now.job_abort     = job_abort;
+      now.dcmp          = dcmp;
       now.release_pulse = release_pulse;
       now.wso           = wso;
       now.wpo           = wpo;
@@ -444,7 +460,12 @@ module tb_sgi_chanpath;
 
       // Transfers at this edge
       if (line_valid && line_ready) line_index++;
-      if (step_valid && step_ready) popped_steps.push_back(step);
+      if (step_valid && head_at < 0) head_at = cycle;
+      if (step_valid && step_ready) begin
+        popped_steps.push_back(step);
+        popped_at.push_back(head_at);
+        head_at = -1;
+      end
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
       if (op_valid && op_ready) taken_ops.push_back(op);
       if (release_pulse) releases.push_back(cycle);
@@ -580,7 +601,14 @@ module tb_sgi_chanpath;
     // Wrapper outputs cycle by cycle against the schedule
     job          = new(name);
     job.start_at = start_at;
-    foreach (prog.steps[i]) job.add_step(prog.steps[i], 1);
+    // Each step is offered to the model from the cycle its queue entry reached
+    // the head, so a step that the interpreter queues late is a wait or an
+    // underrun in the model as in the port engine
+    foreach (popped_steps[i]) begin
+      for (int b = 0; b < int'(popped_steps[i].bounds); b++) expanded_at.push_back(popped_at[i]);
+      if (popped_steps[i].kind != STEP_BOUNDARY) expanded_at.push_back(popped_at[i]);
+    end
+    foreach (prog.steps[i]) job.add_step(prog.steps[i], (i < expanded_at.size()) ? expanded_at[i] : 1);
     foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
     foreach (releases[i]) job.releases.push_back(releases[i]);
     model.plan(job);
@@ -614,7 +642,7 @@ module tb_sgi_chanpath;
   task automatic test_errors();
     chan_program prog;
     int          full;
-    for (int variant = 0; variant < 6; variant++) begin
+    for (int variant = 0; variant < 7; variant++) begin
       prog = new(4 * (variant % 4), 8);
       add_port(prog, 4, 1'b1);
       add_shift(prog, 5, 1'b1);
@@ -770,6 +798,94 @@ module tb_sgi_chanpath;
     full_rate = 1'b0;
   endtask
 
+  // DCMP through the interpreter: follow bits over CAPTURE, LOC and LOS at the
+  // fastest and slowest divide, a boundary wait behind a capture, and aborts
+  task automatic test_dcmp();
+    chan_program prog;
+    int          divides[2] = '{2, 16};
+    int          first;
+    int unsigned waits_before;
+    string       name;
+    full_rate = 1'b1;
+
+    foreach (divides[i]) begin
+      prog = new(4 * i, 8);
+      prog.dcmp(4'b0101, 4'b0110);
+      prog.port(1'b1, 4, divides[i]);
+      prog.pattern_mark(1);
+      add_shift(prog, 4, 1'b1);
+      prog.capture();
+      prog.dcmp(4'b1000, 4'b0011);
+      prog.atspeed(2, 1'b0, 5, 8 + divides[i], $urandom(), 2, 2);
+      add_shift(prog, 2, 1'b1);
+      prog.atspeed(1, 1'b1, 3, 6 + divides[i], $urandom(), 1, 3);
+      prog.update();
+      prog.dcmp(4'b0000, 4'b1111);
+      prog.capture();
+      prog.capture();
+      prog.idle(3);
+      prog.finish();
+      prog.seal(prog.words.size());
+      run_program(prog, 1'b0, $sformatf("dcmp divide %0d", divides[i]));
+    end
+
+    // The second pattern is released late, so the engine waits right behind a
+    // capture. Its line holds the DCMP and the IDLE after it, and the rest is
+    // held back.
+    for (int late = 20; late <= 50; late += 30) begin
+      prog = new(0, START_LEVEL_MAX);
+      prog.port(1'b1, MAX_PORT_W, 2);
+      prog.dcmp(4'b0011, 4'b0110);
+      prog.pattern_mark(1);
+      prog.idle(20);
+      add_shift(prog, 1, 1'b1);
+      prog.capture();
+      while (prog.words.size() % 4 != 0) prog.select_wir(1'b0);
+      first = prog.words.size();
+      prog.pattern_mark(2);
+      prog.dcmp(4'b1001, 4'b0000);
+      prog.idle(4);
+      add_shift(prog, 8, 1'b1);
+      prog.finish();
+      prog.seal(prog.words.size());
+      hold_lines = prog.line_of(first) + 1;
+      hold_until = 40 + late;
+      name = $sformatf("dcmp wait behind a capture, %0d late", late);
+      waits_before = model.dcmp_wait_cycles;
+      run_program(prog, 1'b0, name);
+      hold_lines = -1;
+      if (model.dcmp_wait_cycles == waits_before) begin
+        fold_errors++;
+        $error("%s: no wait with the level high", name);
+      end
+    end
+
+    // A DCMP with a reserved bit behind a capture, and a capture timeout in a
+    // program without END, whose records are not all taken
+    foreach (divides[i]) begin
+      prog = new(8, 8);
+      prog.port(1'b0, 1, divides[i]);
+      prog.dcmp(4'b0010, 4'b1101);
+      add_shift(prog, 3, 1'b1);
+      prog.capture();
+      prog.illegal(5);
+      prog.idle(2);
+      prog.finish();
+      prog.seal(prog.words.size());
+      illegal_seen++;
+      run_program(prog, 1'b0, $sformatf("dcmp reserved bit divide %0d", divides[i]));
+      prog = new(4, 8);
+      prog.port(1'b1, 2, divides[i]);
+      prog.dcmp(4'b0100, 4'b0001);
+      add_shift(prog, 2, 1'b1);
+      prog.atspeed(1, 1'b0, 0, 6, $urandom(), 9, 2);
+      add_shift(prog, 3, 1'b1);
+      prog.seal(prog.words.size());
+      run_program(prog, 1'b0, $sformatf("dcmp capture timeout divide %0d", divides[i]));
+    end
+    full_rate = 1'b0;
+  endtask
+
   initial begin
     string test_name;
     int    programs;
@@ -810,6 +926,7 @@ module tb_sgi_chanpath;
     run              = 1'b0;
     start            = 1'b0;
     isolated         = 1'b0;
+    abort_now        = 1'b0;
     wso              = 1'b0;
     wpo              = '0;
     occ_ack          = 1'b0;
@@ -829,6 +946,11 @@ module tb_sgi_chanpath;
     if (test_name == "all" || test_name == "folds") begin
       test_folds();
       $display("folds: %0d programs so far, %0d errors", jobs_run,
+               model.errors + stream_errors + fold_errors);
+    end
+    if (test_name == "all" || test_name == "dcmp") begin
+      test_dcmp();
+      $display("dcmp: %0d programs so far, %0d errors", jobs_run,
                model.errors + stream_errors + fold_errors);
     end
     if (test_name == "all" || test_name == "random") begin
@@ -851,6 +973,11 @@ module tb_sgi_chanpath;
           && unaligned_starts > 10 && model.waits_seen > 0;
     end
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
+    if (test_name == "all" || test_name == "random") covered &= model.dcmp_cycles > 100;
+    if (test_name == "all" || test_name == "dcmp") begin
+      covered &= model.follow_cycles > 50 && model.dcmp_wait_cycles > 0
+          && model.dcmp_abort_drops > 0;
+    end
     if (test_name == "all" || test_name == "folds") begin
       covered &= folds_seen > 10 && largest_fold == (1 << BOUND_W) - 1 && model.waits_seen > 0;
     end
@@ -864,6 +991,9 @@ module tb_sgi_chanpath;
         releases_checked, model.ends_seen, model.errors_seen, model.underruns_seen,
         model.waits_seen, pc_checks);
     $display("tb_sgi_chanpath: %0d jobs popped a record past a program error", surplus_recs);
+    $display(
+        "tb_sgi_chanpath: dcmp high in %0d cycles, %0d under capture-follow, %0d in waits, %0d cleared by an abort",
+        model.dcmp_cycles, model.follow_cycles, model.dcmp_wait_cycles, model.dcmp_abort_drops);
     $display("tb_sgi_chanpath: %0d entries with folded boundaries, up to %0d in one", folds_seen,
              largest_fold);
     if (!covered) $error("too little seen for a verdict");

@@ -50,6 +50,8 @@ module tb_sgi_port;
   logic                   run;
   logic                   start;
   logic                   isolated;
+  logic                   abort_now;
+  logic                   job_abort;
   logic                   step_valid;
   step_t                  step;
   logic                   step_ready;
@@ -66,6 +68,7 @@ module tb_sgi_port;
   logic                   wso;
   logic    [  PORT_W-1:0] wpi;
   logic    [  PORT_W-1:0] wpo;
+  logic    [  DCMP_W-1:0] dcmp;
   logic                   beat_valid;
   beat_t                  beat;
   logic                   cap_start;
@@ -92,6 +95,7 @@ module tb_sgi_port;
       .run_i            (run),
       .start_i          (start),
       .isolated_i       (isolated),
+      .job_abort_i      (job_abort),
       .step_valid_i     (step_valid),
       .step_i           (step),
       .step_ready_o     (step_ready),
@@ -108,6 +112,7 @@ module tb_sgi_port;
       .wso_i            (wso),
       .wpi_o            (wpi),
       .wpo_i            (wpo),
+      .dcmp_o           (dcmp),
       .beat_valid_o     (beat_valid),
       .beat_o           (beat),
       .cap_start_o      (cap_start),
@@ -140,6 +145,10 @@ module tb_sgi_port;
       .idle_o       (cap_idle)
   );
 
+  // Abort cycle as the isolation controller gives it: a host abort or an exit
+  // of the testbench, an abort of the port engine or a capture timeout
+  assign job_abort = run && (abort_now || port_abort || cap_timeout);
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -155,8 +164,13 @@ module tb_sgi_port;
 
   // Step and record builders
   // Widths above the build's lanes are cut to MAX_PORT_W
-  function automatic port_cfg_t make_cfg(bit parallel, int width, int divide, bit select_wir);
+  function automatic port_cfg_t make_cfg(bit parallel, int width, int divide, bit select_wir,
+                                         logic [DCMP_W-1:0] level = '0,
+                                         logic [DCMP_W-1:0] follow = '0);
     port_cfg_t cfg;
+    cfg             = '0;
+    cfg.dcmp_level  = level;
+    cfg.dcmp_follow = follow;
     cfg.parallel   = parallel;
     cfg.width      = WIDTH_W'(!parallel ? 1 : (width > MAX_PORT_W) ? MAX_PORT_W : width);
     cfg.div        = DIV_W'(divide);
@@ -222,7 +236,9 @@ module tb_sgi_port;
             max_divide, 2
         ),
         1'($urandom_range(
-            3) == 0)
+            3) == 0),
+        ($urandom_range(2) == 0) ? '0 : DCMP_W'($urandom()),
+        ($urandom_range(2) == 0) ? '0 : DCMP_W'($urandom())
     );
   endfunction
 
@@ -327,6 +343,8 @@ module tb_sgi_port;
       start <= (cycle == job.start_at) && !dispatch_cancelled;
       run <= run_next;
       isolated <= iso_next;
+      abort_now <= (cycle == job.abort_at) || (job.iso_drop_at >= 0 && cycle == job.iso_drop_at + 1)
+                   || (cycle >= limit);
       release_pulse <= (release_index < job.releases.size())
                        && (job.releases[release_index] == cycle);
       step_valid    <= (run_low < 0 || cycle <= run_low) && (step_index < job.steps.size())
@@ -345,10 +363,12 @@ module tb_sgi_port;
       now.run           = run;
       now.start         = start;
       now.isolated      = isolated;
+      now.job_abort     = job_abort;
       now.release_pulse = release_pulse;
       now.wso           = wso;
       now.wpo           = wpo;
       now.ack           = occ_ack;
+      now.dcmp          = dcmp;
       now.wrck          = wrck;
       now.selectwir     = selectwir;
       now.shiftwr       = shiftwr;
@@ -812,6 +832,104 @@ module tb_sgi_port;
     run_job(job);
   endtask
 
+  // Decompressor control: capture-follow at the fastest and slowest divide,
+  // boundary waits, and every kind of abort while a follow bit is high
+  task automatic test_dcmp();
+    port_job   job;
+    port_cfg_t cfg;
+    int        divides [2] = '{2, 16};
+    int        late    [3] = '{1, 4, 17};
+    int        boundary_at;
+
+    // Follow bits over CAPTURE, LOC and LOS, with one bit both level and follow
+    foreach (divides[i]) begin
+      for (int parallel = 0; parallel < 2; parallel++) begin
+        job = new($sformatf("dcmp divide %0d parallel %0d", divides[i], parallel));
+        cfg = make_cfg(parallel, 4, divides[i], 1'b0, 4'b0101, 4'b0110);
+        add_shift(job, cfg, 3, 1'b1, 0);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        add_shift(job, cfg, 2, 1'b1, 0);
+        add_atspeed(job, cfg, 8 + divides[i], 1'b0, 2, 2, 0);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        add_atspeed(job, cfg, 6 + divides[i], 1'b1, 1, 3, 0);
+        cfg.dcmp_level  = 4'b1000;
+        cfg.dcmp_follow = 4'b0001;
+        job.add_step(make_step(STEP_UPDATE, cfg));
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        job.add_step(make_step(STEP_IDLE, cfg, 3));
+        cfg.dcmp_level  = '0;
+        cfg.dcmp_follow = '1;
+        add_shift(job, cfg, 2, 1'b0, 0);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        add_atspeed(job, cfg, 5, 1'b1, 1, 2, 0);
+        job.add_step(make_step(STEP_END, cfg));
+        run_job(job);
+      end
+    end
+
+    // A boundary wait behind a capture keeps the level and drops the follow bits;
+    // a wait before the first step keeps the outputs low
+    foreach (late[i]) begin
+      job = new($sformatf("dcmp wait behind a capture, late by %0d", late[i]));
+      cfg = make_cfg(1'b1, 4, 3, 1'b0, 4'b0011, 4'b0110);
+      job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 1));
+      add_shift(job, cfg, 3, 1'b1, 1);
+      job.add_step(make_step(STEP_CAPTURE, cfg, 1, 1));
+      job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 2));
+      cfg.dcmp_level = 4'b1001;
+      add_shift(job, cfg, 2, 1'b1, 2);
+      job.add_step(make_step(STEP_END, cfg));
+      boundary_at = job.start_at + 3 + 9 + 3;
+      job.releases.push_back(3);
+      job.releases.push_back(boundary_at - 3 + late[i]);
+      run_job(job);
+      job.name = $sformatf("dcmp wait before the first step, late by %0d", late[i]);
+      job.releases[0] = job.start_at + late[i];
+      job.releases[1] = job.start_at + late[i] + 1;
+      run_job(job);
+    end
+
+    // Host aborts at every cycle around captures with follow bits
+    for (int at = 14; at < 44; at++) begin
+      job = new($sformatf("dcmp host abort at %0d", at));
+      cfg = make_cfg(at % 2, 2, 2 + at % 3, 1'b0, 4'b0001, 4'b1110);
+      add_shift(job, cfg, 2, 1'b1, 0);
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      add_atspeed(job, cfg, 10, at % 4 == 0, 2, 2, 0);
+      job.add_step(make_step(STEP_IDLE, cfg, 4));
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      job.add_step(make_step(STEP_END, cfg));
+      job.abort_at = at;
+      run_job(job);
+    end
+
+    // A capture timeout, a program error, an underrun and an isolation loss
+    foreach (divides[i]) begin
+      cfg = make_cfg(1'b1, 3, divides[i], 1'b0, 4'b0100, 4'b0011);
+      job = new($sformatf("dcmp capture timeout divide %0d", divides[i]));
+      add_shift(job, cfg, 2, 1'b1, 0);
+      add_atspeed(job, cfg, 6, 1'b0, 9, 2, 0);
+      add_shift(job, cfg, 2, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      job = new($sformatf("dcmp error behind a capture divide %0d", divides[i]));
+      add_shift(job, cfg, 2, 1'b1, 0);
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      job.add_step(make_error(cfg, CAUSE_ILLEGAL_INSTR));
+      run_job(job);
+      job = new($sformatf("dcmp underrun behind a capture divide %0d", divides[i]));
+      add_shift(job, cfg, 1, 1'b1, 0);
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      run_job(job);
+      job = new($sformatf("dcmp isolation lost divide %0d", divides[i]));
+      add_shift(job, cfg, 2, 1'b1, 0);
+      add_atspeed(job, cfg, 20, 1'b0, 4, 3, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      job.iso_drop_at = job.start_at + 3 + 2 * divides[i] + 5;
+      run_job(job);
+    end
+  endtask
+
   // Constrained-random jobs
   task automatic test_random(int count);
     port_job   job;
@@ -971,6 +1089,7 @@ module tb_sgi_port;
     run            = 1'b0;
     start          = 1'b0;
     isolated       = 1'b0;
+    abort_now      = 1'b0;
     step_valid     = 1'b0;
     step           = '0;
     rec_valid      = 1'b0;
@@ -1018,6 +1137,10 @@ module tb_sgi_port;
       test_occ();
       $display("occ: %0d jobs so far, %0d errors", jobs_run, model.errors);
     end
+    if (test_name == "all" || test_name == "dcmp") begin
+      test_dcmp();
+      $display("dcmp: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
     if (test_name == "all" || test_name == "random") begin
       test_random(random_jobs);
       $display("random: %0d jobs so far, %0d errors", jobs_run, model.errors);
@@ -1040,6 +1163,11 @@ module tb_sgi_port;
     if (test_name == "all" || test_name == "aborts") covered &= model.parks_seen > 20;
     if (test_name == "all" || test_name == "wir") covered &= model.wrapper_checks >= 5;
     if (test_name == "all" || test_name == "folds") covered &= fold_waits > 600;
+    if (test_name == "all" || test_name == "random") covered &= model.dcmp_cycles > 1000;
+    if (test_name == "all" || test_name == "dcmp") begin
+      covered &= model.follow_cycles > 100 && model.dcmp_wait_cycles > 10
+          && model.dcmp_abort_drops > 10;
+    end
 
     $display("tb_sgi_port: %0d jobs, %0d cycles, %0d beats, %0d windows, %0d timeouts", jobs_run,
              model.cycles_checked, model.beats_checked, model.windows_checked, model.timeouts_seen);
@@ -1047,6 +1175,9 @@ module tb_sgi_port;
         "tb_sgi_port: %0d ends, %0d program errors, %0d underruns, %0d wait cycles, %0d parks, %0d wrapper checks",
         model.ends_seen, model.errors_seen, model.underruns_seen, model.waits_seen,
         model.parks_seen, model.wrapper_checks);
+    $display(
+        "tb_sgi_port: dcmp high in %0d cycles, %0d under capture-follow, %0d in waits, %0d cleared by an abort",
+        model.dcmp_cycles, model.follow_cycles, model.dcmp_wait_cycles, model.dcmp_abort_drops);
     if (!covered) begin
       $error("too little seen for a verdict");
     end

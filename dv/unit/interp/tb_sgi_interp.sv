@@ -27,6 +27,10 @@ class sgi_prog_builder;
     put({8'h02, 23'h0, value});
   endfunction
 
+  function void dcmp(bit [3:0] level, bit [3:0] follow);
+    put({8'h04, 12'h000, follow, 4'h0, level});
+  endfunction
+
   function void static_mask(bit [31:0] value);
     put(32'h0300_0000);
     put(value);
@@ -129,7 +133,7 @@ class sgi_prog_builder;
   function void illegal(int variant);
     int lanes;
     case (variant)
-      0:  put({8'h04 + 8'($urandom_range(11)), 24'($urandom())});
+      0:  put({8'h05 + 8'($urandom_range(10)), 24'($urandom())});
       1:  put({8'h01, 12'h000, 4'h1, 2'b01, 1'b1, 5'h03});
       2:  put({8'h01, 12'h800, 4'h1, 2'b00, 1'b1, 5'h03});
       3:  put({8'h01, 12'h000, 4'h1, 2'b00, 1'b0, 5'(1 + $urandom_range(max_width - 2))});
@@ -175,6 +179,8 @@ class sgi_prog_builder;
         repeat (2) put($urandom());
       end
       18: put(32'h3F00_0001);
+      19: put({8'h04, 12'h000, 4'($urandom()), 4'h1 << $urandom_range(3), 4'($urandom())});
+      20: put({8'h04, 12'h001 << $urandom_range(11), 4'($urandom()), 4'h0, 4'($urandom())});
       default: begin
         lanes = max_width + 1;
         put({8'h01, 12'h000, 4'h1, 2'b00, 1'b1, 5'(lanes - 1)});
@@ -188,6 +194,8 @@ class sgi_prog_builder;
     pick = $urandom_range(99);
     if (pick < shift_percent) begin
       random_shift();
+    end else if ($urandom_range(99) < 8) begin
+      dcmp(($urandom_range(1) == 0) ? 4'h0 : 4'($urandom()), 4'($urandom()));
     end else begin
       pick = $urandom_range(99);
       if (pick < 14) begin
@@ -391,6 +399,15 @@ class sgi_interp_model;
             return;
           end
           cfg.select_wir = arg[0];
+          index += 1;
+        end
+        8'h04: begin
+          if ((arg[23:12] != 0) || (arg[7:4] != 0)) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          cfg.dcmp_level  = arg[3:0];
+          cfg.dcmp_follow = arg[11:8];
           index += 1;
         end
         8'h03: begin
@@ -716,6 +733,7 @@ module tb_sgi_interp;
   bit              [           3:0] end_offsets_seen;
   int                               fills;
   int                               illegal_jobs;
+  int                               dcmp_steps;
   int                               overrun_jobs;
   int                               length_jobs;
   int                               flushes;
@@ -730,12 +748,14 @@ module tb_sgi_interp;
 
   function automatic string step_text(step_t value);
     return $sformatf(
-        "%s port=%0d/%0d/%0d/%0d count=%0d rsp=%0d pulses=%0d los=%0d spacing=%0d window=%0d pattern=%0d error=%0d",
+        "%s port=%0d/%0d/%0d/%0d dcmp=%h/%h count=%0d rsp=%0d pulses=%0d los=%0d spacing=%0d window=%0d pattern=%0d error=%0d",
         value.kind.name(),
         value.port.parallel,
         value.port.width,
         value.port.div,
         value.port.select_wir,
+        value.port.dcmp_level,
+        value.port.dcmp_follow,
         value.count,
         value.respond,
         value.pulses,
@@ -785,6 +805,9 @@ module tb_sgi_interp;
       return;
     end
     want = model.steps[steps_got];
+    if ((want.port.dcmp_level != '0) || (want.port.dcmp_follow != '0)) begin
+      dcmp_steps++;
+    end
     same = (got.kind == want.kind) && (got.port == want.port) && (got.pattern == want.pattern);
     case (want.kind)
       STEP_SHIFT: same &= (got.count == want.count) && (got.respond == want.respond);
@@ -1208,13 +1231,14 @@ module tb_sgi_interp;
   // Each kind of illegal instruction after a short valid prefix
   task automatic illegal_sweep();
     int kinds;
-    kinds = (MAX_PORT_W < 32) ? 20 : 19;
+    kinds = (MAX_PORT_W < 32) ? 22 : 21;
     $display("directed: %0d illegal instruction kinds", kinds);
     for (int variant = 0; variant < kinds; variant++) begin
       sgi_prog_builder prog;
       prog = new(MAX_PORT_W);
       prog.port(1'b1, MAX_PORT_W, 3);
       prog.pattern(5);
+      prog.dcmp(4'h5, 4'hA);
       prog.shift(3, 1'b0, 0, 1'b1, 2, 1'b1);
       prog.check(64'h1);
       prog.illegal(variant);
@@ -1469,7 +1493,7 @@ module tb_sgi_interp;
       prog.random_instruction(25 + $urandom_range(30));
     end
     if (flavor < 8) begin
-      prog.illegal($urandom_range((MAX_PORT_W < 32) ? 19 : 18));
+      prog.illegal($urandom_range((MAX_PORT_W < 32) ? 21 : 20));
       prog.random_instruction(30);
     end
     if (flavor != 8) begin
@@ -1580,6 +1604,7 @@ module tb_sgi_interp;
     if (offsets_seen != 4'hF) fail("a start offset was never used");
     if (end_offsets_seen != 4'hF) fail("an end offset was never used");
     if (fills == 0) fail("no fill SHIFT");
+    if (dcmp_steps == 0) fail("no step carried decompressor control");
     if ((illegal_jobs == 0) || (length_jobs == 0)) fail("an error cause was never reached");
     if (overrun_jobs == 0) fail("no SHIFT ran past PROG_LEN");
     if ((flushes == 0) || (resets == 0)) fail("no flush or reset in mid-job");
@@ -1590,6 +1615,7 @@ module tb_sgi_interp;
         "records straddling a word %0d, a line %0d; fills %0d; ILLEGAL jobs %0d, LENGTH jobs %0d",
         word_straddles, line_straddles, fills, illegal_jobs, length_jobs);
     $display("SHIFTs whose data ran past PROG_LEN %0d", overrun_jobs);
+    $display("steps with decompressor control set %0d", dcmp_steps);
     $display("flushes %0d, resets in mid-job %0d", flushes, resets);
     if (errors == 0) begin
       $display("TEST PASSED");
