@@ -515,9 +515,12 @@ RELEASE      the outcome, and an abort after an earlier abort does not change
 An ABORT write always clears TIMED_EN, in every state, so an aborted timed
 job cannot enter WAIT again. Every abort, whatever its cause and state, sets
 ``dcmp_o`` to zero in the cycle after the abort cycle, the same cycle in which
-``wrstn_o`` is first low. For an abort in RUN, every strobe is low and
-``wrck_o`` is parked low no later than 4 cycles after the abort cycle, and
-``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
+``wrstn_o`` is first low. The port engine itself raises an underrun, an
+illegal instruction and a program that runs past PROG_LEN, and it parks its
+outputs one cycle ahead, so for these causes ``dcmp_o`` is already zero in
+the abort cycle, together with the strobes. For an abort in RUN, every strobe
+is low and ``wrck_o`` is parked low no later than 4 cycles after the abort
+cycle, and ``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
 ABORT write is the second access-phase cycle of the write. The requirement
 is 64 cycles at most, which the top-level tests measure.
 
@@ -703,7 +706,8 @@ before dispatch               0
 SHIFT, UPDATE, IDLE step      LEVEL
 CAPTURE step, at-speed step   LEVEL | FOLLOW, for every cycle of the step,
 (LOC and LOS)                 the whole window of an at-speed step included
-boundary wait                 the LEVEL in force before the wait
+boundary wait                 the LEVEL of the step before the wait, or 0
+                              for a wait before the first step
 after END or an underrun      0 within 4 cycles, with the strobes
 from the cycle after an       0
 abort cycle
