@@ -11,6 +11,7 @@ module order_harness
     input logic run_i,
     input logic start_i,
     input logic isolated_i,
+    input logic job_abort_i,
 
     // Interpreter queues
     input logic    step_valid_i,
@@ -51,6 +52,7 @@ module order_harness
   logic                  port_abort;
   cause_e                port_abort_cause;
   logic   [ COUNT_W-1:0] bwait_count;
+  logic   [  DCMP_W-1:0] dcmp;
 
   sgi_wport u_wport (
       .clk_i            (clk_i),
@@ -59,6 +61,7 @@ module order_harness
       .run_i            (run_i),
       .start_i          (start_i),
       .isolated_i       (isolated_i),
+      .job_abort_i      (job_abort_i),
       .step_valid_i     (step_valid_i),
       .step_i           (step_i),
       .step_ready_o     (step_ready),
@@ -75,6 +78,7 @@ module order_harness
       .wso_i            (wso_i),
       .wpi_o            (wpi),
       .wpo_i            (wpo_i),
+      .dcmp_o           (dcmp),
       .beat_valid_o     (beat_valid),
       .beat_o           (beat),
       .cap_start_o      (cap_start),

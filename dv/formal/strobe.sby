@@ -1,4 +1,5 @@
-# Strobes only after isolation is acknowledged, small build, unbounded
+# Strobes and decompressor control only after isolation is acknowledged,
+# decompressor control low in wrapper reset, small build, unbounded
 
 [options]
 mode prove

@@ -40,6 +40,7 @@ module strobe_harness
   logic                       run_start;
   logic                       job_start;
   logic                       job_exit;
+  logic                       job_abort;
   logic                       drain_enter;
   job_end_t                   job_end;
   cause_vec_t                 cause_set;
@@ -59,6 +60,7 @@ module strobe_harness
   logic                       updatewr;
   logic                       wsi;
   logic        [  PORT_W-1:0] wpi;
+  logic        [  DCMP_W-1:0] dcmp;
   logic                       beat_valid;
   beat_t                      beat;
   logic                       cap_start;
@@ -104,6 +106,7 @@ module strobe_harness
       .run_start_o       (run_start),
       .job_start_o       (job_start),
       .job_exit_o        (job_exit),
+      .abort_o           (job_abort),
       .drain_enter_o     (drain_enter),
       .job_end_o         (job_end),
       .cause_set_o       (cause_set)
@@ -116,6 +119,7 @@ module strobe_harness
       .run_i            (run),
       .start_i          (run_start),
       .isolated_i       (isolated),
+      .job_abort_i      (job_abort),
       .step_valid_i     (step_valid_i),
       .step_i           (step_i),
       .step_ready_o     (step_ready),
@@ -132,6 +136,7 @@ module strobe_harness
       .wso_i            (wso_i),
       .wpi_o            (wpi),
       .wpo_i            (wpo_i),
+      .dcmp_o           (dcmp),
       .beat_valid_o     (beat_valid),
       .beat_o           (beat),
       .cap_start_o      (cap_start),
@@ -204,6 +209,15 @@ module strobe_harness
       capturewr_gated : assert (!capturewr || isolation_q);
       updatewr_gated : assert (!updatewr || isolation_q);
       occ_req_gated : assert (!occ_req || isolation_q);
+      dcmp_gated : assert ((dcmp == '0) || isolation_q);
+    end
+  end
+
+  // Decompressor control low while the wrapper is in reset, which holds from
+  // the cycle after every abort cycle
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      dcmp_in_reset : assert (wrstn || (dcmp == '0));
     end
   end
 
