@@ -54,7 +54,7 @@ class sgi_test_regs extends sgi_test_base;
 
   function void global_regs(ref tb_reg_t regs[$]);
     regs = '{
-        '{8'h00, 32'h5347_4910, 0, "ID"},
+        '{8'h00, 32'h5347_4911, 0, "ID"},
         '{
             8'h04,
             32'(
@@ -184,6 +184,30 @@ class sgi_test_regs extends sgi_test_base;
     sgi_report::check(
         decoder.steps[$].kind == SK_ERROR && decoder.steps[$].cause == CA_ILLEGAL_INSTR, name,
         "PORT with D = 1 not an ILLEGAL_INSTR");
+
+    // DCMP: levels and capture-follow stamped into the later steps, reserved bits illegal
+    begin
+      sgi_program dcmp_prog = new("dcmp");
+      dcmp_prog.dcmp(4'h5, 4'hA);
+      dcmp_prog.capture();
+      dcmp_prog.dcmp(4'h3, 4'h0);
+      dcmp_prog.idle(2);
+      dcmp_prog.end_program();
+      dcmp_prog.pack();
+      sgi_report::check(dcmp_prog.words[0] == 32'h0400_0A05, name, $sformatf(
+                        "DCMP word %h, expected 04000A05", dcmp_prog.words[0]));
+      decoder.decode(dcmp_prog.words, dcmp_prog.length_bytes(), 0);
+      sgi_report::check(
+          decoder.steps.size() == 3 && decoder.steps[0].dcmp_value() == 4'hF &&
+              decoder.steps[1].dcmp_value() == 4'h3 && decoder.steps[2].kind == SK_END, name,
+          "DCMP levels and capture-follow not stamped into the steps");
+      dcmp_prog.words[0] = 32'h0400_1005;
+      decoder.decode(dcmp_prog.words, dcmp_prog.length_bytes(), 0);
+      sgi_report::check(
+          decoder.steps.size() == 1 && decoder.steps[0].kind == SK_ERROR &&
+              decoder.steps[0].cause == CA_ILLEGAL_INSTR, name,
+          "DCMP with a reserved bit not an ILLEGAL_INSTR");
+    end
 
     // MISR update and bit records
     rsp.misr_load(64'h1B, 64'h8000_0000_0000_0001);

@@ -152,7 +152,7 @@ class regs_model;
     offset = int'(addr & 8'hFF);
     if (page == 0) begin
       case (offset)
-        'h00: return 32'h5347_4910;
+        'h00: return 32'h5347_4911;
         'h04: return {8'(MAX_PORT_W), 8'(NUM_SLOTS), 8'(RING_LINES), 8'(NUM_CHANNELS)};
         'h08: return 32'(budget);
         'h0C: return 32'(side.admitted);
