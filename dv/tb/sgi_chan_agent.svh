@@ -252,6 +252,8 @@ class sgi_chan_agent;
   bit                        p_upd;
   bit                        p_wsi;
   bit                 [31:0] p_wpi;
+  bit                 [ 3:0] p_dcmp;
+  bit                        p_wrstn;
   int                        falls_in_update;
   // Protocol checks are off after an abort until the next job
   bit                        relaxed;
@@ -298,6 +300,9 @@ class sgi_chan_agent;
     bit        upd = vif.updatewr === 1'b1;
     bit        wsi = vif.wsi === 1'b1;
     bit [31:0] wpi = vif.wpi;
+    bit        wrstn = vif.wrstn === 1'b1;
+    bit [ 3:0] dcmp = vif.dcmp;
+    check_dcmp(wrstn, wrck, upd, dcmp);
     if (vif.wrstn !== 1'b1) falls_in_update = 0;
     else begin
       // Data and control change only while WRCK is low
@@ -327,6 +332,28 @@ class sgi_chan_agent;
     p_upd   = upd;
     p_wsi   = wsi;
     p_wpi   = wpi;
+    p_dcmp  = dcmp;
+    p_wrstn = wrstn;
+  endfunction
+
+  // Decompressor control: changes only with WRCK and UpdateWR low, falls to zero at the latest
+  // as the wrapper enters reset, and holds while it is in reset
+  local function void check_dcmp(bit wrstn, bit wrck, bit upd, bit [3:0] dcmp);
+    if (dcmp == p_dcmp) return;
+    if (wrstn) begin
+      if (wrck || upd) begin
+        perr($sformatf("dcmp_o changed from %h to %h with WRCK %b and UpdateWR %b", p_dcmp, dcmp,
+                       wrck, upd));
+      end
+    end else if (p_wrstn) begin
+      if (dcmp != 0) begin
+        sgi_report::fail({name, ".wrapper"}, $sformatf(
+                         "dcmp_o %h, not zero, as WRSTN falls", dcmp));
+      end
+    end else begin
+      sgi_report::fail({name, ".wrapper"}, $sformatf(
+                       "dcmp_o changed from %h to %h while WRSTN is low", p_dcmp, dcmp));
+    end
   endfunction
 
   // Edge: values of cycle n; drives the acknowledges of cycle n+1
@@ -339,7 +366,7 @@ class sgi_chan_agent;
     if (in_reset) begin
       if (!first_edge && {vif.quiesce_req, vif.isolate_req, vif.occ_req, vif.wrstn, vif.wrck,
                           vif.selectwir, vif.shiftwr, vif.capturewr, vif.updatewr, vif.wsi,
-                          vif.wpi} !== '0) begin
+                          vif.wpi, vif.dcmp} !== '0) begin
         sgi_report::fail(name, "wrapper, OCC or PRM output not low in reset");
       end
       quiesce.block_reset();

@@ -62,6 +62,18 @@ class sgi_coverage;
     x_mask_fill: cross cp_mask, cp_fill;
   endgroup
 
+  // Capture-follow bits on the pins through a whole capture step
+  covergroup cg_follow with function sample (int kind);
+    cp_kind: coverpoint kind {bins capture = {0}; bins atspeed_loc = {1}; bins atspeed_los = {2};}
+  endgroup
+
+  // Each dcmp_o bit low and high on the pins in RUN, on frames that matched the model
+  covergroup cg_dcmp with function sample (int position, bit value);
+    cp_bit: coverpoint position {bins b[] = {[0 : 3]};}
+    cp_value: coverpoint value;
+    x_bit_value: cross cp_bit, cp_value;
+  endgroup
+
   covergroup cg_job with function sample (int mode, int outcome, int cause);
     cp_mode: coverpoint mode {bins m[] = {[0 : 2]};}
     cp_outcome: coverpoint outcome {bins o[] = {[1 : 3]};}
@@ -77,6 +89,8 @@ class sgi_coverage;
     cg_job    = new();
     cg_corner = new();
     cg_run    = new();
+    cg_follow = new();
+    cg_dcmp   = new();
   endfunction
 
   // Take the bus logs of the environment and watch the write channel
@@ -232,6 +246,11 @@ class sgi_coverage;
       end
     end
     cg_job.sample(job.mode, job.outcome(), job.cause());
+    for (int kind = 0; kind < 3; kind++) if (job.follow_seen[kind]) cg_follow.sample(kind);
+    for (int position = 0; position < 4; position++) begin
+      if (job.dcmp_seen_low[position]) cg_dcmp.sample(position, 1'b0);
+      if (job.dcmp_seen_high[position]) cg_dcmp.sample(position, 1'b1);
+    end
     sample_corners(job);
     sample_runs(job);
   endfunction
@@ -243,5 +262,7 @@ class sgi_coverage;
     if (env != null) $display("COVER %s: AW or W stalled in %0d cycles", name, write_stalls.size());
     $display("COVER %s: %0d PATTERN runs behind short steps, runs %0.1f%%", name, short_runs,
              cg_run.get_coverage());
+    $display("COVER %s: capture-follow %0.1f%%, dcmp_o bits %0.1f%%", name,
+             cg_follow.get_coverage(), cg_dcmp.get_coverage());
   endfunction
 endclass

@@ -201,10 +201,10 @@ class sgi_env;
     for (int c = 0; c < NCH; c++) begin
       tb_frame_t now_f = trace[c][$];
       tb_frame_t prev_f = trace[c].size() > 1 ? trace[c][$-1] : '0;
-      if ((now_f.wrck | now_f.sel | now_f.shift | now_f.capt | now_f.upd | now_f.occ_req) === 1'b1 &&
-          !(prev_f.ireq === 1'b1 && prev_f.iack === 1'b1)) begin
+      if ((now_f.wrck | now_f.sel | now_f.shift | now_f.capt | now_f.upd | now_f.occ_req |
+           (|now_f.dcmp)) === 1'b1 && !(prev_f.ireq === 1'b1 && prev_f.iack === 1'b1)) begin
         sgi_report::fail($sformatf("ch%0d", c), $sformatf(
-                         "strobe high in cycle %0d without isolation acknowledged in the cycle before (wrck %b sel %b shift %b capt %b upd %b occ %b; before: isolate req %b ack %b)",
+                         "strobe high in cycle %0d without isolation acknowledged in the cycle before (wrck %b sel %b shift %b capt %b upd %b occ %b dcmp %h; before: isolate req %b ack %b)",
                          n,
                          now_f.wrck,
                          now_f.sel,
@@ -212,6 +212,7 @@ class sgi_env;
                          now_f.capt,
                          now_f.upd,
                          now_f.occ_req,
+                         now_f.dcmp,
                          prev_f.ireq,
                          prev_f.iack
                          ));
@@ -443,8 +444,8 @@ class sgi_env;
     for (longint cycle = from; cycle <= to; cycle++) begin
       tb_frame_t f = frame(c, cycle);
       if (in_reset(cycle)) continue;
-      if ({f.wrck, f.wrstn, f.sel, f.shift, f.capt, f.upd, f.wsi, f.wpi, f.occ_req, f.qreq, f.ireq}
-          !== '0) begin
+      if ({f.wrck, f.wrstn, f.sel, f.shift, f.capt, f.upd, f.wsi, f.wpi, f.dcmp, f.occ_req, f.qreq,
+           f.ireq} !== '0) begin
         sgi_report::fail($sformatf("ch%0d", c), $sformatf(
                          "output not low while the channel is IDLE, cycle %0d", cycle));
         return;
@@ -489,9 +490,10 @@ class sgi_env;
     longint limit = job.post_cycle >= 0 ? job.post_cycle : last_cycle();
     for (longint cycle = job.start_cycle; cycle <= limit; cycle++) begin
       tb_frame_t f = frame(job.channel, cycle);
-      if ({f.wrck, f.sel, f.shift, f.capt, f.upd, f.occ_req, f.wsi, f.wpi} !== '0) begin
+      if ({f.wrck, f.sel, f.shift, f.capt, f.upd, f.occ_req, f.wsi, f.wpi, f.dcmp} !== '0) begin
         sgi_report::fail(job.name, $sformatf(
-                         "strobe or data high in cycle %0d of a job that never dispatched", cycle));
+                         "strobe, data or dcmp_o high in cycle %0d of a job that never dispatched",
+                         cycle));
         return;
       end
     end

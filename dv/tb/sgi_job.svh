@@ -36,6 +36,7 @@ typedef struct {
   bit        wsi_care;
   bit [31:0] wpi;
   bit [31:0] wpi_care;
+  bit [3:0]  dcmp;
 } tb_expect_t;
 
 class sgi_job;
@@ -84,6 +85,11 @@ class sgi_job;
   int                       effective_cause     = -1;
   bit                       dispatched;
   int                       abort_step          = -1;
+  // Decompressor control bits seen high and low on matching frames in RUN
+  bit                [ 3:0] dcmp_seen_high;
+  bit                [ 3:0] dcmp_seen_low;
+  // Capture-follow seen on CAPTURE, ATSPEED LOC and ATSPEED LOS
+  bit                [ 2:0] follow_seen;
 
   // Registers read after the job
   bit                [31:0] status;

@@ -102,6 +102,17 @@ class sgi_program;
     void'(add(OPC_SELECT, 24'(value)));
   endfunction
 
+  function void dcmp(bit [3:0] level, bit [3:0] follow);
+    void'(add(OPC_DCMP, {12'h0, follow, 4'h0, level}));
+  endfunction
+
+  // DCMP placed in front of instruction index, for programs already generated
+  function void insert_dcmp(int index, bit [3:0] level, bit [3:0] follow);
+    sgi_instr instr = add(OPC_DCMP, {12'h0, follow, 4'h0, level});
+    void'(instrs.pop_back());
+    instrs.insert(index, instr);
+  endfunction
+
   function void mask(bit [31:0] lanes);
     sgi_instr instr = add(OPC_MASK, 0);
     instr.ext.push_back(lanes);

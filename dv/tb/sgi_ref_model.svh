@@ -40,12 +40,23 @@ class sgi_step;
   bit            [63:0] arg_a;
   bit            [63:0] arg_b;
   int                   word_index;
+  // Decompressor control stamped at decode
+  bit            [ 3:0] dcmp_level;
+  bit            [ 3:0] dcmp_follow;
+  // Every cycle of the step was compared on the pins
+  bit                   played;
   // Response state when the step begins
   bit            [63:0] sig_before;
   int                   fails_before;
 
   function bit timed();
     return kind inside {SK_SHIFT, SK_CAPTURE, SK_UPDATE, SK_IDLE, SK_ATSPEED};
+  endfunction
+
+  // dcmp_o in every cycle of the step
+  function bit [3:0] dcmp_value();
+    if (kind inside {SK_CAPTURE, SK_ATSPEED}) return dcmp_level | dcmp_follow;
+    return dcmp_level;
   endfunction
 
   // Length in clk cycles, boundary waits excluded
@@ -61,6 +72,10 @@ class sgi_step;
   endfunction
 
   function string describe();
+    return {describe_kind(), $sformatf(" dcmp=%h/%h", dcmp_level, dcmp_follow)};
+  endfunction
+
+  local function string describe_kind();
     case (kind)
       SK_SHIFT:
       return $sformatf(
@@ -95,6 +110,8 @@ class sgi_decoder;
   int             nwords;
   int             base_offset;
   sgi_step        steps       [$];
+  bit      [ 3:0] dcmp_level;
+  bit      [ 3:0] dcmp_follow;
 
   function bit [31:0] word_at(int index);
     return words[index];
@@ -110,6 +127,8 @@ class sgi_decoder;
     step.select = select;
     step.pattern = pattern;
     step.word_index = index;
+    step.dcmp_level = dcmp_level;
+    step.dcmp_follow = dcmp_follow;
     return step;
   endfunction
 
@@ -132,6 +151,8 @@ class sgi_decoder;
     nwords = prog_len_bytes / 4;
     this.base_offset = base_offset;
     steps.delete();
+    dcmp_level = 0;
+    dcmp_follow = 0;
     forever begin
       bit [31:0] word;
       bit [ 7:0] opcode;
@@ -177,6 +198,15 @@ class sgi_decoder;
           end
           static_mask = words[pc+1];
           pc += 2;
+        end
+        OPC_DCMP: begin
+          if ((operand & ~24'h000F0F) != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          dcmp_level = operand[3:0];
+          dcmp_follow = operand[11:8];
+          pc++;
         end
         OPC_SHIFT: begin
           sgi_step        step;

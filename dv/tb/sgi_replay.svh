@@ -13,7 +13,7 @@ class sgi_replay;
 
   local function bit frame_matches(tb_frame_t f, tb_expect_t e);
     if (f.wrck !== e.wrck || f.shift !== e.shift || f.capt !== e.capt || f.upd !== e.upd) return 0;
-    if (f.sel !== e.sel || f.wrstn !== 1'b1) return 0;
+    if (f.sel !== e.sel || f.wrstn !== 1'b1 || f.dcmp !== e.dcmp) return 0;
     if (e.occ_care && f.occ_req !== e.occ_req) return 0;
     if (e.wsi_care && f.wsi !== e.wsi) return 0;
     if (((f.wpi ^ e.wpi) & e.wpi_care) != 0 || $isunknown(f.wpi & e.wpi_care)) return 0;
@@ -23,11 +23,14 @@ class sgi_replay;
   local function void compare_frame(sgi_job job, longint cycle, tb_expect_t e, string what);
     tb_frame_t f = env.frame(job.channel, cycle);
     job.pin_cycles_checked++;
-    if (!frame_matches(f, e)) begin
+    if (frame_matches(f, e)) begin
+      job.dcmp_seen_high |= f.dcmp;
+      job.dcmp_seen_low  |= ~f.dcmp;
+    end else begin
       job.pin_mismatches++;
       if (job.pin_mismatches <= 4) begin
         sgi_report::fail(job.name, $sformatf(
-                         "cycle %0d (timer %0d, dispatch+%0d) %s: expected wrck %b shift %b capt %b upd %b sel %b occ %b wsi %b wpi %h/%h, seen wrck %b shift %b capt %b upd %b sel %b occ %b wsi %b wpi %h wrstn %b",
+                         "cycle %0d (timer %0d, dispatch+%0d) %s: expected wrck %b shift %b capt %b upd %b sel %b occ %b wsi %b wpi %h/%h dcmp %h, seen wrck %b shift %b capt %b upd %b sel %b occ %b wsi %b wpi %h dcmp %h wrstn %b",
                          cycle,
                          env.timer_of(
                              cycle
@@ -43,6 +46,7 @@ class sgi_replay;
                          e.wsi_care ? e.wsi : 1'bx,
                          e.wpi,
                          e.wpi_care,
+                         e.dcmp,
                          f.wrck,
                          f.shift,
                          f.capt,
@@ -51,6 +55,7 @@ class sgi_replay;
                          f.occ_req,
                          f.wsi,
                          f.wpi,
+                         f.dcmp,
                          f.wrstn
                          ));
       end
@@ -63,6 +68,7 @@ class sgi_replay;
     int p = j / step.divide;
     int low = wrck_low(step.divide);
     e.sel = step.select;
+    e.dcmp = step.dcmp_value();
     e.wrck = 0;
     e.shift = 0;
     e.capt = 0;
@@ -104,15 +110,16 @@ class sgi_replay;
     endcase
   endfunction
 
-  local function bit idle_like(tb_frame_t f, bit sel, bit wsi, bit wsi_care, bit [31:0] wpi,
-                               bit [31:0] wpi_care);
+  local function bit idle_like(tb_frame_t f, bit sel, bit [3:0] dcmp, bit wsi, bit wsi_care,
+                               bit [31:0] wpi, bit [31:0] wpi_care);
     return f.wrstn === 1'b1 && f.wrck === 1'b0 && f.shift === 1'b0 && f.capt === 1'b0 &&
-        f.upd === 1'b0 && f.occ_req === 1'b0 && f.sel === sel && (!wsi_care || f.wsi === wsi) &&
-        ((f.wpi ^ wpi) & wpi_care) == 0;
+        f.upd === 1'b0 && f.occ_req === 1'b0 && f.sel === sel && f.dcmp === dcmp &&
+        (!wsi_care || f.wsi === wsi) && ((f.wpi ^ wpi) & wpi_care) == 0;
   endfunction
 
   // Idle-looking cycles the schedule itself has right after step i
-  local function int continuation_idle(sgi_step steps[$], int i, bit sel, output bit to_end);
+  local function int continuation_idle(sgi_step steps[$], int i, bit sel, bit [3:0] dcmp,
+                                       output bit to_end);
     int total = 0;
     to_end = 0;
     for (int j = i + 1; j < steps.size(); j++) begin
@@ -124,11 +131,11 @@ class sgi_replay;
           return total;
         end
         SK_IDLE: begin
-          if (s.select != sel) return total;
+          if (s.select != sel || s.dcmp_value() != dcmp) return total;
           total += s.count;
         end
         SK_UPDATE: begin
-          if (s.select != sel) return total;
+          if (s.select != sel || s.dcmp_value() != dcmp) return total;
           return total + wrck_low(s.divide);
         end
         default: return total;
@@ -168,6 +175,11 @@ class sgi_replay;
     longint                   end_point = -1;
     int                       end_kind = SK_END;
     bit                       sel = 0;
+    // LEVEL of the latest step, held through a boundary wait
+    bit                [ 3:0] level = 0;
+    // dcmp_o of the latest compared cycle
+    bit                [ 3:0] last_dcmp = 0;
+    bit                [ 3:0] next_dcmp = 0;
     bit                       held_wsi = 0;
     bit                       wsi_care = 1;
     bit                [31:0] held_wpi = 0;
@@ -237,10 +249,13 @@ class sgi_replay;
     // Nothing moves before the first step
     for (longint cycle = job.start_cycle + 1; cycle < cyc && cycle <= stop_at; cycle++) begin
       tb_frame_t f = env.frame(c, cycle);
-      if ({f.wrck, f.sel, f.shift, f.capt, f.upd, f.occ_req, f.wsi, f.wpi} !== '0) begin
+      if ({f.wrck, f.sel, f.shift, f.capt, f.upd, f.occ_req, f.wsi, f.wpi, f.dcmp} !== '0) begin
         sgi_report::fail(
             job.name, $sformatf(
-            "strobe or data high in cycle %0d before the first step (dispatch %0d)", cycle, dispatch
+            "strobe, data or dcmp_o high in cycle %0d before the first step (dispatch %0d, dcmp %h)",
+            cycle,
+            dispatch,
+            f.dcmp
             ));
         break;
       end
@@ -257,14 +272,14 @@ class sgi_replay;
       end
       if (step.kind == SK_BOUNDARY) begin
         bit     to_end;
-        int     expected_idle = continuation_idle(pred.steps, i, sel, to_end);
+        int     expected_idle = continuation_idle(pred.steps, i, sel, level, to_end);
         int     run = 0;
         int     wait_cycles;
         int     need;
         longint ready;
         job.boundary_count++;
         while (cyc + run <= stop_at && cyc + run <= env.last_cycle() && idle_like(
-            env.frame(c, cyc + run), sel, held_wsi, wsi_care, held_wpi, wpi_care
+            env.frame(c, cyc + run), sel, level, held_wsi, wsi_care, held_wpi, wpi_care
         )) begin
           run++;
         end
@@ -294,11 +309,13 @@ class sgi_replay;
         for (int k = 0; k < wait_cycles; k++) begin
           tb_expect_t e = quiet;
           e.sel = sel;
+          e.dcmp = level;
           e.wsi = held_wsi;
           e.wsi_care = wsi_care;
           e.wpi = held_wpi;
           e.wpi_care = wpi_care;
           compare_frame(job, cyc, e, $sformatf("boundary wait of pattern %0d", step.pattern));
+          last_dcmp = level;
           cyc++;
         end
         continue;
@@ -314,6 +331,8 @@ class sgi_replay;
         bit     occ_raised = 0;
         bit     occ_seen_high = 0;
         bit     occ_closed = 0;
+        int     mismatches_before = job.pin_mismatches;
+        int     compared = 0;
         if (step.kind == SK_ATSPEED) begin
           occ_known = env.frame(c, first - 1).occ_ack === 1'b0;
           occ_exp   = occ_known;
@@ -356,8 +375,16 @@ class sgi_replay;
             else if (occ_seen_high && f.occ_ack === 1'b0) occ_closed = 1;
           end
           compare_frame(job, cyc, e, $sformatf("%s cycle %0d", step.describe(), j));
+          last_dcmp = e.dcmp;
+          compared++;
           cyc++;
         end
+        step.played = compared == len;
+        if (step.played && step.dcmp_follow != 0 && job.pin_mismatches == mismatches_before) begin
+          if (step.kind == SK_CAPTURE) job.follow_seen[0] = 1;
+          if (step.kind == SK_ATSPEED) job.follow_seen[step.los ? 2 : 1] = 1;
+        end
+        level = step.dcmp_level;
 
         // Held data after the step
         if (step.kind == SK_SHIFT) begin
@@ -383,6 +410,12 @@ class sgi_replay;
           end_kind = SK_ATSPEED;
           job.effective_cause = CA_CAPTURE_TIMEOUT;
           job.abort_step = i;
+          for (int n = i + 1; n < pred.steps.size(); n++) begin
+            if (pred.steps[n].timed()) begin
+              next_dcmp = pred.steps[n].dcmp_value();
+              break;
+            end
+          end
           break;
         end
       end
@@ -436,6 +469,33 @@ class sgi_replay;
           int latency = int'(wrstn_low - end_point);
           if (latency > env.worst_abort_latency) env.worst_abort_latency = latency;
         end
+      end
+    end
+
+    // dcmp_o after the job: bits only fall, and all are zero from the cycle after an abort
+    // cycle, or four cycles after END. An outside abort cycle was compared with the schedule,
+    // and a capture timeout meets the first cycle of the next step.
+    begin
+      longint   limit = job.post_cycle >= 0 ? job.post_cycle - 1 : env.last_cycle();
+      longint   zero_from = end_kind == SK_END ? end_point + 4 : end_point + 1;
+      longint   from = end_kind == SK_ERROR && end_point == stop_at ? end_point + 1 : end_point;
+      bit [3:0] allowed = end_kind == SK_ATSPEED ? last_dcmp | next_dcmp : last_dcmp;
+      for (longint cycle = from; cycle <= limit; cycle++) begin
+        tb_frame_t f = env.frame(c, cycle);
+        if (cycle >= zero_from) allowed = 0;
+        if ($isunknown(f.dcmp) || (f.dcmp & ~allowed) != 0) begin
+          sgi_report::fail(job.name, $sformatf(
+                           "cycle %0d: dcmp_o %h, %0d cycles after the job left RUN in cycle %0d (%s), allowed %h",
+                           cycle,
+                           f.dcmp,
+                           cycle - end_point,
+                           end_point,
+                           end_kind == SK_END ? "END" : "abort",
+                           allowed
+                           ));
+          break;
+        end
+        allowed &= f.dcmp;
       end
     end
   endfunction

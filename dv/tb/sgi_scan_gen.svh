@@ -24,6 +24,8 @@ class sgi_gen_cfg;
   int      min_divide       = 2;
   // Streams faster than the delivery figures, for boundary waits
   bit      beyond_delivery;
+  // Percentage of the places offered that get a DCMP
+  int      dcmp_pct         = 0;
 
   constraint c_mode {mode inside {[0 : 2]};}
   constraint c_patterns {num_patterns inside {[1 : 6]};}
@@ -62,6 +64,7 @@ class sgi_scan_gen;
   int                      pattern_index;
   bit               [63:0] taps;
   bit               [63:0] seed;
+  bit               [31:0] dcmp_state;
 
   function new(sgi_wrapper_model wrapper, sgi_gen_cfg cfg, string name);
     this.wrapper = wrapper;
@@ -199,6 +202,22 @@ class sgi_scan_gen;
     void'(add_shift(length, 1, 0, 0, 1, $urandom()));
   endfunction
 
+  // DCMP choices come from a stream of their own, seeded from the MISR draws, so that
+  // every other draw of a seed is the same with and without them
+  local function bit [31:0] dcmp_draw();
+    dcmp_state ^= dcmp_state << 13;
+    dcmp_state ^= dcmp_state >> 17;
+    dcmp_state ^= dcmp_state << 5;
+    return dcmp_state;
+  endfunction
+
+  function void maybe_dcmp(int percent);
+    bit [31:0] value;
+    if (cfg.dcmp_pct == 0 || dcmp_draw() % 100 >= percent) return;
+    value = dcmp_draw();
+    prog.dcmp(value[3:0], value[16] ? value[11:8] : 4'h0);
+  endfunction
+
   function int pick_mask_mode();
     if (!chance(cfg.mask_pct)) return 0;
     return urand(1, 3);
@@ -243,12 +262,14 @@ class sgi_scan_gen;
       end else begin
         void'(add_shift(depth + (cfg.random_steps ? urand(0, 3) : 0), 0, 0, 0, 0));
       end
+      maybe_dcmp(cfg.dcmp_pct);
       if (chance(cfg.atspeed_pct)) add_atspeed(chance(cfg.los_pct));
       else add_capture();
       if (cfg.random_steps && chance(cfg.idle_pct)) add_idle(urand(4, 20));
 
       // Unload into the MISR and compare
       if (!cfg.overlap || last) begin
+        maybe_dcmp(cfg.dcmp_pct / 2);
         mask_mode = pick_mask_mode();
         void'(add_shift(depth, 1, exp_en, mask_mode, 1, chance(50) ? 32'h0 : $urandom()));
         if (cfg.random_steps && chance(20)) void'(add_shift(urand(1, 3), 1, 0, 3, 1, 32'h0));
@@ -264,6 +285,9 @@ class sgi_scan_gen;
     taps = {$urandom(), $urandom()} | 64'h1;
     seed = {$urandom(), $urandom()};
     prog.misr(taps, seed);
+    dcmp_state = taps[31:0] ^ seed[63:32] ^ 32'h9E37_79B9;
+    if (dcmp_state == 0) dcmp_state = 1;
+    maybe_dcmp(cfg.dcmp_pct);
   endfunction
 
   function sgi_program build();

@@ -68,6 +68,7 @@ typedef enum int {
 localparam bit [7:0] OPC_PORT = 8'h01;
 localparam bit [7:0] OPC_SELECT = 8'h02;
 localparam bit [7:0] OPC_MASK = 8'h03;
+localparam bit [7:0] OPC_DCMP = 8'h04;
 localparam bit [7:0] OPC_SHIFT = 8'h10;
 localparam bit [7:0] OPC_CAPTURE = 8'h11;
 localparam bit [7:0] OPC_UPDATE = 8'h12;

@@ -170,6 +170,7 @@ class sgi_test_jobs extends sgi_test_base;
         cfg.num_patterns = urand(2, 6);
         cfg.wbr_access = chance(30);
         cfg.serial_scan = chance(15);
+        cfg.dcmp_pct = 40;
         if (diagnosis) begin
           env.agent[c].wrapper.core.clear_faults();
           repeat (urand(
