@@ -37,6 +37,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_boundary test = new(env, name);
       return test;
     end
+    "dcmp_follow", "dcmp_first_step", "dcmp_boundary", "dcmp_illegal", "dcmp_abort",
+        "dcmp_isolation": begin
+      sgi_test_dcmp test = new(env, name);
+      return test;
+    end
     "cores_pass", "cores_faulty", "cores_bit_faults": begin
       sgi_test_cores test = new(env, name);
       return test;

@@ -20,6 +20,13 @@ class sgi_test_aborts extends sgi_test_base;
     endcase
   endtask
 
+  // DCMP ahead of the first step, so that an abort must also clear dcmp_o
+  function sgi_program leveled(sgi_program prog, bit [3:0] level, bit [3:0] follow);
+    prog.insert_dcmp(0, level, follow);
+    prog.pack();
+    return prog;
+  endfunction
+
   task automatic test_abort_states();
     int c = urand(0, NCH - 1);
     int h = (c + 3) % NCH;
@@ -97,8 +104,8 @@ class sgi_test_aborts extends sgi_test_base;
               "abort_run%0d", k
           ),
           c,
-          long_scan(
-              c, "long", 6, urand(2, 8)
+          leveled(
+              long_scan(c, "long", 6, urand(2, 8)), 4'(k + 1), 4'b1000
           ),
           40'h60_1000_0000 + 40'(k) * 40'h10_0000,
           RES_CORE_MODE
@@ -123,8 +130,8 @@ class sgi_test_aborts extends sgi_test_base;
       cfg.wbr_access = 0;
       env.agent[c].occ.rise_min = 15;
       env.agent[c].occ.rise_max = 15;
-      job = new_job("abort_atspeed", c, scan_program(c, cfg, "atspeed"), 40'h60_2000_0000,
-                    RES_CORE_MODE);
+      job = new_job("abort_atspeed", c, leveled(scan_program(c, cfg, "atspeed"), 4'b0001, 4'b1110),
+                    40'h60_2000_0000, RES_CORE_MODE);
       job.expect_cause = CA_HOST_ABORT;
       env.start_job(job);
       while (raised < 0 && now_cycle() < job.start_cycle + 20000) begin
@@ -287,8 +294,8 @@ class sgi_test_aborts extends sgi_test_base;
               "isolation_lost%0d", k
           ),
           c,
-          long_scan(
-              c, "lost", 6, 4
+          leveled(
+              long_scan(c, "lost", 6, 4), 4'(k + 5), 4'b0011
           ),
           40'h80_1000_0000 + 40'(k) * 40'h10_0000,
           RES_CORE_MODE
@@ -382,8 +389,8 @@ class sgi_test_aborts extends sgi_test_base;
               "before_reset%0d", i
           ),
           c,
-          long_scan(
-              c, "pre", 6, 3
+          leveled(
+              long_scan(c, "pre", 6, 3), 4'(i + 1), 4'b1000
           ),
           40'h90_0000_0000 + 40'(i) * 40'h10_0000,
           RES_CORE_MODE
@@ -396,12 +403,16 @@ class sgi_test_aborts extends sgi_test_base;
     env.wait_state(held_channel, ST_RUN, 5000);
     env.wait_cycles(urand(1, 500));
     env.agent[held_channel].quiesce.hold_high = 1;
-    sgi_report::info(name, "reset in mid-traffic");
+    sgi_report::info(name, $sformatf(
+                     "reset in mid-traffic, dcmp_o of ch%0d %h", held_channel, env.frame(
+                     held_channel, now_cycle() - 1).dcmp));
+    require(env.frame(held_channel, now_cycle() - 1).dcmp != 0,
+            "dcmp_o levels set on the pins as the reset comes");
     env.reset_block(3);
 
     // Setup phase while the block is still in reset
     env.apb.transfer(1'b0, A_ID, 0, 4'h0, data, err, last);
-    sgi_report::check(data == 32'h5347_4910 && !err, name, $sformatf(
+    sgi_report::check(data == 32'h5347_4911 && !err, name, $sformatf(
                       "ID read across reset release: %h err %0b", data, err));
     sgi_report::check(last >= env.out_of_reset_cycle, name, "transfer completed inside reset");
     env.expect_reg(A_BUDGET, 'hFFF, "BUDGET after reset");
@@ -482,7 +493,7 @@ class sgi_test_aborts extends sgi_test_base;
     cfg.wbr_access = 1;
     cfg.num_patterns = 2;
     job = new_job("random_state", c, scan_program(c, cfg, "rs"), 40'h0A_0000_0000, RES_CORE_MODE);
-    env.expect_reg(A_ID, 32'h5347_4910, "ID");
+    env.expect_reg(A_ID, 32'h5347_4911, "ID");
     env.expect_reg(A_ADMITTED, 0, "ADMITTED after reset");
     for (int k = 0; k < NCH; k++) env.expect_reg(chan_addr(k, R_STATUS), 0, "STATUS after reset");
     env.start_job(job);
