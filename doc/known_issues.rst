@@ -129,6 +129,21 @@ Verification
   blocks are checked for their reset only, and that check runs on the
   synthesized netlists, while the routed ones are covered by the
   equivalence proofs.
+* The specification gives a boundary wait the ``dcmp_o`` LEVEL in force
+  before the wait. The replay reads this as the LEVEL of the step before
+  the wait, as for SelectWIR. The generator never places a DCMP between the
+  last step and a PATTERN, so a DCMP there is not tested.
+* The specification names no abort cycle for ILLEGAL_INSTR, LENGTH_ERROR
+  and CAPTURE_TIMEOUT. The replay takes the cycle in which the instruction
+  would have run, or the first cycle after the at-speed window, and expects
+  ``dcmp_o`` zero from the next cycle. After END it only checks that no bit
+  rises and that all are zero four cycles later. The underrun job of
+  ``top_r2_underrun`` is checked without the replay, and its ``dcmp_o`` is
+  not checked after the underrun.
+* The wrapper model's check that ``dcmp_o`` changes only while WRCK and
+  UpdateWR are low is skipped after a host ABORT, like its other protocol
+  checks. The replay still requires zero from the cycle after the abort
+  cycle.
 * The run time of the formal proofs depends on the machine's load. The
   order proof took 84 s alone and 17 minutes beside other jobs, and the
   budget proof took 884 s alone, which makes ``make formal`` the longest

@@ -57,13 +57,16 @@ Scan generator     Builds WIR loads, WBR accesses and scan patterns for a
                    through a run of up to eight PATTERNs right behind steps
                    of one cycle or one WRCK period.
 Reference model    Decodes a program image, turns it into steps and runs
-                   them against its own copy of the wrapper. It predicts the
-                   responses, the MISR signature, the fail records in order,
-                   FAIL_COUNT, the verdict and the cause of the outcome.
-Replay checker     Compares every wrapper output of a channel in every cycle
-                   of a job with the schedule, from the dispatch cycle in
-                   START_STAMP, then checks the parking after END or an
-                   abort.
+                   them against its own copy of the wrapper. Each step
+                   carries the SelectWIR value and the DCMP levels and
+                   capture-follow flags in force when it was decoded. It
+                   predicts the responses, the MISR signature, the fail
+                   records in order, FAIL_COUNT, the verdict and the cause
+                   of the outcome.
+Replay checker     Compares every wrapper output of a channel, ``dcmp_o``
+                   included, in every cycle of a job with the schedule, from
+                   the dispatch cycle in START_STAMP, then checks the
+                   parking after END or an abort.
 ================== =========================================================
 
 Each model also checks the protocol it sees:
@@ -74,15 +77,18 @@ Each model also checks the protocol it sees:
 * the wrapper model checks that data and control change only while WRCK is
   low, that UpdateWR changes only with a rising WRCK and is high across
   exactly one falling edge, and that SelectWIR holds while UpdateWR is high;
+* the wrapper model checks that ``dcmp_o`` changes only while WRCK and
+  UpdateWR are low, is zero at the latest in the cycle in which WRSTN falls,
+  and does not change while WRSTN stays low;
 * the handshake models check the four-phase rules, the order of the quiesce
   and isolate requests and the OCC request fields;
 * the OCC model checks that every pulse finds the wrapper parked for the
   window (WRCK low, WRSTN high, CaptureWR or ShiftWR held) and that every
   train has the requested count and spacing and ends before its
   acknowledge;
-* every cycle, no strobe may be high unless the isolate request and its
-  acknowledge were both high in the cycle before, and every output is
-  low in reset.
+* every cycle, no strobe and no ``dcmp_o`` bit may be high unless the
+  isolate request and its acknowledge were both high in the cycle before,
+  and every output is low in reset.
 
 A cycle watchdog ends every test. A test prints ``TEST PASSED`` only when it
 found no error and every check that it promises has run.
@@ -104,6 +110,16 @@ RELEASE, and END_STAMP must hold its timer value. CAUSE shows the posted
 bits from the next cycle, so with the cause enabled ``irq_o`` must be high
 two cycles after the posting cycle. ``m_axi_rready_o`` and
 ``m_axi_bready_o`` are checked from the second cycle out of reset.
+
+The replay expects ``dcmp_o`` at the LEVEL of each step, with the FOLLOW
+bits added for the whole of every CAPTURE and at-speed step, and at the
+LEVEL of the step before a boundary wait. It must be zero before the first
+step, from the cycle after an abort cycle, and from four cycles after END.
+Bits may only fall in the cycles in between. For an ABORT write or a lost
+acknowledge the abort cycle is compared with the schedule. For an illegal
+instruction or a truncated program it is the cycle in which the instruction
+would have run, and for a capture timeout it is the first cycle after the
+window.
 
 Where the wait at a pattern boundary depends on memory timing, the replay
 takes the number of idle cycles it sees on the pins. It then checks that
@@ -144,8 +160,10 @@ all_channels      Sixteen channels at once, mixed widths, divides and modes,
                   with the fail log.
 random_programs   Random programs: unaligned bases, programs ending in a
                   line, records across word and line boundaries, fill
-                  values, every mask mode, port changes, at-speed steps and
-                  runs of PATTERNs behind short steps.
+                  values, every mask mode, port changes, at-speed steps,
+                  runs of PATTERNs behind short steps, and DCMPs with
+                  random levels and capture-follow flags, before the first
+                  step and inside patterns.
 diagnosis         Pattern and bit modes with faulty cores: fail records in
                   the log, FAIL_COUNT and the verdict.
 illegal           Each kind of illegal instruction and programs that run
@@ -161,15 +179,18 @@ power             Admission order, head-of-line blocking, weight above
                   BUDGET in every cycle.
 abort_states      ABORT in WAIT, PREP, ARMED, RUN, during an at-speed
                   request and in RELEASE, and an ABORT after an earlier
-                  abort. WRSTN must be low within 64 cycles.
+                  abort. WRSTN must be low within 64 cycles. The jobs
+                  aborted in RUN set DCMP levels, which must be cleared.
 abort_reads       ABORT with reads in flight, then a new program: no stale
                   data, and no new fetch before the old reads returned.
-handshakes        Quiesce and isolate timeouts, loss of isolation in RUN, a
-                  late OCC, and an OCC that keeps its acknowledge high so
-                  that DRAIN waits, with an ABORT in DRAIN.
-reset_traffic     Reset during traffic, a transfer set up inside reset, a
-                  quiesce acknowledge left high across the reset, a START
-                  in the first cycle after reset, and new jobs.
+handshakes        Quiesce and isolate timeouts, loss of isolation in RUN
+                  with DCMP levels set, a late OCC, and an OCC that keeps
+                  its acknowledge high so that DRAIN waits, with an ABORT in
+                  DRAIN.
+reset_traffic     Reset during traffic with ``dcmp_o`` levels on the pins,
+                  a transfer set up inside reset, a quiesce acknowledge left
+                  high across the reset, a START in the first cycle after
+                  reset, and new jobs.
 random_state      The main path from the simulator's random start state.
 log_overflow      Fail-log overflow, cap and ring full with a back-pressured
                   write channel, then a write error and the restart, then
@@ -223,6 +244,28 @@ boundary_runs     Runs of 2, 3 and 8 PATTERNs with no step between them,
                   BWAIT_COUNT 0 with the whole program in the ring, every
                   pin and OCC request on the model's cycle, and fail records
                   that carry the index of the last PATTERN of each run.
+dcmp_follow       Capture-follow over a WRCK CAPTURE, an LOC and an LOS
+                  capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
+                  at each capture edge and OCC request, at the level at
+                  each shift edge, and every cycle on the schedule.
+dcmp_first_step   A DCMP ahead of the first step, with a CAPTURE and with
+                  the WIR load as that step: zero up to START_STAMP + 3 and
+                  the new value at START_STAMP + 4. A job without DCMP on the
+                  same channel then keeps ``dcmp_o`` at zero.
+dcmp_boundary     Captures followed by boundary waits on slow memory: the
+                  follow bits fall in the first cycle of the wait and the
+                  level holds through it.
+dcmp_illegal      DCMPs with a reserved operand bit, ahead of every step,
+                  in front of a capture and right behind one: ILLEGAL_INSTR
+                  where the DCMP would have run, PC at the DCMP, and
+                  ``dcmp_o`` zero from the next cycle.
+dcmp_abort        ABORT written in the middle of a compressed load at
+                  D = 2, 7 and 11: the abort cycle inside the load,
+                  ``dcmp_o`` and WRSTN low from the next cycle, and WRSTN
+                  within 64 cycles.
+dcmp_isolation    The isolate and the quiesce acknowledge dropped during a
+                  compressed load: ISOLATION_LOST and ``dcmp_o`` zero from
+                  the cycle after the acknowledge falls.
 ================= ============================================================
 
 Fetch path cases
@@ -470,6 +513,10 @@ The class ``sgi_coverage`` samples every checked job:
   to 32 lanes), the mask mode crossed with fill or streamed stimulus, RSP and
   the serial or parallel port;
 * the resolution, the outcome and the cause of every job;
+* capture-follow on the pins through a whole CAPTURE, LOC and LOS step,
+  from jobs whose pins matched the schedule in that step;
+* each ``dcmp_o`` bit low and high on the pins in RUN, in cycles that
+  matched the schedule;
 * the PATTERN runs of every job that ended DONE with its pins on the
   schedule, by length (2, 3 to 7, 8 or more), where the step before the run
   took at most two cycles;
@@ -509,7 +556,8 @@ What is not covered yet
 * WPI lanes at or above W during a parallel step, WSI during a parallel
   step, and the response lanes at or above W in a BIT record are not
   compared.
-* PC is checked for its reset value only.
+* PC is checked for its reset value and after an illegal DCMP only.
+* A DCMP right in front of a PATTERN whose boundary waits.
 * Faults on the scan path of the gate-level cores and the other fault
   sites of `Sites that are not modelled`_.
 
