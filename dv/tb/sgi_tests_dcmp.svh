@@ -67,7 +67,7 @@ class sgi_test_dcmp extends sgi_test_base;
     return gen.finish_program();
   endfunction
 
-  // Every cycle of a job's window, from its start to its posting cycle
+  // Last cycle before the posting cycle
   function longint job_last(sgi_job job);
     return job.post_cycle >= 0 ? job.post_cycle - 1 : env.last_cycle();
   endfunction
