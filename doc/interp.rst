@@ -174,8 +174,13 @@ The rule C − P ≥ min(L_p, START_LEVEL, N − P) is then the same as
 
 three compares against the committed line count C (``committed_i``) with no
 subtraction. The head of the start queue is compared every cycle. When the
-rule holds it is popped and ``pattern_release_o`` is high in the next cycle,
-so a release comes at least two cycles after its PATTERN was decoded.
+rule holds it is popped and ``pattern_release_o`` is high in the next cycle.
+A PATTERN whose rule already holds when it is decoded, with the start queue
+empty, is not queued. It is released from the decode cycle, and
+``pattern_release_o`` is high in the next cycle. Its credit then reaches the
+port engine no later than the step decoded behind it, which the engine can
+take in the cycle after that step is pushed. A release comes at least one
+cycle after its PATTERN was decoded.
 There is at most one release per cycle, in program order. START_LEVEL and N
 are taken at ``job_start_i``.
 

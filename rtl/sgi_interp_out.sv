@@ -93,6 +93,9 @@ module sgi_interp_out
   logic  [       REL_W-1:0] committed;
   logic  [       REL_W-1:0] num_lines;
   logic                     release_now;
+  logic                     release_direct;
+  logic                     release_fire;
+  logic                     rel_fifo_push;
   logic                     release_q;
 
   logic                     first_seen_q;
@@ -233,13 +236,23 @@ module sgi_interp_out
   // C - P >= min(L_p, START_LEVEL, N - P) becomes three compares against C.
   assign rel_room_o = rel_fifo_ready;
 
+  // Release a PATTERN in its decode cycle when no earlier one waits
+  // Through the queue its release would come a cycle after the step decoded
+  // behind it is queued, and the port engine would wait a cycle whenever it
+  // takes that step the moment it arrives.
+  assign release_direct = rel_push_i && !rel_fifo_valid && !drain_q
+                          && ((committed >= rel_lines_i)
+                              || (committed >= rel_level_i)
+                              || (committed >= num_lines));
+  assign rel_fifo_push = rel_push_i && !release_direct;
+
   sgi_fifo #(
       .WIDTH(REL_ENTRY_W),
       .DEPTH(REL_DEPTH)
   ) u_rel_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(rel_push_i),
+      .push_valid_i(rel_fifo_push),
       .push_ready_o(rel_fifo_ready),
       .push_data_i ({rel_lines_i, rel_level_i}),
       .pop_valid_o (rel_fifo_valid),
@@ -257,12 +270,13 @@ module sgi_interp_out
                            || (committed >= rel_head_level)
                            || (committed >= num_lines));
   assign rel_pop = rel_fifo_valid && (drain_q || release_now);
+  assign release_fire = release_now || release_direct;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= release_now && !flush_i && !job_start_i;
+      release_q <= release_fire && !flush_i && !job_start_i;
     end
   end
 
@@ -299,7 +313,7 @@ module sgi_interp_out
       if (rec_push_i && (rec_seen_q != FIRST_NEED_W'(2))) begin
         rec_seen_q <= rec_seen_q + 1'b1;
       end
-      if (step_push_i && !first_seen_q && step_is_boundary) begin
+      if (step_push_i && !first_seen_q && step_is_boundary && !release_direct) begin
         if (!(release_now && (held_boundaries_q != '0))) begin
           held_boundaries_q <= held_boundaries_q + 1'b1;
         end
@@ -347,6 +361,7 @@ module sgi_interp_out
   `SGI_ASSERT(boundary_pairs_release_a, step_push_i && step_is_boundary |-> rel_push_i)
   `SGI_ASSERT(release_pairs_boundary_a, rel_push_i |-> step_push_i && step_is_boundary)
   `SGI_ASSERT(held_range_a, 32'(held_boundaries_q) <= 32'(rel_count))
+  `SGI_ASSERT(release_one_a, !(release_now && release_direct))
 
   // Boundary folding
   `SGI_ASSERT(fold_push_room_a, step_fifo_push |-> step_fifo_ready)
