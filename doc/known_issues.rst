@@ -11,8 +11,10 @@ it is taken off the list.
 Failing tests
 =============
 
-None. ``make test`` passes every test of ``dv/tests/tests.list``, and
-``make faults`` matches every detected fault of the gate-level cores.
+``chanpath_lone_long`` fails and is listed in ``dv/tests/known_failing.txt``
+(see Weaknesses). ``make test`` passes every other test of
+``dv/tests/tests.list``, and ``make faults`` matches every detected fault of
+the gate-level cores.
 
 Missed targets
 ==============
@@ -35,14 +37,23 @@ Weaknesses
 Design
 ------
 
-* A run of PATTERN instructions is folded into the step behind it only
-  while two or more entries wait in the step queue, and a run longer than
-  255 is split. Otherwise the run reaches the port engine as a boundary
-  entry of its own. By reasoning, not by a test, two such entries close
-  together right behind one-cycle steps can still cost one boundary-wait
-  cycle, which BWAIT_COUNT counts. ``top_boundary_runs`` and the random
-  programs, which now contain runs of 2 to 8 PATTERNs behind short steps,
-  have not shown it.
+* A PATTERN whose start rule holds when it is decoded, with the start queue
+  empty, is released from its decode cycle. Released through the queue, its
+  credit reached the port engine a cycle after the step decoded behind it,
+  and ``chanpath_lone_bounds`` showed one boundary-wait cycle behind eight
+  runs of two PATTERNs after a SHIFT of 24 to 48 cycles at divide 2, where
+  the engine takes each IDLE 1 in the cycle it is queued. The test passes
+  now. A PATTERN whose rule starts to hold in the cycle after its decode
+  still goes through the queue and can cost that step one cycle.
+* The decode budget of the interpreter document credits a SHIFT with all
+  of its spare run time, but the interpreter runs at most nine records
+  ahead of the shift period in progress (eight queued and one held by the
+  port engine), about 18 cycles at divide 2. More untimed instructions than
+  that within the eight steps behind a long SHIFT reach the port engine
+  late. Behind runs of PATTERNs the engine waits at the boundary
+  (``chanpath_lone_long``), and a probe with MASK instructions in place of
+  the PATTERNs ended in UNDERRUN. Neither the budget nor the interpreter has
+  been changed for this.
 * The full build meets 3125 ps in synthesis by +6.5 ps in the estimate and
   +63.2 ps in the path report. Slacks moved by up to 90 ps between runs
   when unrelated RTL changed. The start time advance and the fail log's
@@ -90,10 +101,17 @@ Verification
   with fewer channels, so a drop that the specification does not allow is
   caught only if it also happens then.
 * The port engine's unit testbench treats a boundary entry as free, so its
-  random jobs keep boundary entries at least one step apart, and back to
-  back entries are tested there only in folded form. The ready rule's case
-  of a step queue full of boundaries now needs 1,533 or more leading
-  PATTERNs with nothing popped, and no test reaches it.
+  random jobs keep boundary entries at least one step apart. Boundary
+  entries back to back reach the real port engine in
+  ``chanpath_lone_bounds``, which also counts entries popped while the
+  engine held no step. No top-level test places them yet.
+* ``chanpath_lone_leading`` runs programs that open with 1,532 to 2,100
+  PATTERNs through the real port engine and ends each on the model's cycles
+  with BWAIT_COUNT 0. The step queue never held eight entries before the
+  first timed step, because the port engine pops boundary entries from job
+  start and pays them from its credits. The ready rule's case of a step
+  queue full of released boundaries is therefore not reached, and that it
+  cannot stall the channel rests on reasoning. No proof was run.
 * The testbench's clock controller spaces pulses in units of 1/64 of a clock
   cycle, a choice of the testbench, so real pulse timing is not verified.
   Its window check reads the pins only and is skipped after a host ABORT.

@@ -279,6 +279,49 @@ grant_exit_edge   Counterexample 3, a grant on the exit edge. The exit is
                   bursts have returned and see only its own lines.
 ================= ============================================================
 
+Channel path cases
+------------------
+
+The channel path testbench (``dv/unit/chan/tb_sgi_chanpath.sv``) runs the
+cases below besides its ``widths``, ``errors``, ``folds`` and ``random``
+sets. Each program is committed whole, so every start rule holds from the
+first cycle, and the wrapper outputs are compared with the port engine's
+cycle model in every cycle. A program is run only when every run of untimed
+instructions in it is within the decode budget of the interpreter document,
+read as in ``top_boundary_runs``. Runs before the first timed step are left
+out of that check, because the ready rule waits for them.
+
+.. code-block:: console
+
+   make test TESTS='^chanpath_lone_'
+
+================= ============================================================
+Test              What it checks
+================= ============================================================
+lone_bounds       Runs of one and two PATTERNs that reach the port engine as
+                  entries of their own. A SHIFT of 2 to 40 cycles at divide
+                  2, or an IDLE 60, is followed by up to three one-cycle
+                  steps and by four or eight runs, each followed by one to
+                  three steps of IDLE 1, CAPTURE at divide 2 or a one-cycle
+                  SHIFT. Eight runs of two right behind IDLE 1 follow a
+                  SHIFT of 24 to 48 cycles, so that the step after the last
+                  PATTERN is taken in the cycle it is queued. BWAIT_COUNT
+                  must be 0 and the schedule must have no wait. The test
+                  counts the boundary entries popped in the run, those
+                  popped while the port engine held no step, and those
+                  popped within four cycles of another, and fails if any of
+                  these counts is too low.
+lone_long         Runs of two to four PATTERNs, four to eight of them, behind
+                  a SHIFT of 24 to 48 cycles at divide 2, with the same
+                  checks. It fails (see Known issues).
+lone_leading      Programs that open with 1,532, 1,533, 1,600 and 2,100
+                  PATTERNs, committed whole and line by line. Each must end
+                  with its schedule on the model's cycles, and with
+                  BWAIT_COUNT 0 when committed whole. The test counts the
+                  cycles in which the step queue holds eight entries before
+                  the first timed step.
+================= ============================================================
+
 Gate-level scan cores
 =====================
 

@@ -770,6 +770,8 @@ module tb_sgi_chanpath;
     full_rate = 1'b0;
   endtask
 
+  `include "chanpath_lone_bounds.svh"
+
   initial begin
     string test_name;
     int    programs;
@@ -831,6 +833,9 @@ module tb_sgi_chanpath;
       $display("folds: %0d programs so far, %0d errors", jobs_run,
                model.errors + stream_errors + fold_errors);
     end
+    if (test_name == "lone_bounds") test_lone_bounds();
+    if (test_name == "lone_long") test_lone_long();
+    if (test_name == "lone_leading") test_lone_leading();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         run_program(random_program(n, MAX_PORT_W), $urandom_range(3) == 0, $sformatf("random %0d", n
@@ -854,6 +859,7 @@ module tb_sgi_chanpath;
     if (test_name == "all" || test_name == "folds") begin
       covered &= folds_seen > 10 && largest_fold == (1 << BOUND_W) - 1 && model.waits_seen > 0;
     end
+    if (test_name.substr(0, 4) == "lone_") covered &= lone_covered(test_name);
 
     $display(
         "tb_sgi_chanpath: %0d programs, %0d cycles, %0d beats, %0d steps, %0d records, %0d ops",

@@ -1,0 +1,315 @@
+// Boundary entries pushed alone
+
+int unsigned lone_entries;
+int unsigned lone_unheld;
+int unsigned lone_close;
+int unsigned lone_programs;
+int unsigned lone_skipped;
+int          lone_cycle;
+int unsigned full_of_bounds;
+int unsigned ready_on_full;
+int          lone_last_pop = -100;
+
+// Count boundary entries that reach the port engine on their own in mid-run.
+// An entry popped while the engine holds no step is one the engine may reach
+// straight from the step it runs, which is the case under test.
+always @(posedge clk) begin
+  lone_cycle <= lone_cycle + 1;
+  if (rst_n && u_interp.u_out.step_count == 4'(8) && !u_interp.u_out.first_seen_q) begin
+    full_of_bounds <= full_of_bounds + 1;
+  end
+  if (rst_n && u_interp.u_out.ready_now && !u_interp.u_out.ready_q && !u_interp.u_out.first_seen_q) begin
+    ready_on_full <= ready_on_full + 1;
+  end
+  if (rst_n && run && step_valid && step_ready && step.kind == STEP_BOUNDARY) begin
+    lone_entries <= lone_entries + 1;
+    if (!u_wport.next_valid_q) lone_unheld <= lone_unheld + 1;
+    if (lone_cycle - lone_last_pop <= 4) lone_close <= lone_close + 1;
+    lone_last_pop <= lone_cycle;
+  end
+end
+
+// Decode cycles of one instruction, from the decode rate of the interpreter
+function automatic int lone_decode(chan_program prog, int index);
+  chan_instr instr;
+  int        count;
+  int        words_left;
+  instr = prog.instrs[index];
+  if (instr.steps.size() == 0) return (prog.words[instr.first_word][31:24] == 8'h30) ? 2 : 1;
+  case (instr.steps[0].kind)
+    STEP_SHIFT: begin
+      count      = int'(instr.steps[0].count);
+      words_left = prog.length_words - instr.first_word;
+      if (instr.recs.size() > 0 && count >= words_left / 4 && count + 1 < 5) return 5;
+      return count + 1;
+    end
+    STEP_ATSPEED: return instr.steps[0].los ? 2 : 1;
+    default: return 1;
+  endcase
+endfunction
+
+// Run time of a timed instruction, zero for the others
+function automatic int lone_length(chan_program prog, int index);
+  step_t step;
+  if (prog.instrs[index].steps.size() == 0) return 0;
+  step = prog.instrs[index].steps[0];
+  case (step.kind)
+    STEP_SHIFT: return int'(step.count) * int'(step.port.div);
+    STEP_CAPTURE: return int'(step.port.div);
+    STEP_UPDATE: return 2 * int'(step.port.div);
+    STEP_IDLE: return int'(step.count);
+    STEP_ATSPEED: return int'(step.window);
+    default: return 0;
+  endcase
+endfunction
+
+// Worst spare of the decode rule over the runs of untimed instructions: the
+// run's decode cycles against the spare run time of the eight timed steps
+// before it, less the untimed instructions between them. Runs in front of the
+// first timed step are left out, because the ready rule waits for them.
+function automatic int lone_margin(chan_program prog);
+  int worst;
+  int extra;
+  int spare;
+  int timed_seen;
+  int last;
+  bit started;
+  worst      = 1 << 30;
+  started    = 1'b0;
+  last       = prog.instrs.size();
+  foreach (prog.instrs[i]) begin
+    if (prog.instrs[i].is_end) begin
+      last = i;
+      break;
+    end
+  end
+  for (int i = 0; i < last; i++) begin
+    if (lone_length(prog, i) > 0) begin
+      started = 1'b1;
+      continue;
+    end
+    if (!started) continue;
+    if (i > 0 && lone_length(prog, i - 1) == 0) continue;
+    extra = 0;
+    for (int j = i; j < last && lone_length(prog, j) == 0; j++) extra += lone_decode(prog, j);
+    spare      = 0;
+    timed_seen = 0;
+    for (int j = i - 1; j >= 0 && timed_seen < 8; j--) begin
+      if (lone_length(prog, j) > 0) begin
+        spare += lone_length(prog, j) - lone_decode(prog, j);
+        timed_seen++;
+      end else begin
+        spare -= lone_decode(prog, j);
+      end
+    end
+    if (spare - extra < worst) worst = spare - extra;
+  end
+  return worst;
+endfunction
+
+// One-cycle step: IDLE 1, CAPTURE at divide 2 or a SHIFT of one cycle
+function automatic void lone_short(chan_program prog, int kind);
+  logic [PORT_W-1:0] stim       [$];
+  logic [PORT_W-1:0] expect_bits[$];
+  logic [PORT_W-1:0] mask_bits  [$];
+  case (kind)
+    0: prog.idle(1);
+    1: prog.capture();
+    default: begin
+      stim.push_back($urandom());
+      expect_bits.push_back($urandom());
+      mask_bits.push_back('0);
+      prog.shift(1, 1'b0, '0, 1'b1, 0, 1'b1, stim, expect_bits, mask_bits);
+    end
+  endcase
+endfunction
+
+// Long step that leaves the step queue nearly empty behind it. The records
+// of a long SHIFT hold the interpreter back until the SHIFT nearly ends.
+function automatic void lone_drain(chan_program prog, int length);
+  logic [PORT_W-1:0] stim       [$];
+  logic [PORT_W-1:0] expect_bits[$];
+  logic [PORT_W-1:0] mask_bits  [$];
+  if (length < 0) begin
+    prog.idle(-length);
+    return;
+  end
+  for (int n = 0; n < length; n++) begin
+    stim.push_back($urandom());
+    expect_bits.push_back('0);
+    mask_bits.push_back('0);
+  end
+  prog.shift(length, 1'b0, '0, 1'b0, 0, 1'b1, stim, expect_bits, mask_bits);
+endfunction
+
+// Check one program of the lone boundary sets against the decode budget
+task automatic lone_run(chan_program prog, string name, bit judge);
+  int          margin;
+  int unsigned waits_before;
+  int unsigned entries_before;
+  int unsigned unheld_before;
+  margin = lone_margin(prog);
+  if (margin < 0) begin
+    lone_skipped++;
+    return;
+  end
+  waits_before   = model.waits_seen;
+  entries_before = lone_entries;
+  unheld_before  = lone_unheld;
+  run_program(prog, 1'b0, name);
+  if (judge) expect_no_wait(waits_before, name);
+  lone_programs++;
+  if ($test$plusargs("SHOW_LONE") || (bwait_count !== '0)) begin
+    $display("%s: margin %0d, %0d entries alone, %0d with no step held, BWAIT %0d", name, margin,
+             lone_entries - entries_before, lone_unheld - unheld_before, bwait_count);
+  end
+endtask
+
+// Start a program with a fresh port set-up and pattern
+function automatic chan_program lone_begin(int base_offset);
+  chan_program prog;
+  prog = new(base_offset, START_LEVEL_MAX);
+
+  // Both decompressor fields are zero at job start
+  prog.cfg.dcmp_level  = '0;
+  prog.cfg.dcmp_follow = '0;
+  prog.port(1'b1, MAX_PORT_W, 2);
+  return prog;
+endfunction
+
+function automatic void lone_end(chan_program prog);
+  prog.idle(1);
+  prog.capture();
+  prog.finish();
+  prog.seal(prog.words.size());
+endfunction
+
+// Runs of one or two PATTERNs behind a drained step queue
+task automatic test_lone_bounds();
+  int          drains[8] = '{0, 2, 4, 8, 12, 24, 40, -60};
+  int          shapes[5][8] = '{
+      '{1, 1, 1, 1, 0, 0, 0, 0},
+      '{2, 2, 2, 2, 0, 0, 0, 0},
+      '{1, 2, 1, 2, 0, 0, 0, 0},
+      '{2, 1, 2, 1, 0, 0, 0, 0},
+      '{1, 1, 1, 1, 1, 1, 1, 1}
+  };
+  chan_program prog;
+  string       name;
+  full_rate = 1'b1;
+
+  foreach (drains[d]) begin
+    for (int lead = 0; lead < 4; lead++) begin
+      for (int lead_kind = 0; lead_kind < 3; lead_kind++) begin
+        for (int s = 0; s < 5; s++) begin
+          for (int gap = 1; gap <= 3; gap++) begin
+            for (int gap_kind = 0; gap_kind < 3; gap_kind++) begin
+              prog = lone_begin(4 * ((d + gap) % 4));
+              prog.pattern_mark(1);
+              if (drains[d] != 0) lone_drain(prog, drains[d]);
+              for (int k = 0; k < lead; k++) lone_short(prog, lead_kind);
+
+              // Add the runs, each followed by its gap
+              for (int r = 0; r < 8 && shapes[s][r] > 0; r++) begin
+                for (int p = 0; p < shapes[s][r]; p++) prog.pattern_mark(10 * r + p + 10);
+                for (int k = 0; k < gap; k++) lone_short(prog, (gap_kind + k) % 3);
+              end
+              lone_end(prog);
+              name = $sformatf(
+                  "drain %0d, %0d x kind %0d, shape %0d, gap %0d x kind %0d",
+                  drains[d], lead, lead_kind, s, gap, gap_kind);
+              lone_run(prog, name, 1'b1);
+            end
+          end
+        end
+      end
+    end
+    $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget",
+             drains[d], lone_programs, lone_skipped);
+  end
+
+  // Place the last PATTERN of a run right in front of an IDLE 1 that the
+  // port engine takes the cycle it is queued
+  for (int drain = 24; drain <= 48; drain += 8) begin
+    prog = lone_begin(0);
+    prog.pattern_mark(1);
+    lone_drain(prog, drain);
+    for (int r = 0; r < 8; r++) begin
+      prog.pattern_mark(10 * r + 10);
+      prog.pattern_mark(10 * r + 11);
+      prog.idle(1);
+    end
+    lone_end(prog);
+    lone_run(prog, $sformatf("SHIFT %0d, 8 runs of 2 behind IDLE 1", drain), 1'b1);
+  end
+  full_rate = 1'b0;
+  $display("lone_bounds: %0d entries alone, %0d with no step held, %0d within 4 cycles of another",
+           lone_entries, lone_unheld, lone_close);
+endtask
+
+// Runs of two to four PATTERNs behind a SHIFT long enough to fund them, more
+// than the interpreter can decode while the SHIFT's last records wait
+task automatic test_lone_long();
+  chan_program prog;
+  full_rate = 1'b1;
+  for (int length = 2; length <= 4; length++) begin
+    for (int runs = 4; runs <= 8; runs++) begin
+      for (int drain = 24; drain <= 48; drain += 8) begin
+        for (int gap_kind = 0; gap_kind < 3; gap_kind++) begin
+          prog = lone_begin(0);
+          prog.pattern_mark(1);
+          lone_drain(prog, drain);
+          for (int r = 0; r < runs; r++) begin
+            for (int p = 0; p < length; p++) prog.pattern_mark(10 * r + p + 10);
+            lone_short(prog, gap_kind);
+          end
+          lone_end(prog);
+          lone_run(prog, $sformatf(
+                   "SHIFT %0d, %0d runs of %0d, gaps of kind %0d", drain, runs, length, gap_kind),
+                   1'b1);
+        end
+      end
+    end
+  end
+  full_rate = 1'b0;
+  $display("lone_long: %0d programs run, %0d over the decode budget", lone_programs, lone_skipped);
+endtask
+
+// Programs that open with more PATTERNs than the step queue holds folded
+task automatic test_lone_leading();
+  int          counts[4] = '{1532, 1533, 1600, 2100};
+  chan_program prog;
+  int unsigned waits_before;
+  string       name;
+  full_rate = 1'b1;
+  foreach (counts[c]) begin
+    for (int slow = 0; slow < 2; slow++) begin
+      prog = lone_begin(4 * c);
+      for (int p = 0; p < counts[c]; p++) prog.pattern_mark(p + 1);
+      lone_short(prog, 2);
+      lone_short(prog, 0);
+      prog.pattern_mark(counts[c] + 1);
+      lone_short(prog, 1);
+      lone_end(prog);
+      name = $sformatf("%0d leading PATTERNs, %s commit", counts[c], slow ? "slow" : "full");
+      waits_before = model.waits_seen;
+      run_program(prog, slow, name);
+      if (!slow) expect_no_wait(waits_before, name);
+      lone_programs++;
+      $display("%s: BWAIT %0d, step queue full of boundaries in %0d cycles so far", name,
+               bwait_count, full_of_bounds);
+    end
+  end
+  full_rate = 1'b0;
+  $display("lone_leading: queue full of boundaries in %0d cycles, ready raised by a full queue %0d times",
+           full_of_bounds, ready_on_full);
+endtask
+
+// Enough of the case seen for a verdict
+function automatic bit lone_covered(string test_name);
+  case (test_name)
+    "lone_bounds": return lone_programs > 1000 && lone_unheld > 100 && lone_close > 100;
+    "lone_long": return lone_programs > 20 && lone_unheld > 20;
+    default: return lone_programs == 8 && model.ends_seen == 8;
+  endcase
+endfunction
