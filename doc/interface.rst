@@ -728,11 +728,21 @@ committed to the ring in this job. The pattern starts when
 
    C − P ≥ min(L_p, START_LEVEL, N − P).
 
-If the condition holds by the time the port engine reaches the boundary,
-the boundary takes no cycle. Otherwise the port engine waits with WRCK low,
-each cycle of the wait adds one to BWAIT_COUNT, and the rest of the
-schedule moves as a whole. The last pattern of a program therefore always
-starts.
+Cycles here are counted against the value of C that the channel holds,
+which the prefetcher raises as it commits lines. The PATTERNs of a program are
+released in program order, at most one per cycle. A PATTERN is released in
+the first cycle in which its condition holds and the PATTERN before it has
+been released in an earlier cycle.
+
+The step behind a boundary can start four cycles after the release of its
+PATTERN, or of the last PATTERN of a run with no step between them. If that
+is no later than the cycle in which the step is due, the boundary takes no
+cycle. Otherwise the port engine waits with WRCK low until then, each cycle
+of the wait adds one to BWAIT_COUNT, and the rest of the schedule moves as a
+whole. For example, a PATTERN whose condition starts to hold in cycle t
+delays a step due in cycle t + 3 or earlier to cycle t + 4. A program that is
+committed whole before dispatch takes no boundary wait under the delivery
+figures below, and the last pattern of a program always starts.
 
 Underrun
 --------

@@ -177,11 +177,14 @@ subtraction. The head of the start queue is compared every cycle. When the
 rule holds it is popped and ``pattern_release_o`` is high in the next cycle.
 A PATTERN whose rule already holds when it is decoded, with the start queue
 empty, is not queued. It is released from the decode cycle, and
-``pattern_release_o`` is high in the next cycle. Its credit then reaches the
-port engine no later than the step decoded behind it, which the engine can
-take in the cycle after that step is pushed. A release comes at least one
-cycle after its PATTERN was decoded.
-There is at most one release per cycle, in program order. START_LEVEL and N
+``pattern_release_o`` is high in the next cycle. Its credit then reaches
+the port engine no later than the step decoded behind it, which the engine
+can take in the cycle after that step is pushed. For this test the
+sequencer compares C − P, taken from registers, with L_p and START_LEVEL
+(``rel_holds``), so that the line count read from the window meets only a
+compare. Either way a PATTERN is released in the first cycle in which its
+rule holds, no earlier than its decode cycle and after the PATTERN before
+it. There is at most one release per cycle, in program order. START_LEVEL and N
 are taken at ``job_start_i``.
 
 Ready

@@ -254,6 +254,8 @@ module sgi_interp
   logic         [        REL_W-1:0]                 rel_lines;
   logic         [        REL_W-1:0]                 rel_level;
   logic                                             rel_room;
+  logic         [          REL_W:0]                 rel_ahead;
+  logic                                             rel_holds;
 
   // Size the program at job start
   assign end_bytes = (PROG_LEN_W + 1)'(prog_base_i[LINE_OFF_W-1:0])
@@ -708,6 +710,18 @@ module sgi_interp
     shift_step.error   = shift_fits ? CAUSE_DONE : CAUSE_LENGTH_ERROR;
   end
 
+  // Test the start rule of a PATTERN in its decode cycle
+  // C - P is taken from registers, so the line count from the window meets
+  // only a compare on its way to the release register.
+  assign rel_ahead = (REL_W + 1)'(committed_i) - (REL_W + 1)'(line_index_q);
+  always_comb begin
+    rel_holds = committed_i >= num_lines_q;
+    if (!rel_ahead[REL_W]) begin
+      rel_holds |= (rel_ahead[REL_W-1:0] >= REL_W'(pattern_lines));
+      rel_holds |= (rel_ahead[REL_W-1:0] >= REL_W'(start_level_q));
+    end
+  end
+
   // Feed the queues
   assign step_push  = shift_push || error_push || (decode_fire && instr_step);
   assign step_value = shift_push ? shift_step : decode_step;
@@ -776,6 +790,7 @@ module sgi_interp
       .rel_push_i       (rel_push),
       .rel_lines_i      (rel_lines),
       .rel_level_i      (rel_level),
+      .rel_holds_i      (rel_holds),
       .rel_room_o       (rel_room),
       .step_valid_o     (step_valid_o),
       .step_o           (step_o),

@@ -33,6 +33,7 @@ module sgi_interp_out
     input  logic                rel_push_i,
     input  logic    [REL_W-1:0] rel_lines_i,
     input  logic    [REL_W-1:0] rel_level_i,
+    input  logic                rel_holds_i,
     output logic                rel_room_o,
 
     // Port engine and compare side
@@ -239,11 +240,9 @@ module sgi_interp_out
   // Release a PATTERN in its decode cycle when no earlier one waits
   // Through the queue its release would come a cycle after the step decoded
   // behind it is queued, and the port engine would wait a cycle whenever it
-  // takes that step the moment it arrives.
-  assign release_direct = rel_push_i && !rel_fifo_valid && !drain_q
-                          && ((committed >= rel_lines_i)
-                              || (committed >= rel_level_i)
-                              || (committed >= num_lines));
+  // takes that step the moment it arrives. The sequencer tests the start rule
+  // (rel_holds_i) as the queue head is tested.
+  assign release_direct = rel_push_i && rel_holds_i && !rel_fifo_valid && !drain_q;
   assign rel_fifo_push = rel_push_i && !release_direct;
 
   sgi_fifo #(
@@ -362,6 +361,9 @@ module sgi_interp_out
   `SGI_ASSERT(release_pairs_boundary_a, rel_push_i |-> step_push_i && step_is_boundary)
   `SGI_ASSERT(held_range_a, 32'(held_boundaries_q) <= 32'(rel_count))
   `SGI_ASSERT(release_one_a, !(release_now && release_direct))
+  `SGI_ASSERT(
+      direct_rule_a,
+      rel_push_i |-> rel_holds_i == ((committed >= rel_lines_i) || (committed >= rel_level_i) || (committed >= num_lines)))
 
   // Boundary folding
   `SGI_ASSERT(fold_push_room_a, step_fifo_push |-> step_fifo_ready)

@@ -637,6 +637,20 @@ module sgi_wport
   `SGI_COVER(folded_go_c, go_head && (step_i.bounds > BOUND_W'(1)))
   `SGI_COVER(settle_c, settle)
 
+  // Boundary entries at the queue head
+  // An entry is refused only when its count does not fit on top of a pending
+  // count, and it is taken in the cycle after that count settles, so entries
+  // cannot pile up in the step queue once their credits are in.
+  `SGI_ASSERT(bound_head_pop_a,
+              (pop_enable || prestart_q) && head_bound && bound_fits |-> step_ready_o)
+  `SGI_ASSERT(bound_refused_a, head_bound && !bound_fits |-> pend_q != '0)
+  `SGI_ASSERT(
+      bound_settle_a,
+      (pop_enable || prestart_q) && head_bound && !bound_fits && !next_valid_q && (credit_q >= CREDIT_W'(pend_q)) |-> settle)
+  `SGI_ASSERT(
+      bound_after_settle_a,
+      settle && !job_start_i |=> (pend_q == '0) && (!head_bound || (bound_fits && (step_ready_o || !(pop_enable || prestart_q)))))
+
   // Step fields the interpreter guarantees
   `SGI_ASSERT(
       step_div_range_a,
