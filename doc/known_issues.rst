@@ -37,14 +37,20 @@ Weaknesses
 Design
 ------
 
-* A PATTERN whose start rule holds when it is decoded, with the start queue
-  empty, is released from its decode cycle. Released through the queue, its
-  credit reached the port engine a cycle after the step decoded behind it,
-  and ``chanpath_lone_bounds`` showed one boundary-wait cycle behind eight
-  runs of two PATTERNs after a SHIFT of 24 to 48 cycles at divide 2, where
-  the engine takes each IDLE 1 in the cycle it is queued. The test passes
-  now. A PATTERN whose rule starts to hold in the cycle after its decode
-  still goes through the queue and can cost that step one cycle.
+* The boundary rule of the interface document is exact to the cycle: the
+  step behind a boundary starts no earlier than four cycles after the
+  PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
+  delays a step due before t + 4. ``chanpath_lone_commit`` checks this with
+  the commit of the last line swept from 4 cycles before to 30 cycles after
+  the decode. In that sweep the last commit that costs no cycle came at
+  least one cycle after the decode, so the case in which the step behind is
+  due four cycles after the decode was not reached, and the sweep passes on
+  the RTL without the direct release too. ``chanpath_lone_bounds`` is the
+  test that fails without it.
+* The start rule of the direct release (``rel_holds``) now compares C − P
+  from registers with the line count, in place of an add and a compare. No
+  synthesis was run after this change, so its effect on the slack at
+  3125 ps is not measured.
 * The decode budget of the interpreter document credits a SHIFT with all
   of its spare run time, but the interpreter runs at most nine records
   ahead of the shift period in progress (eight queued and one held by the
@@ -107,11 +113,27 @@ Verification
   engine held no step. No top-level test places them yet.
 * ``chanpath_lone_leading`` runs programs that open with 1,532 to 2,100
   PATTERNs through the real port engine and ends each on the model's cycles
-  with BWAIT_COUNT 0. The step queue never held eight entries before the
-  first timed step, because the port engine pops boundary entries from job
-  start and pays them from its credits. The ready rule's case of a step
-  queue full of released boundaries is therefore not reached, and that it
-  cannot stall the channel rests on reasoning. No proof was run.
+  with BWAIT_COUNT 0. The ready rule's case of a step queue full of
+  released boundaries is not reached there. Assertions of the port engine
+  state why: a boundary entry at the head of the step queue is refused only
+  when its count does not fit on top of a pending count
+  (``bound_head_pop_a``, ``bound_refused_a``), the pending count settles as
+  soon as its credits are in (``bound_settle_a``), and the entry is then
+  taken in the next cycle (``bound_after_settle_a``). The channel path
+  testbench asserts that the step queue never holds eight entries before
+  the first timed step (``before_first_step_a``), and every chanpath test
+  of the list passes with it. That the credits arrive in bounded time rests
+  on reasoning: a release lags the decode by at most START_LEVEL lines,
+  fewer PATTERNs than one entry holds. No proof was run, and a program built
+  to break that bound was not tried.
+* The random programs of the channel path testbench are not held to the
+  decode budget, and its model takes each step as queued in time. With
+  seed 1 and one more process in the testbench, so that the random stream
+  moved, ``chanpath_random`` met a program that opens with IDLE 4, four
+  PATTERNs and a SHIFT of 32 cycles, where the port engine waited a cycle
+  at the boundary for the SHIFT and the model expected none. The wait is
+  outside the delivery figures, but the model cannot predict it, so such a
+  seed fails the test.
 * The testbench's clock controller spaces pulses in units of 1/64 of a clock
   cycle, a choice of the testbench, so real pulse timing is not verified.
   Its window check reads the pins only and is skipped after a host ABORT.

@@ -314,6 +314,16 @@ lone_bounds       Runs of one and two PATTERNs that reach the port engine as
 lone_long         Runs of two to four PATTERNs, four to eight of them, behind
                   a SHIFT of 24 to 48 cycles at divide 2, with the same
                   checks. It fails (see Known issues).
+lone_commit       The last line of a program, which the last PATTERN needs,
+                  is held back and committed in each cycle from 4 before to
+                  30 after that PATTERN's decode, behind a SHIFT of 24 to 48
+                  cycles or an IDLE 60 and up to 14 runs of two PATTERNs
+                  behind one-cycle steps. The schedule is planned from the
+                  release cycles of the boundary rule of the interface
+                  document, computed from the committed count in every
+                  cycle, not from the design's release pulses. The test
+                  needs a commit that costs no cycle one cycle or less after
+                  the decode, and some that cost cycles.
 lone_leading      Programs that open with 1,532, 1,533, 1,600 and 2,100
                   PATTERNs, committed whole and line by line. Each must end
                   with its schedule on the model's cycles, and with
@@ -321,6 +331,10 @@ lone_leading      Programs that open with 1,532, 1,533, 1,600 and 2,100
                   cycles in which the step queue holds eight entries before
                   the first timed step.
 ================= ============================================================
+
+Every chanpath test also asserts that the step queue never holds eight
+entries before the first timed step. ``lone_bounds``, ``lone_leading`` and
+``lone_commit`` run on the small build too (names ending in ``_small``).
 
 Gate-level scan cores
 =====================

@@ -1,5 +1,7 @@
 // Boundary entries pushed alone
 
+typedef int int_queue_t[$];
+
 int unsigned lone_entries;
 int unsigned lone_unheld;
 int unsigned lone_close;
@@ -310,6 +312,157 @@ function automatic bit lone_covered(string test_name);
   case (test_name)
     "lone_bounds": return lone_programs > 1000 && lone_unheld > 100 && lone_close > 100;
     "lone_long": return lone_programs > 20 && lone_unheld > 20;
+    "lone_commit": begin
+      for (int o = -2; o <= 2; o++) begin
+        if (!commit_offsets.exists(o) || commit_offsets[o] < 20) return 1'b0;
+      end
+      return commit_programs > 200 && commit_waits > 0
+          && (commit_slack.exists(0) || commit_slack.exists(1));
+    end
     default: return lone_programs == 8 && model.ends_seen == 8;
   endcase
 endfunction
+
+// Release cycles that the start rule gives, as seen on pattern_release_o.
+// A PATTERN is released in the first cycle in which C meets its rule and
+// after the release of the PATTERN before it, and the pulse follows a cycle
+// later.
+function automatic int_queue_t rule_releases(chan_program prog, ref int committed_at[$],
+                                             input bit slow_commit);
+  int_queue_t pulses;
+  int         fire;
+  int         first_line;
+  int         need;
+  int         lines;
+  fire  = -1;
+  lines = prog.num_lines();
+  for (int k = 0; k < prog.patterns_run && k < prog.pattern_words.size(); k++) begin
+    int held;
+    first_line = prog.line_of(prog.pattern_words[k]);
+    need       = int'(prog.words[prog.pattern_words[k]+1][15:0]);
+    if (!slow_commit && prog.start_level < need) need = prog.start_level;
+    if (slow_commit && 63 < need) need = 63;
+    if (lines - first_line < need) need = lines - first_line;
+    held = -1;
+    foreach (committed_at[c]) begin
+      if (c >= 1 && committed_at[c] - first_line >= need) begin
+        held = c;
+        break;
+      end
+    end
+    if (held < 0) break;
+    fire = (held > fire + 1) ? held : fire + 1;
+    pulses.push_back(fire + 1);
+  end
+  return pulses;
+endfunction
+
+// The step queue never fills with boundaries before the first timed step
+before_first_step_a :
+assert property (@(posedge clk) disable iff (!rst_n)
+    !u_interp.u_out.first_seen_q |-> u_interp.u_out.step_count != 4'(8));
+
+int unsigned commit_offsets[int];
+int unsigned commit_programs;
+int unsigned commit_unheld;
+int unsigned commit_waits;
+int unsigned commit_slack[int];
+
+// Sweep the cycle in which the last line is committed around the decode of
+// the PATTERN that needs it, and plan the schedule from the start rule
+task automatic test_lone_commit();
+  int          drains[5] = '{24, 32, 40, 48, -60};
+  chan_program prog;
+  string       name;
+  int          target;
+  int          tail_word;
+  int          first_line;
+  int          need;
+  int          decoded;
+  int          first_wait;
+  int unsigned waits_before;
+  full_rate    = 1'b1;
+  spec_release = 1'b1;
+  foreach (drains[d]) begin
+    for (int lead = 0; lead <= 14; lead++) begin
+    for (int run = 1; run <= 2; run++) begin
+      for (int gap = 1; gap <= 2; gap++) begin
+        for (int gap_kind = 0; gap_kind < 3; gap_kind++) begin
+          prog = lone_begin(4 * ((lead + gap + gap_kind) % 4));
+          prog.pattern_mark(1);
+          lone_drain(prog, drains[d]);
+          lone_short(prog, gap_kind);
+
+          // Spend the decode lead with runs of two behind one-cycle steps
+          for (int k = 0; k < lead; k++) begin
+            prog.pattern_mark(100 + 2 * k);
+            prog.pattern_mark(101 + 2 * k);
+            lone_short(prog, (gap_kind + k) % 3);
+          end
+          for (int p = 0; p < run; p++) prog.pattern_mark(10 + p);
+          for (int k = 0; k < gap; k++) lone_short(prog, (gap_kind + k) % 3);
+          prog.idle(30);
+
+          // Start the tail on a line of its own, which is held back
+          while ((prog.base_offset + 4 * prog.words.size()) % 16 != 0) prog.select_wir(1'b0);
+          tail_word = prog.words.size();
+          lone_end(prog);
+          target     = prog.pattern_words.size() - 1;
+          first_line = prog.line_of(prog.pattern_words[target]);
+          need       = int'(prog.words[prog.pattern_words[target]+1][15:0]);
+          if (prog.start_level < need) need = prog.start_level;
+          if (prog.num_lines() - first_line < need) need = prog.num_lines() - first_line;
+          if (first_line + need <= prog.line_of(tail_word) || lone_margin(prog) < 0) begin
+            commit_unheld++;
+            continue;
+          end
+
+          // Find the decode cycle with the line held long, then sweep around it
+          hold_lines = prog.line_of(tail_word);
+          hold_until = 400;
+          run_program(prog, 1'b0, "probe");
+          decoded = (commit_decodes.size() > target) ? commit_decodes[target] : -1;
+          if (decoded < 0) begin
+            stream_fail($sformatf("drain %0d, run %0d: PATTERN %0d not decoded", drains[d], run,
+                                  target));
+            continue;
+          end
+          first_wait = 1 << 30;
+          for (int offset = -4; offset <= 30 && offset < first_wait + 3; offset++) begin
+            hold_until   = decoded + offset;
+            waits_before = model.waits_seen;
+            name = $sformatf(
+                "drain %0d, lead %0d, run of %0d, gap %0d x kind %0d, commit at decode %0d",
+                drains[d], lead, run, gap, gap_kind, offset);
+            run_program(prog, 1'b0, name);
+            decoded = commit_decodes[target];
+            commit_offsets[hold_until-decoded]++;
+            commit_waits += model.waits_seen - waits_before;
+            if (model.waits_seen != waits_before && first_wait > offset) first_wait = offset;
+            commit_programs++;
+            if ($test$plusargs("SHOW_LONE")) begin
+              $display("%s: decoded %0d, committed %0d, waits %0d, BWAIT %0d", name, decoded,
+                       hold_until, model.waits_seen - waits_before, bwait_count);
+            end
+          end
+          hold_lines = -1;
+          if (first_wait < (1 << 30)) commit_slack[first_wait-1]++;
+        end
+      end
+    end
+    end
+    $display("lone_commit: drain %0d done, %0d programs, %0d with the rule met early", drains[d],
+             commit_programs, commit_unheld);
+  end
+  spec_release = 1'b0;
+  full_rate    = 1'b0;
+  foreach (commit_offsets[o]) begin
+    $display("lone_commit: line committed %0d cycles after the decode in %0d programs", o,
+             commit_offsets[o]);
+  end
+  foreach (commit_slack[o]) begin
+    $display("lone_commit: last commit with no wait %0d cycles after the decode in %0d programs",
+             o, commit_slack[o]);
+  end
+  $display("lone_commit: %0d wait cycles in the planned schedules", commit_waits);
+endtask

@@ -175,6 +175,12 @@ module tb_sgi_chanpath;
   int          hold_until;
   bit          full_rate;
 
+  // Plan the schedule from the release cycles of the start rule, not the DUT's
+  bit          spec_release;
+
+  // Decode cycle of each PATTERN in the job, counted from its job_start
+  int          commit_decodes   [$];
+
   function automatic void stream_fail(string text);
     stream_errors++;
     if (stream_errors <= 20) $error("%s", text);
@@ -448,6 +454,8 @@ module tb_sgi_chanpath;
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
       if (op_valid && op_ready) taken_ops.push_back(op);
       if (release_pulse) releases.push_back(cycle);
+      if (cycle == 0) commit_decodes.delete();
+      if (u_interp.u_out.rel_push_i) commit_decodes.push_back(cycle);
 
       // Dispatch once the interpreter is ready, as the isolation controller does
       if (start_at < 0 && interp_ready && cycle >= 3) begin
@@ -582,7 +590,8 @@ module tb_sgi_chanpath;
     job.start_at = start_at;
     foreach (prog.steps[i]) job.add_step(prog.steps[i], 1);
     foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
-    foreach (releases[i]) job.releases.push_back(releases[i]);
+    if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
+    else foreach (releases[i]) job.releases.push_back(releases[i]);
     model.plan(job);
     model.check(job, trace);
     if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
@@ -798,6 +807,7 @@ module tb_sgi_chanpath;
     hold_lines       = -1;
     hold_until       = -1;
     full_rate        = 1'b0;
+    spec_release     = 1'b0;
 
     rst_n            = 1'b0;
     job_start        = 1'b0;
@@ -836,6 +846,7 @@ module tb_sgi_chanpath;
     if (test_name == "lone_bounds") test_lone_bounds();
     if (test_name == "lone_long") test_lone_long();
     if (test_name == "lone_leading") test_lone_leading();
+    if (test_name == "lone_commit") test_lone_commit();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         run_program(random_program(n, MAX_PORT_W), $urandom_range(3) == 0, $sformatf("random %0d", n
