@@ -11,8 +11,10 @@ it is taken off the list.
 Failing tests
 =============
 
-None. ``make test`` passes every test of ``dv/tests/tests.list``, and
-``make faults`` matches every detected fault of the gate-level cores.
+``chanpath_lone_long`` fails and is listed in ``dv/tests/known_failing.txt``
+(see Weaknesses). ``make test`` passes every other test of
+``dv/tests/tests.list``, and ``make faults`` matches every detected fault of
+the gate-level cores.
 
 Missed targets
 ==============
@@ -35,14 +37,29 @@ Weaknesses
 Design
 ------
 
-* A run of PATTERN instructions is folded into the step behind it only
-  while two or more entries wait in the step queue, and a run longer than
-  255 is split. Otherwise the run reaches the port engine as a boundary
-  entry of its own. By reasoning, not by a test, two such entries close
-  together right behind one-cycle steps can still cost one boundary-wait
-  cycle, which BWAIT_COUNT counts. ``top_boundary_runs`` and the random
-  programs, which now contain runs of 2 to 8 PATTERNs behind short steps,
-  have not shown it.
+* The boundary rule of the interface document is exact to the cycle: the
+  step behind a boundary starts no earlier than four cycles after the
+  PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
+  delays a step due before t + 4. ``chanpath_lone_commit`` checks this with
+  the commit of the last line swept from 4 cycles before to 30 cycles after
+  the decode. In that sweep the last commit that costs no cycle came at
+  least one cycle after the decode, so the case in which the step behind is
+  due four cycles after the decode was not reached, and the sweep passes on
+  the RTL without the direct release too. ``chanpath_lone_bounds`` is the
+  test that fails without it.
+* The start rule of the direct release (``rel_holds``) now compares C − P
+  from registers with the line count, in place of an add and a compare. No
+  synthesis was run after this change, so its effect on the slack at
+  3125 ps is not measured.
+* The decode budget of the interpreter document credits a SHIFT with all
+  of its spare run time, but the interpreter runs at most nine records
+  ahead of the shift period in progress (eight queued and one held by the
+  port engine), about 18 cycles at divide 2. More untimed instructions than
+  that within the eight steps behind a long SHIFT reach the port engine
+  late. Behind runs of PATTERNs the engine waits at the boundary
+  (``chanpath_lone_long``), and a probe with MASK instructions in place of
+  the PATTERNs ended in UNDERRUN. Neither the budget nor the interpreter has
+  been changed for this.
 * The full build meets 3125 ps in synthesis by +6.5 ps in the estimate and
   +63.2 ps in the path report. Slacks moved by up to 90 ps between runs
   when unrelated RTL changed. The start time advance and the fail log's
@@ -90,10 +107,33 @@ Verification
   with fewer channels, so a drop that the specification does not allow is
   caught only if it also happens then.
 * The port engine's unit testbench treats a boundary entry as free, so its
-  random jobs keep boundary entries at least one step apart, and back to
-  back entries are tested there only in folded form. The ready rule's case
-  of a step queue full of boundaries now needs 1,533 or more leading
-  PATTERNs with nothing popped, and no test reaches it.
+  random jobs keep boundary entries at least one step apart. Boundary
+  entries back to back reach the real port engine in
+  ``chanpath_lone_bounds``, which also counts entries popped while the
+  engine held no step. No top-level test places them yet.
+* ``chanpath_lone_leading`` runs programs that open with 1,532 to 2,100
+  PATTERNs through the real port engine and ends each on the model's cycles
+  with BWAIT_COUNT 0. The ready rule's case of a step queue full of
+  released boundaries is not reached there. Assertions of the port engine
+  state why: a boundary entry at the head of the step queue is refused only
+  when its count does not fit on top of a pending count
+  (``bound_head_pop_a``, ``bound_refused_a``), the pending count settles as
+  soon as its credits are in (``bound_settle_a``), and the entry is then
+  taken in the next cycle (``bound_after_settle_a``). The channel path
+  testbench asserts that the step queue never holds eight entries before
+  the first timed step (``before_first_step_a``), and every chanpath test
+  of the list passes with it. That the credits arrive in bounded time rests
+  on reasoning: a release lags the decode by at most START_LEVEL lines,
+  fewer PATTERNs than one entry holds. No proof was run, and a program built
+  to break that bound was not tried.
+* The random programs of the channel path testbench are not held to the
+  decode budget, and its model takes each step as queued in time. With
+  seed 1 and one more process in the testbench, so that the random stream
+  moved, ``chanpath_random`` met a program that opens with IDLE 4, four
+  PATTERNs and a SHIFT of 32 cycles, where the port engine waited a cycle
+  at the boundary for the SHIFT and the model expected none. The wait is
+  outside the delivery figures, but the model cannot predict it, so such a
+  seed fails the test.
 * The testbench's clock controller spaces pulses in units of 1/64 of a clock
   cycle, a choice of the testbench, so real pulse timing is not verified.
   Its window check reads the pins only and is skipped after a host ABORT.

@@ -183,6 +183,12 @@ module tb_sgi_chanpath;
   int          hold_until;
   bit          full_rate;
 
+  // Plan the schedule from the release cycles of the start rule, not the DUT's
+  bit          spec_release;
+
+  // Decode cycle of each PATTERN in the job, counted from its job_start
+  int          commit_decodes   [$];
+
   function automatic void stream_fail(string text);
     stream_errors++;
     if (stream_errors <= 20) $error("%s", text);
@@ -339,9 +345,6 @@ module tb_sgi_chanpath;
     port_cycle_t        trace         [$];
     port_cycle_t        now;
     step_t              popped_steps  [$];
-    int                 popped_at     [$];
-    int                 expanded_at   [$];
-    int                 head_at;
     step_t              expanded      [$];
     bit                 last_mark     [$];
     record_t            popped_recs   [$];
@@ -388,7 +391,6 @@ module tb_sgi_chanpath;
     run_next     = 1'b0;
     ack_next     = 1'b0;
     limit        = 400000;
-    head_at      = -1;
     if (prog.base_offset != 0) unaligned_starts++;
 
     prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
@@ -460,15 +462,12 @@ module tb_sgi_chanpath;
 
       // Transfers at this edge
       if (line_valid && line_ready) line_index++;
-      if (step_valid && head_at < 0) head_at = cycle;
-      if (step_valid && step_ready) begin
-        popped_steps.push_back(step);
-        popped_at.push_back(head_at);
-        head_at = -1;
-      end
+      if (step_valid && step_ready) popped_steps.push_back(step);
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
       if (op_valid && op_ready) taken_ops.push_back(op);
       if (release_pulse) releases.push_back(cycle);
+      if (cycle == 0) commit_decodes.delete();
+      if (u_interp.u_out.rel_push_i) commit_decodes.push_back(cycle);
 
       // Dispatch once the interpreter is ready, as the isolation controller does
       if (start_at < 0 && interp_ready && cycle >= 3) begin
@@ -601,16 +600,10 @@ module tb_sgi_chanpath;
     // Wrapper outputs cycle by cycle against the schedule
     job          = new(name);
     job.start_at = start_at;
-    // Each step is offered to the model from the cycle its queue entry reached
-    // the head, so a step that the interpreter queues late is a wait or an
-    // underrun in the model as in the port engine
-    foreach (popped_steps[i]) begin
-      for (int b = 0; b < int'(popped_steps[i].bounds); b++) expanded_at.push_back(popped_at[i]);
-      if (popped_steps[i].kind != STEP_BOUNDARY) expanded_at.push_back(popped_at[i]);
-    end
-    foreach (prog.steps[i]) job.add_step(prog.steps[i], (i < expanded_at.size()) ? expanded_at[i] : 1);
+    foreach (prog.steps[i]) job.add_step(prog.steps[i], 1);
     foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
-    foreach (releases[i]) job.releases.push_back(releases[i]);
+    if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
+    else foreach (releases[i]) job.releases.push_back(releases[i]);
     model.plan(job);
     model.check(job, trace);
     if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
@@ -885,6 +878,7 @@ module tb_sgi_chanpath;
     end
     full_rate = 1'b0;
   endtask
+  `include "chanpath_lone_bounds.svh"
 
   initial begin
     string test_name;
@@ -912,6 +906,7 @@ module tb_sgi_chanpath;
     hold_lines       = -1;
     hold_until       = -1;
     full_rate        = 1'b0;
+    spec_release     = 1'b0;
 
     rst_n            = 1'b0;
     job_start        = 1'b0;
@@ -953,6 +948,10 @@ module tb_sgi_chanpath;
       $display("dcmp: %0d programs so far, %0d errors", jobs_run,
                model.errors + stream_errors + fold_errors);
     end
+    if (test_name == "lone_bounds") test_lone_bounds();
+    if (test_name == "lone_long") test_lone_long();
+    if (test_name == "lone_leading") test_lone_leading();
+    if (test_name == "lone_commit") test_lone_commit();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         run_program(random_program(n, MAX_PORT_W), $urandom_range(3) == 0, $sformatf("random %0d", n
@@ -981,6 +980,7 @@ module tb_sgi_chanpath;
     if (test_name == "all" || test_name == "folds") begin
       covered &= folds_seen > 10 && largest_fold == (1 << BOUND_W) - 1 && model.waits_seen > 0;
     end
+    if (test_name.substr(0, 4) == "lone_") covered &= lone_covered(test_name);
 
     $display(
         "tb_sgi_chanpath: %0d programs, %0d cycles, %0d beats, %0d steps, %0d records, %0d ops",
