@@ -2,6 +2,7 @@
 """Test cases of the gate-level scan cores from kyupy."""
 
 import argparse
+import copy
 import importlib.metadata
 import random
 import sys
@@ -48,6 +49,9 @@ class Core:
     patterns: int
     # Wrapper chains, each from its scan output (lane bit 0) to its scan input
     chains: tuple
+    # Compressed INTEST opcode, zero for a core without a decompressor
+    compress_opcode: int = 0
+    init_cycles: int = 0
 
 
 CORES = {
@@ -97,6 +101,60 @@ UNDETECTED_FAULTS = 2
 # Detected faults drawn for a bit-mode run, apart from the ones above
 SAMPLE_FAULTS = 25
 
+# Decompressor control bits of dcmp_o, and WPI lanes of a compressed load
+UPDATE, ENABLE = 1, 2
+CHANNELS = 3
+DECOMPRESSOR_BITS = 12
+COMPRESSED_CHAINS = 4
+# Random states and inputs on which the mapped codec must match the model
+CODEC_SAMPLES = 4096
+
+# Decompressor next state: the state bits that feed each bit, and the injected channel
+NEXT_STATE = ((11,), (0,), (1,), (2,), (3, 11), (4,), (5, 11), (6,), (7,), (8,), (9,), (10, 11))
+INJECTORS = {0: 0, 4: 1, 8: 2}
+# Phase shifter output of each chain
+PHASE_TAPS = ((0, 5, 9), (1, 6, 11), (2, 7, 10), (3, 4, 8))
+
+
+def parity(value, taps):
+    result = 0
+    for tap in taps:
+        result ^= (value >> tap) & 1
+    return result
+
+
+def next_state(state, channels):
+    """Decompressor state after one shift with ENABLE high."""
+    result = 0
+    for index, taps in enumerate(NEXT_STATE):
+        value = parity(state, taps)
+        if index in INJECTORS:
+            value ^= (channels >> INJECTORS[index]) & 1
+        result |= value << index
+    return result
+
+
+def phases(state):
+    """Phase shifter outputs, bit i for chain i."""
+    return sum(parity(state, taps) << chain for chain, taps in enumerate(PHASE_TAPS))
+
+
+def compact(outputs):
+    """Compactor lanes from the scan outputs of the four chains."""
+    return sum((outputs[lane] ^ outputs[3]) << lane for lane in range(CHANNELS))
+
+
+def decompress(data, lengths):
+    """Flat chain state after a load from state zero: chain i keeps its last phase bits."""
+    state = 0
+    streams = [[] for _ in lengths]
+    for channels in data:
+        outputs = phases(state)
+        for chain, stream in enumerate(streams):
+            stream.append((outputs >> chain) & 1)
+        state = next_state(state, channels)
+    return flatten([stream[len(stream) - length:] for stream, length in zip(streams, lengths)])
+
 
 def expand(names):
     """Bit names of a chain description, in its order."""
@@ -120,39 +178,15 @@ class Cell:
     s_index: int
 
 
-class Netlist:
-    """A mapped core in kyupy, with its wrapper cells in flat chain order."""
+class Mapped:
+    """A mapped netlist in kyupy, its flops simulated as pseudo inputs and outputs."""
 
-    def __init__(self, path, core):
+    def __init__(self, path):
         self.path = path
         self.circuit = verilog.load(str(path), tlib=GATES)
         self.circuit.resolve_tlib_cells(GATES)
-        places = self.place_names()
+        self.places = self.place_names()
         self.remove_dangling()
-        s_index = {node: i for i, node in enumerate(self.circuit.s_nodes)}
-        self.chain_lengths = []
-        self.cells = []
-        for chain in core.chains:
-            bits = expand(chain)
-            self.chain_lengths.append(len(bits))
-            for name in bits:
-                if name not in places:
-                    raise SystemExit(f"{path}: no input, output or flop named {name}")
-                kind, node = places[name]
-                self.cells.append(Cell(name, kind, s_index[node]))
-        # Every flop and every port but the clock sits in exactly one chain place
-        names = [cell.name for cell in self.cells]
-        if len(set(names)) != len(names):
-            raise SystemExit(f"{path}: a name is listed twice in the chains")
-        flops = [n for n in self.circuit.s_nodes if "dff" in n.kind.lower()]
-        used = {cell.s_index for cell in self.cells if cell.kind == "flop"}
-        if len(used) != len(flops) or len(used) != len(names) - sum(c.kind != "flop" for c in self.cells):
-            raise SystemExit(f"{path}: {len(flops)} flops, {len(used)} of them in the chains once")
-        ports = {n.name for n in self.circuit.io_nodes} - {CLOCK}
-        if not ports <= set(names):
-            raise SystemExit(f"{path}: ports {sorted(ports - set(names))} are in no chain")
-        if len(self.cells) > STATE_BITS:
-            raise SystemExit(f"{path}: {len(self.cells)} wrapper cells, at most {STATE_BITS}")
         self.sim = None
 
     def remove_dangling(self):
@@ -201,6 +235,52 @@ class Netlist:
                 pending += [line.reader for line in self.lines_of(fork.outs)]
         return places
 
+    def simulate(self, values, fault=None):
+        """One clock: values of the s nodes, one column per simulation, to flop D and output values."""
+        count = values.shape[1]
+        if self.sim is None or self.sim.sims != count:
+            self.sim = LogicSim(self.circuit, sims=count, m=2)
+            self.check_schedule()
+        self.sim.s[0] = logic.mv_to_bp(values)
+        self.sim.s_to_c()
+        if fault is None:
+            self.sim.c_prop()
+        else:
+            self.sim.c_prop(fault_line=fault[0], fault_model=fault[1])
+        self.sim.c_to_s()
+        return logic.bp_to_mv(self.sim.s[1])[:, :count]
+
+
+class Netlist(Mapped):
+    """A mapped core with its wrapper cells in flat chain order."""
+
+    def __init__(self, path, core):
+        super().__init__(path)
+        s_index = {node: i for i, node in enumerate(self.circuit.s_nodes)}
+        self.chain_lengths = []
+        self.cells = []
+        for chain in core.chains:
+            bits = expand(chain)
+            self.chain_lengths.append(len(bits))
+            for name in bits:
+                if name not in self.places:
+                    raise SystemExit(f"{path}: no input, output or flop named {name}")
+                kind, node = self.places[name]
+                self.cells.append(Cell(name, kind, s_index[node]))
+        # Every flop and every port but the clock sits in exactly one chain place
+        names = [cell.name for cell in self.cells]
+        if len(set(names)) != len(names):
+            raise SystemExit(f"{path}: a name is listed twice in the chains")
+        flops = [n for n in self.circuit.s_nodes if "dff" in n.kind.lower()]
+        used = {cell.s_index for cell in self.cells if cell.kind == "flop"}
+        if len(used) != len(flops) or len(used) != len(names) - sum(c.kind != "flop" for c in self.cells):
+            raise SystemExit(f"{path}: {len(flops)} flops, {len(used)} of them in the chains once")
+        ports = {n.name for n in self.circuit.io_nodes} - {CLOCK}
+        if not ports <= set(names):
+            raise SystemExit(f"{path}: ports {sorted(ports - set(names))} are in no chain")
+        if len(self.cells) > STATE_BITS:
+            raise SystemExit(f"{path}: {len(self.cells)} wrapper cells, at most {STATE_BITS}")
+
     def fault_sites(self):
         """Lines that the simulator computes: each gives a stuck-at-0 and a stuck-at-1 fault."""
         self.sim = LogicSim(self.circuit, sims=1, m=2)
@@ -215,22 +295,12 @@ class Netlist:
     def capture(self, loads, fault=None):
         """Captured wrapper cells for every loaded state: flops and outputs capture, inputs hold."""
         count = len(loads)
-        if self.sim is None or self.sim.sims != count:
-            self.sim = LogicSim(self.circuit, sims=count, m=2)
-            self.check_schedule()
         values = np.zeros((len(self.circuit.s_nodes), count), dtype=np.uint8)
         for p, load in enumerate(loads):
             for bit, cell in enumerate(self.cells):
                 if cell.kind != "output":
                     values[cell.s_index, p] = logic.ONE if (load >> bit) & 1 else logic.ZERO
-        self.sim.s[0] = logic.mv_to_bp(values)
-        self.sim.s_to_c()
-        if fault is None:
-            self.sim.c_prop()
-        else:
-            self.sim.c_prop(fault_line=fault[0], fault_model=fault[1])
-        self.sim.c_to_s()
-        results = logic.bp_to_mv(self.sim.s[1])[:, :count]
+        results = self.simulate(values, fault)
         captured = []
         for p, load in enumerate(loads):
             state = 0
@@ -244,17 +314,103 @@ class Netlist:
         return captured
 
 
+class Codec(Mapped):
+    """The mapped decompressor and compactor of a compressed core, by its port names."""
+
+    def __init__(self, path):
+        super().__init__(path)
+        self.s_index = {node: i for i, node in enumerate(self.circuit.s_nodes)}
+        self.state = self.bus("state_q", DECOMPRESSOR_BITS, "flop")
+        flops = [n for n in self.circuit.s_nodes if "dff" in n.kind.lower()]
+        if len(set(self.state)) != len(flops):
+            raise SystemExit(f"{path}: {len(flops)} flops, {len(set(self.state))} of them in state_q")
+        self.inputs = {"chan_i": self.bus("chan_i", CHANNELS, "input"),
+                       "scan_i": self.bus("scan_i", COMPRESSED_CHAINS, "input")}
+        for name in ("update_i", "enable_i", "shift_i", "capture_i"):
+            self.inputs[name] = [self.port(name, "input")]
+        self.outputs = {"phase_o": self.bus("phase_o", COMPRESSED_CHAINS, "output"),
+                        "compact_o": self.bus("compact_o", CHANNELS, "output")}
+
+    def port(self, name, kind):
+        if name not in self.places or self.places[name][0] != kind:
+            raise SystemExit(f"{self.path}: no {kind} named {name}")
+        return self.s_index[self.places[name][1]]
+
+    def bus(self, name, width, kind):
+        return [self.port(f"{name}[{i}]", kind) for i in range(width)]
+
+    def evaluate(self, draws):
+        """Next state_q, phase_o and compact_o of each draw of state and inputs."""
+        values = np.zeros((len(self.circuit.s_nodes), len(draws)), dtype=np.uint8)
+        for column, draw in enumerate(draws):
+            for name, indices in [("state_q", self.state)] + list(self.inputs.items()):
+                for bit, index in enumerate(indices):
+                    values[index, column] = logic.ONE if (draw[name] >> bit) & 1 else logic.ZERO
+        results = self.simulate(values)
+
+        def word(indices, column):
+            return sum((int(results[index, column]) & 1) << bit for bit, index in enumerate(indices))
+
+        seen = []
+        for column in range(len(draws)):
+            outcome = {"state_q": word(self.state, column)}
+            outcome.update({name: word(indices, column) for name, indices in self.outputs.items()})
+            seen.append(outcome)
+        return seen
+
+
+def model_codec(draw):
+    """The model's next state and outputs for one draw; shift and capture are never both high."""
+    state = draw["state_q"]
+    if draw["shift_i"] and draw["enable_i"]:
+        state = next_state(state, draw["chan_i"])
+    elif draw["capture_i"] and draw["update_i"]:
+        state = 0
+    scan = draw["scan_i"]
+    return {"state_q": state, "phase_o": phases(draw["state_q"]),
+            "compact_o": compact([(scan >> chain) & 1 for chain in range(COMPRESSED_CHAINS)])}
+
+
+def check_codec(path, rng):
+    """Compare the mapped codec with the model on random states and inputs; stop at a mismatch."""
+    codec = Codec(path)
+    draws = []
+    for _ in range(CODEC_SAMPLES):
+        # Shift or capture clock, or neither; the two together are not specified
+        shift, capture = rng.choice(((0, 0), (1, 0), (0, 1)))
+        draws.append({"state_q": rng.getrandbits(DECOMPRESSOR_BITS), "chan_i": rng.getrandbits(CHANNELS),
+                      "update_i": rng.getrandbits(1), "enable_i": rng.getrandbits(1),
+                      "shift_i": shift, "capture_i": capture,
+                      "scan_i": rng.getrandbits(COMPRESSED_CHAINS)})
+    mismatches = {}
+    for draw, seen in zip(draws, codec.evaluate(draws)):
+        expected = model_codec(draw)
+        for signal in expected:
+            if seen[signal] != expected[signal]:
+                mismatches.setdefault(signal, []).append((draw, expected[signal], seen[signal]))
+    if mismatches:
+        for signal, cases in mismatches.items():
+            draw, expected, seen = cases[0]
+            inputs = " ".join(f"{name}={value:x}" for name, value in draw.items())
+            print(f"gen_core_cases: {path.name}: {signal} differs in {len(cases)} of {len(draws)} "
+                  f"draws, first at {inputs}: model {expected:x}, netlist {seen:x}", file=sys.stderr)
+        raise SystemExit(f"{path}: mismatch against the decompressor model in {', '.join(mismatches)}")
+    print(f"gen_core_cases: {path.name}: next state_q, phase_o and compact_o match the model "
+          f"in {len(draws)} random draws", flush=True)
+
+
 @dataclass
 class Step:
     kind: str
     operand: int = 0
     extra: tuple = ()
-    # SHIFT: lanes, count, streamed stimulus or fill, expected data, RSP
+    # SHIFT: lanes, count, streamed stimulus or fill, expected data, RSP, MASK mode
     width: int = 1
     stim: list = None
     fill: int = -1
     expect: list = None
     rsp: bool = False
+    mask: int = 0
     # Parallel scan shift or capture of the core
     scan: bool = False
     value: int = 0
@@ -281,10 +437,14 @@ class Program:
     def select(self, value):
         self.steps.append(Step("select", value))
 
-    def shift(self, width, divide, stim=None, fill=-1, count=0, rsp=False, expect=False, scan=True):
+    def dcmp(self, level, follow):
+        self.steps.append(Step("dcmp", level | follow << 8))
+
+    def shift(self, width, divide, stim=None, fill=-1, count=0, rsp=False, expect=False, scan=True,
+              mask=0):
         count = len(stim) if stim is not None else count
         self.timed(count * divide)
-        step = Step("shift", width=width, stim=stim, fill=fill, rsp=rsp, scan=scan)
+        step = Step("shift", width=width, stim=stim, fill=fill, rsp=rsp, scan=scan, mask=mask)
         step.expect = [0] * count if expect else None
         step.value = count
         self.steps.append(step)
@@ -311,14 +471,15 @@ class Program:
         self.steps.append(Step("end"))
 
     def words(self):
-        opcodes = {"port": 0x01, "select": 0x02, "shift": 0x10, "capture": 0x11, "update": 0x12,
-                   "idle": 0x14, "pattern": 0x20, "misr": 0x30, "check": 0x31, "end": 0x3F}
+        opcodes = {"port": 0x01, "select": 0x02, "dcmp": 0x04, "shift": 0x10, "capture": 0x11,
+                   "update": 0x12, "idle": 0x14, "pattern": 0x20, "misr": 0x30, "check": 0x31, "end": 0x3F}
         words = []
         pattern_words = []
         for step in self.steps:
             opcode = opcodes[step.kind]
             if step.kind == "shift":
-                operand = (step.fill >= 0) | ((step.expect is not None) << 1) | (step.rsp << 4)
+                operand = ((step.fill >= 0) | ((step.expect is not None) << 1) | (step.mask << 2)
+                           | (step.rsp << 4))
                 words += [opcode << 24 | operand, step.value]
                 if step.fill >= 0:
                     words.append(step.fill)
@@ -367,9 +528,50 @@ class Outcome:
     check_values: list
 
 
-def run(program, lengths, capture, mode):
+class Chains:
+    """Wrapper chains on parallel lanes: lane i shifts chain i."""
+
+    def __init__(self, lengths):
+        self.lengths = lengths
+        self.chains = [[0] * length for length in lengths]
+
+    def response(self):
+        return sum(chain[0] << lane for lane, chain in enumerate(self.chains))
+
+    def shift(self, stimulus, control):
+        for lane, chain in enumerate(self.chains):
+            chain.pop(0)
+            chain.append((stimulus >> lane) & 1)
+
+    def capture(self, function, control):
+        self.chains = unflatten(function(flatten(self.chains)), self.lengths)
+
+
+class CompressedChains(Chains):
+    """The same chains behind the decompressor and compactor, in compressed INTEST."""
+
+    def __init__(self, lengths):
+        super().__init__(lengths)
+        self.state = 0
+
+    def response(self):
+        return compact([chain[0] for chain in self.chains])
+
+    def shift(self, stimulus, control):
+        super().shift(phases(self.state), control)
+        if control & ENABLE:
+            self.state = next_state(self.state, stimulus)
+
+    def capture(self, function, control):
+        super().capture(function, control)
+        if control & UPDATE:
+            self.state = 0
+
+
+def run(program, lengths, capture, mode, scan=None):
     """Run the scan steps against the wrapper chains, with the MISR and compare of the interface."""
-    chains = [[0] * length for length in lengths]
+    chains = Chains(lengths) if scan is None else scan
+    level = follow = 0
     signature = taps = seed = 0
     fail_count = 0
     pattern = 0
@@ -382,10 +584,17 @@ def run(program, lengths, capture, mode):
         elif step.kind == "misr":
             taps, seed = step.extra
             signature = seed
+        elif step.kind == "dcmp":
+            level = step.operand & 0xF
+            follow = step.operand >> 8
         elif step.kind == "shift" and step.scan:
+            if step.mask not in (0, 3):
+                raise SystemExit(f"MASK mode {step.mask} is not modelled")
             lane_mask = (1 << step.width) - 1
+            if step.mask == 3:
+                lane_mask = 0
             for cycle in range(step.value):
-                response = sum(chain[0] << lane for lane, chain in enumerate(chains))
+                response = chains.response()
                 if step.rsp:
                     responses.append(response)
                     feedback = taps if signature >> 63 else 0
@@ -397,13 +606,9 @@ def run(program, lengths, capture, mode):
                             records.append(pattern | 2 << 28 | cycle << 32 | failing << 64
                                            | response << 96)
                 stimulus = step.fill if step.fill >= 0 else step.stim[cycle]
-                for lane, chain in enumerate(chains):
-                    chain.pop(0)
-                    chain.append((stimulus >> lane) & 1)
+                chains.shift(stimulus, level)
         elif step.kind == "capture":
-            state = flatten(chains)
-            captured = capture(state)
-            chains = unflatten(captured, lengths)
+            chains.capture(capture, level | follow)
         elif step.kind == "check":
             check_values.append(signature)
             if signature != step.value:
@@ -454,14 +659,9 @@ def pattern_index(p):
     return p + 1
 
 
-def build_program(core, lengths, loads, mode, rng):
-    """WIR load with the core's opcode, then the patterns in the layout of the resolution."""
-    width = len(lengths)
-    depth = max(lengths)
+def start_program(core, opcode, width, rng):
+    """WIR load of an opcode, bit 0 first, then the parallel port and the MISR."""
     program = Program(core.base_offset)
-
-    # Load the parallel INTEST opcode, bit 0 first
-    opcode = core.opcodes[2]
     program.port(1, 0, core.wir_divide)
     program.select(1)
     program.shift(1, core.wir_divide, stim=[(opcode >> i) & 1 for i in range(core.wir_length)],
@@ -470,6 +670,14 @@ def build_program(core, lengths, loads, mode, rng):
     program.select(0)
     program.port(width, 1, core.divide)
     program.misr(rng.getrandbits(64) | 1, rng.getrandbits(64))
+    return program
+
+
+def build_program(core, lengths, loads, mode, rng):
+    """Parallel INTEST opcode, then the patterns in the layout of the resolution."""
+    width = len(lengths)
+    depth = max(lengths)
+    program = start_program(core, core.opcodes[2], width, rng)
 
     # Core mode unloads each pattern while the next one loads
     fill = rng.getrandbits(width)
@@ -485,6 +693,38 @@ def build_program(core, lengths, loads, mode, rng):
             program.check()
     if mode != PATTERN_MODE:
         program.check()
+    program.end()
+    return program
+
+
+def build_compressed_program(core, lengths, channel_data, mode, rng):
+    """Compressed INTEST opcode, then loads through the decompressor in the resolution's layout.
+
+    Every load unloads the capture before it, so the PATTERN of load p
+    carries p, the index under which capture p - 1 fails, and a last
+    PATTERN unloads the last capture.
+    """
+    depth = max(lengths)
+    program = start_program(core, core.compress_opcode, CHANNELS, rng)
+    program.dcmp(ENABLE, UPDATE)
+
+    # Load, then the initialization cycles, whose responses are bits of this load
+    fill = rng.getrandbits(CHANNELS)
+    for p, data in enumerate(channel_data):
+        program.pattern(p)
+        unload = p > 0
+        program.shift(CHANNELS, core.divide, stim=data[:depth], rsp=unload,
+                      expect=unload and mode == BIT_MODE)
+        if unload and mode == PATTERN_MODE:
+            program.check()
+        if core.init_cycles > 0:
+            program.shift(CHANNELS, core.divide, stim=data[depth:], rsp=True, mask=3)
+        program.capture(core.divide)
+
+    # Unload the last capture
+    program.pattern(len(channel_data))
+    program.shift(CHANNELS, core.divide, fill=fill, count=depth, rsp=True, expect=mode == BIT_MODE)
+    program.check()
     program.end()
     return program
 
@@ -530,20 +770,89 @@ def sample_faults(detected, chosen, rng):
     return sorted(sample, key=lambda item: (item[1][0], item[1][1]))
 
 
+def check_loads(name, lengths, loads, channel_data):
+    """Shift each load's channel data into the chains as a program run does, and compare."""
+    for p, (load, data) in enumerate(zip(loads, channel_data)):
+        chains = CompressedChains(lengths)
+        for channels in data:
+            chains.shift(channels, ENABLE)
+        if flatten(chains.chains) != load:
+            raise SystemExit(f"{name}: pattern {p} shifts in {flatten(chains.chains):x}, the model "
+                             f"expands it into {load:x}")
+
+
+def lookup(table, name, number):
+    """Capture function of a program run: a state that kyupy did not simulate stops generation."""
+    def capture(state):
+        if state not in table:
+            raise SystemExit(f"{name}: program {number} captures state {state:x}, which kyupy did not "
+                             f"simulate")
+        return table[state]
+    return capture
+
+
+def compressed_programs(name, core, netlist, lengths, loads, good, channel_data, rng):
+    """Programs 0 to 4 of a compressed core and the fault-free captures of program 4's own loads."""
+    programs = []
+    for mode in ALL_MODES:
+        program = build_compressed_program(core, lengths, channel_data, mode, rng)
+        programs.append((mode, program, lambda: CompressedChains(lengths), True))
+    programs.append((CORE_MODE, build_program(core, lengths, loads, CORE_MODE, rng),
+                     lambda: Chains(lengths), True))
+
+    # Program 0 without its DCMP, filled in from program 0's own good run
+    table = dict(zip(loads, good))
+    outcome = run(programs[0][1], lengths, lookup(table, name, 0), CORE_MODE, CompressedChains(lengths))
+    fill_expected(programs[0][1], outcome)
+    program = copy.deepcopy(programs[0][1])
+    program.steps = [step for step in program.steps if step.kind != "dcmp"]
+    # Its CHECK keeps program 0's signature, so the fault-free run must fail
+    programs.append((CORE_MODE, program, lambda: CompressedChains(lengths), False))
+
+    # Find its loads with ENABLE and UPDATE low, then capture those with kyupy
+    states = []
+
+    def record(state):
+        states.append(state)
+        return state
+
+    run(program, lengths, record, CORE_MODE, CompressedChains(lengths))
+    extra = [state for state in dict.fromkeys(states) if state not in table]
+    extra_good = netlist.capture(extra) if extra else []
+    print(f"gen_core_cases: {name}: program 4 without DCMP: {len(set(states))} distinct loads, "
+          f"{len(extra)} of them new", flush=True)
+    return programs, list(zip(extra, extra_good))
+
+
 def generate(name, core, netlist_path, out, seed, all_faults=False):
     rng = random.Random(f"{seed}:{name}")
     netlist = Netlist(netlist_path, core)
     lengths = netlist.chain_lengths
     total = sum(lengths)
+    depth = max(lengths)
+    compressed = core.compress_opcode != 0
     print(f"gen_core_cases: {name}: {len(netlist.cells)} wrapper cells in chains of {lengths}",
           flush=True)
+    if compressed:
+        if len(lengths) != COMPRESSED_CHAINS:
+            raise SystemExit(f"{name}: {len(lengths)} chains, the decompressor drives {COMPRESSED_CHAINS}")
+        check_codec(netlist_path.with_name(f"{name}_codec.v"), random.Random(f"{seed}:{name}:codec"))
 
-    # Draw distinct loaded states
+    # Draw distinct loaded states, or channel data that the decompressor expands into them
     loads = []
+    channel_data = []
     while len(loads) < core.patterns:
-        load = rng.getrandbits(total)
+        if compressed:
+            data = [rng.getrandbits(CHANNELS) for _ in range(depth + core.init_cycles)]
+            load = decompress(data, lengths)
+        else:
+            load = rng.getrandbits(total)
         if load not in loads:
             loads.append(load)
+            if compressed:
+                channel_data.append(data)
+    if compressed:
+        check_loads(name, lengths, loads, channel_data)
     good = netlist.capture(loads)
 
     # Simulate every stuck-at fault, then keep a few
@@ -565,17 +874,29 @@ def generate(name, core, netlist_path, out, seed, all_faults=False):
               f"keeping {len(chosen)} in every resolution and {len(sample)} in bit mode",
               flush=True)
 
+    # Programs: one per resolution, and for a compressed core the bypass and the one without DCMP
+    if compressed:
+        programs, extra = compressed_programs(name, core, netlist, lengths, loads, good, channel_data, rng)
+    else:
+        programs = [(mode, build_program(core, lengths, loads, mode, rng), lambda: Chains(lengths),
+                     True) for mode in ALL_MODES]
+        extra = []
+
     target = "faults" if all_faults else "cores"
     option = " --all-faults" if all_faults else ""
+    sources = f"dv/cores/{name}.v and dv/cores/{name}_codec.v" if compressed else f"dv/cores/{name}.v"
     lines = [
         f"# Generated by make {target} (dv/scripts/gen_core_cases.py{option}, kyupy {KYUPY_VERSION} "
-        f"on dv/cores/{name}.v mapped by dv/cores/map.ys); do not edit",
+        f"on {sources} mapped by dv/cores/map.ys); do not edit",
         f"core {name}",
         f"wir {core.wir_length} 0 " + " ".join(f"{value:x}" for value in core.opcodes),
-        "chains " + " ".join(str(length) for length in [len(lengths)] + lengths),
     ]
+    if compressed:
+        lines.append(f"compress {core.compress_opcode:x} {core.init_cycles}")
+    lines.append("chains " + " ".join(str(length) for length in [len(lengths)] + lengths))
     for p, (load, captured) in enumerate(zip(loads, good)):
         lines.append(f"pattern {p} {pattern_index(p)} {load:x} {captured:x}")
+    lines += [f"extra {state:x} {captured:x}" for state, captured in extra]
     tables = [(good, ALL_MODES, [])]
     for number, ((failing, fault, captured), modes) in enumerate(runs, 1):
         mode_text = "".join(str(mode) for mode in modes)
@@ -585,26 +906,27 @@ def generate(name, core, netlist_path, out, seed, all_faults=False):
         lines += [f"capture {number} {p} {captured[p]:x}" for p in changed]
         tables.append((captured, modes, changed))
 
-    # Program of each resolution and its results for the good and each faulty core
-    for mode in ALL_MODES:
-        program = build_program(core, lengths, loads, mode, rng)
-        table = dict(zip(loads, good))
-        outcome = run(program, lengths, table.__getitem__, mode)
-        fill_expected(program, outcome)
+    # Results of each program for the good and each faulty core
+    for number_program, (mode, program, make_scan, fill) in enumerate(programs):
+        table = dict(zip(loads, good)) | dict(extra)
+        if fill:
+            outcome = run(program, lengths, lookup(table, name, number_program), mode, make_scan())
+            fill_expected(program, outcome)
         words = program.words()
-        lines.append(f"program {mode} {core.base_offset} {len(words)}")
+        lines.append(f"program {number_program} {core.base_offset} {len(words)}")
         for start in range(0, len(words), 8):
             lines.append("words " + " ".join(f"{word:08x}" for word in words[start:start + 8]))
         faulty = failed = records = 0
         for number, (captured, modes, changed) in enumerate(tables):
-            if mode not in modes:
+            if mode not in modes or (number > 0 and number_program not in ALL_MODES):
                 continue
-            table = dict(zip(loads, captured))
-            outcome = run(program, lengths, table.__getitem__, mode)
+            table = dict(zip(loads, captured)) | dict(extra)
+            outcome = run(program, lengths, lookup(table, name, number_program), mode, make_scan())
             verdict = 2 if outcome.fail_count else 1
-            if number == 0 and verdict != 1:
-                raise SystemExit(f"{name}: the fault-free core fails its own {MODE_NAMES[mode]} program")
-            lines.append(f"expect {mode} {number} {verdict} {outcome.fail_count} "
+            if number == 0 and verdict != (2 if number_program == 4 else 1):
+                raise SystemExit(f"{name}: the fault-free core ends program {number_program} with "
+                                 f"verdict {verdict}")
+            lines.append(f"expect {number_program} {number} {verdict} {outcome.fail_count} "
                          f"{outcome.signature:x} {len(outcome.records)}")
             lines += [f"record {record:x}" for record in outcome.records]
             failing_patterns = sorted({record & 0xFFFFFF for record in outcome.records})
@@ -621,6 +943,9 @@ def generate(name, core, netlist_path, out, seed, all_faults=False):
                 print(f"gen_core_cases: {name} {MODE_NAMES[mode]:7} fault {number}: "
                       f"FAIL_COUNT {outcome.fail_count}, failing patterns {failing_patterns}",
                       flush=True)
+        if number_program > 2:
+            print(f"gen_core_cases: {name} program {number_program}: verdict {verdict}, FAIL_COUNT "
+                  f"{outcome.fail_count}", flush=True)
         if all_faults and faulty > 0:
             print(f"gen_core_cases: {name} {MODE_NAMES[mode]:7} {failed} of {faulty} "
                   f"faulty cores fail, {records} fail records", flush=True)
