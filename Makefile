@@ -29,7 +29,9 @@ MUTANT_TABLE    ?= dv/mutants/mutants.tsv
 MUTANT_SCRIPT   ?= dv/scripts/run_mutants.py
 COVERAGE_MIN    ?= 90
 # Gate-level scan cores and the package that simulates them
-CORES           ?= sgi_core_alu sgi_core_crc sgi_core_mac
+CORES           ?= sgi_core_alu sgi_core_crc sgi_core_mac sgi_core_comp
+# Decompressors and compactors, mapped like the cores but not fault-simulated
+CODECS          ?= sgi_core_comp_codec
 CORES_VENV      ?= $(BUILD)/cores/venv
 KYUPY           ?= kyupy==0.0.5
 # Every detected fault at the top level, outside CI
@@ -246,7 +248,7 @@ CORES_MAP = mkdir -p $(BUILD)/cores; \
   $(CORES_VENV)/bin/python -c 'import kyupy' 2>/dev/null || { \
     echo "cores: installing $(KYUPY) into $(CORES_VENV)"; \
     $(PYTHON) -m venv $(CORES_VENV) && $(CORES_VENV)/bin/pip install -q '$(KYUPY)'; }; \
-  for core in $(CORES); do \
+  for core in $(CORES) $(CODECS); do \
     echo "cores: mapping dv/cores/$$core.v"; \
     yosys -q -l $(BUILD)/cores/$$core.log -p "read_verilog dv/cores/$$core.v; \
       hierarchy -top $$core; script dv/cores/map.ys; \

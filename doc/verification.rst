@@ -282,7 +282,7 @@ grant_exit_edge   Counterexample 3, a grant on the exit edge. The exit is
 Gate-level scan cores
 =====================
 
-Three small scan cores in ``dv/cores`` are mapped by Yosys to two-input
+Four small scan cores in ``dv/cores`` are mapped by Yosys to two-input
 gates, multiplexers and D flip-flops (``dv/cores/map.ys``). kyupy simulates
 each netlist for the core's loaded patterns, fault-free and with every
 single stuck-at fault, and ``dv/scripts/gen_core_cases.py`` turns the
@@ -299,13 +299,14 @@ MISR and the compare, written from the interface specification. In the
 testbench the core behind the wrapper model is the table of these captures,
 and a capture of a state that kyupy did not simulate is an error.
 
-============== ============= ======== ================= ======== ==========
-Core           Chains        Patterns Stuck-at faults   Detected Undetected
-============== ============= ======== ================= ======== ==========
-sgi_core_alu   12, 10, 9     12       1244              974      270
-sgi_core_crc   19, 15        10       690               508      182
-sgi_core_mac   8, 6, 5, 4    12       1120              900      220
-============== ============= ======== ================= ======== ==========
+============== ============== ======== ================= ======== ==========
+Core           Chains         Patterns Stuck-at faults   Detected Undetected
+============== ============== ======== ================= ======== ==========
+sgi_core_alu   12, 10, 9      12       1244              974      270
+sgi_core_crc   19, 15         10       690               508      182
+sgi_core_mac   8, 6, 5, 4     12       1120              900      220
+sgi_core_comp  18, 18, 18, 18
+============== ============== ======== ================= ======== ==========
 
 Fault sample
 ------------
@@ -376,7 +377,9 @@ Compressed core
 ---------------
 
 ``sgi_core_comp`` is a scan core behind a linear decompressor and an XOR
-space compactor, all inside its wrapper. Its functional logic is mapped and
+space compactor, all inside its wrapper. Its functional logic is an 8-bit
+accumulator with an adder, a rotator and a signature register, beside a
+5-bit counter that is compared with a limit. It is mapped and
 fault-simulated like the other cores, and its four internal chains are the
 chains of its case file. The decompressor and the compactor are a second
 module, ``sgi_core_comp_codec``, mapped the same way. The testbench's wrapper

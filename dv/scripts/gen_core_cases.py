@@ -90,6 +90,22 @@ CORES = {
             "y_q[3:0]",
         ),
     ),
+    "sgi_core_comp": Core(
+        wir_length=4,
+        opcodes=(0b0011, 0b0101, 0b1010),
+        wir_divide=3,
+        divide=2,
+        base_offset=20,
+        patterns=12,
+        chains=(
+            "zero_o acc_q[7:0] flag_q[4:0] amount_q[2:0] op_i[0]",
+            "carry_o operand_q[7:0] count_q[4:0] history_q[3:0]",
+            "match_o rotate_q[7:0] limit_q[4:0] history_q[7:4]",
+            "odd_o mask_q[7:0] sig_q[7:0] op_i[1]",
+        ),
+        compress_opcode=0b1100,
+        init_cycles=4,
+    ),
 }
 
 DETECTED_FAULTS = 5
