@@ -80,8 +80,14 @@ Verification
   testbench's wrapper model shifts the chains (Top-level verification,
   Sites that are not modelled). ``make test`` runs 30 detected faults of
   each core in bit mode, 5 of them also in core and pattern mode, out of
-  the 508 to 974 that kyupy detects. Every detected fault runs only in
+  the 508 to 1858 that kyupy detects. Every detected fault runs only in
   ``make faults``, outside CI and in bit mode.
+* The case generator compares the compressed core's mapped codec with its
+  own model on 4096 random draws of state and inputs, never with
+  ``shift_i`` and ``capture_i`` high together, because the equations of the
+  compressed core do not give that case. An LOS launch pulse of that core is
+  therefore not checked against the netlist, and its programs contain no
+  at-speed capture. The codec carries no stuck-at faults.
 * The specification does not give the rate at which staged fail records
   enter the record queue, nor the queue's depth, so the reference model
   cannot predict which job drops records when many channels fail in the

@@ -305,7 +305,7 @@ Core           Chains         Patterns Stuck-at faults   Detected Undetected
 sgi_core_alu   12, 10, 9      12       1244              974      270
 sgi_core_crc   19, 15         10       690               508      182
 sgi_core_mac   8, 6, 5, 4     12       1120              900      220
-sgi_core_comp  18, 18, 18, 18
+sgi_core_comp  18, 18, 18, 18 12       2210              1858     352
 ============== ============== ======== ================= ======== ==========
 
 Fault sample
@@ -373,6 +373,11 @@ Its 16 simulations took 138 s, four at a time, on the 8-core CI machine
 beside other jobs, and the whole target, with the mapping and the case
 files, took 3 min 15 s.
 
+The figures were measured before the compressed core was added, and
+``make faults`` has not been run on its 1858 detected faults yet. The
+generator's own run with ``--all-faults`` predicts 14,530 fail records for
+them, each on a pattern whose capture the fault changes.
+
 Compressed core
 ---------------
 
@@ -435,6 +440,64 @@ initialization cycles of the case file's ``compress`` line. The bits shifted
 in during the first I cycles leave the chains again in the last I cycles, so
 the responses of those cycles are masked, and the first L responses unload
 the previous capture.
+
+The generator draws the channel data of every pattern, L + I cycles of three
+bits, and expands it with its own model of these equations into the chain
+state that the pattern loads. It then shifts the same data through its model
+of the wrapper chains, as a program run does, and stops if the two states
+differ. Before that it simulates the mapped codec
+(``build/cores/sgi_core_comp_codec.v``) in kyupy, with the flops of
+``state_q`` as pseudo inputs and outputs, for 4096 random draws of the state
+and the inputs, and compares the next state, ``phase_o`` and ``compact_o``
+with the model. No draw has ``shift_i`` and ``capture_i`` high together,
+because the equations do not give that case. A mismatch stops generation
+with the signal, the draw, and the model's and the netlist's values.
+
+A compressed core's case file holds five programs. Its faults run with
+programs 0 to 2 exactly as for the other cores.
+
+======= ========== ============================================================
+Program Resolution Steps
+======= ========== ============================================================
+0, 1, 2 core,      WIR load of the compressed opcode, PORT W = 3 at the core's
+        pattern,   divide, MISR, and DCMP with LEVEL = 2 and FOLLOW = 1. Pattern
+        bit        p is PATTERN p, a SHIFT of L cycles that unloads capture
+                   p − 1 (without RSP for p = 0), a SHIFT of I cycles with RSP
+                   and MASK mode 3, and a CAPTURE. A last PATTERN unloads the
+                   last capture with L cycles of a fill value. Pattern mode
+                   checks after every unload, core and bit mode once at the end.
+3       core       The decompressor bypass: the parallel INTEST opcode and four
+                   lanes, laid out as the core-mode program of the other cores
+                   and loading the same chain states.
+4       core       Program 0 without its DCMP, so ENABLE and UPDATE stay low. s
+                   keeps its reset value of zero and every load is all zeros,
+                   while the CHECK still holds program 0's signature. The
+                   fault-free core must end with VERDICT FAIL.
+======= ========== ============================================================
+
+Capture p is unloaded under the PATTERN that carries p + 1, so its fail
+records name the index of its ``pattern`` line, as for the other cores. The
+generator predicts the loads of program 4 with its model and captures them
+in kyupy.
+
+The case file of a compressed core has these lines beside those of the other
+cores, whose lines are unchanged.
+
+================================================ ==================================
+Line                                             Content
+================================================ ==================================
+``compress OPCODE INIT``                         the compressed INTEST opcode in
+                                                 hex, as on the ``wir`` line, and I
+                                                 in decimal, after the ``wir`` line
+``extra LOAD GOOD``                              the fault-free capture of a state
+                                                 that only program 4 loads, both
+                                                 flat states in hex as on a
+                                                 ``pattern`` line, after the
+                                                 ``pattern`` lines
+``program P BASE NWORDS``                        P from 0 to 4, where the other
+                                                 cores have 0 to 2
+``expect P FAULT VERDICT FAILCOUNT SIG NREC``    fault 0 only for programs 3 and 4
+================================================ ==================================
 
 Sites that are not modelled
 ---------------------------
