@@ -160,7 +160,7 @@ class sgi_occ_model extends sgi_hs_model;
       end
       shift_enable = train_los && given == 0;
       if (!relaxed) check_window(n, vif);
-      wrapper.atspeed(1, shift_enable, vif.wsi === 1'b1, vif.wpi, vif.selectwir === 1'b1);
+      wrapper.atspeed(1, shift_enable, vif.wsi === 1'b1, vif.wpi, vif.selectwir === 1'b1, vif.dcmp);
       shift_enable = 0;
       pulse_ticks.push_back(next_tick);
       given++;
@@ -317,7 +317,7 @@ class sgi_chan_agent;
       if (wrck && !p_wrck && shift && capt)
         perr("ShiftWR and CaptureWR both high at a rising WRCK");
     end
-    wrapper.pin_cycle(vif.wrstn === 1'b1, wrck, sel, shift, capt, upd, wsi, wpi);
+    wrapper.pin_cycle(vif.wrstn === 1'b1, wrck, sel, shift, capt, upd, wsi, wpi, vif.dcmp);
     vif.wso = wrapper.wso;
     vif.wpo = wrapper.wpo;
     p_wrck  = wrck;

@@ -123,6 +123,55 @@ class sgi_core_behav extends sgi_core_base;
   endfunction
 endclass
 
+// Decompressor and space compactor of a compressed core, four chains on three lanes
+class sgi_codec_model;
+  // Bits of dcmp_o that the codec uses
+  localparam int UPDATE = 0;
+  localparam int ENABLE = 1;
+  // Channel lanes on WPI and compactor lanes on WPO
+  localparam int LANES = 3;
+
+  bit [11:0] state;
+
+  function sgi_codec_model clone();
+    sgi_codec_model other = new();
+    other.state = state;
+    return other;
+  endfunction
+
+  // Phase shifter outputs p0 to p3 from the current state
+  function bit [3:0] phase();
+    return {
+      state[3] ^ state[4] ^ state[8],
+      state[2] ^ state[7] ^ state[10],
+      state[1] ^ state[6] ^ state[11],
+      state[0] ^ state[5] ^ state[9]
+    };
+  endfunction
+
+  // Next state with the channel bits x0 to x2 injected
+  function void advance(bit [2:0] x);
+    bit [11:0] s = state;
+    state[0]  = s[11] ^ x[0];
+    state[1]  = s[0];
+    state[2]  = s[1];
+    state[3]  = s[2];
+    state[4]  = s[3] ^ s[11] ^ x[1];
+    state[5]  = s[4];
+    state[6]  = s[5] ^ s[11];
+    state[7]  = s[6];
+    state[8]  = s[7] ^ x[2];
+    state[9]  = s[8];
+    state[10] = s[9];
+    state[11] = s[10] ^ s[11];
+  endfunction
+
+  // Outputs o0 to o2 from the scan outputs c0 to c3
+  function bit [2:0] compact(bit [3:0] c);
+    return {c[2] ^ c[3], c[1] ^ c[3], c[0] ^ c[3]};
+  endfunction
+endclass
+
 // IEEE 1500 wrapper state: WIR, WBY, WBR and the core chains
 class sgi_wrapper_model;
   string               name;
@@ -132,6 +181,9 @@ class sgi_wrapper_model;
   bit           [31:0] op_extest;
   bit           [31:0] op_intest_serial;
   bit           [31:0] op_intest_parallel;
+  // Compressed INTEST, only for a core with a codec
+  sgi_codec_model      codec;
+  bit           [31:0] op_intest_compressed;
   bit           [31:0] wir_capture_value;
   bit           [31:0] wir;
   bit           [31:0] wir_shift;
@@ -181,6 +233,8 @@ class sgi_wrapper_model;
     other.op_extest = op_extest;
     other.op_intest_serial = op_intest_serial;
     other.op_intest_parallel = op_intest_parallel;
+    if (codec != null) other.codec = codec.clone();
+    other.op_intest_compressed = op_intest_compressed;
     other.wir_capture_value = wir_capture_value;
     other.wir = wir;
     other.wir_shift = wir_shift;
@@ -197,10 +251,20 @@ class sgi_wrapper_model;
   function void wrapper_reset();
     wir = op_bypass;
     wir_shift = 0;
+    if (codec != null) codec.state = 0;
   endfunction
 
   function bit is_parallel();
     return wir == op_intest_parallel;
+  endfunction
+
+  function bit is_compressed();
+    return codec != null && wir == op_intest_compressed;
+  endfunction
+
+  // Capture clock of the core: UPDATE clears the decompressor in every WIR mode
+  function void capture_clock(bit [3:0] dcmp);
+    if (codec != null && dcmp[sgi_codec_model::UPDATE]) codec.state = 0;
   endfunction
 
   // Serial register between WSI and WSO
@@ -222,8 +286,10 @@ class sgi_wrapper_model;
     if (is_parallel() && !select_wir) begin
       for (int c = 0; c < core.num_chains() && c < 32; c++) wpo[c] = core.chain_out(c);
     end
+    if (is_compressed() && !select_wir) wpo[2:0] = codec.compact(chain_outputs());
     if (junk_lanes) begin
-      bit [31:0] used_lanes = (is_parallel() && !select_wir) ? low_mask(core.num_chains()) : 0;
+      bit [31:0] used_lanes = is_parallel() && !select_wir ? low_mask(core.num_chains()) :
+          is_compressed() && !select_wir ? low_mask(sgi_codec_model::LANES) : 0;
       bit [31:0] junk = {wir_shift[7:0], wir[7:0], 15'h5A3C, wby} ^ {32{core.chain_out(0)}};
       wpo |= junk & ~used_lanes;
     end
@@ -238,8 +304,18 @@ class sgi_wrapper_model;
     refresh(select_wir);
   endfunction
 
-  function void shift_core_path(bit wsi, bit [31:0] wpi);
-    if (is_parallel()) begin
+  function bit [3:0] chain_outputs();
+    bit [3:0] outputs = 0;
+    for (int c = 0; c < core.num_chains() && c < 4; c++) outputs[c] = core.chain_out(c);
+    return outputs;
+  endfunction
+
+  function void shift_core_path(bit wsi, bit [31:0] wpi, bit [3:0] dcmp);
+    if (is_compressed()) begin
+      bit [3:0] fill = codec.phase();
+      for (int c = 0; c < core.num_chains() && c < 4; c++) void'(core.shift_chain(c, fill[c]));
+      if (dcmp[sgi_codec_model::ENABLE]) codec.advance(wpi[2:0]);
+    end else if (is_parallel()) begin
       for (int c = 0; c < core.num_chains(); c++)
       void'(core.shift_chain(c, c < 32 ? wpi[c] : 1'b0));
     end else begin
@@ -249,7 +325,8 @@ class sgi_wrapper_model;
   endfunction
 
   // Rising WRCK: shift or capture the selected register
-  function void rise(bit shiftwr, bit capturewr, bit select_wir, bit wsi, bit [31:0] wpi);
+  function void rise(bit shiftwr, bit capturewr, bit select_wir, bit wsi, bit [31:0] wpi,
+                     bit [3:0] dcmp = 0);
     if (shiftwr) begin
       shifts++;
       if (select_wir) begin
@@ -263,10 +340,10 @@ class sgi_wrapper_model;
               wbr.push_back(wsi);
             end
           end
-          2: shift_core_path(wsi, wpi);
+          2: shift_core_path(wsi, wpi, dcmp);
           default: begin
             wby = wsi;
-            if (is_parallel()) shift_core_path(wsi, wpi);
+            if (is_parallel() || is_compressed()) shift_core_path(wsi, wpi, dcmp);
           end
         endcase
       end
@@ -280,31 +357,35 @@ class sgi_wrapper_model;
           end
           2: core.capture();
           default: begin
-            if (is_parallel()) core.capture();
+            if (is_parallel() || is_compressed()) core.capture();
             else wby = 1'b0;
           end
         endcase
+      capture_clock(dcmp);
     end
   endfunction
 
   // One clk cycle of wrapper pins: falling and rising WRCK edges
   function void pin_cycle(bit wrstn, bit wrck, bit sel, bit shift, bit capt, bit upd, bit wsi,
-                          bit [31:0] wpi);
+                          bit [31:0] wpi, bit [3:0] dcmp = 0);
     if (!wrstn) wrapper_reset();
     else begin
       if (!wrck && pin_wrck) fall(pin_upd, sel);
-      if (wrck && !pin_wrck) rise(shift, capt, sel, wsi, wpi);
+      if (wrck && !pin_wrck) rise(shift, capt, sel, wsi, wpi, dcmp);
     end
     pin_wrck = wrstn && wrck;
     pin_upd  = wrstn && upd;
   endfunction
 
-  // At-speed pulses from the OCC: launch shift for LOS, then captures
-  function void atspeed(int pulses, bit los, bit wsi, bit [31:0] wpi, bit select_wir);
+  // At-speed pulses from the OCC: launch shift for LOS, then captures. Every pulse is a
+  // capture clock of the decompressor, the launch pulse after its shift.
+  function void atspeed(int pulses, bit los, bit wsi, bit [31:0] wpi, bit select_wir,
+                        bit [3:0] dcmp = 0);
     atspeed_count++;
     for (int p = 0; p < pulses; p++) begin
-      if (p == 0 && los) shift_core_path(wsi, wpi);
+      if (p == 0 && los) shift_core_path(wsi, wpi, dcmp);
       else core.capture();
+      capture_clock(dcmp);
     end
     refresh(select_wir);
   endfunction
