@@ -37,7 +37,7 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_boundary test = new(env, name);
       return test;
     end
-    "cores_pass", "cores_faulty", "cores_bit_faults": begin
+    "cores_pass", "cores_faulty", "cores_bit_faults", "comp_bypass", "comp_no_update": begin
       sgi_test_cores test = new(env, name);
       return test;
     end

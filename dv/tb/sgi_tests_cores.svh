@@ -46,6 +46,12 @@ class sgi_core_result;
   bit [127:0] records     [$];
 endclass
 
+// Programs of a case file: the three resolutions, then the decompressor bypass and the
+// compressed core program without its DCMP, both in core resolution
+localparam int CASE_PROG_BYPASS = 3;
+localparam int CASE_PROG_NO_UPDATE = 4;
+localparam int CASE_PROGRAMS = 5;
+
 // One core of the case files: wrapper, kyupy table, programs and results
 class sgi_core_case;
   string                  name;
@@ -55,22 +61,28 @@ class sgi_core_case;
   bit             [ 31:0] op_extest;
   bit             [ 31:0] op_intest_serial;
   bit             [ 31:0] op_intest_parallel;
+  bit                     compressed;
+  bit             [ 31:0] op_intest_compressed;
+  int                     init_cycles;
   int                     chain_len           [$];
   int                     pattern_index       [$];
   bit             [127:0] loads               [$];
   bit             [127:0] good                [$];
+  // States that only the program without DCMP loads, with their good capture
+  bit             [127:0] extra_loads         [$];
+  bit             [127:0] extra_good          [$];
   int                     fault_ids           [$];
   bit                     fault_detected[int];
   int                     fault_patterns[int];
   string                  fault_site[int];
   string                  fault_modes[int];
   bit             [127:0] faulty[int][int];
-  bit             [ 31:0] words               [3]      [$];
-  int                     base_offset         [3];
-  int                     num_words           [3];
-  sgi_core_result         results             [3][int];
+  bit             [ 31:0] words               [CASE_PROGRAMS][$];
+  int                     base_offset         [CASE_PROGRAMS];
+  int                     num_words           [CASE_PROGRAMS];
+  sgi_core_result         results             [CASE_PROGRAMS][int];
   int                     problems;
-  local int               current_mode                      = -1;
+  local int               current_program     = -1;
 
   function new(string path);
     this.path = path;
@@ -140,6 +152,21 @@ class sgi_core_case;
             op_intest_parallel = 32'(hex(tokens[5]));
           end
         end
+        "compress": begin
+          ok = tokens.size() == 3;
+          if (ok) begin
+            compressed           = 1;
+            op_intest_compressed = 32'(hex(tokens[1]));
+            init_cycles          = dec(tokens[2]);
+          end
+        end
+        "extra": begin
+          ok = tokens.size() == 3;
+          if (ok) begin
+            extra_loads.push_back(hex(tokens[1]));
+            extra_good.push_back(hex(tokens[2]));
+          end
+        end
         "chains": begin
           ok = tokens.size() >= 2 && tokens.size() == dec(tokens[1]) + 2;
           for (int i = 2; ok && i < tokens.size(); i++) chain_len.push_back(dec(tokens[i]));
@@ -172,27 +199,27 @@ class sgi_core_case;
         "program": begin
           ok = tokens.size() == 4;
           if (ok) begin
-            current_mode = dec(tokens[1]);
-            ok = current_mode inside {[0 : 2]};
+            current_program = dec(tokens[1]);
+            ok = current_program inside {[0 : CASE_PROGRAMS - 1]};
           end
           if (ok) begin
-            base_offset[current_mode] = dec(tokens[2]);
-            num_words[current_mode] = dec(tokens[3]);
+            base_offset[current_program] = dec(tokens[2]);
+            num_words[current_program] = dec(tokens[3]);
             last = null;
           end
         end
         "words": begin
-          ok = tokens.size() >= 2 && current_mode >= 0;
+          ok = tokens.size() >= 2 && current_program >= 0;
           for (int i = 1; ok && i < tokens.size(); i++) begin
-            words[current_mode].push_back(32'(hex(tokens[i])));
+            words[current_program].push_back(32'(hex(tokens[i])));
           end
         end
         "expect": begin
-          int mode = -1;
+          int number = -1;
           ok = tokens.size() == 7;
           if (ok) begin
-            mode = dec(tokens[1]);
-            ok   = mode inside {[0 : 2]};
+            number = dec(tokens[1]);
+            ok = number inside {[0 : CASE_PROGRAMS - 1]};
           end
           if (ok) begin
             last = new();
@@ -200,7 +227,7 @@ class sgi_core_case;
             last.fail_count = dec(tokens[4]);
             last.sig = 64'(hex(tokens[5]));
             last.num_records = dec(tokens[6]);
-            results[mode][dec(tokens[2])] = last;
+            results[number][dec(tokens[2])] = last;
           end
         end
         "record": begin
@@ -235,6 +262,7 @@ class sgi_core_case;
     if (chain_len.size() == 0 || chain_len.size() > TB_MAX_PORT_W) problem("no usable chains");
     if (total == 0 || total > 128) problem($sformatf("%0d wrapper cells", total));
     if (loads.size() == 0) problem("no patterns");
+    check_compressed();
     for (int m = 0; m < 3; m++) begin
       if (num_words[m] == 0 || words[m].size() != num_words[m]) begin
         problem($sformatf(
@@ -254,10 +282,12 @@ class sgi_core_case;
                   ));
         end
       end
+    end
+    for (int m = 0; m < CASE_PROGRAMS; m++) begin
       foreach (results[m][id]) begin
         if (results[m][id].records.size() != results[m][id].num_records) begin
           problem($sformatf(
-                  "mode %0d fault %0d: %0d of %0d records",
+                  "program %0d fault %0d: %0d of %0d records",
                   m,
                   id,
                   results[m][id].records.size(),
@@ -266,6 +296,48 @@ class sgi_core_case;
         end
       end
     end
+  endfunction
+
+  // Bypass and no-DCMP programs of a compressed core, good core only
+  local function void check_compressed();
+    foreach (extra_loads[i]) begin
+      foreach (loads[p]) begin
+        if (loads[p] == extra_loads[i] && good[p] != extra_good[i]) begin
+          problem($sformatf("extra state %h has two good captures", extra_loads[i]));
+        end
+      end
+    end
+    if (!compressed) begin
+      if (extra_loads.size() > 0) problem("extra states without a compress line");
+      for (int m = CASE_PROG_BYPASS; m < CASE_PROGRAMS; m++) begin
+        if (num_words[m] != 0 || results[m].num() != 0) begin
+          problem($sformatf("program %0d without a compress line", m));
+        end
+      end
+      return;
+    end
+    if (chain_len.size() != 4) begin
+      problem($sformatf("%0d chains behind the codec, not 4", chain_len.size()));
+    end
+    for (int m = CASE_PROG_BYPASS; m < CASE_PROGRAMS; m++) begin
+      if (num_words[m] == 0 || words[m].size() != num_words[m]) begin
+        problem($sformatf(
+                "program %0d has %0d of %0d words", m, words[m].size(), num_words[m]));
+      end
+      if (!results[m].exists(0)) problem($sformatf("no fault-free results for program %0d", m));
+      if (results[m].num() != 1) problem($sformatf("program %0d has faulty-core results", m));
+    end
+  endfunction
+
+  // Resolution of a program
+  static function int program_mode(int number);
+    return number < CASE_PROG_BYPASS ? number : RES_CORE_MODE;
+  endfunction
+
+  // Port width of a program; response lanes at or above it are not specified
+  function int port_width(int number);
+    if (compressed && number != CASE_PROG_BYPASS) return sgi_codec_model::LANES;
+    return chain_len.size();
   endfunction
 
   // Resolution modes that the case file gives results of for a fault
@@ -292,11 +364,16 @@ class sgi_core_case;
       bit has_fault = faulty.exists(fault) && faulty[fault].exists(p);
       core.captured[loads[p]] = has_fault ? faulty[fault][p] : good[p];
     end
+    if (fault == 0) foreach (extra_loads[i]) core.captured[extra_loads[i]] = extra_good[i];
     wrapper = new($sformatf("wrapper%0d", channel), core, wir_len, 0);
     wrapper.op_bypass = op_bypass;
     wrapper.op_extest = op_extest;
     wrapper.op_intest_serial = op_intest_serial;
     wrapper.op_intest_parallel = op_intest_parallel;
+    if (compressed) begin
+      wrapper.codec = new();
+      wrapper.op_intest_compressed = op_intest_compressed;
+    end
     wrapper.wrapper_reset();
     return wrapper;
   endfunction
@@ -315,18 +392,19 @@ class sgi_core_case;
     return text;
   endfunction
 
-  function sgi_program make_program(int mode);
-    sgi_program prog = new($sformatf("%s_%0d", name, mode));
-    prog.base_offset = base_offset[mode];
-    prog.raw_words(words[mode]);
+  function sgi_program make_program(int number);
+    sgi_program prog = new($sformatf("%s_%0d", name, number));
+    prog.base_offset = base_offset[number];
+    prog.raw_words(words[number]);
     prog.pack();
     return prog;
   endfunction
 endclass
 
-// One job of a core, a resolution and a fault (0 for the good core)
+// One job of a core, a program and a fault (0 for the good core)
 class sgi_core_run;
   sgi_core_case case_data;
+  int           program_number;
   int           mode;
   int           fault;
   sgi_job       job;
@@ -334,14 +412,15 @@ class sgi_core_run;
   // The log held every record of the job
   bit           complete;
 
-  function new(sgi_core_case case_data, int mode, int fault);
+  function new(sgi_core_case case_data, int number, int fault);
     this.case_data = case_data;
-    this.mode = mode;
+    this.program_number = number;
+    this.mode = sgi_core_case::program_mode(number);
     this.fault = fault;
   endfunction
 
   function sgi_core_result expected();
-    return case_data.results[mode][fault];
+    return case_data.results[program_number][fault];
   endfunction
 endclass
 
@@ -349,6 +428,8 @@ class sgi_test_cores extends sgi_test_base;
   localparam bit [39:0] LOG_BASE = 40'h0300_0000;
   localparam int LOG_SIZE_LOG2 = 12;
   localparam int MAX_REPEATS = 64;
+  // Faults drawn for bit mode alone in each case file
+  localparam int BIT_SAMPLE = 25;
 
   sgi_core_case cases           [$];
   int           records_checked;
@@ -366,15 +447,19 @@ class sgi_test_cores extends sgi_test_base;
       "cores_pass": test_pass();
       "cores_faulty": test_faulty();
       "cores_bit_faults": test_bit_faults();
+      "comp_bypass": test_comp_bypass();
+      "comp_no_update": test_comp_no_update();
       default: super.body();
     endcase
   endtask
 
-  function string mode_name(int mode);
-    case (mode)
+  function string program_name(int number);
+    case (number)
       RES_CORE_MODE: return "core";
       RES_PATTERN_MODE: return "pattern";
-      default: return "bit";
+      RES_BIT_MODE: return "bit";
+      CASE_PROG_BYPASS: return "bypass";
+      default: return "no_update";
     endcase
   endfunction
 
@@ -423,6 +508,14 @@ class sgi_test_cores extends sgi_test_base;
                          case_data.loads.size(),
                          case_data.fault_ids.size()
                          ));
+        if (case_data.compressed) begin
+          sgi_report::info(name, $sformatf(
+                           "%s: compressed INTEST opcode %0h, %0d initialization cycles",
+                           case_data.name,
+                           case_data.op_intest_compressed,
+                           case_data.init_cycles
+                           ));
+        end
       end
     end
     $fclose(fd);
@@ -458,13 +551,14 @@ class sgi_test_cores extends sgi_test_base;
     foreach (runs[i]) begin
       sgi_core_run run = runs[i];
       int c = i;
-      string job_name = $sformatf("%s_%s_f%0d", run.case_data.name, mode_name(run.mode), run.fault);
+      string job_name = $sformatf(
+          "%s_%s_f%0d", run.case_data.name, program_name(run.program_number), run.fault);
       env.agent[c].wrapper = run.case_data.make_wrapper(run.fault, c);
       run.job = new_job(
           job_name,
           c,
           run.case_data.make_program(
-              run.mode
+              run.program_number
           ),
           40'h30_0000_0000 + 40'(rounds) * 40'h100_0000 + 40'(c) * 40'h10_0000,
           run.mode
@@ -510,7 +604,7 @@ class sgi_test_cores extends sgi_test_base;
     sgi_job                 job = run.job;
     string                  who = job.name;
     bit             [127:0] seen                                   [$];
-    int                     width = run.case_data.chain_len.size();
+    int                     width = run.case_data.port_width(run.program_number);
 
     // Outcome and registers
     sgi_report::check(job.outcome() == OC_DONE, who, $sformatf(
@@ -706,6 +800,10 @@ class sgi_test_cores extends sgi_test_base;
       end
       require(planned[cases[k].name] > 0, $sformatf(
               "%s: bit-mode faults in slice %0d of %0d", cases[k].name, slice, slices));
+      if (slices == 1) begin
+        require(planned[cases[k].name] >= BIT_SAMPLE, $sformatf(
+                "%s: at least %0d bit-mode faults", cases[k].name, BIT_SAMPLE));
+      end
     end
     sgi_report::info(name, $sformatf(
                      "slice %0d of %0d: %0d jobs, %0d of them faulty",
@@ -791,5 +889,78 @@ class sgi_test_cores extends sgi_test_base;
     require(records_checked > 0, "fail records compared with kyupy");
     require(runs_checked == jobs_run, "every job checked");
     require(env.jobs_checked == jobs_run, "every job checked against the reference model");
+  endtask
+
+  function void compressed_cases(ref sgi_core_case found[$]);
+    found.delete();
+    foreach (cases[k]) if (cases[k].compressed) found.push_back(cases[k]);
+    require(found.size() > 0, "a compressed core in the case files");
+  endfunction
+
+  // Parallel INTEST around the decompressor: PASS with the predicted signature
+  task automatic test_comp_bypass();
+    sgi_core_case comp[$];
+    sgi_core_run  runs[$];
+    load_cases();
+    setup_log();
+    compressed_cases(comp);
+    foreach (comp[k]) begin
+      sgi_core_run run = new(comp[k], CASE_PROG_BYPASS, 0);
+      require(run.expected().verdict == VD_PASS, $sformatf(
+              "%s: the case file predicts PASS for the bypass program", comp[k].name));
+      runs.push_back(run);
+    end
+    run_all(runs);
+    foreach (runs[i]) begin
+      sgi_report::check(runs[i].job.verdict() == VD_PASS, runs[i].job.name,
+                        "good compressed core did not pass through the decompressor bypass");
+      result($sformatf(
+             "%s: bypass program PASS with signature %h",
+             runs[i].case_data.name,
+             runs[i].job.sig
+             ));
+    end
+    check_tables();
+    require(runs.size() > 0 && runs_checked == runs.size(), "every bypass job checked");
+    require(env.jobs_checked == runs.size(), "every job checked against the reference model");
+  endtask
+
+  // The compressed program with and without its DCMP, side by side on the good core.
+  // Without ENABLE and UPDATE the decompressor loads a state that kyupy gives as extra.
+  task automatic test_comp_no_update();
+    sgi_core_case comp[$];
+    sgi_core_run  runs[$];
+    load_cases();
+    setup_log();
+    compressed_cases(comp);
+    foreach (comp[k]) begin
+      sgi_core_run with_dcmp = new(comp[k], RES_CORE_MODE, 0);
+      sgi_core_run without = new(comp[k], CASE_PROG_NO_UPDATE, 0);
+      require(with_dcmp.expected().verdict == VD_PASS, $sformatf(
+              "%s: the case file predicts PASS for the compressed program", comp[k].name));
+      require(without.expected().verdict == VD_FAIL && without.expected().fail_count > 0,
+              $sformatf("%s: the case file predicts FAIL without DCMP", comp[k].name));
+      require(comp[k].extra_loads.size() > 0, $sformatf(
+              "%s: extra states for the program without DCMP", comp[k].name));
+      runs.push_back(with_dcmp);
+      runs.push_back(without);
+    end
+    run_all(runs);
+    foreach (runs[i]) begin
+      int want = runs[i].program_number == CASE_PROG_NO_UPDATE ? VD_FAIL : VD_PASS;
+      sgi_report::check(runs[i].job.verdict() == want, runs[i].job.name, $sformatf(
+                        "VERDICT %0d, expected %0d", runs[i].job.verdict(), want));
+      result($sformatf(
+             "%s: %s program VERDICT %0d, FAIL_COUNT %0d, signature %h",
+             runs[i].case_data.name,
+             program_name(runs[i].program_number),
+             runs[i].job.verdict(),
+             runs[i].job.fail_count,
+             runs[i].job.sig
+             ));
+    end
+    check_tables();
+    require(runs.size() > 0 && runs_checked == runs.size(), "every compressed job checked");
+    require(env.jobs_checked == runs.size(), "every job checked against the reference model");
   endtask
 endclass
