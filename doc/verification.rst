@@ -32,7 +32,9 @@ Wrapper model      One per channel, driven by the pins. It holds a WIR with
                    the core's own length and opcodes, WBY, a WBR and the
                    core's scan chains. It shifts and captures on a rising
                    WRCK, updates on a falling WRCK and then presents WSO and
-                   WPO.
+                   WPO. For the compressed core it also holds the
+                   decompressor and the compactor, controlled by
+                   ``dcmp_o``.
 Core model         Parallel chains of unequal length and a fixed capture
                    function, with optional stuck-at faults. It is a class
                    of its own, so a gate-level core can replace it.
@@ -201,11 +203,13 @@ cause_collision   A W1C meeting the set of the same CAUSE bit, and a BUDGET
                   write swept across the admission cycle.
 never_answers     A quiesce acknowledge that never comes holds only its own
                   channel, while other jobs run to DONE.
-cores_pass        Gate-level cores, fault-free, in all three resolutions:
-                  verdict and signature equal kyupy's prediction.
-cores_faulty      Stuck-at faults of the gate-level cores: the failing
-                  patterns, shift positions and lanes kyupy predicts, and
-                  PASS for the faults it predicts undetected.
+cores_pass        Gate-level cores, fault-free, in all three resolutions,
+                  the compressed core through its decompressor: verdict
+                  and signature equal kyupy's prediction.
+cores_faulty      Stuck-at faults of the gate-level cores, the compressed
+                  core included: the failing patterns, shift positions and
+                  lanes kyupy predicts, and PASS for the faults it
+                  predicts undetected.
 worst_bank_run    Fifteen channels at half the delivery rate while channel 0
                   shifts 16 lanes at divide 2. In eight waves the memory
                   holds their full bursts until they fill every read ID,
@@ -215,8 +219,17 @@ worst_bank_run    Fifteen channels at half the delivery rate while channel 0
                   sixteen, and every job is replayed, with UNDERRUN_COUNT 0
                   and BWAIT_COUNT equal to the waits seen.
 cores_bit_faults  A fixed draw of 25 more detected faults per gate-level
-                  core in bit mode, with the good cores, against kyupy's
-                  failing patterns, shift positions and lanes.
+                  core in bit mode, the compressed core included, with the
+                  good cores, against kyupy's failing patterns, shift
+                  positions and lanes.
+comp_bypass       The compressed core's decompressor bypass (parallel
+                  INTEST) in core resolution: PASS with the predicted
+                  signature.
+comp_no_update    The compressed core's core-resolution program with and
+                  without its DCMP, side by side on the good core. Without
+                  DCMP the decompressor never leaves its reset state, so
+                  the job must end FAIL with the predicted signature and
+                  FAIL_COUNT, while the program with DCMP passes.
 boundary_runs     Runs of 2, 3 and 8 PATTERNs with no step between them,
                   behind three IDLE 1, CAPTURE at divide 2 or one-cycle
                   SHIFT steps, in each resolution: no boundary wait and
