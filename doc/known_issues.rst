@@ -11,8 +11,17 @@ it is taken off the list.
 Failing tests
 =============
 
-None. ``make test`` passes every test of ``dv/tests/tests.list``, and
-``make faults`` matches every detected fault of the gate-level cores.
+``top_cores_pass``, ``top_cores_faulty``, ``top_cores_bit_faults`` and
+``top_comp_no_update`` fail and are listed in ``dv/tests/known_failing.txt``.
+The reference model does not decode DCMP yet, and its copy of the wrapper
+model is stepped without ``dcmp_o``, so it predicts the compressed core's
+programs wrong. Every job of these tests is also checked against it, and
+the log check of a round then fails for the other cores' jobs as well. The
+checks against kyupy pass: the compressed core's jobs load only states that
+kyupy simulated and give the verdict, signature, FAIL_COUNT and fail
+records that the case file predicts. The reference model must pass the
+step's ``dcmp_o`` value as the last argument of the wrapper model's
+``rise()`` and ``atspeed()``, which default to zero.
 
 Missed targets
 ==============
