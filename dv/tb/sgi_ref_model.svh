@@ -527,18 +527,18 @@ class sgi_ref_model;
             end
             if (step.par) held_wpi = step.stim[p] & low_mask(step.width);
             else held_wsi = step.stim[p][0];
-            wrapper.rise(1'b1, 1'b0, step.select, held_wsi, held_wpi);
+            wrapper.rise(1'b1, 1'b0, step.select, held_wsi, held_wpi, step.dcmp_value());
           end
           wrck_high = 1;
         end
         SK_CAPTURE: begin
-          wrapper.rise(1'b0, 1'b1, step.select, held_wsi, held_wpi);
+          wrapper.rise(1'b0, 1'b1, step.select, held_wsi, held_wpi, step.dcmp_value());
           wrck_high = 1;
         end
         SK_UPDATE: begin
-          wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi);
+          wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, step.dcmp_value());
           wrapper.fall(1'b1, step.select);
-          wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi);
+          wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, step.dcmp_value());
           wrck_high = 1;
         end
         SK_ATSPEED: begin
@@ -546,7 +546,7 @@ class sgi_ref_model;
             if (step.par) held_wpi = step.launch & low_mask(step.width);
             else held_wsi = step.launch[0];
           end
-          wrapper.atspeed(step.pulses, step.los, held_wsi, held_wpi, step.select);
+          wrapper.atspeed(step.pulses, step.los, held_wsi, held_wpi, step.select, step.dcmp_value());
         end
         default: ;
       endcase

@@ -242,9 +242,9 @@ class sgi_test_regs extends sgi_test_base;
         if (!step.timed()) continue;
         for (int j = 0; j < step.length(); j++) begin
           sgi_replay::step_frame(step, j, e);
-          pins.pin_cycle(1'b1, e.wrck, e.sel, e.shift, e.capt, e.upd, e.wsi, e.wpi);
+          pins.pin_cycle(1'b1, e.wrck, e.sel, e.shift, e.capt, e.upd, e.wsi, e.wpi, e.dcmp);
           if (step.kind == SK_ATSPEED && j == 1)
-            pins.atspeed(step.pulses, step.los, e.wsi, e.wpi, e.sel);
+            pins.atspeed(step.pulses, step.los, e.wsi, e.wpi, e.sel, e.dcmp);
           if (step.kind == SK_SHIFT && step.rsp && j % step.divide == wrck_low(
                   step.divide
               ) - 1) begin
