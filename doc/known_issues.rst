@@ -11,8 +11,8 @@ it is taken off the list.
 Failing tests
 =============
 
-``chanpath_lone_long`` fails and is listed in ``dv/tests/known_failing.txt``
-(see Weaknesses). ``make test`` passes every other test of
+``chanpath_lone_long`` and ``top_lone_long`` fail and are listed in
+``dv/tests/known_failing.txt`` (see Weaknesses). ``make test`` passes every other test of
 ``dv/tests/tests.list``, and ``make faults`` matches every detected fault of
 the gate-level cores.
 
@@ -58,8 +58,14 @@ Design
   that within the eight steps behind a long SHIFT reach the port engine
   late. Behind runs of PATTERNs the engine waits at the boundary
   (``chanpath_lone_long``), and a probe with MASK instructions in place of
-  the PATTERNs ended in UNDERRUN. Neither the budget nor the interpreter has
-  been changed for this.
+  the PATTERNs ended in UNDERRUN. At the top level, eight runs of two
+  PATTERNs behind a SHIFT of 20 to 56 cycles at divide 2, each run followed
+  by a one-cycle SHIFT, wait one cycle at the last run and then end in
+  UNDERRUN on that SHIFT (``top_lone_long``), although the decode budget
+  allows them. The same programs with IDLE 1 or CAPTURE in place of the
+  one-cycle SHIFTs pass. That this is the same record lead was inferred from
+  the pins, not traced in the design. Neither the budget nor the
+  interpreter has been changed for this.
 * The full build meets 3125 ps in synthesis by +6.5 ps in the estimate and
   +63.2 ps in the path report. Slacks moved by up to 90 ps between runs
   when unrelated RTL changed. The start time advance and the fail log's
@@ -110,7 +116,9 @@ Verification
   random jobs keep boundary entries at least one step apart. Boundary
   entries back to back reach the real port engine in
   ``chanpath_lone_bounds``, which also counts entries popped while the
-  engine held no step. No top-level test places them yet.
+  engine held no step. ``top_lone_bounds`` runs such programs at the top
+  level, but the pins cannot show which entries reached the engine alone,
+  so it does not count them.
 * ``chanpath_lone_leading`` runs programs that open with 1,532 to 2,100
   PATTERNs through the real port engine and ends each on the model's cycles
   with BWAIT_COUNT 0. The ready rule's case of a step queue full of

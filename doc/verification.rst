@@ -244,6 +244,23 @@ boundary_runs     Runs of 2, 3 and 8 PATTERNs with no step between them,
                   BWAIT_COUNT 0 with the whole program in the ring, every
                   pin and OCC request on the model's cycle, and fail records
                   that carry the index of the last PATTERN of each run.
+lone_bounds       Runs of one and two PATTERNs behind a step queue drained
+                  by a long step, on sixteen channels at a time. A SHIFT of
+                  2 to 56 cycles at 32 lanes and divide 2, or an IDLE of 20
+                  or 60, is followed by up to three one-cycle steps and by
+                  four or eight runs, each followed by one or two steps of
+                  IDLE 1, CAPTURE at divide 2 or a one-cycle SHIFT. The
+                  programs of ``chanpath_lone_bounds`` with eight runs of
+                  two right behind IDLE 1 are among them. Programs over the
+                  decode budget, read as in ``chanpath_lone_bounds``, are
+                  left out. Every program is in the ring before dispatch,
+                  and each job must end DONE with PASS, BWAIT_COUNT 0, no
+                  wait on the pins and every pin on the model's cycle. The
+                  test fails on the release 1.0 RTL, where 15 of its 341
+                  programs wait one cycle at their first run.
+lone_long         The programs of the ``lone_bounds`` sweep with eight runs
+                  of two, each run followed by a one-cycle SHIFT, with the
+                  same checks. It fails (see Known issues).
 dcmp_follow       Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                   capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                   at each capture edge and OCC request, at the level at

@@ -33,7 +33,7 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_fetch test = new(env, name);
       return test;
     end
-    "boundary_runs": begin
+    "boundary_runs", "lone_bounds", "lone_long": begin
       sgi_test_boundary test = new(env, name);
       return test;
     end

@@ -1,5 +1,42 @@
 // Consecutive pattern boundaries
 
+// One program of the lone boundary sweep
+class sgi_lone_shape;
+  int    drain;
+  int    lead;
+  int    lead_kind;
+  int    runs     [$];
+  int    gap;
+  int    gap_kind;
+  int    offset;
+  string label;
+
+  function new(int drain, int lead, int lead_kind, int runs[$], int gap, int gap_kind,
+               int offset);
+    this.drain     = drain;
+    this.lead      = lead;
+    this.lead_kind = lead_kind;
+    this.runs      = runs;
+    this.gap       = gap;
+    this.gap_kind  = gap_kind;
+    this.offset    = offset;
+    label = $sformatf("drain %0d, lead %0d x kind %0d, runs %s, gap %0d x kind %0d, offset %0d",
+                      drain, lead, lead_kind, runs_text(), gap, gap_kind, offset);
+  endfunction
+
+  // Eight runs of two with a one-cycle SHIFT after each. These wait and then underrun on the
+  // design although the decode budget allows them, so lone_long runs them apart.
+  function bit past_record_lead();
+    return runs.size() == 8 && runs.min() == '{2} && gap == 1 && gap_kind == 2;
+  endfunction
+
+  function string runs_text();
+    string text = "";
+    foreach (runs[r]) text = {text, $sformatf("%0d", runs[r])};
+    return text;
+  endfunction
+endclass
+
 class sgi_test_boundary extends sgi_test_base;
   localparam int RUN_LENGTHS[3] = '{2, 3, 8};
   localparam bit [39:0] LOG_BASE = 40'h0300_0000;
@@ -15,6 +52,8 @@ class sgi_test_boundary extends sgi_test_base;
   virtual task body();
     case (name)
       "boundary_runs": test_boundary_runs();
+      "lone_bounds": test_lone_bounds(0);
+      "lone_long": test_lone_bounds(1);
       default: super.body();
     endcase
   endtask
@@ -242,5 +281,237 @@ class sgi_test_boundary extends sgi_test_base;
              ));
     end
     require(env.jobs_checked == 9, "nine jobs checked");
+  endtask
+
+  // One-cycle step at divide 2: IDLE 1, CAPTURE or a SHIFT of one cycle
+  function void lone_short(sgi_program prog, int kind);
+    case (kind)
+      0: prog.idle(1);
+      1: prog.capture();
+      default: begin
+        sgi_instr instr = prog.shift(1, 0, 0, 0, 1);
+        instr.stim[0] = $urandom() & low_mask(prog.cur_width);
+      end
+    endcase
+  endfunction
+
+  // SHIFT of the given cycles with streamed stimulus, or an IDLE for a negative length
+  function void lone_drain(sgi_program prog, int length);
+    sgi_instr instr;
+    if (length < 0) begin
+      prog.idle(-length);
+      return;
+    end
+    instr = prog.shift(length, 0, 0, 0, 1);
+    foreach (instr.stim[i]) instr.stim[i] = $urandom() & low_mask(prog.cur_width);
+  endfunction
+
+  // Worst decode margin over the runs of untimed instructions between two timed steps, from
+  // the instruction list, so that PORT and SELECT are counted too. The run behind the last
+  // timed step (CHECK and END) holds no step back and is left out.
+  function int lone_margin(sgi_program prog);
+    int decode[$];
+    int length[$];
+    int divide = 2;
+    int worst = 1 << 30;
+    int last = 0;
+    bit started = 0;
+    foreach (prog.instrs[i]) begin
+      sgi_instr instr = prog.instrs[i];
+      int       words_left = 0;
+      int       cycles = 1;
+      int       run_time = 0;
+      for (int j = i; j < prog.instrs.size(); j++) words_left += prog.instrs[j].num_words();
+      case (instr.opcode)
+        OPC_PORT: divide = int'(instr.operand[11:8]) + 1;
+        OPC_MISR: cycles = 2;
+        OPC_SHIFT: begin
+          cycles   = instr.count + 1;
+          run_time = instr.count * divide;
+
+          // A SHIFT with data near the end of the program needs five cycles to the next
+          if (instr.streamed_bits() > 0 && instr.count >= words_left / 4 && cycles < 5)
+            cycles = 5;
+        end
+        OPC_CAPTURE: run_time = divide;
+        OPC_UPDATE: run_time = 2 * divide;
+        OPC_IDLE: run_time = int'(instr.operand);
+        OPC_ATSPEED: begin
+          cycles   = instr.operand[2] ? 2 : 1;
+          run_time = int'(instr.ext[0]);
+        end
+        default: ;
+      endcase
+      decode.push_back(cycles);
+      length.push_back(run_time);
+      if (run_time > 0) last = i;
+    end
+    for (int i = 0; i < last; i++) begin
+      int extra = 0;
+      int spare = 0;
+      int timed_seen = 0;
+      if (length[i] > 0) begin
+        started = 1;
+        continue;
+      end
+      if (!started || length[i-1] == 0) continue;
+      for (int j = i; j < last && length[j] == 0; j++) extra += decode[j];
+      for (int j = i - 1; j >= 0 && timed_seen < 8; j--) begin
+        if (length[j] > 0) begin
+          spare += length[j] - decode[j];
+          timed_seen++;
+        end else spare -= decode[j];
+      end
+      if (spare - extra < worst) worst = spare - extra;
+    end
+    return worst;
+  endfunction
+
+  // Parallel scan of 32 lanes at divide 2 that drains the step queue with one long step,
+  // then reaches runs of one or two PATTERNs through one-cycle steps
+  function sgi_program lone_program(int c, sgi_lone_shape shape, string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_gen_cfg       cfg = random_cfg(RES_CORE_MODE);
+    sgi_scan_gen      gen;
+    int               index = 10;
+    cfg.base_offset = shape.offset;
+    gen = new(wrapper, cfg, prog_name);
+    gen.begin_program();
+    gen.load_wir(wrapper.op_intest_parallel);
+
+    // Pay for decoding the port change ahead of the first PATTERN
+    gen.prog.idle(8);
+    gen.set_port(32, 1, 2);
+    gen.prog.pattern(1);
+    if (shape.drain != 0) lone_drain(gen.prog, shape.drain);
+    for (int k = 0; k < shape.lead; k++) lone_short(gen.prog, shape.lead_kind);
+
+    // Add the runs, each followed by its gap
+    foreach (shape.runs[r]) begin
+      for (int p = 0; p < shape.runs[r]; p++) gen.prog.pattern(index + p);
+      for (int k = 0; k < shape.gap; k++) lone_short(gen.prog, (shape.gap_kind + k) % 3);
+      index += 10;
+    end
+    gen.prog.idle(1);
+    gen.prog.capture();
+    void'(gen.prog.check());
+    return gen.finish_program();
+  endfunction
+
+  // Run one batch of jobs, one per channel, and check the waits and the schedule of each
+  task automatic lone_batch(sgi_program programs[$], string labels[$], int batch);
+    sgi_job jobs[$];
+    foreach (programs[i]) begin
+      sgi_job job = new_job(labels[i], i, programs[i],
+                            40'h60_0000_0000 + 40'(batch) * 40'h100_0000 + 40'(i) * 40'h10_0000,
+                            RES_CORE_MODE);
+      jobs.push_back(job);
+    end
+    foreach (jobs[i]) env.start_job(jobs[i]);
+    finish_jobs(jobs, 20000);
+    foreach (jobs[i]) begin
+      sgi_job job = jobs[i];
+      int     patterns = 0;
+      foreach (job.pred.steps[s]) if (job.pred.steps[s].kind == SK_BOUNDARY) patterns++;
+      check_start_timing(job);
+      require(job.pred.num_lines <= TB_RING_LINES, $sformatf(
+              "%s: whole program in the ring", job.name));
+      require(job.pin_cycles_checked > 0, $sformatf("%s: pins compared", job.name));
+      sgi_report::check(job.cause() == CA_DONE && job.verdict() == VD_PASS, job.name, $sformatf(
+                        "STATUS %h, expected DONE with PASS", job.status));
+      sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
+                        "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
+      sgi_report::check(job.bwait_count == 0, job.name, $sformatf(
+                        "BWAIT_COUNT %0d, expected 0", job.bwait_count));
+      sgi_report::check(job.waits_seen == 0, job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, expected none", job.waits_seen));
+      sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
+                        "%0d cycles off the model's schedule", job.pin_mismatches));
+    end
+    sgi_report::info(name, $sformatf("batch %0d: %0d jobs checked, %0d in all", batch, jobs.size(),
+                                     env.jobs_checked));
+  endtask
+
+  task automatic test_lone_bounds(bit long_runs);
+    int            drains[12] = '{0, 2, 4, 8, 12, 16, 24, 32, 40, 48, -20, -60};
+    int            shapes[7][8] = '{
+        '{1, 1, 1, 1, 0, 0, 0, 0},
+        '{2, 2, 2, 2, 0, 0, 0, 0},
+        '{1, 2, 1, 2, 0, 0, 0, 0},
+        '{2, 1, 2, 1, 0, 0, 0, 0},
+        '{1, 1, 1, 1, 1, 1, 1, 1},
+        '{2, 2, 2, 2, 2, 2, 2, 2},
+        '{2, 1, 2, 1, 2, 1, 2, 1}
+    };
+    sgi_lone_shape plan[$];
+    sgi_program    programs[$];
+    string         labels[$];
+    int            skipped = 0;
+    int            batches = 0;
+    int            total = 0;
+    int            exact = 0;
+
+    // Sweep the long step, the run shape and the gaps, with the lead-in varied along
+    foreach (drains[d]) begin
+      foreach (shapes[s]) begin
+        for (int gap = 1; gap <= 2; gap++) begin
+          for (int gap_kind = 0; gap_kind < 3; gap_kind++) begin
+            int runs[$];
+            int pick = d + 2 * s + gap + gap_kind;
+            foreach (shapes[s][r]) if (shapes[s][r] > 0) runs.push_back(shapes[s][r]);
+            plan.push_back(new(drains[d], pick % 4, (pick / 4) % 3, runs, gap, gap_kind,
+                               4 * ((d + gap) % 4)));
+          end
+        end
+      end
+    end
+
+    // Eight runs straight behind the long step, one one-cycle step apart, in finer steps
+    for (int drain = 16; drain <= 56; drain += 4) begin
+      for (int s = 4; s < 7; s++) begin
+        for (int gap_kind = 0; gap_kind < 3; gap_kind++) begin
+          int runs[$];
+          foreach (shapes[s][r]) runs.push_back(shapes[s][r]);
+          plan.push_back(new(drain, 0, 0, runs, 1, gap_kind, 4 * ((drain / 4 + gap_kind) % 4)));
+        end
+      end
+    end
+
+    // Run the channel path program with the last PATTERN of each run in front of an IDLE 1,
+    // or with a SHIFT of one cycle there
+    for (int drain = 24; drain <= 48; drain += 8) begin
+      plan.push_back(new(drain, 0, 0, '{2, 2, 2, 2, 2, 2, 2, 2}, 1, long_runs ? 2 : 0, 0));
+    end
+
+    // Keep the programs past the record lead apart, for lone_long alone
+    for (int n = plan.size() - 1; n >= 0; n--) begin
+      if (plan[n].past_record_lead() != long_runs) plan.delete(n);
+    end
+    sgi_report::info(name, $sformatf("%0d programs planned", plan.size()));
+
+    // Build each program for the wrapper state it starts from, then run sixteen at a time
+    foreach (plan[n]) begin
+      sgi_program prog = lone_program(programs.size(), plan[n], $sformatf("lone%0d", n));
+      bit         unit_shape = n >= plan.size() - 4;
+      if (lone_margin(prog) < 0) begin
+        require(!unit_shape, $sformatf("%s: within the decode budget", plan[n].label));
+        skipped++;
+      end else begin
+        programs.push_back(prog);
+        labels.push_back(plan[n].label);
+        if (unit_shape) exact++;
+      end
+      if (programs.size() == NCH || (n == plan.size() - 1 && programs.size() > 0)) begin
+        lone_batch(programs, labels, batches++);
+        total += programs.size();
+        programs.delete();
+        labels.delete();
+      end
+    end
+    result($sformatf(
+           "%0d programs in %0d batches, %0d over the decode budget left out, BWAIT_COUNT 0 expected",
+           total, batches, skipped));
+    require(exact == 4, "the four programs with eight runs of two behind the long SHIFT run");
+    require(env.jobs_checked == total, "every program checked");
   endtask
 endclass
