@@ -189,6 +189,12 @@ module tb_sgi_chanpath;
   // Decode cycle of each PATTERN in the job, counted from its job_start
   int          commit_decodes   [$];
 
+  // Take the queue times from the decode budget (chanpath_budget.svh)
+  bit          budget_plan;
+
+  // The last job ended on an UNDERRUN abort of the port engine
+  bit          job_underrun;
+
   function automatic void stream_fail(string text);
     stream_errors++;
     if (stream_errors <= 20) $error("%s", text);
@@ -370,6 +376,7 @@ module tb_sgi_chanpath;
     int                 limit;
     int                 errors_before;
     int                 line_percent;
+    bit                 underrun_seen;
 
     errors_before = model.errors + stream_errors;
     for (int i = 0; i < 8; i++) noise.push_back($urandom());
@@ -391,6 +398,7 @@ module tb_sgi_chanpath;
     run_next     = 1'b0;
     ack_next     = 1'b0;
     limit        = 400000;
+    underrun_seen = 1'b0;
     if (prog.base_offset != 0) unaligned_starts++;
 
     prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
@@ -466,6 +474,7 @@ module tb_sgi_chanpath;
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
       if (op_valid && op_ready) taken_ops.push_back(op);
       if (release_pulse) releases.push_back(cycle);
+      if (port_abort && port_abort_cause == CAUSE_UNDERRUN) underrun_seen = 1'b1;
       if (cycle == 0) commit_decodes.delete();
       if (u_interp.u_out.rel_push_i) commit_decodes.push_back(cycle);
 
@@ -500,6 +509,8 @@ module tb_sgi_chanpath;
         break;
       end
     end
+
+    job_underrun = underrun_seen;
 
     // Streams against the expansion; each boundary carries the index of its PATTERN
     expand_steps(popped_steps, expanded, last_mark, name);
@@ -549,8 +560,9 @@ module tb_sgi_chanpath;
       ops_checked++;
     end
 
-    // A job that reached END consumed the whole expansion
-    if (prog.ends && trace.size() > 0) begin
+    // A job that reached END consumed the whole expansion. Past the decode
+    // budget an underrun is expected, and the model checks where it falls.
+    if (prog.ends && trace.size() > 0 && !(budget_plan && underrun_seen)) begin
       if (expanded.size() != prog.steps.size() || popped_recs.size() != prog.recs.size()
           || taken_ops.size() != prog.ops.size() || releases.size() != prog.patterns_run) begin
         stream_fail($sformatf(
@@ -590,7 +602,7 @@ module tb_sgi_chanpath;
     end
 
     // Program counter of the last instruction
-    if (prog.stop_pc_known) begin
+    if (prog.stop_pc_known && !(budget_plan && underrun_seen)) begin
       if (pc !== 32'(prog.stop_pc)) begin
         stream_fail($sformatf("%s: pc %0d, expected %0d", name, pc, prog.stop_pc));
       end
@@ -604,6 +616,7 @@ module tb_sgi_chanpath;
     foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
     if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
     else foreach (releases[i]) job.releases.push_back(releases[i]);
+    if (budget_plan) budget_schedule(prog, job);
     model.plan(job);
     model.check(job, trace);
     if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
@@ -879,6 +892,7 @@ module tb_sgi_chanpath;
     full_rate = 1'b0;
   endtask
   `include "chanpath_lone_bounds.svh"
+  `include "chanpath_budget.svh"
 
   initial begin
     string test_name;
@@ -907,6 +921,7 @@ module tb_sgi_chanpath;
     hold_until       = -1;
     full_rate        = 1'b0;
     spec_release     = 1'b0;
+    budget_plan      = 1'b0;
 
     rst_n            = 1'b0;
     job_start        = 1'b0;
@@ -952,6 +967,7 @@ module tb_sgi_chanpath;
     if (test_name == "lone_long") test_lone_long();
     if (test_name == "lone_leading") test_lone_leading();
     if (test_name == "lone_commit") test_lone_commit();
+    if (test_name == "budget") test_budget();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         run_program(random_program(n, MAX_PORT_W), $urandom_range(3) == 0, $sformatf("random %0d", n
@@ -981,6 +997,10 @@ module tb_sgi_chanpath;
       covered &= folds_seen > 10 && largest_fold == (1 << BOUND_W) - 1 && model.waits_seen > 0;
     end
     if (test_name.substr(0, 4) == "lone_") covered &= lone_covered(test_name);
+    if (test_name == "budget") begin
+      covered &= budget_programs > 1000 && budget_at_limit > 500 && budget_past_waits > 20
+          && budget_past_underruns > 20;
+    end
 
     $display(
         "tb_sgi_chanpath: %0d programs, %0d cycles, %0d beats, %0d steps, %0d records, %0d ops",
@@ -997,11 +1017,11 @@ module tb_sgi_chanpath;
     $display("tb_sgi_chanpath: %0d entries with folded boundaries, up to %0d in one", folds_seen,
              largest_fold);
     if (!covered) $error("too little seen for a verdict");
-    if (model.errors == 0 && stream_errors == 0 && fold_errors == 0 && covered) begin
+    if (model.errors == 0 && stream_errors == 0 && fold_errors == 0 && budget_errors == 0 && covered) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: %0d model errors, %0d stream errors, %0d wait errors", model.errors,
-               stream_errors, fold_errors);
+      $display("TEST FAILED: %0d model errors, %0d stream errors, %0d wait errors, %0d budget errors",
+               model.errors, stream_errors, fold_errors, budget_errors);
     end
     $finish;
   end
