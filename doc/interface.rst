@@ -768,16 +768,50 @@ D ≥ max(2, ⌈B / 8⌉) to stay within it, for example D = 2 for a 16-lane
 stimulus-only scan, and D = 6 for 16 lanes with streamed stimulus, expected
 and mask data.
 
-The interpreter keeps up to eight steps queued. With data in hand it spends
-one cycle on every instruction (two on MISR) and one more on every shift
-cycle of a SHIFT and on the record of an LOS capture. A SHIFT of N cycles
-runs for N × D ≥ 2N cycles and a CAPTURE for D ≥ 2, so these steps pay for
-their own decode. PORT, SELECT, MASK, DCMP, PATTERN and CHECK (one cycle each) and
-MISR (two) take decode time without adding run time. The port engine never
-waits for a step as long as, in every run of consecutive instructions, these
-extra cycles are covered by the spare run time of the steps of that run and
-of the up to eight steps queued before it. A SHIFT near the end of the
-program needs five cycles from its decode to the next.
+The interpreter decodes ahead of the port engine only as far as its queues
+reach. It keeps up to eight steps and eight shift records queued, and the
+port engine holds one more of each. With data in hand it decodes one
+instruction per cycle (two for MISR). Behind a SHIFT of N cycles it then
+issues one record per cycle, N in all, and behind an LOS capture one
+record, and it decodes the next instruction in the cycle after the last
+record. Counting the steps (PATTERN boundaries left out) and the records of
+the job in order:
+
+* step j is pushed no earlier than the cycle before step j − 9 begins, and
+  an instruction that pushes a step or a boundary is decoded no earlier
+  than that either, except SHIFT, whose step alone waits;
+* record k is issued no earlier than the first cycle of the shift period or
+  LOS window that uses record k − 9.
+
+A step is pushed in its decode cycle, and the step of a SHIFT one cycle
+later, or four cycles later for a SHIFT near the program end, which also
+holds the next decode until then. A step reaches the port engine in time
+when it is pushed at least three cycles before its first cycle, and a
+record when it is issued at least four cycles before its period or window
+begins. A PATTERN is released in the cycle after its decode, and the step
+behind it can begin three cycles after the release. The run starts with
+the first step that takes run time, and every instruction in front of it,
+already decoded.
+
+The port engine never waits for a step and never runs short of a record as
+long as every step and record of the program is in time by this account,
+with all lines in hand, the start rule of every PATTERN holding at its
+decode, and room in the operation queue for MISR and CHECK. A step that is
+late makes the engine wait at a boundary when a PATTERN lies between it and
+the step before, and the job ends with UNDERRUN otherwise. A late record
+also ends the job with UNDERRUN. Because the first record of a SHIFT or an
+LOS capture is issued a cycle after its decode, such a step that is late
+underruns even behind a boundary.
+
+Behind a SHIFT of N ≥ 10 cycles at divide D whose records run nine ahead,
+the next instruction is decoded 10D − 1 cycles before the SHIFT ends,
+whatever N. Instructions without run time (PORT, SELECT, MASK, DCMP, PATTERN
+and CHECK one cycle each, MISR two) can then take up to 10D − 4 decode
+cycles in front of the next step, or 10D − 6 in front of a SHIFT or an LOS
+capture. At D = 2 these are 16 and 14 cycles. A CAPTURE, UPDATE, IDLE or
+LOC at-speed capture adds the part of its run time beyond its one decode
+cycle. Note that the rest of a long SHIFT's run time cannot be spent on
+the instructions behind it.
 
 Program format
 ==============

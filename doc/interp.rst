@@ -97,13 +97,14 @@ these decode costs:
 * for a SHIFT near the program end, at least five cycles from its decode to
   the next decode.
 
-A SHIFT of N cycles runs for N × D ≥ 2N cycles and a CAPTURE for D ≥ 2, so
-every step pays for its own decode. Only PORT, SELECT, MASK, PATTERN and
-CHECK (one cycle each) and MISR (two cycles) take decode time without adding
-run time. The port engine never waits for a step as long as, in every run of
-consecutive instructions, these extra cycles are covered by the spare run
-time of the steps of that run and of the up to eight steps queued before it.
-Note that a run of PATTERN instructions runs in zero cycles when their start
+The sequencer issues a record only against free space in the record queue
+(``rec_credit``), and it decodes nothing behind a SHIFT until the SHIFT's
+last record is issued. Behind a long SHIFT it therefore runs nine records
+ahead of the port engine (eight queued and one held), not the whole spare
+run time of the SHIFT, and the instructions behind it are decoded only
+near its end. The decode budget in the delivery figures
+of the interface specification is built from these costs and limits. Note
+that a run of PATTERN instructions runs in zero cycles when their start
 rules already hold, because the run is folded into the step behind it.
 
 The decoder stops when a queue it needs is full: the step queue for a step,

@@ -11,8 +11,11 @@ it is taken off the list.
 Failing tests
 =============
 
-``chanpath_lone_long`` fails and is listed in ``dv/tests/known_failing.txt``
-(see Weaknesses). ``make test`` passes every other test of
+``chanpath_lone_long`` fails and is listed in ``dv/tests/known_failing.txt``.
+Some of its programs exceed the decode budget of the interface
+specification behind a long SHIFT, so the port engine waits at a boundary
+or underruns there as the interpreter was built, while the test expects no
+wait (see Weaknesses). ``make test`` passes every other test of
 ``dv/tests/tests.list``, and ``make faults`` matches every detected fault of
 the gate-level cores.
 
@@ -51,15 +54,20 @@ Design
   from registers with the line count, in place of an add and a compare. No
   synthesis was run after this change, so its effect on the slack at
   3125 ps is not measured.
-* The decode budget of the interpreter document credits a SHIFT with all
-  of its spare run time, but the interpreter runs at most nine records
-  ahead of the shift period in progress (eight queued and one held by the
-  port engine), about 18 cycles at divide 2. More untimed instructions than
-  that within the eight steps behind a long SHIFT reach the port engine
-  late. Behind runs of PATTERNs the engine waits at the boundary
-  (``chanpath_lone_long``), and a probe with MASK instructions in place of
-  the PATTERNs ended in UNDERRUN. Neither the budget nor the interpreter has
-  been changed for this.
+* The interpreter runs at most nine records ahead of the port engine, so
+  behind a long SHIFT it can decode what follows only in the last part of
+  the SHIFT's run, whatever its length. The decode budget of the interface
+  specification states this limit exactly, and ``chanpath_budget`` checks it
+  to the cycle and one past it. A program generator must hold programs to
+  it: the reading that credits a SHIFT with all of its spare run time lets
+  through programs that wait at a boundary or end in UNDERRUN.
+* A SHIFT or LOS capture that reaches the port engine late behind a
+  boundary ends the job with UNDERRUN instead of a boundary wait. The
+  engine selects the step as soon as it is queued, and its first record
+  follows a cycle later. ``chanpath_budget`` shows this one past the limit
+  in front of a two-cycle SHIFT, and in the ``lone_long`` programs with
+  one-cycle SHIFTs between the runs. Programs within the budget never reach
+  it.
 * The full build meets 3125 ps in synthesis by +6.5 ps in the estimate and
   +63.2 ps in the path report. Slacks moved by up to 90 ps between runs
   when unrelated RTL changed. The start time advance and the fail log's
@@ -126,6 +134,11 @@ Verification
   on reasoning: a release lags the decode by at most START_LEVEL lines,
   fewer PATTERNs than one entry holds. No proof was run, and a program built
   to break that bound was not tried.
+* ``top_boundary_runs`` and the ``chanpath_lone_`` sets still choose their
+  programs by the spare run time of the eight timed steps before each run,
+  which is more than the decode budget allows behind a long SHIFT.
+  ``top_boundary_runs`` passes, so its programs are taken to stay within the
+  budget, but it does not check them against it.
 * The random programs of the channel path testbench are not held to the
   decode budget, and its model takes each step as queued in time. With
   seed 1 and one more process in the testbench, so that the random stream

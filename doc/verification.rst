@@ -329,14 +329,18 @@ The channel path testbench (``dv/unit/chan/tb_sgi_chanpath.sv``) runs the
 cases below besides its ``widths``, ``errors``, ``folds`` and ``random``
 sets. Each program is committed whole, so every start rule holds from the
 first cycle, and the wrapper outputs are compared with the port engine's
-cycle model in every cycle. A program is run only when every run of untimed
-instructions in it is within the decode budget of the interpreter document,
-read as in ``top_boundary_runs``. Runs before the first timed step are left
-out of that check, because the ready rule waits for them.
+cycle model in every cycle. A program of the ``lone_`` sets is run only when
+every run of untimed instructions in it is covered by the spare run time of
+the eight timed steps before it, read as in ``top_boundary_runs``. Runs
+before the first timed step are left out of that check, because the ready
+rule waits for them. This reading credits a SHIFT with all of its spare run
+time, which is more than the decode budget of the interface specification
+allows behind a long SHIFT, so ``lone_long`` runs programs over the budget.
+The ``budget`` set checks the budget itself.
 
 .. code-block:: console
 
-   make test TESTS='^chanpath_lone_'
+   make test TESTS='^chanpath_(lone_|budget)'
 
 ================= ============================================================
 Test              What it checks
@@ -356,7 +360,8 @@ lone_bounds       Runs of one and two PATTERNs that reach the port engine as
                   these counts is too low.
 lone_long         Runs of two to four PATTERNs, four to eight of them, behind
                   a SHIFT of 24 to 48 cycles at divide 2, with the same
-                  checks. It fails (see Known issues).
+                  checks. Some of its programs exceed the decode budget, so
+                  it fails (see Known issues).
 lone_commit       The last line of a program, which the last PATTERN needs,
                   is held back and committed in each cycle from 4 before to
                   30 after that PATTERN's decode, behind a SHIFT of 24 to 48
@@ -373,11 +378,30 @@ lone_leading      Programs that open with 1,532, 1,533, 1,600 and 2,100
                   BWAIT_COUNT 0 when committed whole. The test counts the
                   cycles in which the step queue holds eight entries before
                   the first timed step.
+budget            Runs of untimed instructions (PATTERN, MASK, SELECT, DCMP,
+                  or the four in turn) in front of an IDLE 1, a CAPTURE or
+                  a SHIFT of two fill cycles. They follow a SHIFT of 12,
+                  24 or 64 cycles at divide 2, 3 or 5, a SHIFT of 1, 3 or 6
+                  cycles behind a SHIFT of 32 at divides 2 and 2, 2 and 4 or
+                  4 and 2, or twelve CAPTUREs behind an IDLE 120, which fill
+                  the step queue. The programs of ``lone_long`` follow. The
+                  testbench walks each program through the decode budget of
+                  the interface specification, which gives the cycle in
+                  which every step, record and release reaches the port
+                  engine. The cycle model plans its schedule from those
+                  cycles. Each run is swept up to the longest one that the
+                  budget allows and one past it. Within the budget the
+                  schedule and BWAIT_COUNT must show no wait and no
+                  underrun, and past it the wait cycles or the UNDERRUN
+                  must come where the budget puts them. Behind one long
+                  SHIFT the longest run must also match the closed form
+                  that the specification gives.
 ================= ============================================================
 
 Every chanpath test also asserts that the step queue never holds eight
-entries before the first timed step. ``lone_bounds``, ``lone_leading`` and
-``lone_commit`` run on the small build too (names ending in ``_small``).
+entries before the first timed step. ``lone_bounds``, ``lone_leading``,
+``lone_commit`` and ``budget`` run on the small build too (names ending in
+``_small``).
 
 Gate-level scan cores
 =====================
