@@ -3,7 +3,7 @@ Known issues
 ============
 
 This page lists every test that fails, every target that is missed and
-every feature that is not built yet, each with its reason, for release 1.0.
+every feature that is not built yet, each with its reason, for release 1.1.
 Tests listed in ``dv/tests/known_failing.txt`` are run by ``make test`` and
 reported as expected failures; one that starts to pass fails the run until
 it is taken off the list.
@@ -30,10 +30,10 @@ clock in synthesis with small margins (see Weaknesses).
 Features not built yet
 ======================
 
-* The later hardware work of the requirements is not part of release 1.0:
-  the linear decompressor interface, dispatch of memory BIST engines with
-  repair data, a CRC check of each program, ECC on the prefetch RAM, and a
-  self-test of the compare datapath.
+* Release 1.1 adds the linear decompressor interface. The rest of the later
+  hardware work of the requirements is not built: dispatch of memory BIST
+  engines with repair data, a CRC check of each program, ECC on the
+  prefetch RAM, and a self-test of the compare datapath.
 
 Weaknesses
 ==========
@@ -199,10 +199,11 @@ Verification
   blocks are checked for their reset only, and that check runs on the
   synthesized netlists, while the routed ones are covered by the
   equivalence proofs.
-* The specification gives a boundary wait the ``dcmp_o`` LEVEL in force
-  before the wait. The replay reads this as the LEVEL of the step before
-  the wait, as for SelectWIR. The generator never places a DCMP between the
-  last step and a PATTERN, so a DCMP there is not tested.
+* A boundary wait holds the ``dcmp_o`` LEVEL of the step before it, so a
+  DCMP placed between that step and the PATTERN takes effect only after
+  the wait. The top-level generator never places a DCMP there. The random
+  programs of the channel path testbench do, but no test directs a
+  boundary wait behind such a DCMP.
 * The specification names no abort cycle for ILLEGAL_INSTR, LENGTH_ERROR
   and CAPTURE_TIMEOUT. The replay takes the cycle in which the instruction
   would have run, or the first cycle after the at-speed window, and expects

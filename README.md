@@ -9,8 +9,10 @@ timing cannot move. Responses are compacted in a MISR or compared bit by
 bit, and results come back in registers, through one interrupt and in a fail
 log in memory.
 
-This is release 1.0 of the block. Its ID register reads 0x53474910, and
-the release number is in the register's MAJOR and MINOR fields.
+This is release 1.1 of the block. Its ID register reads 0x53474911, and
+the release number is in the register's MAJOR and MINOR fields. Release 1.1
+adds the control of compressed cores, whose wrappers hold a linear
+decompressor and an XOR compactor.
 
 ```
               APB4                                   AXI4 (128-bit)
@@ -31,6 +33,7 @@ the release number is in the register's MAJOR and MINOR fields.
                      +---+--------------+-----------+---+  +-------------+
                          |              |           |
                    IEEE 1500 wrapper   OCC         PRM
+                   and dcmp_o
 ```
 
 ## Features
@@ -55,6 +58,10 @@ the release number is in the register's MAJOR and MINOR fields.
   exact prefix of the failures.
 - Quiesce and isolate handshakes with the power and reset manager, timeouts
   on every wait, and aborts that assert wrapper reset within a few cycles.
+- Decompressor control for compressed cores: four `dcmp_o` bits per channel,
+  set by the program's DCMP instruction from the next step on, with
+  capture-follow bits that are high over every CAPTURE and at-speed capture,
+  gated by isolation like the strobes and cleared by an abort.
 
 The specification is [doc/interface.rst](doc/interface.rst), the C register
 header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
