@@ -833,6 +833,7 @@ module sgi_interp
   `SGI_ASSERT(one_advance_a, $onehot0({decode_fire, seed_fire, rec_fire}))
   `SGI_ASSERT(one_step_source_a, $onehot0({shift_push, error_push, decode_fire && instr_step}))
   `SGI_ASSERT(pop_has_line_a, line_pop |-> have_first)
+  `SGI_ASSERT(reads_committed_a, (seq_q == SEQ_DECODE) |-> (committed_i >= line_index_q))
   `SGI_ASSERT(buffer_range_a, 32'(buf_count_q) <= BUF_LINES)
   `SGI_ASSERT(used_words_a,
               advance |-> 32'(used_words) == 32'(advance_sum >> BIT_SEL_W) - 32'(word_sel))

@@ -163,8 +163,11 @@ def run_mutant(root, row, test, template, out, timeout):
     lines = target.read_text().split("\n")
     number = int(row["line"])
 
-    # Follow a line that edits above it have moved, to its nearest copy
-    holding = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    # Follow a line that edits above it have moved, to its nearest copy. Runs of
+    # blanks do not count, because the formatter realigns a line when a name
+    # near it grows.
+    old_words = row["old"].split()
+    holding = [index + 1 for index, line in enumerate(lines) if line.split() == old_words]
     if not holding:
         return "LINE GONE", f"{row['file']} no longer holds the old text"
     moved = number not in holding

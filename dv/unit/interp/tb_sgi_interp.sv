@@ -1100,6 +1100,11 @@ module tb_sgi_interp;
     end
     @(negedge clk);
     job_start = 1'b0;
+
+    // Check that PC starts from zero: no decode can follow in the start cycle
+    if (pc !== '0) begin
+      fail($sformatf("pc is %0d after the job start, expected 0", pc));
+    end
   endtask
 
   // End a job with a flush and check that every queue empties
