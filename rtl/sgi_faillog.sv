@@ -92,12 +92,49 @@ module sgi_faillog
     return {count[COUNT_W-1:2] ^ (ones_below & {(COUNT_W - 2) {low[2]}}), low[1:0]};
   endfunction
 
+  // Sum of two words and a carry in, with the carries from a parallel-prefix
+  // tree, because synthesis maps a plain add to a ripple chain
+  function automatic logic [SEQ_W-1:0] prefix_add(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
+                                                  logic carry_in);
+    logic [SEQ_W-1:0] carry_out;
+    logic [SEQ_W-1:0] propagate;
+    carry_out    = a & b;
+    propagate    = a ^ b;
+    carry_out[0] = carry_out[0] | (propagate[0] & carry_in);
+    for (int span = 1; span < SEQ_W; span = span * 2) begin
+      for (int i = SEQ_W - 1; i >= span; i--) begin
+        carry_out[i] = carry_out[i] | (propagate[i] & carry_out[i-span]);
+        propagate[i] = propagate[i] & propagate[i-span];
+      end
+    end
+    return (a ^ b) ^ {carry_out[SEQ_W-2:0], carry_in};
+  endfunction
+
+  // Carries of an increment: a bit flips when every bit below it is set
+  function automatic logic [SEQ_W-1:0] increment_carries(logic [SEQ_W-1:0] count);
+    logic [SEQ_W-1:0] carries;
+    carries[0] = 1'b1;
+    for (int i = 1; i < SEQ_W; i++) begin
+      carries[i] = carries[i-1] & count[i-1];
+    end
+    return carries;
+  endfunction
+
   // Configuration
   logic                                       log_en;
   logic                                       log_en_q;
   logic                                       enable_edge;
   logic      [        SEQ_W-1:0]              ring_mask_q;
   logic      [        SEQ_W-1:0]              ring_used_q;
+  logic      [        SEQ_W-1:0]              ring_used_d;
+  logic      [        SEQ_W-1:0]              rptr_inverse;
+  logic      [        SEQ_W-1:0]              moved_sum;
+  logic      [        SEQ_W-2:0]              moved_majority;
+  logic      [        SEQ_W-1:0]              moved_carry;
+  logic      [        SEQ_W-1:0]              used_held;
+  logic      [        SEQ_W-1:0]              used_moved;
+  logic      [        SEQ_W-1:0]              used_restart;
+  logic      [        SEQ_W-1:0]              used_enable;
   logic                                       ring_space;
 
   // Sequence pointers: reserved, in a burst, acknowledged, counted as lost
@@ -109,6 +146,8 @@ module sgi_faillog
   logic      [        SEQ_W-1:0]              done_ptr;
   logic      [       DIST_W-1:0]              done_d;
   logic      [        SEQ_W-1:0]              reserved_d;
+  logic      [        SEQ_W-1:0]              reserved_carry;
+  logic      [        SEQ_W-1:0]              reserved_moved;
   logic      [        SEQ_W-1:0]              formed_d;
   logic      [        SEQ_W-1:0]              wptr_d;
   logic      [        SEQ_W-1:0]              walk_ptr_d;
@@ -219,11 +258,38 @@ module sgi_faillog
 
   // Count reserved places that software has not read. The count is registered,
   // so a LOG_RPTR write frees places from the cycle after it is seen.
+  // Every candidate count is added from flops, because the move and a restart
+  // are decided late in the cycle, and they only select a candidate.
+  assign rptr_inverse = ~glob_cfg_i.log_rptr;
+  assign used_held = prefix_add(reserved_q, rptr_inverse, 1'b1);
+  assign used_restart = prefix_add(wptr_q, rptr_inverse, 1'b1);
+  assign used_enable = prefix_add('0, rptr_inverse, 1'b1);
+
+  // Reduce reserved, inverse and one to two words
+  assign moved_sum = reserved_q ^ rptr_inverse ^ SEQ_W'(1);
+  assign moved_majority = (reserved_q[SEQ_W-2:0] & rptr_inverse[SEQ_W-2:0]) |
+      ((reserved_q[SEQ_W-2:0] | rptr_inverse[SEQ_W-2:0]) & (SEQ_W - 1)'(1));
+  assign moved_carry = {moved_majority, 1'b0};
+  assign used_moved = prefix_add(moved_sum, moved_carry, 1'b1);
+
+  // Select as reserved_d does
+  always_comb begin
+    if (enable_edge) begin
+      ring_used_d = used_enable;
+    end else if (restart) begin
+      ring_used_d = used_restart;
+    end else if (move_any) begin
+      ring_used_d = used_moved;
+    end else begin
+      ring_used_d = used_held;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_used_q <= '0;
     end else begin
-      ring_used_q <= reserved_d - glob_cfg_i.log_rptr;
+      ring_used_q <= ring_used_d;
     end
   end
 
@@ -480,8 +546,13 @@ module sgi_faillog
     end
   end
 
+  // Add the moved record to the reserved count. The carries come from the
+  // count alone, so the late move only gates the bits that it flips.
+  assign reserved_carry = increment_carries(reserved_q);
+  assign reserved_moved = reserved_q ^ (reserved_carry & {SEQ_W{move_any}});
+
   always_comb begin
-    reserved_d   = reserved_q + SEQ_W'(move_any);
+    reserved_d   = reserved_moved;
     formed_d     = form ? formed_q + SEQ_W'(burst_len) : formed_q;
     wptr_d       = (b_fire && !error_q && !b_error) ? wptr_q + SEQ_W'(blen_head) : wptr_q;
     error_d      = error_q;
@@ -584,6 +655,10 @@ module sgi_faillog
   `SGI_ASSERT(tags_bound_a, (reserved_q - done_ptr) <= SEQ_W'(IN_FLIGHT_MAX))
   `SGI_ASSERT(no_aw_after_error_a, error_q |-> !form)
   `SGI_ASSERT(walk_bound_a, error_q |-> (walk_ptr_q - counted_q) <= 32'd1)
+
+  // Match the reserved and ring counts to the plain sums
+  `SGI_ASSERT(reserved_form_a, reserved_moved == reserved_q + SEQ_W'(move_any))
+  `SGI_ASSERT(ring_used_form_a, ring_used_d == reserved_d - glob_cfg_i.log_rptr)
 
   // Reserve only free ring places
   `SGI_ASSERT(ring_reserve_a, move_any |-> ring_used_q < (ring_mask_q + 1'b1))
