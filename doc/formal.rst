@@ -83,7 +83,9 @@ Strobe gating
 The strobe proof shows that a strobe of the channel (WRCK, SelectWIR,
 ShiftWR, CaptureWR, UpdateWR or ``occ_req_o``) is high only in a cycle that
 follows a cycle in which both ``prm_isolate_req_o`` and
-``prm_isolate_ack_i`` were high. The isolation controller, port engine and
+``prm_isolate_ack_i`` were high. Each bit of ``dcmp_o`` is held to the same
+rule, and it is also proved low in every cycle in which WRSTN is low, which
+includes the cycle after every abort cycle. The isolation controller, port engine and
 capture sequencer are connected as in ``sgi_chan``. The scheduler, fetch,
 interpreter, response side, PRM and OCC inputs are free, except that
 admission, dispatch and a miss come only in the states in which the
@@ -112,7 +114,9 @@ order_timing ``rise_after_low``        ``held_to_rise_a`` checks the stimulus
                                        of the cycle before the rise, not that
                                        WRCK was low in it
 strobe       ``wrck_gated`` to         ``strobe_isolated_a`` of ``sgi_chan``
-             ``occ_req_gated``
+             ``occ_req_gated``,
+             ``dcmp_gated``
+strobe       ``dcmp_in_reset``         ``dcmp_wrstn_a`` of ``sgi_chan``
 budget       ``admitted_in_budget``    ``admitted_in_budget_a`` of
                                        ``sgi_sched``
 ============ ========================= ========================================
@@ -158,17 +162,18 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of one ``make formal`` run of release 1.0, on 8
-cores, with the four proofs run side by side and nothing else on the
-machine.
+These are the results of one ``make formal`` run of release 1.1, on 8
+cores, with the four proofs run side by side while coverage simulations
+ran on the same machine. Release 1.0 took 884 s for the budget proof with
+nothing else running.
 
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      884 s
-order        pass      84 s
-order_timing pass      21 s
-strobe       pass      1 s
+budget       pass      997 s
+order        pass      441 s
+order_timing pass      123 s
+strobe       pass      48 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain

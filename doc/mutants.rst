@@ -9,8 +9,9 @@ that should catch it. Mutants never reach the product. The RTL has no switch,
 define or parameter that selects one, and the copy is deleted once its test
 has failed.
 
-The sample is 30 lines, drawn once at random across the units, half of them
-in control logic and half in the datapath. Every mutant must be caught by the
+The first sample is 30 lines, drawn once at random across the units, half of
+them in control logic and half in the datapath. Each later feature adds a
+draw of its own from the lines it added. Every mutant must be caught by the
 named test or be proved equivalent to the original RTL, and at most two may be
 waived, each with a reason.
 
@@ -81,6 +82,10 @@ cond_true    an ``if`` condition replaced by ``1'b1``
 cond_false   an ``if`` condition replaced by ``1'b0``
 ============ ========================================================
 
+With ``--since COMMIT`` the draw takes only the lines that were added or
+changed after that commit, so that a feature's draw falls on its own lines.
+The command in the table header gives the full commit name.
+
 The test of each row is the unit's own broadest test: the random test of the
 unit's own testbench on the full build. You can name another with
 ``--test UNIT=TEST``.
@@ -109,7 +114,9 @@ copies ``rtl/`` and ``dv/`` to a scratch folder under ``build/mutants``,
 finds the old text on its line, writes the new text, checks that the copy
 elaborates with slang, and runs the test with the same command as
 ``make test``. If edits above the line have moved it, the runner changes the
-nearest line that holds the old text and reports its new number. Each row
+nearest line that holds the old text and reports its new number. Runs of
+blanks inside the line do not count, because the formatter realigns a line
+when a name next to it grows. Each row
 ends with one result:
 
 =========== ===============================================================
@@ -151,13 +158,22 @@ Results
 =======
 
 The first draw (seed ``sweetgum-1``) took 30 lines from the candidates of 20
-units, 15 control and 15 data, and they fell in 13 units.
+units, 15 control and 15 data, and they fell in 13 units. The second draw
+(seed ``sweetgum-2``, rows M031 to M036) took 6 of the 28 candidate lines
+that release 1.1 added to the interpreter and the port engine for the
+decompressor control and the pattern release, 3 control and 3 data.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
-KILLED     28    by the named unit test
+KILLED     33    by the named unit test
 EQUIVALENT 2     M006 and M022, each a default assignment that is
                  overridden on every path where it could be seen
-waived     0
+waived     1     M031, a guard of the interpreter's direct release
+                 that is always true while it decodes, which the
+                 assertion ``reads_committed_a`` checks; eqy cannot
+                 prove it at the unit's ports
 ========== ===== ================================================
+
+M034, which starts PC at all ones, first survived ``interp_random``. The
+testbench now checks PC in the cycle after the job start, and kills it.

@@ -510,7 +510,7 @@ or a simulation failed.
 
 .. code-block:: console
 
-   make faults JOBS=4
+   make faults JOBS=6
 
 ============== ======== ========
 Core           Detected Matched
@@ -518,19 +518,15 @@ Core           Detected Matched
 sgi_core_alu   974      974
 sgi_core_crc   508      508
 sgi_core_mac   900      900
-All            2382     2382
+sgi_core_comp  1858     1858
+All            4240     4240
 ============== ======== ========
 
-The run compared every one of the 12,872 fail records that kyupy's
-captures give, and ran one job again after the log dropped records of it.
-Its 16 simulations took 138 s, four at a time, on the 8-core CI machine
+The run compared every one of the 27,536 fail records that kyupy's
+captures give, and ran 13 jobs again after the log dropped records of
+them. Its 16 simulations took 99 s, six at a time, on the 8-core CI machine
 beside other jobs, and the whole target, with the mapping and the case
 files, took 3 min 15 s.
-
-The figures were measured before the compressed core was added, and
-``make faults`` has not been run on its 1858 detected faults yet. The
-generator's own run with ``--all-faults`` predicts 14,530 fail records for
-them, each on a pattern whose capture the fault changes.
 
 Compressed core
 ---------------
@@ -741,7 +737,9 @@ What is not covered yet
 Status
 ======
 
-Every top-level test passes (``make test TESTS='^top_'``).
+Every top-level test passes (``make test TESTS='^top_'``) except
+``top_lone_long``, whose programs exceed the decode budget (see the known
+issues).
 
 ==================== =========================================== ============
 Figure               Measured (``make test TESTS='^top_'``)      Target
@@ -749,7 +747,7 @@ Figure               Measured (``make test TESTS='^top_'``)      Target
 Sustained delivery   100% of the programmed shift cycles over    95%
                      20,000 cycles, no boundary wait
                      (``top_delivery``)
-Start timing         first strobe at START_STAMP + 4 in all 99   + 4
+Start timing         first strobe at START_STAMP + 4 in all 669  + 4
                      jobs measured
 Abort latency        WRSTN low 1 cycle after an ABORT write or    64 cycles
                      an isolation loss, worst case seen

@@ -444,6 +444,7 @@ class sgi_test_boundary extends sgi_test_base;
         '{2, 1, 2, 1, 2, 1, 2, 1}
     };
     sgi_lone_shape plan[$];
+    sgi_lone_shape shape;
     sgi_program    programs[$];
     string         labels[$];
     int            skipped = 0;
@@ -459,8 +460,9 @@ class sgi_test_boundary extends sgi_test_base;
             int runs[$];
             int pick = d + 2 * s + gap + gap_kind;
             foreach (shapes[s][r]) if (shapes[s][r] > 0) runs.push_back(shapes[s][r]);
-            plan.push_back(new(drains[d], pick % 4, (pick / 4) % 3, runs, gap, gap_kind,
-                               4 * ((d + gap) % 4)));
+            shape = new(drains[d], pick % 4, (pick / 4) % 3, runs, gap, gap_kind,
+                        4 * ((d + gap) % 4));
+            plan.push_back(shape);
           end
         end
       end
@@ -472,7 +474,8 @@ class sgi_test_boundary extends sgi_test_base;
         for (int gap_kind = 0; gap_kind < 3; gap_kind++) begin
           int runs[$];
           foreach (shapes[s][r]) runs.push_back(shapes[s][r]);
-          plan.push_back(new(drain, 0, 0, runs, 1, gap_kind, 4 * ((drain / 4 + gap_kind) % 4)));
+          shape = new(drain, 0, 0, runs, 1, gap_kind, 4 * ((drain / 4 + gap_kind) % 4));
+          plan.push_back(shape);
         end
       end
     end
@@ -480,7 +483,8 @@ class sgi_test_boundary extends sgi_test_base;
     // Run the channel path program with the last PATTERN of each run in front of an IDLE 1,
     // or with a SHIFT of one cycle there
     for (int drain = 24; drain <= 48; drain += 8) begin
-      plan.push_back(new(drain, 0, 0, '{2, 2, 2, 2, 2, 2, 2, 2}, 1, long_runs ? 2 : 0, 0));
+      shape = new(drain, 0, 0, '{2, 2, 2, 2, 2, 2, 2, 2}, 1, long_runs ? 2 : 0, 0);
+      plan.push_back(shape);
     end
 
     // Keep the programs past the record lead apart, for lone_long alone
