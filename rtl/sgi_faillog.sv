@@ -78,20 +78,6 @@ module sgi_faillog
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
-  // Add 0 to 3 to a count. The carry out of the low two bits flips the upper
-  // bits through a mask made from the count alone, because the addend comes
-  // late from the drop decision and a plain add would ripple behind it.
-  function automatic logic [COUNT_W-1:0] count_up(logic [COUNT_W-1:0] count, logic [1:0] add);
-    logic [        2:0] low;
-    logic [COUNT_W-3:0] ones_below;
-    low           = {1'b0, count[1:0]} + {1'b0, add};
-    ones_below[0] = 1'b1;
-    for (int i = 1; i < COUNT_W - 2; i++) begin
-      ones_below[i] = ones_below[i-1] & count[i+1];
-    end
-    return {count[COUNT_W-1:2] ^ (ones_below & {(COUNT_W - 2) {low[2]}}), low[1:0]};
-  endfunction
-
   // Sum of two words and a carry in, with the carries from a parallel-prefix
   // tree, because synthesis maps a plain add to a ripple chain
   function automatic logic [SEQ_W-1:0] prefix_add(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
@@ -178,6 +164,8 @@ module sgi_faillog
   logic      [ NUM_CHANNELS-1:0]              truncated_q;
   logic      [ NUM_CHANNELS-1:0]              error_drop_q;
   logic      [ NUM_CHANNELS-1:0][COUNT_W-1:0] overflow_q;
+  logic      [ NUM_CHANNELS-1:0][COUNT_W-3:0] overflow_upper_inc_q;
+  logic      [ NUM_CHANNELS-1:0][        2:0] overflow_low;
   logic      [ NUM_CHANNELS-1:0][COUNT_W-1:0] overflow_add;
   logic      [ NUM_CHANNELS-1:0]              outstanding_q;
   logic      [ NUM_CHANNELS-1:0][ DIST_W-1:0] last_seq_q;
@@ -193,7 +181,7 @@ module sgi_faillog
   logic                                       move_any;
   fail_rec_t                                  move_rec;
   logic      [       CHAN_W-1:0]              move_chan;
-  logic      [       CHAN_W-1:0]              tag_q            [TAG_DEPTH];
+  logic      [       CHAN_W-1:0]              tag_q                [TAG_DEPTH];
 
   // Record queue
   logic                                       rec_push_ready;
@@ -341,6 +329,7 @@ module sgi_faillog
                         (staged_q[c] && error_q) || drop_walk[c];
       overflow_add[c] = COUNT_W'(drop_arrival[c]) + COUNT_W'(drop_staged[c]) +
                         COUNT_W'(drop_walk[c]);
+      overflow_low[c] = {1'b0, overflow_q[c][1:0]} + {1'b0, overflow_add[c][1:0]};
     end
   end
 
@@ -362,6 +351,9 @@ module sgi_faillog
       truncated_q    <= '0;
       error_drop_q   <= '0;
       overflow_q     <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        overflow_upper_inc_q[c] <= (COUNT_W - 2)'(1);
+      end
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (stage[c]) begin
@@ -371,15 +363,26 @@ module sgi_faillog
         end
 
         if (job_start_i[c]) begin
-          staged_count_q[c] <= '0;
-          truncated_q[c]    <= 1'b0;
-          error_drop_q[c]   <= 1'b0;
-          overflow_q[c]     <= '0;
+          staged_count_q[c]       <= '0;
+          truncated_q[c]          <= 1'b0;
+          error_drop_q[c]         <= 1'b0;
+          overflow_q[c]           <= '0;
+          overflow_upper_inc_q[c] <= (COUNT_W - 2)'(1);
         end else begin
           staged_count_q[c] <= staged_count_q[c] + CAP_W'(stage[c]);
-          truncated_q[c]    <= truncated_q[c] || (overflow_add[c] != '0);
-          error_drop_q[c]   <= error_drop_q[c] || error_loss[c];
-          overflow_q[c]     <= count_up(overflow_q[c], overflow_add[c][1:0]);
+          truncated_q[c] <= truncated_q[c] || (overflow_add[c] != '0);
+          error_drop_q[c] <= error_drop_q[c] || error_loss[c];
+          // Add 0 to 3: the late carry out of the low two bits only selects
+          // the upper bits plus one, which a register holds ready, because
+          // synthesis turned every combinational form of this add back
+          // into a chain behind the drop decision.
+          overflow_q[c] <= {
+            overflow_low[c][2] ? overflow_upper_inc_q[c] : overflow_q[c][COUNT_W-1:2],
+            overflow_low[c][1:0]
+          };
+          if (overflow_low[c][2]) begin
+            overflow_upper_inc_q[c] <= overflow_upper_inc_q[c] + 1'b1;
+          end
         end
       end
     end
@@ -667,6 +670,7 @@ module sgi_faillog
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel_checks
     `SGI_ASSERT(prefix_a, stage[c] |-> !truncated_q[c] && !drop_staged[c] && !drop_walk[c])
     `SGI_ASSERT(drop_marks_a, (overflow_add[c] != '0) && !job_start_i[c] |=> truncated_q[c])
+    `SGI_ASSERT(overflow_upper_inc_a, overflow_upper_inc_q[c] == overflow_q[c][COUNT_W-1:2] + 1'b1)
     `SGI_ASSERT(overflow_count_a,
                 !job_start_i[c] |=> overflow_q[c] == $past(overflow_q[c] + overflow_add[c]))
     `SGI_ASSERT(start_quiet_a, job_start_i[c] |-> !rec_valid_i[c] && !staged_q[c])
