@@ -15,6 +15,8 @@ MACRO_MODELS ?= $(addprefix dv/models/,$(addsuffix .sv,$(MACROS)))
 # Tests
 TEST_LIST     ?= dv/tests/tests.list
 KNOWN_FAILING ?= dv/tests/known_failing.txt
+# Tests that fail only in the coverage build's simulator, beside those above
+COVERAGE_KNOWN_FAILING ?= dv/tests/known_failing_coverage.txt
 TEST_TIMEOUT  ?= 600
 TESTS         ?=
 JOBS          ?= $(shell nproc)
@@ -205,10 +207,10 @@ coverage:
 	  --out $(COVERAGE_DIR) --jobs $(JOBS) $(COVERAGE_ONLY) || status=1; \
 	VERILATOR_SOLVER='$(COVERAGE_SOLVER)' \
 	$(PYTHON) dv/scripts/run_tests.py --sim '$(COVERAGE_RUN)' --list $(TEST_LIST) \
-	  --known $(KNOWN_FAILING) --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --known $(KNOWN_FAILING),$(COVERAGE_KNOWN_FAILING) --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --random-state '+verilator+rand+reset+2' $(COVERAGE_ONLY) || status=1; \
 	$(PYTHON) dv/scripts/coverage_check.py --runs $(COVERAGE_DIR)/runs --list $(TEST_LIST) \
-	  --known $(KNOWN_FAILING) --expect $(RTL_F) --cover-points $(COVERAGE_POINTS) \
+	  --known $(KNOWN_FAILING),$(COVERAGE_KNOWN_FAILING) --expect $(RTL_F) --cover-points $(COVERAGE_POINTS) \
 	  --min $(COVERAGE_MIN) $(COVERAGE_ONLY) || status=1; \
 	exit $$status
 

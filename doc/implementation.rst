@@ -151,13 +151,13 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       510,734                  ``synth``
-Cell area                                   83,795 um2, 48% in       ``synth``
+Cells                                       519,096                  ``synth``
+Cell area                                   85,086 um2, 48% in       ``synth``
                                             registers
-Flip-flops                                  127,454                  ``synth``
+Flip-flops                                  129,598                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +6.5 ps                  ``synth``
-Worst setup slack, path report              +63.2 ps                 ``synth``
+Worst setup slack, synthesis estimate       +15.3 ps                 ``synth``
+Worst setup slack, path report              +39.4 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
@@ -166,21 +166,21 @@ worst paths of the estimate, are these:
 =========== ================================ ================================== ========= =========
 Report      Start                            End                                Slack     Target
 =========== ================================ ================================== ========= =========
-Estimate    ``u_faillog.error_q``            ``u_faillog.ring_used_q[31]``      +6.5 ps   ``synth``
-Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +26.0 ps  ``synth``
-Path report ``u_faillog.error_q``            ``u_faillog.ring_used_q[30]``      +63.2 ps  ``synth``
-Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +64.3 ps  ``synth``
+Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +15.3 ps  ``synth``
+Estimate    ``u_regs.wdata_q[5]``            ``pslverr_o``                      +22.8 ps  ``synth``
+Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +39.4 ps  ``synth``
             channel 0                        same channel
-Path report ``u_interp.cursor_q[6]`` of      ``u_out.u_step_fifo.storage_q[0]`` +185.5 ps ``synth``
-            channel 8                        of the same channel
+Path report ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +84.8 ps  ``synth``
+Path report ``u_regs.period_q[0]`` of        ``u_sched.start_time_q[63]`` of    +103.0 ps ``synth``
+            channel 5                        the same channel
 =========== ================================ ================================== ========= =========
 
-The fail log's ring count subtracts LOG_RPTR behind the reservation of the
-cycle, which follows the write-error flag. The interpreter path is the
-multiply of the SHIFT length check, and the last one is the decode of a step
-into the step queue. The margins are small, and they moved by up to 90 ps
-between runs when unrelated RTL changed, so run ``make synth`` after every
-change of the RTL.
+The fail log's reserved count adds the record accepted in the cycle, which
+follows the write-error flag through the arbitration. The interpreter path
+is the multiply of the SHIFT length check, and the scheduler path is the
+start time advance. The margins are small, and they moved by tens of
+picoseconds between runs when unrelated RTL changed, so run ``make synth``
+after every change of the RTL.
 
 Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
 bits at WC. Adds that follow a late select are therefore restructured in the
@@ -195,8 +195,13 @@ RTL:
   advance uses from the record's bit offset within its word, not from the
   new cursor, and subtracts them from the low three bits only.
 * The fail log adds the overflow of a cycle to the low two bits of each
-  overflow count, and the carry flips the upper bits through a mask made
-  from the count.
+  overflow count, and the carry selects the upper bits plus one, which a
+  register keeps ready. A mask made from the count, the earlier form, was
+  turned back into a chain behind the carry.
+* The fail log's ring count takes four candidates, each subtracted in a
+  parallel-prefix adder from registers, and the reservation of the cycle
+  only selects one. Its reserved count flips bits through carries taken
+  from the registered count alone.
 
 Layout blocks
 -------------

@@ -51,10 +51,6 @@ Design
   due four cycles after the decode was not reached, and the sweep passes on
   the RTL without the direct release too. ``chanpath_lone_bounds`` is the
   test that fails without it.
-* The start rule of the direct release (``rel_holds``) now compares C − P
-  from registers with the line count, in place of an add and a compare. No
-  synthesis was run after this change, so its effect on the slack at
-  3125 ps is not measured.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
   the SHIFT's run, whatever its length. The decode budget of the interface
@@ -77,12 +73,18 @@ Design
   pass. The top-level test picks its programs by the reading that credits
   a SHIFT with its whole spare run time, and so does ``top_boundary_runs``,
   which passes but is not checked against the exact budget.
-* The full build meets 3125 ps in synthesis by +6.5 ps in the estimate and
-  +63.2 ps in the path report. Slacks moved by up to 90 ps between runs
-  when unrelated RTL changed. The start time advance and the fail log's
-  overflow counts rely on adders written as parallel-prefix trees and
-  masks, because synthesis maps a plain add to a ripple chain, and it was
-  seen to turn a carry-selected increment back into one.
+* The full build meets 3125 ps in synthesis by +15.3 ps in the estimate and
+  +39.4 ps in the path report (``make synth``), both on fail-log paths in
+  the estimate. Slacks move by tens of picoseconds between runs when
+  unrelated RTL changes: two runs of one fail-log structure gave +55.8 and
+  +8.3 ps, and after the decompressor control was merged the path report
+  showed −24.7 ps on the fail log's overflow counts, which had passed
+  before. The overflow counts now keep their upper bits plus one in a
+  register, so that the late drop decision only selects. The start time
+  advance and the fail log's ring and reserved counts rely on adders
+  written as parallel-prefix trees and masks, because synthesis maps a
+  plain add to a ripple chain, and it was seen to turn a carry-selected
+  increment back into one.
 * A channel's start time advance is not precomputed into a register. An
   advance can fall in the first cycle of a new START_TIME or PERIOD, so the
   two candidate sums are added in the same cycle from flops instead.
@@ -164,6 +166,11 @@ Verification
   at the boundary for the SHIFT and the model expected none. The wait is
   outside the delivery figures, but the model cannot predict it, so such a
   seed fails the test.
+* No test moves a staged record into the log's queue in the cycle in which
+  LOG_CTRL.EN rises. A planted fault in the ring count of that case passed
+  every fail-log test and ``top_log_overflow``, and only an equivalence
+  check of the fail log against its earlier form, run by hand and not part
+  of ``make``, found it.
 * The testbench's clock controller spaces pulses in units of 1/64 of a clock
   cycle, a choice of the testbench, so real pulse timing is not verified.
   Its window check reads the pins only and is skipped after a host ABORT.

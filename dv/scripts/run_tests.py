@@ -59,20 +59,22 @@ def read_tests(path):
     return tests, problems
 
 
-def read_known(path):
+def read_known(paths):
+    """Known failures of one or more lists, named with commas between them."""
     known = {}
     problems = []
-    if not Path(path).exists():
-        return known, problems
-    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
+    for path in str(paths).split(","):
+        if not Path(path).exists():
             continue
-        words = line.split(None, 1)
-        if len(words) < 2:
-            problems.append(f"{path}:{number}: {words[0]} has no reason")
-            continue
-        known[words[0]] = words[1]
+        for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split(None, 1)
+            if len(words) < 2:
+                problems.append(f"{path}:{number}: {words[0]} has no reason")
+                continue
+            known[words[0]] = words[1]
     return known, problems
 
 

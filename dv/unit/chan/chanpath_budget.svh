@@ -51,7 +51,7 @@ endfunction
 // show each step and record, and the cycles of the release pulses.
 function automatic budget_verdict_t budget_rule(chan_program prog, int start_at,
                                                 ref int step_seen[$], ref int rec_seen[$],
-                                                ref int pulses[$]);
+                                                ref int pulses[$], input int start_lead = -1);
   budget_verdict_t verdict;
   int              decode_at;
   int              free_at;
@@ -147,6 +147,10 @@ function automatic budget_verdict_t budget_rule(chan_program prog, int start_at,
     decode_at = budget_max(issue, push + 1);
     if (prog.instrs[i].recs.size() == 0) decode_at = d + 1;
 
+    // With a start lead, what follows the first step is decoded no earlier
+    // than that many cycles before the step begins
+    if (!started && start_lead >= 0) decode_at = budget_max(decode_at, begin_at - start_lead);
+
     free_at  = begin_at + budget_length(step);
     boundary = 1'b0;
     started  = 1'b1;
@@ -167,11 +171,11 @@ function automatic void budget_schedule(chan_program prog, port_job job);
   job.releases = pulses;
 endfunction
 
-function automatic budget_verdict_t budget_judge(chan_program prog);
+function automatic budget_verdict_t budget_judge(chan_program prog, int start_lead = -1);
   int step_seen[$];
   int rec_seen [$];
   int pulses   [$];
-  return budget_rule(prog, 0, step_seen, rec_seen, pulses);
+  return budget_rule(prog, 0, step_seen, rec_seen, pulses, start_lead);
 endfunction
 
 // One instruction without run time: PATTERN, MASK, SELECT or DCMP, or the

@@ -195,6 +195,12 @@ module tb_sgi_chanpath;
   // The last job ended on an UNDERRUN abort of the port engine
   bit          job_underrun;
 
+  // Random programs drawn again because they broke the decode budget
+  int unsigned over_budget_drawn;
+
+  // PATTERN decode seen in mid-cycle
+  logic        rel_push_mid;
+
   function automatic void stream_fail(string text);
     stream_errors++;
     if (stream_errors <= 20) $error("%s", text);
@@ -476,7 +482,7 @@ module tb_sgi_chanpath;
       if (release_pulse) releases.push_back(cycle);
       if (port_abort && port_abort_cause == CAUSE_UNDERRUN) underrun_seen = 1'b1;
       if (cycle == 0) commit_decodes.delete();
-      if (u_interp.u_out.rel_push_i) commit_decodes.push_back(cycle);
+      if (rel_push_mid) commit_decodes.push_back(cycle);
 
       // Dispatch once the interpreter is ready, as the isolation controller does
       if (start_at < 0 && interp_ready && cycle >= 3) begin
@@ -970,13 +976,25 @@ module tb_sgi_chanpath;
     if (test_name == "budget") test_budget();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
-        run_program(random_program(n, MAX_PORT_W), $urandom_range(3) == 0, $sformatf("random %0d", n
-                    ));
+        chan_program   prog;
+        budget_verdict_t verdict;
+
+        // Draw again until the program keeps to the decode budget, which the
+        // model of this test takes as met. The run starts at least four
+        // cycles after the interpreter is ready, so the decode behind the
+        // first step starts that early at most.
+        do begin
+          prog    = random_program(n, MAX_PORT_W);
+          verdict = budget_judge(prog, 4);
+          if (verdict.late != 0 || verdict.underrun) over_budget_drawn++;
+        end while (verdict.late != 0 || verdict.underrun);
+        run_program(prog, $urandom_range(3) == 0, $sformatf("random %0d", n));
         if (n % 50 == 49) begin
           $display("random: %0d programs so far, %0d errors", jobs_run,
                    model.errors + stream_errors);
         end
       end
+      $display("random: %0d programs drawn again for the decode budget", over_budget_drawn);
     end
 
     covered = jobs_run > 0 && model.beats_checked > 0 && steps_checked > 0 && recs_checked > 0;
@@ -1025,5 +1043,9 @@ module tb_sgi_chanpath;
     end
     $finish;
   end
+
+  // Sample the PATTERN decodes in mid-cycle, clear of the clock edge. Placed
+  // last, so that the processes above keep their random streams.
+  always @(negedge clk) rel_push_mid <= u_interp.u_out.rel_push_i;
 
 endmodule
