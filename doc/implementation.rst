@@ -206,43 +206,46 @@ RTL:
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run on 6 threads. It took 9
-minutes in all, synthesis and equivalence checks included.
+The figures below are of one ``make pnr`` run on 6 threads, beside a
+coverage run on the same machine. It took 13 minutes in all, synthesis and
+equivalence checks included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       82,890       56,205       22,743       ``pnr``
-Worst setup slack after synthesis,          +5.1 ps      +3.2 ps      +156.9 ps    ``pnr``
+Cells after synthesis                       85,403       56,205       23,067       ``pnr``
+Worst setup slack after synthesis,          +144.5 ps    +3.2 ps      +125.9 ps    ``pnr``
 estimate
-Worst setup slack after synthesis, path     +5.1 ps      -11.1 ps     +265.7 ps    ``pnr``
+Worst setup slack after synthesis, path     +226.5 ps    -11.1 ps     -106.7 ps    ``pnr``
 report
-Standard cells placed (no fill)             93,906       74,152       26,159       ``pnr``
-Standard cell area                          13,499 um2   9,313 um2    3,754 um2    ``pnr``
+Standard cells placed (no fill)             96,601       74,152       26,581       ``pnr``
+Standard cell area                          13,765 um2   9,313 um2    3,829 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 Macro area                                  0            5,618 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    32,527 um2   34,928 um2   9,194 um2    ``pnr``
-Utilization                                 42.5%        43.7%        42.7%        ``pnr``
-Nets                                        91,266       74,192       25,758       ``pnr``
+Die area                                    33,148 um2   34,928 um2   9,359 um2    ``pnr``
+Utilization                                 42.5%        43.7%        42.8%        ``pnr``
+Nets                                        94,008       74,192       26,189       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +657.9 ps    +529.4 ps    +1042.7 ps   ``pnr``
-Worst hold slack (WC)                       +63.4 ps     +61.5 ps     +55.0 ps     ``pnr``
-Worst setup slack (BC)                      +1343.4 ps   +1245.3 ps   +1479.9 ps   ``pnr``
-Worst hold slack (BC)                       +24.5 ps     +16.1 ps     +26.9 ps     ``pnr``
+Worst setup slack (WC)                      +609.1 ps    +529.4 ps    +554.3 ps    ``pnr``
+Worst hold slack (WC)                       +68.1 ps     +61.5 ps     +49.2 ps     ``pnr``
+Worst setup slack (BC)                      +1321.3 ps   +1245.3 ps   +1243.3 ps   ``pnr``
+Worst hold slack (BC)                       +29.5 ps     +16.1 ps     +29.3 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     159 s        146 s        94 s         ``pnr``
+Layout time, flow alone                     325 s        182 s        127 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is
-pessimistic. Its worst endpoints in the small top (``ring_used_q`` of the
-fail log, +5.1 ps) and in the fetch path (a ring's count of lines left,
-``left_q``, from the channel control inputs) meet the clock with room to
-spare after routing.
+pessimistic. Its worst endpoints in the fetch path (a ring's count of lines
+left, ``left_q``, from the channel control inputs) and in the channel (the
+interpreter's release queue, from the committed line count of the fetch
+status input, through the start rule of a PATTERN released in its decode
+cycle) meet the clock with room to spare after routing. Both start at an
+input port, whose input delay is 40% of the period.
 
 The equivalence check of the small top is split at the output of the
 reset synchronizer, because the checker's rule on glitch-free resets
@@ -262,16 +265,16 @@ Each block's reset check runs on the same synthesized netlist that
 =========================================== ======================== =========
 Check                                       Result                   Target
 =========================================== ======================== =========
-Reset from unknown state, full build        Passed, 1,040 checks, no ``gate``
+Reset from unknown state, full build        Passed, 1,105 checks, no ``gate``
 (``tb_sgi_gate``)                           unknown control output
                                             in reset or in the 64
                                             cycles after
-Reset from unknown state, small top         Passed, 1,040 checks, as ``gate``
+Reset from unknown state, small top         Passed, 1,105 checks, as ``gate``
 (``tb_sgi_gate``)                           above
 Reset from unknown state, fetch path        Passed, 263 checks, as   ``gate``
 (``tb_sgi_fetch_gate``)                     above, valids and RREADY
                                             low in reset
-Reset from unknown state, channel           Passed, 1,111 checks, as ``gate``
+Reset from unknown state, channel           Passed, 1,176 checks, as ``gate``
 (``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
                                             asserted and no request
                                             in reset
@@ -286,11 +289,11 @@ nor z. These are the control outputs of each block:
 Block     Control outputs
 ========= ====================================================================
 Top       APB ready, interrupt, AXI valids and readies, wrapper clocks,
-          resets and strobes, OCC and PRM requests
+          resets, strobes and decompressor controls, OCC and PRM requests
 Fetch     Fetch status of every channel, line valids, ARVALID, RREADY
 Channel   State, drain entry, fetch control, line ready, fail record valid,
-          job end valid, cause pulses, job start, wrapper clock, reset and
-          strobes, OCC and PRM requests
+          job end valid, cause pulses, job start, wrapper clock, reset,
+          strobes and decompressor control, OCC and PRM requests
 ========= ====================================================================
 
 Data outputs that are read only beside a valid or a strobe may stay unknown

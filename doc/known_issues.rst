@@ -16,7 +16,18 @@ Failing tests
 the interface specification behind a long SHIFT, so the port engine waits
 at a boundary or underruns there as the interpreter was built, while the
 tests expect no wait (see Weaknesses). The top-level reference model does
-not model the decode budget. ``make test`` passes every other test of
+not model the decode budget.
+
+``chanpath_lone_commit_small`` passes in ``make test`` but fails in the
+coverage build, and ``dv/tests/known_failing_coverage.txt`` lists it for
+``make coverage`` alone. Its sweep must reach the tightest case, a program
+in which the last commit of the held line that costs no cycle comes at most
+one cycle after the PATTERN's decode. The coverage build's simulator draws
+other queue readiness and start leads, and in its run every program still
+cost no cycle with the line committed two or more cycles after the decode,
+so the test reports that it saw too little for a verdict.
+
+``make test`` passes every other test of
 ``dv/tests/tests.list``, and ``make faults`` matches every detected fault of
 the gate-level cores.
 
@@ -228,6 +239,29 @@ Verification
   step of CI. ``make formal`` limits each proof to 2400 s, and a proof that
   runs out of time fails.
 
+Decompressor control
+--------------------
+
+These points are left open by the decompressor control of release 1.1.
+
+* The compressed test core's programs capture through WRCK only. Its
+  decompressor clear on an OCC pulse and on an LOS launch pulse is modelled
+  in the wrapper model and checked at the pins by ``top_dcmp_follow``, but
+  no kyupy prediction covers an at-speed capture of that core.
+* ``top_dcmp_abort`` and ``top_dcmp_isolation`` abort a parallel load of a
+  behavioural core with decompressor levels set, not a load of the
+  compressed gate-level core. The pins are checked the same way, and the
+  compressed core's own jobs are checked only when they run to END.
+* The compressed core uses ``dcmp_o`` bits 0 and 1. Bits 2 and 3 are driven
+  and checked at the pins in every cycle, and every bit is seen at both
+  levels, but no core model gives them a meaning.
+* The codec of the compressed core (decompressor and compactor) carries no
+  stuck-at fault. Its faults would corrupt every load and unload, which the
+  capture-only fault model of the testbench does not cover.
+* The mutant M031 of the interpreter's direct release is waived, not killed
+  or proved: it changes the design only while the committed count is below
+  the line being read, which never happens while the interpreter decodes.
+
 Implementation
 --------------
 
@@ -244,6 +278,12 @@ Implementation
   No IR-drop analysis is run.
 * The fetch path's hold slack at BC is +16.1 ps, and no extra hold margin
   is set in the flow.
-* The synthesis path report of the fetch path shows -11.1 ps before layout
-  (a ring's count of lines left, from the channel control inputs). The
-  path meets the clock after routing, which is the check of ``make pnr``.
+* The synthesis path reports of two layout blocks are negative before
+  layout: the fetch path by -11.1 ps (a ring's count of lines left, from
+  the channel control inputs) and the channel by -106.7 ps (the
+  interpreter's release queue, from the committed line count at the fetch
+  status input, through the start rule of a PATTERN released in its decode
+  cycle). Both start at an input port with 40% of the period as input
+  delay, and both meet the clock after routing, which is the check of
+  ``make pnr``. In the full build the committed count comes from a flop,
+  and the path report of ``make synth`` is positive.

@@ -92,16 +92,16 @@ the make target named with it.
 | Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
-| Tests | all 123 tests of the list pass, none listed as failing | all | `make test` |
+| Tests | 142 of the 144 tests of the list pass; `chanpath_lone_long` and `top_lone_long`, whose programs exceed the decode budget, fail and are listed in the known issues | all | `make test` |
 | RTL line and branch coverage | 100% of 1,805 lines and 535 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
-| Mutants killed | 28 of 30, the other 2 proved equivalent | all killed or proved | `make mutants` |
-| Gate-level core faults, every fault kyupy detects, bit mode | 2382 of 2382 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
+| Mutants killed | 33 of 36, 2 proved equivalent, 1 waived with its reason (M031) | all killed or proved, at most 2 waived | `make mutants` |
+| Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 510,734 cells, 4 RAM macros; worst slack +6.5 ps in the estimate and +63.2 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 93,906 cells, 13,499 um2, 42.5% utilization, no macro; worst setup +657.9 ps (WC), worst hold +24.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner | 519,096 cells, 4 RAM macros; worst slack +15.3 ps in the estimate and +39.4 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 96,601 cells, 13,765 um2, 42.5% utilization, no macro; worst setup +609.1 ps (WC), worst hold +29.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 74,152 cells, 9,313 um2, 43.7% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +529.4 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 26,159 cells, 3,754 um2, 42.7% utilization, no macro; worst setup +1042.7 ps (WC), worst hold +26.9 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 26,581 cells, 3,829 um2, 42.8% utilization, no macro; worst setup +554.3 ps (WC), worst hold +29.3 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
@@ -110,8 +110,8 @@ macros and one channel, both at full size. The full top is not laid out.
 At about 500,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 9
-minutes on 6 threads, and `make gate` took 10 seconds on the netlists that `make synth` and `make pnr` leave.
+are therefore laid out only at the small build's size. `make pnr` took 13
+minutes on 6 threads beside a coverage run, and `make gate` took 1 minute on the netlists that `make synth` and `make pnr` leave.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
