@@ -64,7 +64,7 @@ cycle d. A queue shows an entry in the cycle after it is pushed.
 =============================== ========================== ======================
 Instruction                     Step pushed                Sequencer busy
 =============================== ========================== ======================
-PORT, SELECT, MASK              none                       d
+PORT, SELECT, MASK, DCMP        none                       d
 CAPTURE, UPDATE, IDLE, END      d                          d
 PATTERN                         d (BOUNDARY), or folded    d
 ATSPEED, LOC                    d                          d

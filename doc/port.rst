@@ -46,7 +46,10 @@ Port                  Dir   Use
 ``start_i``           in    run start pulse; step 0 shows 3 cycles later
 ``run_i``             in    level; low parks every output and stops every pop
                             but that of a boundary before run start
-``isolated_i``        in    ANDed into the D input of every strobe flop
+``isolated_i``        in    ANDed into the D input of every strobe flop and
+                            of ``dcmp_o``
+``job_abort_i``       in    the isolation controller's abort cycle, which
+                            clears ``dcmp_o`` on the edge that ends it
 ``step_ready_o``      out   pop of the step queue head
 ``rec_ready_o``       out   pop of the record queue head
 ``pattern_release_i`` in    one release credit per pulse
@@ -175,6 +178,19 @@ With ``run_i`` low in cycle *a* + 1, every strobe, WSI and WPI is low from
 cycle *a* + 2, and nothing more is popped. END, ERROR and UNDERRUN park the
 outputs in their own cycle and stop the engine until the next
 ``job_start_i``.
+
+Decompressor control
+--------------------
+
+``dcmp_o`` is driven by a flop behind a held value, in the manner of
+SelectWIR. In the first sequencer cycle of a CAPTURE or at-speed step the
+held value becomes the step's LEVEL | FOLLOW, and in the first cycle of any
+other step its LEVEL. In the first cycle of a boundary wait the held value
+is masked with the LEVEL of the step before, which drops the follow bits and
+gives zero before the first step. Parking and ``job_abort_i`` clear it. The
+output flop takes the held value only while ``isolated_i`` is high, so an
+abort from the isolation controller clears ``dcmp_o`` in the cycle after its
+abort cycle, one cycle ahead of the other strobes.
 
 Capture handshake
 =================
