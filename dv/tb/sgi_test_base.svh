@@ -183,6 +183,29 @@ class sgi_test_base;
     if (latency > env.worst_abort_latency) env.worst_abort_latency = latency;
   endfunction
 
+  // Last cycle before the posting cycle
+  function longint job_last(sgi_job job);
+    return job.post_cycle >= 0 ? job.post_cycle - 1 : env.last_cycle();
+  endfunction
+
+  // dcmp_o zero from a cycle to the posting cycle
+  function void check_zero_from(sgi_job job, longint from, string what);
+    for (longint cycle = from; cycle <= job_last(job); cycle++) begin
+      tb_frame_t f = env.frame(job.channel, cycle);
+      if (f.dcmp !== 4'h0) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "dcmp_o %h in cycle %0d, %0d cycles after %s in cycle %0d",
+                         f.dcmp,
+                         cycle,
+                         cycle - from + 1,
+                         what,
+                         from - 1
+                         ));
+        return;
+      end
+    end
+  endfunction
+
   // Shift periods of the schedule without waits in the first cycles
   function int ideal_shift_periods(sgi_job job, int window);
     int cycles = 0;

@@ -67,11 +67,6 @@ class sgi_test_dcmp extends sgi_test_base;
     return gen.finish_program();
   endfunction
 
-  // Last cycle before the posting cycle
-  function longint job_last(sgi_job job);
-    return job.post_cycle >= 0 ? job.post_cycle - 1 : env.last_cycle();
-  endfunction
-
   // Compare dcmp_o of the pins at each capture edge, OCC request and shift edge
   function void check_capture_edges(sgi_job job, bit [3:0] level, bit [3:0] follow,
                                     int captures, int requests);
@@ -122,24 +117,6 @@ class sgi_test_dcmp extends sgi_test_base;
                       requests
                       ));
     require(shift_edges > 0, $sformatf("%s: shift edges compared", job.name));
-  endfunction
-
-  // dcmp_o zero from a cycle to the posting cycle
-  function void check_zero_from(sgi_job job, longint from, string what);
-    for (longint cycle = from; cycle <= job_last(job); cycle++) begin
-      tb_frame_t f = env.frame(job.channel, cycle);
-      if (f.dcmp !== 4'h0) begin
-        sgi_report::fail(job.name, $sformatf(
-                         "dcmp_o %h in cycle %0d, %0d cycles after %s in cycle %0d",
-                         f.dcmp,
-                         cycle,
-                         cycle - from + 1,
-                         what,
-                         from - 1
-                         ));
-        return;
-      end
-    end
   endfunction
 
   // Wait mid-cycle until channel c shifts with the given dcmp_o, for at most a number of cycles
