@@ -296,6 +296,21 @@ dcmp_abort        ABORT written in the middle of a compressed load at
 dcmp_isolation    The isolate and the quiesce acknowledge dropped during a
                   compressed load: ISOLATION_LOST and ``dcmp_o`` zero from
                   the cycle after the acknowledge falls.
+comp_abort        ABORT written inside the loads of the compressed core's
+                  program 0 on the good core, one job each early, in the
+                  middle and late in the load shift of a drawn pattern and
+                  in its masked shift. The abort cycle must show ShiftWR
+                  and ENABLE, and ``dcmp_o`` must be zero and WRSTN low
+                  from the next cycle. WRSTN must be low within 64 cycles
+                  and the job must end ABORTED with HOST_ABORT. Program 0
+                  then runs again on the same channel and wrapper and must
+                  pass with kyupy's signature.
+comp_isolation    The isolate acknowledge dropped in a load shift and in a
+                  masked shift of program 0. The job must end ABORTED with
+                  ISOLATION_LOST, with ``dcmp_o`` zero and WRSTN low from
+                  the cycle after the acknowledge falls and every strobe
+                  low while isolation is not acknowledged. A repeat of the
+                  program must pass as in ``comp_abort``.
 ================= ============================================================
 
 Fetch path cases

@@ -25,5 +25,6 @@ package sgi_tb_pkg;
   `include "sgi_tests_fetch.svh"
   `include "sgi_tests_boundary.svh"
   `include "sgi_tests_dcmp.svh"
+  `include "sgi_tests_comp.svh"
   `include "sgi_tests.svh"
 endpackage

@@ -46,6 +46,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_cores test = new(env, name);
       return test;
     end
+    "comp_abort", "comp_isolation": begin
+      sgi_test_comp test = new(env, name);
+      return test;
+    end
     default: begin
       sgi_test_base test = new(env, name);
       return test;
