@@ -248,10 +248,9 @@ These points are left open by the decompressor control of release 1.1.
   decompressor clear on an OCC pulse and on an LOS launch pulse is modelled
   in the wrapper model and checked at the pins by ``top_dcmp_follow``, but
   no kyupy prediction covers an at-speed capture of that core.
-* ``top_dcmp_abort`` and ``top_dcmp_isolation`` abort a parallel load of a
-  behavioural core with decompressor levels set, not a load of the
-  compressed gate-level core. The pins are checked the same way, and the
-  compressed core's own jobs are checked only when they run to END.
+* ``top_comp_abort`` and ``top_comp_isolation`` abort loads of the
+  compressed gate-level core at divide 2 only. Larger divides are aborted
+  only with a behavioural core, in ``top_dcmp_abort`` at divides 7 and 11.
 * The compressed core uses ``dcmp_o`` bits 0 and 1. Bits 2 and 3 are driven
   and checked at the pins in every cycle, and every bit is seen at both
   levels, but no core model gives them a meaning.

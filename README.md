@@ -92,7 +92,7 @@ the make target named with it.
 | Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
-| Tests | 142 of the 144 tests of the list pass; `chanpath_lone_long` and `top_lone_long`, whose programs exceed the decode budget, fail and are listed in the known issues | all | `make test` |
+| Tests | 144 of the 146 tests of the list pass; `chanpath_lone_long` and `top_lone_long`, whose programs exceed the decode budget, fail and are listed in the known issues | all | `make test` |
 | RTL line and branch coverage | 100% of 1,861 lines and 99.8% of 547 branches (one else branch of the interpreter's release queue not taken) after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements and the decompressor control bins among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 33 of 36, 2 proved equivalent, 1 waived with its reason (M031) | all killed or proved, at most 2 waived | `make mutants` |
