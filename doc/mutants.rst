@@ -163,10 +163,14 @@ units, 15 control and 15 data, and they fell in 13 units. The second draw
 that release 1.1 added to the interpreter and the port engine for the
 decompressor control and the pattern release, 3 control and 3 data.
 
+M008, an add of the fail log's reserved count, left the table because its
+line is gone: the reserved count now flips bits through carries taken from
+the registered count, to meet the clock.
+
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
-KILLED     33    by the named unit test
+KILLED     32    by the named unit test
 EQUIVALENT 2     M006 and M022, each a default assignment that is
                  overridden on every path where it could be seen
 waived     1     M031, a guard of the interpreter's direct release

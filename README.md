@@ -95,7 +95,7 @@ the make target named with it.
 | Tests | 144 of the 146 tests of the list pass; `chanpath_lone_long` and `top_lone_long`, whose programs exceed the decode budget, fail and are listed in the known issues | all | `make test` |
 | RTL line and branch coverage | 100% of 1,861 lines and 99.8% of 547 branches (one else branch of the interpreter's release queue not taken) after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements and the decompressor control bins among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
-| Mutants killed | 33 of 36, 2 proved equivalent, 1 waived with its reason (M031) | all killed or proved, at most 2 waived | `make mutants` |
+| Mutants killed | 32 of 35, 2 proved equivalent, 1 waived with its reason (M031); M008 left the table when its line was restructured | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 519,096 cells, 4 RAM macros; worst slack +15.3 ps in the estimate and +39.4 ps in the path report | no negative slack | `make synth` |
