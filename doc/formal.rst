@@ -162,18 +162,18 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of one ``make formal`` run of release 1.1, on 8
-cores, with the four proofs run side by side while coverage simulations
-ran on the same machine. Release 1.0 took 884 s for the budget proof with
-nothing else running.
+These are the results of one ``make formal`` run of release 1.1 in
+``.ci/run``, on 8 cores, with the four proofs run side by side and nothing
+else on the machine. Beside a coverage run the same proofs took 997, 441,
+123 and 48 s.
 
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      997 s
-order        pass      441 s
-order_timing pass      123 s
-strobe       pass      48 s
+budget       pass      281 s
+order        pass      141 s
+order_timing pass      25 s
+strobe       pass      1 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain

@@ -233,11 +233,11 @@ Verification
   UpdateWR are low is skipped after a host ABORT, like its other protocol
   checks. The replay still requires zero from the cycle after the abort
   cycle.
-* The run time of the formal proofs depends on the machine's load. The
-  order proof took 84 s alone and 17 minutes beside other jobs, and the
-  budget proof took 884 s alone, which makes ``make formal`` the longest
-  step of CI. ``make formal`` limits each proof to 2400 s, and a proof that
-  runs out of time fails.
+* The run time of the formal proofs depends on the machine's load. In
+  release 1.1 the budget proof took 281 s in ``.ci/run`` and 997 s beside a
+  coverage run, and in release 1.0 the order proof once took 17 minutes
+  beside other jobs. ``make formal`` limits each proof to 2400 s, and a
+  proof that runs out of time fails.
 
 Decompressor control
 --------------------
