@@ -7,7 +7,10 @@ cores. You program it through an APB4 register target, it fetches each
 channel's scan program over a 128-bit AXI4 manager, and it drives one wrapper
 per channel on a schedule that memory timing cannot move. Responses are
 compacted in a MISR or compared bit by bit, and results come back in
-registers, through one interrupt and in a fail log in memory.
+registers, through one interrupt and in a fail log in memory. The same
+wrappers reach a core's memory BIST engines: the block starts them, waits
+for them with POLL, judges their status and writes their repair data to
+the log.
 
 This document specifies everything that can be seen at the ports and in the
 registers. It is the reference for verification: the reference model and the
@@ -195,7 +198,7 @@ Global page
 ====== ============= ====== =========== ============================================
 Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ============================================
-0x000  ID            RO     0x53474911  [3:0] MINOR, [7:4] MAJOR release number,
+0x000  ID            RO     0x53474912  [3:0] MINOR, [7:4] MAJOR release number,
                                         [31:8] block identity 0x534749 ("SGI")
 0x004  CONFIG        RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
                                         [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
@@ -215,7 +218,7 @@ Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ============================================
 
 ID tells software which block and which release it talks to. This document
-specifies release 1.1, so ID reads 0x53474911 (MAJOR 1, MINOR 1).
+specifies release 1.2, so ID reads 0x53474912 (MAJOR 1, MINOR 2).
 
 The timer is 64 bits wide. It is zero in the first cycle after reset and
 counts every cycle. A read of TIMER_LO returns the timer value of the first
@@ -258,6 +261,10 @@ Offset Name             Access Reset     Fields
 0x5C   BWAIT_COUNT      RO     0         cycles waited at pattern boundaries in the job
 0x60   UNDERRUN_COUNT   RO     0         jobs of this channel ended by UNDERRUN
 0x64   MISSED_COUNT     RW     0         periodic occurrences missed; a write clears it
+0x68   POLL_ATTEMPTS    RO     0         [15:0] attempts of the latest POLL
+0x6C   POLL_RESP        RO     0         compared response bits of the latest finished
+                                         POLL attempt, in shift-bit order
+0x70   HOLD_COUNT       RO     0         cycles held by the collect hold in the job
 ====== ================ ====== ========= =================================================
 
 .. [#] The small build resets START_LEVEL to its START_LEVEL_MAX of 4.
@@ -274,8 +281,8 @@ advances.
 
 The set-up registers are PROG_BASE_LO, PROG_BASE_HI, PROG_LEN, MODE, POWER,
 START_TIME_LO, START_TIME_HI, PERIOD, START_LEVEL and LOG_CAP. The counters
-PC, FAIL_COUNT, OVERFLOW_COUNT, BWAIT_COUNT, SIG and TRUNCATED are cleared
-when a job is admitted (enters PREP) and hold their values after the job
+PC, FAIL_COUNT, OVERFLOW_COUNT, BWAIT_COUNT, SIG, TRUNCATED, POLL_ATTEMPTS,
+POLL_RESP and HOLD_COUNT are cleared when a job is admitted (enters PREP) and hold their values after the job
 ends. While a job runs, PC moves ahead of the schedule, because the
 interpreter decodes ahead. After the job it holds the offset of END, or of
 the instruction that caused ILLEGAL_INSTR or LENGTH_ERROR, or PROG_LEN for a
@@ -328,9 +335,10 @@ Bit  Name              Posted when
 11   ISOLATION_LOST    the PRM dropped an acknowledge while its request was high
 12   UNDERRUN          a shift cycle inside a pattern found no data
 13   FAIL              a job finished with verdict FAIL (set together with DONE)
-14   LOG_TRUNCATED     a finished job has at least one fail record that was not logged
+14   LOG_TRUNCATED     a finished job has at least one record that was not logged
 15   LOG_ERROR         a finished job lost a record because the log had stopped after
                        a write error
+16   POLL_TIMEOUT      a POLL reached its attempt limit without a match
 ==== ================= ==================================================================
 
 The cause of a job's outcome (STATUS.CAUSE) is DONE, START_MISSED,
@@ -485,7 +493,7 @@ END_STAMP, the verdict and the CAUSE bits. STATUS shows IDLE from the cycle
 after the posting, together with the outcome. So when software sees DONE,
 every fail record of the job is in memory and the core has been handed
 back. DRAIN ends only after two cycles in a row in which nothing is left to
-wait for.
+wait for. DATA records count as fail records do in this wait.
 
 Every exit from PREP, ARMED or RUN (END, an abort or START_MISSED) discards
 the channel's outstanding reads and empties its ring, so that data of one
@@ -496,7 +504,8 @@ Aborts
 
 A job is aborted by a write of CTRL.ABORT, a PRM handshake timeout, the loss
 of isolation, a bus error on a program read, an illegal instruction, a
-program that runs past PROG_LEN, an at-speed capture timeout or an underrun.
+program that runs past PROG_LEN, an at-speed capture timeout, an underrun
+or a POLL that reaches its attempt limit (POLL_TIMEOUT).
 
 ============ ===================================================================
 State        Effect of an abort
@@ -516,8 +525,8 @@ An ABORT write always clears TIMED_EN, in every state, so an aborted timed
 job cannot enter WAIT again. Every abort, whatever its cause and state, sets
 ``dcmp_o`` to zero in the cycle after the abort cycle, the same cycle in which
 ``wrstn_o`` is first low. The port engine itself raises an underrun, an
-illegal instruction and a program that runs past PROG_LEN, and it parks its
-outputs one cycle ahead, so for these causes ``dcmp_o`` is already zero in
+illegal instruction, a program that runs past PROG_LEN and POLL_TIMEOUT, and
+it parks its outputs one cycle ahead, so for these causes ``dcmp_o`` is already zero in
 the abort cycle, together with the strobes. For an abort in RUN, every strobe
 is low and ``wrck_o`` is parked low no later than 4 cycles after the abort
 cycle, and ``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
@@ -637,9 +646,14 @@ IDLE of N cycles    N                 WRCK low, ShiftWR, CaptureWR and UpdateWR 
 at-speed capture    window            WRCK low; LOC: CaptureWR high; LOS: ShiftWR
                                       high with the launch stimulus on WSI/WPI;
                                       ``occ_req_o`` raised in the first cycle
+POLL                attempts, see     each attempt a capture, N shift periods of
+                    `POLL`_           fill, an optional update and the decision gap
 pattern boundary    0, or the wait    all as IDLE while waiting
 END                 —                 all strobes low; the channel enters DRAIN
 =================== ================= ===============================================
+
+A SHIFT with sampled responses can also be lengthened by the collect hold
+(see `Collect hold`_), which is the only wait inside a pattern.
 
 SelectWIR takes the value of the latest SELECT instruction from the first
 cycle of the next step, and keeps its value through a boundary wait.
@@ -721,6 +735,81 @@ stable across each WRCK edge of a step. A capture-follow bit returns to its
 level in the first cycle of the step that follows the capture. Two steps in a
 row with the same value leave ``dcmp_o`` unchanged.
 
+POLL
+----
+
+A POLL step repeats an attempt until the response matches or the attempt
+limit is reached. Let D, W and the port be those of the step, N its shift
+count, U one if its update flag is set and zero otherwise, and I its
+interval. Attempt a (from 1) begins in cycle A_a of the step, with A_1 = 0,
+and runs these parts back to back:
+
+=============== ================== ===========================================
+Part            Length (cycles)    Outputs
+=============== ================== ===========================================
+capture         D                  as a CAPTURE step
+shift           N × D              as a SHIFT step with the fill stimulus;
+                                   responses sampled as for a SHIFT
+update          2 × D × U          as an UPDATE step
+decision gap    G_POLL = 4         WRCK, ShiftWR, CaptureWR and UpdateWR low
+interval        I, only after a    as the gap
+                mismatch that is
+                not the last
+=============== ================== ===========================================
+
+An attempt without the interval takes T = D × (1 + N + 2U) + G_POLL cycles,
+so A_(a+1) = A_a + T + I.
+
+The stimulus of shift bit j, the bit of lane l in shift period p of the
+attempt with j = p × W + l, is FILL[j mod 32]. On the serial port it is
+driven on WSI, and on the parallel port on WPI lane l, with the lanes at or
+above W low. The response bits are numbered the same way. The attempt's
+response R is the 32-bit value whose bit j is response bit j for
+j < N × W, and zero for j ≥ N × W. The attempt matches when
+(R ⊕ EXPECT) ∧ ¬MASK is zero, so a set MASK bit is not compared. FILL,
+EXPECT and MASK are used as the instruction gives them, whatever W and
+MAX_PORT_W are.
+
+* After a matching attempt the step ends with the last cycle of that
+  attempt's gap, and the next step begins in the cycle after it. The
+  schedule behind the POLL moves as a whole.
+* After a mismatching attempt a below the limit, I interval cycles follow
+  the gap (none for I = 0) and attempt a + 1 begins.
+* After a mismatching attempt a equal to the limit, the job is aborted with
+  POLL_TIMEOUT. The cycle after that attempt's gap is the abort cycle, and
+  the outputs are parked in it as for an underrun.
+
+A matching attempt m therefore ends the step after m × T + (m − 1) × I
+cycles, and a POLL that times out has its abort cycle at
+LIMIT × T + (LIMIT − 1) × I cycles after the step's first cycle.
+SelectWIR takes the step's value from its first cycle, and ``dcmp_o`` is
+LEVEL for the whole step, with no capture-follow. In the first cycle of
+each attempt POLL_ATTEMPTS takes the attempt's number, and in the first
+cycle of its gap POLL_RESP takes the attempt's R. No POLL response reaches
+the MISR, the compare or the fail log, and a POLL changes neither
+FAIL_COUNT nor the verdict.
+
+Collect hold
+------------
+
+The responses of every sampled shift cycle (RSP or COLLECT set) pass
+through the channel's response queue. The queue fills only while collected
+responses wait for room in the channel's staging in the fail log (see
+`Fail log`_), because a collected response is never dropped for rate. A
+SHIFT with sampled responses therefore holds in the first cycle (k = 0) of
+a WRCK period while the queue has no room for that period's response.
+Each held cycle repeats the outputs of cycle k = 0, so WRCK stays low and
+every other output keeps its value, and adds one to HOLD_COUNT. The period
+goes on, from its first cycle, once the queue has room. The rest of the
+schedule moves as a whole.
+
+A hold can only follow collected responses that are still queued, so a
+program without COLLECT is never held. When it happens depends on the
+write channel and on the other channels' records, so the held cycles are
+counted and not specified. A WIR or BIST register loses nothing by a
+stopped WRCK. No shift cycle underruns during a hold, and the boundary
+rules are unchanged.
+
 Pattern boundaries
 ------------------
 
@@ -751,10 +840,10 @@ figures below, and the last pattern of a program always starts.
 Underrun
 --------
 
-Inside a pattern the schedule never waits. If a shift cycle is due and its
-stimulus or expected data has not reached the port engine, or the next step
-has not been decoded, the job is aborted with UNDERRUN, UNDERRUN_COUNT rises
-by one, and no verdict is posted. Under the delivery figures below this
+Inside a pattern the schedule waits only in the collect hold. If a shift
+cycle is due and its stimulus or expected data has not reached the port
+engine, or the next step has not been decoded, the job is aborted with
+UNDERRUN, UNDERRUN_COUNT rises by one, and no verdict is posted. Under the delivery figures below this
 never happens.
 
 Delivery figures
@@ -803,13 +892,19 @@ also ends the job with UNDERRUN. Because the first record of a SHIFT or an
 LOS capture is issued a cycle after its decode, such a step that is late
 underruns even behind a boundary.
 
+A POLL is decoded in two cycles, like MISR, and pushes one step. Its
+parameters go to the channel's POLL register, which the port engine takes
+in the first cycle of the POLL step. A POLL that finds the register still
+waiting for an earlier POLL step to begin is held at decode until the
+cycle after that step's first cycle. A POLL needs no records.
+
 Behind a SHIFT of N ≥ 10 cycles at divide D whose records run nine ahead,
 the next instruction is decoded 10D − 1 cycles before the SHIFT ends,
 whatever N. Instructions without run time (PORT, SELECT, MASK, DCMP, PATTERN
 and CHECK one cycle each, MISR two) can then take up to 10D − 4 decode
 cycles in front of the next step, or 10D − 6 in front of a SHIFT or an LOS
-capture. At D = 2 these are 16 and 14 cycles. A CAPTURE, UPDATE, IDLE or
-LOC at-speed capture adds the part of its run time beyond its one decode
+capture. At D = 2 these are 16 and 14 cycles. A CAPTURE, UPDATE, IDLE,
+POLL or LOC at-speed capture adds the part of its run time beyond its one decode
 cycle. Note that the rest of a long SHIFT's run time cannot be spent on
 the instructions behind it.
 
@@ -833,12 +928,15 @@ SELECT    0x02   [0] SelectWIR value                   none
 MASK      0x03   0                                     static lane mask
 DCMP      0x04   [3:0] LEVEL, [11:8] FOLLOW            none
 SHIFT     0x10   [0] STIM, [1] EXP, [3:2] MASK mode,   count N; fill value if STIM = 1;
-                 [4] RSP                               data words
+                 [4] RSP, [5] COLLECT                  data words
 CAPTURE   0x11   0                                     none
 UPDATE    0x12   0                                     none
 ATSPEED   0x13   [1:0] pulses − 1, [2] LOS,            window; one data word if LOS = 1
                  [15:8] spacing
 IDLE      0x14   [23:0] cycles N                       none
+POLL      0x15   [0] UPD                               count N; interval I in [15:0] and
+                                                       LIMIT in [31:16]; FILL; EXPECT;
+                                                       MASK
 PATTERN   0x20   [23:0] pattern index                  line count L_p in [15:0]
 MISR      0x30   0                                     taps low, taps high, seed low,
                                                        seed high
@@ -869,7 +967,9 @@ SHIFT
    fill value's low W bits in every cycle. EXP = 1 streams expected data.
    MASK mode 0 masks nothing, 1 uses the static mask, 2 streams a mask and
    3 masks every lane. RSP = 1 samples the responses and sends them to the
-   MISR and compare, and RSP = 0 ignores them.
+   MISR and compare, and RSP = 0 ignores them. COLLECT = 1 samples the
+   responses too and packs every response bit into DATA records of the
+   fail log (see `Collected data`_), whatever RSP and the mask are.
 CAPTURE and UPDATE
    One capture through WRCK, and one update, as `Timing schedule`_ gives.
 ATSPEED
@@ -884,6 +984,12 @@ ATSPEED
    that the launch pulse shifts out is not sampled.
 IDLE
    Waits N cycles, N ≥ 1.
+POLL
+   Waits for a memory BIST engine, as `POLL`_ gives. The count word gives
+   the shift cycles N of each attempt, from 1 to 2\ :sup:`24` − 1 (bits
+   31:24 must be zero). I is 0 to 65535 and LIMIT, the most attempts, 1 to
+   65535. FILL, EXPECT and MASK are 32-bit words in shift-bit order, so bit
+   0 is the first bit shifted. UPD = 1 adds an UPDATE to every attempt.
 PATTERN
    Marks a pattern boundary, sets the pattern index reported with
    failures, and gives L_p, the lines from the line holding this PATTERN
@@ -899,8 +1005,8 @@ END
 
 An instruction with an unknown opcode, a reserved bit set, or a field out
 of range (a W above MAX_PORT_W, a serial port with W above 1, D below 2, a
-zero count, a count word with bits 31:24 set, or a window below 4) aborts
-the job with ILLEGAL_INSTR. An instruction, or any of its extension or data
+zero count, a count word with bits 31:24 set, a window below 4, or a POLL
+LIMIT of zero) aborts the job with ILLEGAL_INSTR. An instruction, or any of its extension or data
 words, that lies beyond PROG_LEN aborts the job with LENGTH_ERROR, and so
 does a program without END. Both take effect at the point of the schedule
 where the instruction would have run: every step before it runs in full.
@@ -971,11 +1077,14 @@ core.
 Response compaction and diagnosis
 =================================
 
-Every sampled response cycle (a shift cycle of a SHIFT with RSP = 1) is
-sent, in order, to the MISR and the compare logic with its expected data
-and mask. MISR and CHECK are response operations and act in order with the
-responses. A program must place at most eight response operations (a MISR
-counts two, a CHECK one) between two response cycles. A job starts with
+Every response cycle (a shift cycle of a SHIFT with RSP = 1) is sent, in
+order, to the MISR and the compare logic with its expected data and mask.
+A shift cycle of a SHIFT with COLLECT = 1 is a collected cycle. Response
+and collected cycles are the sampled cycles, and they pass in order
+through the channel's response queue. MISR and CHECK are response
+operations and act in order with the sampled cycles. A program must place
+at most eight response operations (a MISR counts two, a CHECK one) between
+two sampled cycles. A job starts with
 taps and signature zero. The effective mask of a cycle is the static mask, the streamed
 mask, all ones or zero, by MASK mode, with every lane at or above W masked
 too. With m the effective mask and r the response, the MISR update is
@@ -1010,7 +1119,9 @@ they are not specified.
 Fail records
 ------------
 
-A fail record is one 128-bit beat, stored little-endian.
+A record of the log is one 128-bit beat, stored little-endian. Fail
+records (KIND 1 and 2) report failures and DATA records (KIND 3) carry
+collected response bits.
 
 ========= ============== ==================================================
 Bits      Field          Value
@@ -1018,13 +1129,35 @@ Bits      Field          Value
 23:0      PATTERN        index of the latest PATTERN instruction (0 before
                          any)
 27:24     CHANNEL        channel number
-31:28     KIND           1 pattern, 2 bit
+31:28     KIND           1 pattern, 2 bit, 3 DATA
 55:32     POSITION       bit: shift cycle within its SHIFT, from 0;
-                         pattern: 0
-63:56     —              0
+                         pattern: 0; DATA: shift cycle of the first bit
+63:56     COUNT          DATA: valid payload bits, 1 to 64; otherwise 0
 127:64    PAYLOAD        bit: failing lanes f in 95:64, response r in
-                         127:96; pattern: the signature before the reload
+                         127:96; pattern: the signature before the reload;
+                         DATA: collected bits from bit 64 up, zero above
+                         COUNT
 ========= ============== ==================================================
+
+Collected data
+--------------
+
+A SHIFT with COLLECT = 1 numbers its response bits in lane order, then
+cycle order: the bit of lane l in shift cycle p is bit b = p × W + l of
+the SHIFT, for every lane below W, masked or not. DATA record r of the
+SHIFT (from 0) holds bits 64r to 64r + 63 in PAYLOAD bits 64 up, its
+POSITION is ⌊64r / W⌋ and its COUNT is the smaller of 64 and N × W − 64r,
+so a SHIFT makes ⌈N × W / 64⌉ DATA records. A record is closed by the
+cycle that brings its 64th bit, or by the SHIFT's last cycle, and the bits
+of one cycle can be split over two records. PATTERN is the SHIFT's pattern
+index.
+
+A DATA record is not a failure. It changes neither FAIL_COUNT nor the
+verdict. The records of a channel enter the log in the order in which they
+are made: fail records and DATA records in the order of their cycles and
+response operations, and when one cycle both fails in bit mode and closes
+a DATA record, the fail record first. The record that is being packed when
+the job is aborted is lost.
 
 Fail log
 ========
@@ -1036,8 +1169,8 @@ LOG_WPTR counts the records written and acknowledged. Software owns
 LOG_RPTR and writes it as the count of records it has read. Both counts run
 freely and wrap at 2\ :sup:`32`.
 
-Each channel has a staging register for one record. Staged records move,
-round robin over the channels, into one record queue, and each one reserves
+Each channel has a staging register for two records. Staged records move,
+in order within a channel and round robin over the channels, into one record queue, and each one reserves
 its place in the ring as it moves. The writer sends bursts of up to 16
 records in the order the records were reserved, with up to 16 bursts
 outstanding, and advances LOG_WPTR by the records of each burst as its B
@@ -1046,18 +1179,29 @@ response arrives.
 A channel's record is dropped, and counted in OVERFLOW_COUNT, when
 
 * the job has already logged LOG_CAP records,
-* the channel's staging register is still full,
+* the record is a fail record of a response cycle that is not collected,
+  or of a CHECK, and the channel's staging has no free place,
 * the ring has no free place (reserved − LOG_RPTR = 2\ :sup:`SIZE_LOG2`), or
 * the log has stopped after a write error.
 
 After its first dropped record a channel logs nothing more in that job, sets
 TRUNCATED, and counts every later record in OVERFLOW_COUNT. A channel's log
-is therefore always an exact prefix of its sequence of failures, whatever
-the bus timing. The test never waits for the log and an accepted record
+is therefore always an exact prefix of its sequence of records, whatever
+the bus timing. A scan test never waits for the log and an accepted record
 never waits for software.
 
-With LOG_CTRL.EN clear no record is logged or counted as dropped, and
-FAIL_COUNT still counts. When a write takes EN from 0 to 1 while the log
+The records of a collected cycle (its DATA record and its fail record) are
+never dropped for want of staging. The cycle's response waits in the
+response queue until the staging has room for them, and the port engine
+holds as `Collect hold`_ gives. So repair data is lost only at the cap, at
+a full ring, after a write error, with the log disabled or behind an
+earlier dropped record, and in each case the loss is counted, TRUNCATED is
+set and LOG_TRUNCATED is posted with the outcome.
+
+With LOG_CTRL.EN clear no fail record is logged or counted as dropped, and
+FAIL_COUNT still counts. Every DATA record made with EN clear is counted in
+OVERFLOW_COUNT and sets TRUNCATED, so a job that collects with the log
+disabled ends with LOG_TRUNCATED. When a write takes EN from 0 to 1 while the log
 has not stopped, LOG_WPTR and the reserved count return to zero, so you
 write LOG_RPTR = 0 together with it. A write that finds EN already set
 leaves them as they are.
@@ -1072,7 +1216,8 @@ then restarts the log at the next record. A restart written while a burst
 is outstanding, or before that count is complete, is ignored and ERROR
 stays set.
 
-LOG_CAP counts the records of the job accepted into the staging register.
+LOG_CAP counts the records of the job, of both kinds, accepted into the
+staging register.
 A LOG_RPTR write frees ring places from the cycle after it takes effect. The
 writer fills in the CHANNEL field of every record.
 
@@ -1190,6 +1335,42 @@ The decompressor's initialization cycles are ordinary shift cycles. The
 program streams their channel data like the rest of the load and masks the
 responses that the shift moves out in those cycles, with MASK mode 3 or a
 streamed mask.
+
+Memory BIST engines
+===================
+
+A core's memory BIST engine is reached through the core's own wrapper. The
+core's WIR opcodes select the engine's control, status and repair data
+registers as wrapper data registers, and a program reads and writes them
+with SELECT, SHIFT, CAPTURE and UPDATE like any other register. The engine
+runs on the core's functional clock, which the core's clock control gives
+it while the WIR holds the BIST instruction. The block makes no clock for
+it, sends no OCC request for it and does not see its memories. It drives
+the wrapper inputs and ``dcmp_o`` as in a scan job and nothing else.
+
+An MBIST job is an ordinary job. It is queued or timed, admitted against
+the power budget with the engine's weight, isolated and released like a
+scan job, and every abort rule holds. A typical program does the
+following.
+
+#. Loads the control register's WIR opcode, shifts in the start command
+   and updates it, so the engine starts its algorithm.
+#. Loads the status register's WIR opcode and POLLs the status with a
+   mask that compares only the DONE bit, with an interval and a limit
+   chosen from the algorithm's length. An engine that never finishes ends
+   the job with POLL_TIMEOUT.
+#. Judges the status. A SHIFT with streamed expected data in bit mode, or a
+   MISR and CHECK, compares the FAIL and REPAIRABLE bits, so an
+   unrepairable memory gives verdict FAIL.
+#. Loads the repair register's WIR opcode and shifts it out with COLLECT.
+   The repair data goes to the log as DATA records, which software
+   reassembles from their POSITION and COUNT in the channel's order.
+
+The POLL's WRCK capture loads the status register while the engine runs,
+so the engine must let its status be captured at any time without
+disturbing the algorithm. The capture of the attempt that matched is the
+last one, and the decision gap keeps any later capture from starting
+(see `POLL`_).
 
 Targets
 =======

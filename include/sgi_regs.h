@@ -6,7 +6,7 @@
 #include <stdint.h>
 
 /* Block identity */
-#define SGI_ID_VALUE 0x53474911u
+#define SGI_ID_VALUE 0x53474912u
 #define SGI_ID_BLOCK(v) (((uint32_t)(v) >> 8) & 0xFFFFFFu)
 #define SGI_ID_MAJOR(v) (((uint32_t)(v) >> 4) & 0xFu)
 #define SGI_ID_MINOR(v) ((uint32_t)(v) & 0xFu)
@@ -61,6 +61,9 @@
 #define SGI_BWAIT_COUNT 0x5Cu
 #define SGI_UNDERRUN_COUNT 0x60u
 #define SGI_MISSED_COUNT 0x64u
+#define SGI_POLL_ATTEMPTS 0x68u
+#define SGI_POLL_RESP 0x6Cu
+#define SGI_HOLD_COUNT 0x70u
 
 /* Field helpers */
 #define SGI_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
@@ -166,9 +169,10 @@
 #define SGI_CAUSE_FAIL 13u
 #define SGI_CAUSE_LOG_TRUNCATED 14u
 #define SGI_CAUSE_LOG_ERROR 15u
-#define SGI_NUM_CAUSES 16u
+#define SGI_CAUSE_POLL_TIMEOUT 16u
+#define SGI_NUM_CAUSES 17u
 #define SGI_CAUSE_BIT(cause) (1u << (cause))
-#define SGI_CAUSE_MASK 0x0000FFFFu
+#define SGI_CAUSE_MASK 0x0001FFFFu
 
 /* PROG_BASE_LO, PROG_BASE_HI and PROG_LEN */
 #define SGI_PROG_BASE_LO_ADDR_SHIFT 2u
@@ -203,6 +207,10 @@
 #define SGI_PC_OFFSET_SHIFT 0u
 #define SGI_PC_OFFSET_MASK 0x00FFFFFFu
 
+/* POLL_ATTEMPTS */
+#define SGI_POLL_ATTEMPTS_VALUE_SHIFT 0u
+#define SGI_POLL_ATTEMPTS_VALUE_MASK 0x0000FFFFu
+
 /* Build sizes, full build */
 #define SGI_NUM_CHANNELS 16u
 #define SGI_RING_LINES 64u
@@ -221,6 +229,9 @@
 #define SGI_REC_POSITION_MASK 0x00FFFFFFu
 #define SGI_REC_KIND_PATTERN 1u
 #define SGI_REC_KIND_BIT 2u
+#define SGI_REC_KIND_DATA 3u
+#define SGI_REC_COUNT_SHIFT 24u
+#define SGI_REC_COUNT_MASK 0xFF000000u
 #define SGI_REC_BYTES 16u
 
 #endif /* SGI_REGS_H */

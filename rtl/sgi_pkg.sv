@@ -57,13 +57,23 @@ package sgi_pkg;
   localparam int unsigned BOUND_W = 8;
   localparam int unsigned DCMP_W = 4;
 
+  // Memory BIST dispatch: POLL fields, decision gap, queue and staging depths
+  localparam int unsigned POLL_W = 32;
+  localparam int unsigned INTERVAL_W = 16;
+  localparam int unsigned ATTEMPT_W = 16;
+  localparam int unsigned G_POLL = 4;
+  localparam int unsigned RSP_QUEUE_DEPTH = 8;
+  localparam int unsigned STAGE_DEPTH = 2;
+  localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned DATA_BITS = 64;
+
   localparam int unsigned START_LEVEL_MAX = RING_LINES - MAX_BURST_BEATS;
   localparam logic [LEVEL_W-1:0] START_LEVEL_RESET = LEVEL_W'((START_LEVEL_MAX < 24) ? START_LEVEL_MAX : 24);
 
   // Block identity and release
   localparam logic [23:0] ID_BLOCK = 24'h53_4749;
   localparam logic [3:0] ID_MAJOR = 4'd1;
-  localparam logic [3:0] ID_MINOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd2;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // Channel lifecycle, as seen in STATUS.STATE
@@ -114,10 +124,11 @@ package sgi_pkg;
     CAUSE_UNDERRUN        = 5'd12,
     CAUSE_FAIL            = 5'd13,
     CAUSE_LOG_TRUNCATED   = 5'd14,
-    CAUSE_LOG_ERROR       = 5'd15
+    CAUSE_LOG_ERROR       = 5'd15,
+    CAUSE_POLL_TIMEOUT    = 5'd16
   } cause_e;
 
-  localparam int unsigned NUM_CAUSES = 16;
+  localparam int unsigned NUM_CAUSES = 17;
   typedef logic [NUM_CAUSES-1:0] cause_vec_t;
 
   // Program opcodes
@@ -131,6 +142,7 @@ package sgi_pkg;
     OP_UPDATE  = 8'h12,
     OP_ATSPEED = 8'h13,
     OP_IDLE    = 8'h14,
+    OP_POLL    = 8'h15,
     OP_PATTERN = 8'h20,
     OP_MISR    = 8'h30,
     OP_CHECK   = 8'h31,
@@ -160,22 +172,24 @@ package sgi_pkg;
   } port_cfg_t;
 
   // Steps queued from the interpreter to the port engine
-  typedef enum logic [2:0] {
-    STEP_SHIFT    = 3'd0,
-    STEP_CAPTURE  = 3'd1,
-    STEP_UPDATE   = 3'd2,
-    STEP_IDLE     = 3'd3,
-    STEP_ATSPEED  = 3'd4,
-    STEP_BOUNDARY = 3'd5,
-    STEP_END      = 3'd6,
-    STEP_ERROR    = 3'd7
+  typedef enum logic [3:0] {
+    STEP_SHIFT    = 4'd0,
+    STEP_CAPTURE  = 4'd1,
+    STEP_UPDATE   = 4'd2,
+    STEP_IDLE     = 4'd3,
+    STEP_ATSPEED  = 4'd4,
+    STEP_BOUNDARY = 4'd5,
+    STEP_END      = 4'd6,
+    STEP_ERROR    = 4'd7,
+    STEP_POLL     = 4'd8
   } step_kind_e;
 
   typedef struct packed {
     step_kind_e               kind;
     port_cfg_t                port;
-    logic [SHIFT_COUNT_W-1:0] count;    // shift cycles or idle cycles
-    logic                     respond;  // shift responses go to the response side
+    logic [SHIFT_COUNT_W-1:0] count;    // shift cycles, idle cycles, or POLL shift cycles
+    logic                     respond;  // shift responses go to the MISR and compare
+    logic                     collect;  // shift responses are packed into DATA records
     logic [1:0]               pulses;   // at-speed pulses minus one
     logic                     los;      // launch off shift
     logic [7:0]               spacing;  // OCC pulse spacing code
@@ -184,6 +198,18 @@ package sgi_pkg;
     cause_e                   error;    // STEP_ERROR cause
     logic [BOUND_W-1:0]       bounds;   // pattern boundaries in front of this step
   } step_t;
+
+  // POLL parameters, filled by the interpreter at decode and taken by the
+  // port engine in the first cycle of the POLL step. Fill, expected value
+  // and mask are in shift-bit order and never lane-masked.
+  typedef struct packed {
+    logic [POLL_W-1:0]     fill;
+    logic [POLL_W-1:0]     expect_bits;
+    logic [POLL_W-1:0]     mask;         // set bit: not compared
+    logic [INTERVAL_W-1:0] interval;     // idle cycles after a mismatching attempt
+    logic [ATTEMPT_W-1:0]  limit;        // attempts, 1 to 65535
+    logic                  update;       // UPDATE after each attempt's shift
+  } poll_param_t;
 
   // One shift record per shift cycle, fills already expanded
   typedef struct packed {
@@ -201,6 +227,10 @@ package sgi_pkg;
     logic                     expect_valid;
     logic [PATTERN_W-1:0]     pattern;
     logic [SHIFT_COUNT_W-1:0] position;      // shift cycle within its SHIFT
+    logic                     respond;       // to the MISR and compare
+    logic                     collect;       // packed into DATA records
+    logic                     last;          // last shift cycle of its SHIFT
+    logic [WIDTH_W-1:0]       width;         // lanes of the port, 1 to 32
   } beat_t;
 
   // Response-side operations, applied in order once TAG beats have been taken
@@ -222,12 +252,12 @@ package sgi_pkg;
     REC_NONE    = 4'd0,
     REC_PATTERN = 4'd1,
     REC_BIT     = 4'd2,
-    REC_CORE    = 4'd3
+    REC_DATA    = 4'd3
   } rec_kind_e;
 
   typedef struct packed {
-    logic [63:0]          payload;   // BIT: {resp, failing lanes}; PATTERN/CORE: signature
-    logic [7:0]           reserved;
+    logic [63:0]          payload;   // BIT: {resp, failing lanes}; PATTERN: signature; DATA: bits
+    logic [7:0]           reserved;  // DATA: valid bits, 1 to 64; otherwise 0
     logic [23:0]          position;
     rec_kind_e            kind;
     logic [3:0]           channel;
@@ -267,6 +297,9 @@ package sgi_pkg;
     logic [MISR_W-1:0]  signature;
     logic [COUNT_W-1:0] fail_count;
     logic [COUNT_W-1:0] bwait_count;
+    logic [ATTEMPT_W-1:0] poll_attempts;
+    logic [POLL_W-1:0]  poll_resp;
+    logic [COUNT_W-1:0] hold_count;
   } chan_result_t;
 
   // Job end report from the channel to the register file
@@ -299,6 +332,7 @@ package sgi_pkg;
     logic               truncated;
     logic               error_drop;      // a record was dropped because the log stopped
     logic [COUNT_W-1:0] overflow_count;
+    logic [STAGE_W-1:0] staged;          // records in the channel's staging, 0 to STAGE_DEPTH
   } log_status_t;
 
 endpackage
