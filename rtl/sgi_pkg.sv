@@ -63,6 +63,7 @@ package sgi_pkg;
   localparam int unsigned ATTEMPT_W = 16;
   localparam int unsigned G_POLL = 4;
   localparam int unsigned RSP_QUEUE_DEPTH = 8;
+  localparam int unsigned RSP_FREE_W = $clog2(RSP_QUEUE_DEPTH + 1);
   localparam int unsigned STAGE_DEPTH = 2;
   localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned DATA_BITS = 64;
