@@ -69,8 +69,8 @@ module sgi_regs
   localparam logic [5:0] WordLogRptr = 6'd16;
   localparam logic [5:0] WordLogStatus = 6'd17;
 
-  // Last word of a channel page (MISSED_COUNT)
-  localparam logic [5:0] ChanLastWord = 6'd25;
+  // Last word of a channel page (HOLD_COUNT)
+  localparam logic [5:0] ChanLastWord = 6'd28;
 
   localparam int unsigned PageW = APB_ADDR_W - 8;
 

@@ -70,6 +70,9 @@ module sgi_regs_chan
   localparam logic [5:0] WordBwaitCount = 6'd23;
   localparam logic [5:0] WordUnderrunCount = 6'd24;
   localparam logic [5:0] WordMissedCount = 6'd25;
+  localparam logic [5:0] WordPollAttempts = 6'd26;
+  localparam logic [5:0] WordPollResp = 6'd27;
+  localparam logic [5:0] WordHoldCount = 6'd28;
 
   // CTRL bits
   localparam int unsigned CtrlStart = 0;
@@ -343,6 +346,9 @@ module sgi_regs_chan
       WordBwaitCount:    read_data_o = result_i.bwait_count;
       WordUnderrunCount: read_data_o = underrun_count_q;
       WordMissedCount:   read_data_o = missed_count;
+      WordPollAttempts:  read_data_o = 32'(result_i.poll_attempts);
+      WordPollResp:      read_data_o = result_i.poll_resp;
+      WordHoldCount:     read_data_o = result_i.hold_count;
       default:           read_data_o = '0;
     endcase
   end
