@@ -220,7 +220,11 @@ Test                 What it checks
 ``regs_random``      ``sgi_regs`` through APB against a register model: read data,
 ``regs_random_s2``   PSLVERR, one wait state, pulses, set-up outputs and ``irq_o`` on every
 ``regs_small``       cycle, with random channel-side events and resets with a transfer
-                     held across them.
+                     held across them. A directed pass on a quiet bus comes first: ID,
+                     POLL_ATTEMPTS, POLL_RESP and HOLD_COUNT of every channel (zero after
+                     reset, writes ignored, values shown as the channel gives them),
+                     CAUSE bit 16 (set, enabled into ``irq_o``, cleared by writing one)
+                     and a POLL_TIMEOUT outcome posted with LOG_TRUNCATED.
 ==================== ======================================================================
 
 The testbench ``tb_sgi_sched_period.sv`` (file list ``sched_period.f``) runs the

@@ -57,8 +57,8 @@ class regs_model;
   bit                periodic      [NUM_CHANNELS];
   bit                abort_pending [NUM_CHANNELS];
   bit                time_written  [NUM_CHANNELS];
-  bit [        15:0] cause         [NUM_CHANNELS];
-  bit [        15:0] cause_en      [NUM_CHANNELS];
+  bit [        16:0] cause         [NUM_CHANNELS];
+  bit [        16:0] cause_en      [NUM_CHANNELS];
   bit [        31:0] prog_base_lo  [NUM_CHANNELS];
   bit [         7:0] prog_base_hi  [NUM_CHANNELS];
   bit [        31:0] prog_len      [NUM_CHANNELS];
@@ -140,7 +140,7 @@ class regs_model;
       if (offset <= 'h20 || (offset >= 'h30 && offset <= 'h44)) return 0;
       return -1;
     end
-    if (page <= NUM_CHANNELS && offset <= 'h64) return page;
+    if (page <= NUM_CHANNELS && offset <= 'h70) return page;
     return -1;
   endfunction
 
@@ -152,7 +152,7 @@ class regs_model;
     offset = int'(addr & 8'hFF);
     if (page == 0) begin
       case (offset)
-        'h00: return 32'h5347_4911;
+        'h00: return 32'h5347_4912;
         'h04: return {8'(MAX_PORT_W), 8'(NUM_SLOTS), 8'(RING_LINES), 8'(NUM_CHANNELS)};
         'h08: return 32'(budget);
         'h0C: return 32'(side.admitted);
@@ -208,6 +208,9 @@ class regs_model;
       'h5C: return side.result[c].bwait_count;
       'h60: return underrun_count[c];
       'h64: return side.missed_count[c] - missed_base[c];
+      'h68: return 32'(side.result[c].poll_attempts[15:0]);
+      'h6C: return side.result[c].poll_resp;
+      'h70: return side.result[c].hold_count;
       default: return 0;
     endcase
   endfunction
@@ -251,7 +254,7 @@ class regs_model;
     int page;
     int offset;
     int ch;
-    bit [15:0] clear[NUM_CHANNELS];
+    bit [16:0] clear[NUM_CHANNELS];
 
     exp.irq          = irq;
     exp.pready       = 0;
@@ -331,8 +334,8 @@ class regs_model;
           timed_en[ch] = t.wdata[2] && !t.wdata[1];
           periodic[ch] = t.wdata[3];
         end
-        'h08:    clear[ch] = t.wdata[15:0];
-        'h0C:    cause_en[ch] = t.wdata[15:0];
+        'h08:    clear[ch] = t.wdata[16:0];
+        'h0C:    cause_en[ch] = t.wdata[16:0];
         'h10:    prog_base_lo[ch] = t.wdata;
         'h14:    prog_base_hi[ch] = t.wdata[7:0];
         'h18:    prog_len[ch] = t.wdata;
@@ -359,7 +362,7 @@ class regs_model;
 
     // Channel events
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      bit [15:0] set;
+      bit [16:0] set;
       if (exp.abort[c] || side.timed_clear[c]) timed_en[c] = 0;
 
       set = side.sched_cause[c] | side.cause_set[c];

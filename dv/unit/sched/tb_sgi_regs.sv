@@ -46,19 +46,23 @@ package regs_tb_pkg;
 
   // Drives the APB target and the channel side, and checks every cycle
   class regs_bench;
-    virtual regs_if  vif;
-    regs_model       model;
-    regs_side        side;
-    regs_expect      expected;
-    apb_transfer     current;
-    apb_transfer     queue                                           [$];
-    int unsigned     phase_of_transfer;  // 0 idle, 1 setup, 2 access
-    int unsigned     errors;
-    int unsigned     checks;
-    int unsigned     transfers;
-    longint unsigned cycle;
-    int unsigned     hits[string];
-    int unsigned     event_permille;
+    virtual regs_if         vif;
+    regs_model              model;
+    regs_side               side;
+    regs_expect             expected;
+    apb_transfer            current;
+    apb_transfer            queue                                           [$];
+    int unsigned            phase_of_transfer;  // 0 idle, 1 setup, 2 access
+    int unsigned            errors;
+    int unsigned            checks;
+    int unsigned            transfers;
+    longint unsigned        cycle;
+    int unsigned            hits[string];
+    int unsigned            event_permille;
+    bit                     quiet;  // no random side events or transfers
+    int unsigned            completions;
+    bit              [31:0] last_prdata;
+    bit                     last_pslverr;
 
     function new(virtual regs_if vif);
       this.vif       = vif;
@@ -100,6 +104,7 @@ package regs_tb_pkg;
 
     // Random channel-side events for this cycle
     function void make_side();
+      if (quiet) return;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         side.timed_clear[c] = chance(event_permille / 2);
         side.dispatch[c]    = chance(event_permille / 2);
@@ -112,12 +117,12 @@ package regs_tb_pkg;
           end_info.valid   = 1;
           end_info.outcome = outcome_e'($urandom_range(3));
           end_info.verdict = verdict_e'($urandom_range(2));
-          end_info.cause   = cause_e'($urandom_range(15));
+          end_info.cause   = cause_e'($urandom_range(NUM_CAUSES - 1));
           if ($urandom_range(1)) side.sched_end[c] = end_info;
           else side.chan_end[c] = end_info;
         end
         if (chance(event_permille / 2)) side.sched_cause[c][CAUSE_START_MISSED] = 1;
-        if (chance(event_permille / 2)) side.cause_set[c][$urandom_range(15)] = 1;
+        if (chance(event_permille / 2)) side.cause_set[c][$urandom_range(NUM_CAUSES-1)] = 1;
         if (chance(50)) begin
           // Mostly IDLE, so that set-up writes and START are accepted often
           side.state[c] = $urandom_range(2) != 0 ? CH_IDLE : chan_state_e'($urandom_range(6));
@@ -129,6 +134,11 @@ package regs_tb_pkg;
           side.result[c].signature   = {$urandom(), $urandom()};
           side.result[c].fail_count  = $urandom();
           side.result[c].bwait_count = $urandom();
+        end
+        if (chance(30)) begin
+          side.result[c].poll_attempts = 16'($urandom());
+          side.result[c].poll_resp     = $urandom();
+          side.result[c].hold_count    = $urandom();
         end
         if (chance(30)) begin
           side.log_status[c].truncated      = $urandom_range(1);
@@ -161,14 +171,14 @@ package regs_tb_pkg;
       kind = $urandom_range(99);
       if (kind < 60) begin
         return
-            APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | ($urandom_range(25) * 4));
+            APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | ($urandom_range(28) * 4));
       end else if (kind < 85) begin
         int unsigned words[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 13, 14, 15, 16, 17};
         return APB_ADDR_W'(words[$urandom_range(words.size()-1)] * 4);
       end else if (kind < 90) begin
-        return APB_ADDR_W'(($urandom_range(31, NUM_CHANNELS + 1) << 8) | ($urandom_range(25) * 4));
+        return APB_ADDR_W'(($urandom_range(31, NUM_CHANNELS + 1) << 8) | ($urandom_range(28) * 4));
       end else if (kind < 94) begin
-        return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | ($urandom_range(63, 26) * 4));
+        return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | ($urandom_range(63, 29) * 4));
       end else if (kind < 97) begin
         return APB_ADDR_W'($urandom_range(11, 9) * 4);
       end
@@ -204,7 +214,7 @@ package regs_tb_pkg;
       end else begin
         case (offset)
           'h00: t.wdata = 32'($urandom_range(15)) | ($urandom_range(3) == 0 ? 32'hF0 : 0);
-          'h08: t.wdata = $urandom_range(1) ? 32'hFFFF : $urandom();
+          'h08: t.wdata = $urandom_range(1) ? 32'h1_FFFF : $urandom();
           'h30: t.wdata = 32'($urandom_range(63));
           default: ;
         endcase
@@ -215,7 +225,7 @@ package regs_tb_pkg;
     // APB master: one transfer at a time, random gaps
     function void drive_bus();
       if (phase_of_transfer == 0) begin
-        if (queue.size() == 0 && $urandom_range(2) == 0) queue.push_back(make_transfer());
+        if (queue.size() == 0 && !quiet && $urandom_range(2) == 0) queue.push_back(make_transfer());
         if (queue.size() > 0 && $urandom_range(3) != 0) begin
           current           = queue.pop_front();
           phase_of_transfer = 1;
@@ -338,12 +348,15 @@ package regs_tb_pkg;
           int ch;
           ch = int'(current.addr >> 8) - 1;
           if (current.write && offset == 'h08) begin
-            bit [15:0] set;
+            bit [16:0] set;
             set = side.sched_cause[ch] | side.cause_set[ch];
             if (side.sched_end[ch].valid) set[side.sched_end[ch].cause] = 1;
             if (side.chan_end[ch].valid) set[side.chan_end[ch].cause] = 1;
-            if ((set & current.wdata[15:0]) != 0) hits["cause_set_meets_clear"]++;
+            if ((set & current.wdata[16:0]) != 0) hits["cause_set_meets_clear"]++;
+            if (current.wdata[CAUSE_POLL_TIMEOUT]) hits["poll_timeout_written"]++;
           end
+          if (!current.write && offset inside {'h68, 'h6C, 'h70} && expected.prdata != 0)
+            hits["poll_register_read"]++;
           if (current.write && offset == 'h64) hits["missed_count_cleared"]++;
           if (current.write && (offset == 'h24 || offset == 'h28)) hits["start_time_written"]++;
           if (!current.write && offset == 'h04 && side.state[ch] == CH_WAIT)
@@ -355,6 +368,10 @@ package regs_tb_pkg;
         if (expected.abort[c]) hits["abort"]++;
       end
       if (expected.irq) hits["irq_high"]++;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if ((model.cause[c] & model.cause_en[c]) == (17'(1) << CAUSE_POLL_TIMEOUT))
+          hits["irq_from_poll_timeout"]++;
+      end
     endfunction
 
     task automatic pulse_reset(bit hold_transfer);
@@ -406,10 +423,136 @@ package regs_tb_pkg;
         model.step(vif.psel ? current : null, vif.psel, vif.penable, side, expected);
         compare();
         count_cases();
-        if (vif.pready === 1'b1) phase_of_transfer = 0;
+        if (vif.pready === 1'b1) begin
+          phase_of_transfer = 0;
+          last_prdata       = vif.prdata;
+          last_pslverr      = vif.pslverr;
+          completions++;
+        end
         side.timer++;
         cycle++;
       end
+    endtask
+
+    // One transfer on a quiet bus
+    task automatic access (bit write, bit [APB_ADDR_W-1:0] addr, bit [31:0] wdata,
+                           output bit [31:0] rdata, output bit error);
+      apb_transfer t;
+      int unsigned done;
+      t       = new();
+      t.write = write;
+      t.addr  = addr;
+      t.wdata = wdata;
+      t.strb  = 4'hF;
+      queue.push_back(t);
+      done = completions;
+      while (completions == done) run(1);
+      rdata = last_prdata;
+      error = last_pslverr;
+    endtask
+
+    task automatic expect_read(bit [APB_ADDR_W-1:0] addr, bit [31:0] value, string what);
+      bit [31:0] data;
+      bit        error;
+      access (0, addr, 0, data, error);
+      checks++;
+      if (data !== value || error !== 1'b0)
+        fail($sformatf("%s reads %h (error %b), expected %h", what, data, error, value));
+    endtask
+
+    task automatic expect_write(bit [APB_ADDR_W-1:0] addr, bit [31:0] value, string what);
+      bit [31:0] data;
+      bit        error;
+      access (1, addr, value, data, error);
+      checks++;
+      if (error !== 1'b0) fail($sformatf("%s write of %h refused", what, value));
+    endtask
+
+    // Pulse channel-side causes for one cycle
+    task automatic pulse_side(int c, cause_vec_t causes, job_end_t end_info);
+      side.cause_set[c] = causes;
+      side.chan_end[c]  = end_info;
+      run(1);
+      side.cause_set[c] = '0;
+      side.chan_end[c]  = '0;
+    endtask
+
+    // The registers and the cause bit of memory BIST dispatch, values from the map
+    task automatic poll_registers();
+      bit       [31:0] data;
+      bit              error;
+      job_end_t        poll_end;
+      quiet = 1;
+      $display("[%0t] ID, POLL_ATTEMPTS, POLL_RESP, HOLD_COUNT and POLL_TIMEOUT", $time);
+      expect_read('h000, 32'h5347_4912, "ID");
+
+      // Read zero from every channel after reset, and ignore writes
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+        expect_read(page | 'h68, 0, $sformatf("ch%0d POLL_ATTEMPTS after reset", c));
+        expect_read(page | 'h6C, 0, $sformatf("ch%0d POLL_RESP after reset", c));
+        expect_read(page | 'h70, 0, $sformatf("ch%0d HOLD_COUNT after reset", c));
+        expect_write(page | 'h68, 32'hFFFF_FFFF, "POLL_ATTEMPTS");
+        expect_write(page | 'h6C, 32'hFFFF_FFFF, "POLL_RESP");
+        expect_write(page | 'h70, 32'hFFFF_FFFF, "HOLD_COUNT");
+        expect_read(page | 'h68, 0, $sformatf("ch%0d POLL_ATTEMPTS after a write", c));
+        expect_read(page | 'h6C, 0, $sformatf("ch%0d POLL_RESP after a write", c));
+        expect_read(page | 'h70, 0, $sformatf("ch%0d HOLD_COUNT after a write", c));
+        access (0, page | 'h74, 0, data, error);
+        checks++;
+        if (error !== 1'b1) fail($sformatf("ch%0d offset 0x74 read without an error", c));
+      end
+
+      // Show the channel's counts as they are
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+        side.result[c].poll_attempts = 16'hBEEF - 16'(c);
+        side.result[c].poll_resp     = 32'hA5C3_0F96 ^ 32'(c);
+        side.result[c].hold_count    = 32'h8000_0001 + 32'(c);
+        expect_read(page | 'h68, 32'h0000_BEEF - 32'(c), $sformatf("ch%0d POLL_ATTEMPTS", c));
+        expect_read(page | 'h6C, 32'hA5C3_0F96 ^ 32'(c), $sformatf("ch%0d POLL_RESP", c));
+        expect_read(page | 'h70, 32'h8000_0001 + 32'(c), $sformatf("ch%0d HOLD_COUNT", c));
+        expect_write(page | 'h68, 0, "POLL_ATTEMPTS");
+        expect_read(page | 'h68, 32'h0000_BEEF - 32'(c), $sformatf("ch%0d POLL_ATTEMPTS kept", c));
+      end
+
+      // Set bit 16 of CAUSE, enable it, clear it with one
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+        pulse_side(c, cause_vec_t'(1) << CAUSE_POLL_TIMEOUT, '0);
+        expect_read(page | 'h08, 32'h0001_0000, $sformatf("ch%0d CAUSE with POLL_TIMEOUT", c));
+        run(2);
+        checks++;
+        if (vif.irq !== 1'b0) fail("irq_o high with CAUSE_EN clear");
+        expect_write(page | 'h0C, 32'h0001_0000, "CAUSE_EN");
+        expect_read(page | 'h0C, 32'h0001_0000, $sformatf("ch%0d CAUSE_EN", c));
+        checks++;
+        if (vif.irq !== 1'b1) fail("irq_o low with POLL_TIMEOUT enabled");
+        expect_read('h020, 32'(1) << c, "IRQ_STATUS with POLL_TIMEOUT enabled");
+        expect_write(page | 'h08, 32'h0000_FFFF, "CAUSE");
+        expect_read(page | 'h08, 32'h0001_0000, $sformatf("ch%0d CAUSE after clearing 15:0", c));
+        expect_write(page | 'h08, 32'h0001_0000, "CAUSE");
+        expect_read(page | 'h08, 0, $sformatf("ch%0d CAUSE after clearing bit 16", c));
+        checks++;
+        if (vif.irq !== 1'b0) fail("irq_o high after POLL_TIMEOUT was cleared");
+        expect_read('h020, 0, "IRQ_STATUS after the clear");
+        expect_write(page | 'h0C, 0, "CAUSE_EN");
+      end
+
+      // Post a job that a POLL ended, with a record not logged
+      poll_end.valid = 1;
+      poll_end.outcome = OUT_ABORTED;
+      poll_end.verdict = VERDICT_NONE;
+      poll_end.cause = CAUSE_POLL_TIMEOUT;
+      side.log_status[0].truncated = 1;
+      pulse_side(0, '0, poll_end);
+      expect_read('h104, 32'h0001_1020, "STATUS after POLL_TIMEOUT");
+      expect_read('h108, 32'h0001_4000, "CAUSE after POLL_TIMEOUT with a record lost");
+      expect_write('h108, 32'h0001_FFFF, "CAUSE");
+      expect_read('h108, 0, "CAUSE after clearing every bit");
+      side.log_status[0].truncated = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) side.result[c] = '0;
+      quiet = 0;
     endtask
   endclass
 
@@ -474,6 +617,7 @@ module tb_sgi_regs;
     bench.apply_side();
     repeat (3) @(posedge clk);
     #1 vif.rst_n = 1;
+    bench.poll_registers();
 
     // Random traffic with quiet and busy channel sides
     for (int phase = 0; phase < 8; phase++) begin
@@ -505,7 +649,10 @@ module tb_sgi_regs;
         "missed_count_cleared",
         "start_time_written",
         "status_read_in_wait",
-        "status_read_entering_wait"
+        "status_read_entering_wait",
+        "poll_timeout_written",
+        "poll_register_read",
+        "irq_from_poll_timeout"
     };
     missing = 0;
     foreach (bench.hits[name]) $display("  %-24s %0d", name, bench.hits[name]);
