@@ -28,7 +28,8 @@ bus_error_i         in    1            pulse, read error of the current job
 interp_ready_i      in    1            level, first steps decoded
 port_end_i          in    1            pulse, port engine reached END
 port_abort_i        in    1            pulse, port engine abort
-port_abort_cause_i  in    cause_e      ILLEGAL_INSTR, LENGTH_ERROR or UNDERRUN
+port_abort_cause_i  in    cause_e      ILLEGAL_INSTR, LENGTH_ERROR, UNDERRUN or
+                                       POLL_TIMEOUT
 cap_timeout_i       in    1            pulse, at-speed handshake not closed in its window
 cap_idle_i          in    1            level, no at-speed handshake open
 rsp_idle_i          in    1            level, response side idle
@@ -200,19 +201,32 @@ ISOLATE_TIMEOUT         9    isolate wait timed out
 ISOLATION_LOST          11   an acknowledge seen high falls while its request
                              is still high
 UNDERRUN                12   ``port_abort_i`` with that cause
+POLL_TIMEOUT            16   ``port_abort_i`` with that cause
 ======================= ==== ===================================================
 
-When several causes occur in one cycle, the lowest code is the job's cause.
+When several causes occur in one cycle, the lowest code is the job's cause,
+so POLL_TIMEOUT loses to every other abort cause of its cycle.
 An abort cause and ``port_end_i`` in the same cycle end the job ABORTED. A
 job whose cause is START_MISSED ends with outcome MISSED, every other abort
 with ABORTED, and a job that reached END with DONE and cause DONE.
 
 An abort cause seen in cycle a moves the channel to DRAIN at the end of that
-cycle. ``wrstn_o`` and ``run_o`` are low from cycle a + 1, and
+cycle. For the causes of the port engine, cycle a is the cycle in which it
+raises ``port_abort_i``, which for POLL_TIMEOUT is the cycle after the gap of
+the last attempt. ``wrstn_o`` and ``run_o`` are low from cycle a + 1, and
 ``job_exit_o`` and ``drain_enter_o`` pulse in cycle a + 1. The port engine
 parks its strobes one cycle later. The path from the cause to ``wrstn_o``
 is one flop and waits for nothing, so the abort latency target of the
 interface specification is met with a wide margin.
+
+The controller reports the outcome, the verdict and the cause, and nothing
+about the log. The register file adds LOG_TRUNCATED and LOG_ERROR to the
+posting from the fail log's flags in the cycle of ``job_end_o.valid``. The
+fail log sets its truncated flag for a dropped fail record and a dropped
+DATA record alike, so a job that collects with LOG_CTRL.EN clear posts
+LOG_TRUNCATED. The flags are final by the posting, because DRAIN has waited
+for the response side to go idle and for ``log_pending_i`` to fall, and
+RELEASE takes at least two more cycles.
 
 The scheduler never sends ``admit_i`` together with ``host_abort_i``, because
 an abort wins over an admission on the same edge. Assertions check this and
@@ -269,7 +283,9 @@ written from the interface specification and this page predicts every
 output in every cycle, and separate checks on the pins alone verify the
 four-phase rules, the strobe gating condition and the abort latency in
 every cycle. The test fails unless every abort cause, every timeout and
-every state has been reached a minimum number of times.
+every state has been reached a minimum number of times, and unless
+POLL_TIMEOUT has ended jobs in RUN and has lost to a lower code in the same
+cycle.
 
 ``dv/unit/rsp`` drives ``sgi_cmp`` and ``sgi_misr`` with random jobs in
 all three modes: MISR set-up, shifts with streamed, static, partial and full

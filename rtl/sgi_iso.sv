@@ -155,6 +155,12 @@ module sgi_iso
     return cause_vec_t'(1) << cause;
   endfunction
 
+  // Causes that the port engine raises
+  function automatic logic port_cause(cause_e cause);
+    return cause inside {CAUSE_ILLEGAL_INSTR, CAUSE_LENGTH_ERROR, CAUSE_UNDERRUN,
+                         CAUSE_POLL_TIMEOUT};
+  endfunction
+
   // Collect abort causes
   always_comb begin
     abort_vec = '0;
@@ -416,8 +422,7 @@ module sgi_iso
   `SGI_ASSERT(admit_no_abort_a, admit_i |-> !host_abort_i)
   `SGI_ASSERT(dispatch_armed_a, dispatch_i |-> state_o == CH_ARMED)
   `SGI_ASSERT(missed_prep_armed_a, missed_i |-> state_o inside {CH_PREP, CH_ARMED})
-  `SGI_ASSERT(port_cause_a,
-              port_abort_i |-> port_abort_cause_i inside {[CAUSE_HOST_ABORT : CAUSE_LOG_ERROR]})
+  `SGI_ASSERT(port_cause_a, port_abort_i |-> port_cause(port_abort_cause_i))
 
   // Check the PRM handshakes
   `SGI_ASSERT(quiesce_rise_a, $rose(prm_quiesce_req_o) |-> $past(!prm_quiesce_ack_i))

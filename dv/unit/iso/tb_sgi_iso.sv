@@ -521,7 +521,7 @@ package iso_tb_pkg;
         [1 : 10] :/ 3,
         [11 : 40] :/ 1
       };
-      port_cause inside {[0 : 2]};
+      port_cause inside {[0 : 3]};
     }
     constraint c_drain {
       cap_busy dist {
@@ -587,11 +587,13 @@ package iso_tb_pkg;
     int unsigned   jobs;
     int unsigned   resets;
     int unsigned   resets_ack_high;
-    int unsigned   exit_by_cause     [16];
-    int unsigned   exit_by_state     [ 8];
-    int unsigned   injected_by_state [ 8];
-    int unsigned   posted_by_wait    [ 3];
+    int unsigned   exit_by_cause          [NUM_CAUSES];
+    int unsigned   exit_by_state          [         8];
+    int unsigned   injected_by_state      [         8];
+    int unsigned   posted_by_wait         [         3];
     int unsigned   multi_cause;
+    int unsigned   poll_timeout_outranked;
+    int unsigned   poll_timeout_in_run;
     int unsigned   abort_at_end;
     int unsigned   done_pass;
     int unsigned   done_fail;
@@ -652,8 +654,11 @@ package iso_tb_pkg;
         fail($sformatf("isolate request %b, expected %b", vif.isolate_req, e.isolate_req));
       // The strobe enable also falls in the cycle a lost acknowledge is seen
       if (vif.isolated !== (e.isolated && vif.isolate_req && vif.isolate_ack))
-        fail($sformatf("isolated %b, expected %b", vif.isolated,
-                       e.isolated && vif.isolate_req && vif.isolate_ack));
+        fail($sformatf(
+             "isolated %b, expected %b",
+             vif.isolated,
+             e.isolated && vif.isolate_req && vif.isolate_ack
+             ));
       if (vif.wrstn !== e.wrstn) fail($sformatf("WRSTN %b, expected %b", vif.wrstn, e.wrstn));
       if (vif.run !== e.run) fail($sformatf("run %b, expected %b", vif.run, e.run));
       if (vif.run_start !== e.run_start)
@@ -680,7 +685,7 @@ package iso_tb_pkg;
                ));
         end
       end
-      if (vif.cause_set !== (e.release_post ? (16'(1) << CAUSE_RELEASE_TIMEOUT) : 16'(0))) begin
+      if (vif.cause_set !== (e.release_post ? (cause_vec_t'(1) << CAUSE_RELEASE_TIMEOUT) : '0)) begin
         fail($sformatf("cause set %h, expected release timeout %b", vif.cause_set, e.release_post));
       end
     endfunction
@@ -744,6 +749,9 @@ package iso_tb_pkg;
         exit_by_cause[int'(model.cause)]++;
         exit_by_state[int'(model.exit_state)]++;
         if (model.exit_cause_count > 1) multi_cause++;
+        if (in.port_abort && in.port_cause == CAUSE_POLL_TIMEOUT && model.cause < CAUSE_POLL_TIMEOUT)
+          poll_timeout_outranked++;
+        if (model.exit_state == CH_RUN && model.cause == CAUSE_POLL_TIMEOUT) poll_timeout_in_run++;
         if (model.exit_state == CH_RUN && in.port_end && model.outcome != OUT_DONE) abort_at_end++;
       end
       if (model.posted_now) posted_by_wait[model.posted_wait]++;
@@ -780,7 +788,8 @@ package iso_tb_pkg;
       case (pick)
         0: return CAUSE_ILLEGAL_INSTR;
         1: return CAUSE_LENGTH_ERROR;
-        default: return CAUSE_UNDERRUN;
+        2: return CAUSE_UNDERRUN;
+        default: return CAUSE_POLL_TIMEOUT;
       endcase
     endfunction
 
@@ -803,7 +812,7 @@ package iso_tb_pkg;
           vif.bus_error        = 1'($urandom_range(1));
           vif.cap_timeout      = 1'($urandom_range(1));
           vif.port_abort       = 1'b1;
-          vif.port_abort_cause = port_cause_of($urandom_range(2));
+          vif.port_abort_cause = port_cause_of($urandom_range(3));
           vif.host_abort       = ($urandom_range(3) == 0);
           vif.missed           = (st inside {CH_PREP, CH_ARMED}) && ($urandom_range(1) == 1);
         end
@@ -984,7 +993,7 @@ package iso_tb_pkg;
       ok = 1'b1;
       $display("iso: %0d jobs, %0d cycles, %0d resets (%0d with an acknowledge high)", jobs,
                cycles_checked, resets, resets_ack_high);
-      for (int c = 1; c < 16; c++) begin
+      for (int c = 1; c < NUM_CAUSES; c++) begin
         if (exit_by_cause[c] != 0) begin
           cause = cause_e'(c);
           $display("iso: exits by %s: %0d", cause.name(), exit_by_cause[c]);
@@ -1004,12 +1013,15 @@ package iso_tb_pkg;
           "iso: several causes %0d, abort with END %0d, late acknowledges %0d/%0d, held back cycles %0d/%0d",
           multi_cause, abort_at_end, late_quiesce, late_isolate, quiesce_held_back,
           isolate_held_back);
+      $display("iso: POLL_TIMEOUT exits from RUN %0d, outranked by a lower code %0d",
+               poll_timeout_in_run, poll_timeout_outranked);
 
       // Demand every scenario the test exists for
       foreach (exit_by_cause[c]) begin
         if (c inside {CAUSE_HOST_ABORT, CAUSE_START_MISSED, CAUSE_BUS_ERROR, CAUSE_ILLEGAL_INSTR,
                       CAUSE_LENGTH_ERROR, CAUSE_CAPTURE_TIMEOUT, CAUSE_QUIESCE_TIMEOUT,
-                      CAUSE_ISOLATE_TIMEOUT, CAUSE_ISOLATION_LOST, CAUSE_UNDERRUN}
+                      CAUSE_ISOLATE_TIMEOUT, CAUSE_ISOLATION_LOST, CAUSE_UNDERRUN,
+                      CAUSE_POLL_TIMEOUT}
             && exit_by_cause[c] < 3) begin
           ok    = 1'b0;
           cause = cause_e'(c);
@@ -1031,6 +1043,7 @@ package iso_tb_pkg;
         end
       end
       if (done_pass < 10 || done_fail < 10 || multi_cause < 5 || abort_at_end < 2
+          || poll_timeout_in_run < 3 || poll_timeout_outranked < 2
           || late_quiesce < 2 || late_isolate < 2 || quiesce_held_back < 5 || isolate_held_back < 5
           || resets_ack_high < 3) begin
         ok = 1'b0;
