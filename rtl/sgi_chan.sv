@@ -29,10 +29,10 @@ module sgi_chan
     input  logic          [AXI_DATA_W-1:0] line_data_i,
     output logic                           line_ready_o,
 
-    // Fail log
-    output logic        rec_valid_o,
-    output fail_rec_t   rec_o,
-    input  log_status_t log_status_i,
+    // Fail log, slot 0 first
+    output logic        [STAGE_DEPTH-1:0] rec_valid_o,
+    output fail_rec_t   [STAGE_DEPTH-1:0] rec_o,
+    input  log_status_t                   log_status_i,
 
     // Results
     output chan_result_t result_o,
@@ -68,51 +68,54 @@ module sgi_chan
 );
 
   // Lifecycle
-  logic                    isolated;
-  logic                    run;
-  logic                    run_start;
-  logic                    job_start;
-  logic                    job_exit;
-  logic                    job_abort;
-  logic                    end_seen_q;
-  logic                    interp_flush;
-  logic                    interp_ready;
-  logic                    port_end;
-  logic                    port_abort;
-  cause_e                  port_abort_cause;
-  logic                    cap_timeout;
-  logic                    cap_idle;
-  logic                    rsp_idle;
-  verdict_e                verdict;
+  logic                         isolated;
+  logic                         run;
+  logic                         run_start;
+  logic                         job_start;
+  logic                         job_exit;
+  logic                         job_abort;
+  logic                         end_seen_q;
+  logic                         interp_flush;
+  logic                         interp_ready;
+  logic                         port_end;
+  logic                         port_abort;
+  cause_e                       port_abort_cause;
+  logic                         cap_timeout;
+  logic                         cap_idle;
+  logic                         rsp_idle;
+  verdict_e                     verdict;
 
   // Interpreter to port engine and response side
-  logic                    step_valid;
-  step_t                   step;
-  logic                    step_ready;
-  logic                    rec_valid;
-  record_t                 rec;
-  logic                    rec_ready;
-  logic                    op_valid;
-  rsp_op_t                 op;
-  logic                    op_ready;
-  logic                    pattern_release;
+  logic                         step_valid;
+  step_t                        step;
+  logic                         step_ready;
+  logic                         rec_valid;
+  record_t                      rec;
+  logic                         rec_ready;
+  logic                         op_valid;
+  rsp_op_t                      op;
+  logic                         op_ready;
+  logic                         pattern_release;
+  poll_param_t                  poll_param;
+  logic                         poll_taken;
 
   // Port engine to response side and capture sequencer
-  logic                    beat_valid;
-  beat_t                   beat;
-  logic                    cap_start;
-  logic     [         1:0] cap_pulses;
-  logic     [         7:0] cap_spacing;
-  logic                    cap_los;
-  logic     [WINDOW_W-1:0] cap_window;
+  logic                         beat_valid;
+  beat_t                        beat;
+  logic        [RSP_FREE_W-1:0] rsp_free;
+  logic                         cap_start;
+  logic        [           1:0] cap_pulses;
+  logic        [           7:0] cap_spacing;
+  logic                         cap_los;
+  logic        [  WINDOW_W-1:0] cap_window;
 
   // Compare to MISR
-  logic                    misr_taps_load;
-  logic                    misr_seed_load;
-  logic     [  MISR_W-1:0] misr_value;
-  logic                    misr_step;
-  logic     [  PORT_W-1:0] misr_data;
-  logic     [  MISR_W-1:0] misr_sig;
+  logic                         misr_taps_load;
+  logic                         misr_seed_load;
+  logic        [    MISR_W-1:0] misr_value;
+  logic                         misr_step;
+  logic        [    PORT_W-1:0] misr_data;
+  logic        [    MISR_W-1:0] misr_sig;
 
   sgi_iso u_iso (
       .clk_i             (clk_i),
@@ -192,7 +195,9 @@ module sgi_chan
       .op_ready_i       (op_ready),
       .pattern_release_o(pattern_release),
       .ready_o          (interp_ready),
-      .pc_o             (result_o.pc)
+      .pc_o             (result_o.pc),
+      .poll_param_o     (poll_param),
+      .poll_taken_i     (poll_taken)
   );
 
   sgi_wport u_wport (
@@ -210,6 +215,9 @@ module sgi_chan
       .rec_i            (rec),
       .rec_ready_o      (rec_ready),
       .pattern_release_i(pattern_release),
+      .poll_param_i     (poll_param),
+      .poll_taken_o     (poll_taken),
+      .rsp_free_i       (rsp_free),
       .wrck_o           (wrck_o),
       .selectwir_o      (selectwir_o),
       .shiftwr_o        (shiftwr_o),
@@ -230,7 +238,10 @@ module sgi_chan
       .end_o            (port_end),
       .abort_o          (port_abort),
       .abort_cause_o    (port_abort_cause),
-      .bwait_count_o    (result_o.bwait_count)
+      .bwait_count_o    (result_o.bwait_count),
+      .poll_attempts_o  (result_o.poll_attempts),
+      .poll_resp_o      (result_o.poll_resp),
+      .hold_count_o     (result_o.hold_count)
   );
 
   sgi_capseq u_capseq (
@@ -261,6 +272,7 @@ module sgi_chan
       .mode_i          (cfg_i.mode),
       .beat_valid_i    (beat_valid),
       .beat_i          (beat),
+      .rsp_free_o      (rsp_free),
       .op_valid_i      (op_valid),
       .op_i            (op),
       .op_ready_o      (op_ready),
@@ -270,6 +282,7 @@ module sgi_chan
       .misr_step_o     (misr_step),
       .misr_data_o     (misr_data),
       .misr_sig_i      (misr_sig),
+      .log_staged_i    (log_status_i.staged),
       .rec_valid_o     (rec_valid_o),
       .rec_o           (rec_o),
       .verdict_o       (verdict),
@@ -299,5 +312,46 @@ module sgi_chan
   // Decompressor control at rest outside RUN and from the first cycle of wrapper reset
   `SGI_ASSERT(dcmp_run_a, !run |-> (dcmp_o == '0))
   `SGI_ASSERT(dcmp_wrstn_a, !wrstn_o |-> (dcmp_o == '0))
+
+  // Fill the record slots from slot 0
+  for (genvar slot = 1; slot < STAGE_DEPTH; slot++) begin : g_slot
+    `SGI_ASSERT(slot_order_a, rec_valid_o[slot] |-> rec_valid_o[slot-1])
+  end
+
+  // Check the queue count and the POLL hand-over
+  `SGI_ASSERT(rsp_free_range_a, rsp_free <= RSP_FREE_W'(RSP_QUEUE_DEPTH))
+  `SGI_ASSERT(poll_taken_pulse_a, poll_taken |=> !poll_taken)
+
+`ifdef SGI_ASSERTIONS_ON
+  // Count the sampled shift cycles of the steps taken and the beats of the job
+  localparam int unsigned TallyW = COUNT_W + 16;
+
+  logic [TallyW-1:0] sampled_q;
+  logic [TallyW-1:0] beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_q <= '0;
+      beats_q   <= '0;
+    end else if (job_start) begin
+      sampled_q <= '0;
+      beats_q   <= '0;
+    end else begin
+      if (step_valid && step_ready && (step.kind == STEP_SHIFT) && (step.respond || step.collect))
+      begin
+        sampled_q <= sampled_q + TallyW'(step.count);
+      end
+      if (beat_valid) begin
+        beats_q <= beats_q + 1'b1;
+      end
+    end
+  end
+
+  // Accept beats only of sampled SHIFT cycles. The port engine takes its next
+  // step early, so a beat sent by a POLL shows up once the beats outrun the
+  // sampled cycles taken.
+  `SGI_ASSERT(beat_sampled_a, beat_valid |-> (beat.respond || beat.collect))
+  `SGI_ASSERT(beat_account_a, beat_valid |-> (beats_q < sampled_q))
+`endif
 
 endmodule

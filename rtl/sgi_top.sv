@@ -90,47 +90,47 @@ module sgi_top
     input  logic [NUM_CHANNELS-1:0] prm_isolate_ack_i
 );
 
-  logic                                             rst_n;
+  logic                                              rst_n;
 
-  glob_cfg_t                                        glob_cfg;
-  chan_cfg_t     [NUM_CHANNELS-1:0]                 chan_cfg;
-  logic                                             budget_write;
-  logic          [NUM_CHANNELS-1:0]                 start_time_write;
-  logic          [NUM_CHANNELS-1:0]                 host_start;
-  logic          [NUM_CHANNELS-1:0]                 host_abort;
+  glob_cfg_t                                         glob_cfg;
+  chan_cfg_t     [NUM_CHANNELS-1:0]                  chan_cfg;
+  logic                                              budget_write;
+  logic          [NUM_CHANNELS-1:0]                  start_time_write;
+  logic          [NUM_CHANNELS-1:0]                  host_start;
+  logic          [NUM_CHANNELS-1:0]                  host_abort;
 
-  logic          [     TIMER_W-1:0]                 timer;
-  logic          [    BUDGET_W-1:0]                 admitted;
-  logic          [NUM_CHANNELS-1:0]                 admit;
-  logic          [NUM_CHANNELS-1:0]                 dispatch;
-  logic          [NUM_CHANNELS-1:0]                 missed;
-  logic          [NUM_CHANNELS-1:0]                 in_wait;
-  logic          [NUM_CHANNELS-1:0]                 timed_clear;
-  logic          [NUM_CHANNELS-1:0][   TIMER_W-1:0] start_time_live;
-  logic          [NUM_CHANNELS-1:0][   COUNT_W-1:0] missed_count;
-  job_end_t      [NUM_CHANNELS-1:0]                 sched_end;
-  cause_vec_t    [NUM_CHANNELS-1:0]                 sched_cause;
+  logic          [     TIMER_W-1:0]                  timer;
+  logic          [    BUDGET_W-1:0]                  admitted;
+  logic          [NUM_CHANNELS-1:0]                  admit;
+  logic          [NUM_CHANNELS-1:0]                  dispatch;
+  logic          [NUM_CHANNELS-1:0]                  missed;
+  logic          [NUM_CHANNELS-1:0]                  in_wait;
+  logic          [NUM_CHANNELS-1:0]                  timed_clear;
+  logic          [NUM_CHANNELS-1:0][    TIMER_W-1:0] start_time_live;
+  logic          [NUM_CHANNELS-1:0][    COUNT_W-1:0] missed_count;
+  job_end_t      [NUM_CHANNELS-1:0]                  sched_end;
+  cause_vec_t    [NUM_CHANNELS-1:0]                  sched_cause;
 
-  chan_state_e   [NUM_CHANNELS-1:0]                 iso_state;
-  chan_state_e   [NUM_CHANNELS-1:0]                 chan_state;
-  chan_state_e   [NUM_CHANNELS-1:0]                 sched_state;
-  logic          [NUM_CHANNELS-1:0]                 drain_enter;
-  logic          [NUM_CHANNELS-1:0]                 job_start;
-  job_end_t      [NUM_CHANNELS-1:0]                 chan_end;
-  cause_vec_t    [NUM_CHANNELS-1:0]                 cause_set;
-  chan_result_t  [NUM_CHANNELS-1:0]                 result;
+  chan_state_e   [NUM_CHANNELS-1:0]                  iso_state;
+  chan_state_e   [NUM_CHANNELS-1:0]                  chan_state;
+  chan_state_e   [NUM_CHANNELS-1:0]                  sched_state;
+  logic          [NUM_CHANNELS-1:0]                  drain_enter;
+  logic          [NUM_CHANNELS-1:0]                  job_start;
+  job_end_t      [NUM_CHANNELS-1:0]                  chan_end;
+  cause_vec_t    [NUM_CHANNELS-1:0]                  cause_set;
+  chan_result_t  [NUM_CHANNELS-1:0]                  result;
 
-  fetch_ctl_t    [NUM_CHANNELS-1:0]                 fetch_ctl;
-  fetch_status_t [NUM_CHANNELS-1:0]                 fetch_status;
-  logic          [NUM_CHANNELS-1:0]                 line_valid;
-  logic          [NUM_CHANNELS-1:0][AXI_DATA_W-1:0] line_data;
-  logic          [NUM_CHANNELS-1:0]                 line_ready;
+  fetch_ctl_t    [NUM_CHANNELS-1:0]                  fetch_ctl;
+  fetch_status_t [NUM_CHANNELS-1:0]                  fetch_status;
+  logic          [NUM_CHANNELS-1:0]                  line_valid;
+  logic          [NUM_CHANNELS-1:0][ AXI_DATA_W-1:0] line_data;
+  logic          [NUM_CHANNELS-1:0]                  line_ready;
 
-  logic          [NUM_CHANNELS-1:0]                 rec_valid;
-  fail_rec_t     [NUM_CHANNELS-1:0]                 rec;
-  log_status_t   [NUM_CHANNELS-1:0]                 log_status;
-  logic          [            31:0]                 log_wptr;
-  logic                                             log_error;
+  logic          [NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] rec_valid;
+  fail_rec_t     [NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] rec;
+  log_status_t   [NUM_CHANNELS-1:0]                  log_status;
+  logic          [            31:0]                  log_wptr;
+  logic                                              log_error;
 
   // Reset release
   sgi_rst_sync u_rst_sync (
