@@ -65,7 +65,12 @@ proof asserts that:
   lane of WPI (parallel) in that cycle and in the cycle before the WRCK rise.
 
 The port mode is fixed for a whole trace, and both modes are proved. SHIFT
-counts, divides and windows keep their full ranges.
+counts, divides and windows keep their full ranges. The POLL parameters and
+the response queue's free count are free, so the collect hold can stop any
+sampled period. POLL steps are left out by an assumption, because a POLL
+shifts its fill under ShiftWR without taking a record and the harness would
+count its shift periods as points. The proof therefore says nothing about
+the fill stimulus of a POLL.
 
 The order_timing proof uses the same harness with ``ORDER_TIMING`` defined.
 It shows that a stimulus lane changes only in the first low WRCK cycle of a
@@ -87,7 +92,8 @@ follows a cycle in which both ``prm_isolate_req_o`` and
 rule, and it is also proved low in every cycle in which WRSTN is low, which
 includes the cycle after every abort cycle. The isolation controller, port engine and
 capture sequencer are connected as in ``sgi_chan``. The scheduler, fetch,
-interpreter, response side, PRM and OCC inputs are free, except that
+interpreter, response side, PRM and OCC inputs are free, the POLL
+parameters and the response queue's free count included, except that
 admission, dispatch and a miss come only in the states in which the
 scheduler gives them.
 

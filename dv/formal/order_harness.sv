@@ -20,6 +20,10 @@ module order_harness
     input record_t rec_i,
     input logic    pattern_release_i,
 
+    // POLL parameters and the response queue's free count
+    input poll_param_t                  poll_param_i,
+    input logic        [RSP_FREE_W-1:0] rsp_free_i,
+
     // Wrapper responses
     input logic              wso_i,
     input logic [PORT_W-1:0] wpo_i,
@@ -32,27 +36,31 @@ module order_harness
 
   localparam int unsigned HELD_W = 3;
 
-  logic                  step_ready;
-  logic                  rec_ready;
-  logic                  wrck;
-  logic                  selectwir;
-  logic                  shiftwr;
-  logic                  capturewr;
-  logic                  updatewr;
-  logic                  wsi;
-  logic   [  PORT_W-1:0] wpi;
-  logic                  beat_valid;
-  beat_t                 beat;
-  logic                  cap_start;
-  logic   [         1:0] cap_pulses;
-  logic   [         7:0] cap_spacing;
-  logic                  cap_los;
-  logic   [WINDOW_W-1:0] cap_window;
-  logic                  port_end;
-  logic                  port_abort;
-  cause_e                port_abort_cause;
-  logic   [ COUNT_W-1:0] bwait_count;
-  logic   [  DCMP_W-1:0] dcmp;
+  logic                   step_ready;
+  logic                   rec_ready;
+  logic                   wrck;
+  logic                   selectwir;
+  logic                   shiftwr;
+  logic                   capturewr;
+  logic                   updatewr;
+  logic                   wsi;
+  logic   [   PORT_W-1:0] wpi;
+  logic                   beat_valid;
+  beat_t                  beat;
+  logic                   cap_start;
+  logic   [          1:0] cap_pulses;
+  logic   [          7:0] cap_spacing;
+  logic                   cap_los;
+  logic   [ WINDOW_W-1:0] cap_window;
+  logic                   port_end;
+  logic                   port_abort;
+  cause_e                 port_abort_cause;
+  logic   [  COUNT_W-1:0] bwait_count;
+  logic                   poll_taken;
+  logic   [ATTEMPT_W-1:0] poll_attempts;
+  logic   [   POLL_W-1:0] poll_resp;
+  logic   [  COUNT_W-1:0] hold_count;
+  logic   [   DCMP_W-1:0] dcmp;
 
   sgi_wport u_wport (
       .clk_i            (clk_i),
@@ -69,6 +77,9 @@ module order_harness
       .rec_i            (rec_i),
       .rec_ready_o      (rec_ready),
       .pattern_release_i(pattern_release_i),
+      .poll_param_i     (poll_param_i),
+      .poll_taken_o     (poll_taken),
+      .rsp_free_i       (rsp_free_i),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -89,7 +100,10 @@ module order_harness
       .end_o            (port_end),
       .abort_o          (port_abort),
       .abort_cause_o    (port_abort_cause),
-      .bwait_count_o    (bwait_count)
+      .bwait_count_o    (bwait_count),
+      .poll_attempts_o  (poll_attempts),
+      .poll_resp_o      (poll_resp),
+      .hold_count_o     (hold_count)
   );
 
   // Lifecycle as the isolation controller drives it
@@ -165,6 +179,10 @@ module order_harness
         if (step_i.kind == STEP_ATSPEED) begin
           assume (step_i.window >= WINDOW_W'(4));
         end
+
+        // A POLL shifts its fill and takes no record, so the points below
+        // would count its shift periods. Its order is left to simulation.
+        assume (step_i.kind != STEP_POLL);
       end
     end
   end

@@ -7,57 +7,57 @@ module tb_sgi_chan_gate;
   localparam int ResetCycles = 4;
   localparam int CheckCycles = 64;
 
-  logic                           clk;
-  logic                           rst_n;
+  logic                            clk;
+  logic                            rst_n;
 
-  chan_cfg_t                      cfg;
-  glob_cfg_t                      glob_cfg;
-  logic                           admit;
-  logic                           dispatch;
-  logic                           missed;
-  logic                           host_abort;
-  logic          [           2:0] state;
-  logic                           drain_enter;
+  chan_cfg_t                       cfg;
+  glob_cfg_t                       glob_cfg;
+  logic                            admit;
+  logic                            dispatch;
+  logic                            missed;
+  logic                            host_abort;
+  logic          [            2:0] state;
+  logic                            drain_enter;
 
-  fetch_ctl_t                     fetch_ctl;
-  fetch_status_t                  fetch_status;
-  logic                           line_valid;
-  logic          [AXI_DATA_W-1:0] line_data;
-  logic                           line_ready;
+  fetch_ctl_t                      fetch_ctl;
+  fetch_status_t                   fetch_status;
+  logic                            line_valid;
+  logic          [ AXI_DATA_W-1:0] line_data;
+  logic                            line_ready;
 
-  logic                           rec_valid;
-  fail_rec_t                      rec;
-  log_status_t                    log_status;
+  logic          [STAGE_DEPTH-1:0] rec_valid;
+  fail_rec_t     [STAGE_DEPTH-1:0] rec;
+  log_status_t                     log_status;
 
-  chan_result_t                   result;
-  job_end_t                       job_end;
-  cause_vec_t                     cause_set;
-  logic                           job_start;
+  chan_result_t                    result;
+  job_end_t                        job_end;
+  cause_vec_t                      cause_set;
+  logic                            job_start;
 
-  logic                           wrck;
-  logic                           wrstn;
-  logic                           selectwir;
-  logic                           shiftwr;
-  logic                           capturewr;
-  logic                           updatewr;
-  logic                           wsi;
-  logic                           wso;
-  logic          [    PORT_W-1:0] wpi;
-  logic          [    PORT_W-1:0] wpo;
-  logic          [    DCMP_W-1:0] dcmp;
+  logic                            wrck;
+  logic                            wrstn;
+  logic                            selectwir;
+  logic                            shiftwr;
+  logic                            capturewr;
+  logic                            updatewr;
+  logic                            wsi;
+  logic                            wso;
+  logic          [     PORT_W-1:0] wpi;
+  logic          [     PORT_W-1:0] wpo;
+  logic          [     DCMP_W-1:0] dcmp;
 
-  logic                           occ_req;
-  logic                           occ_ack;
-  logic          [           1:0] occ_pulses;
-  logic          [           7:0] occ_spacing;
-  logic                           occ_los;
-  logic                           quiesce_req;
-  logic                           quiesce_ack;
-  logic                           isolate_req;
-  logic                           isolate_ack;
+  logic                            occ_req;
+  logic                            occ_ack;
+  logic          [            1:0] occ_pulses;
+  logic          [            7:0] occ_spacing;
+  logic                            occ_los;
+  logic                            quiesce_req;
+  logic                            quiesce_ack;
+  logic                            isolate_req;
+  logic                            isolate_ack;
 
-  int                             errors;
-  int                             checks;
+  int                              errors;
+  int                              checks;
 
   sgi_chan dut (
       .clk_i            (clk),
