@@ -36,7 +36,11 @@ module sgi_interp
     input  logic           op_ready_i,
     output logic           pattern_release_o,
     output logic           ready_o,
-    output logic    [31:0] pc_o
+    output logic    [31:0] pc_o,
+
+    // POLL parameters, taken by the port engine as a POLL step begins
+    output poll_param_t poll_param_o,
+    input  logic        poll_taken_i
 );
 
   // Program geometry
@@ -95,7 +99,8 @@ module sgi_interp
   } dcmp_arg_t;
 
   typedef struct packed {
-    logic [18:0] reserved;
+    logic [17:0] reserved;
+    logic        collect;
     logic        respond;
     mask_mode_e  mask_mode;
     logic        expect_data;
@@ -115,13 +120,24 @@ module sgi_interp
     logic [SHIFT_COUNT_W-1:0] count;
   } count_word_t;
 
+  typedef struct packed {
+    logic [22:0] reserved;
+    logic        update;
+  } poll_arg_t;
+
+  typedef struct packed {
+    logic [ATTEMPT_W-1:0]  limit;
+    logic [INTERVAL_W-1:0] interval;
+  } poll_rate_t;
+
   // Sequencer states
   typedef enum logic [2:0] {
     SEQ_IDLE   = 3'd0,
     SEQ_DECODE = 3'd1,
     SEQ_SEED   = 3'd2,
     SEQ_RECORD = 3'd3,
-    SEQ_STOP   = 3'd4
+    SEQ_STOP   = 3'd4,
+    SEQ_POLL   = 3'd5
   } seq_e;
 
   // Words left after taking up to seven, with the upper bits borrow-selected
@@ -173,7 +189,10 @@ module sgi_interp
   dcmp_arg_t                                        dcmp_arg;
   shift_arg_t                                       shift_arg;
   atspeed_arg_t                                     atspeed_arg;
+  poll_arg_t                                        poll_arg;
+  poll_rate_t                                       poll_rate;
   count_word_t                                      count_word;
+  logic                                             count_ok;
   logic         [     WINDOW_W-1:0]                 capture_window;
   logic         [      LINES_W-1:0]                 pattern_lines;
   logic         [INSTR_WORDS_W-1:0]                 instr_words;
@@ -183,6 +202,7 @@ module sgi_interp
   logic                                             instr_step;
   logic                                             instr_op;
   logic                                             instr_mark;
+  logic                                             instr_poll;
   logic                                             decode_go;
   logic                                             words_here;
   logic                                             need_ok;
@@ -193,6 +213,7 @@ module sgi_interp
   logic                                             error_push;
   logic                                             decode_fire;
   logic                                             seed_fire;
+  logic                                             poll_fire;
   logic                                             is_shift;
   logic                                             is_los;
   logic         [    STREAMS_W-1:0]                 streams;
@@ -211,6 +232,7 @@ module sgi_interp
   // Current SHIFT and its records
   logic         [SHIFT_COUNT_W-1:0]                 shift_count_q;
   logic                                             shift_rsp_q;
+  logic                                             shift_collect_q;
   logic         [    STREAMS_W-1:0]                 shift_streams_q;
   logic         [ PROG_WORDS_W-1:0]                 shift_left_q;
   logic                                             shift_pending_q;
@@ -245,6 +267,13 @@ module sgi_interp
   logic                                             shift_fits;
   logic                                             shift_push;
   step_t                                            shift_step;
+
+  // POLL register
+  poll_param_t                                      poll_param_q;
+  logic         [SHIFT_COUNT_W-1:0]                 poll_count_q;
+  logic                                             poll_busy_q;
+  logic                                             poll_push;
+  step_t                                            poll_step;
 
   // Queue side
   logic                                             out_busy;
@@ -321,9 +350,12 @@ module sgi_interp
   assign dcmp_arg       = instr.operand;
   assign shift_arg      = instr.operand;
   assign atspeed_arg    = instr.operand;
+  assign poll_arg       = instr.operand;
+  assign poll_rate      = window[2];
   assign count_word     = window[1];
   assign capture_window = window[1][WINDOW_W-1:0];
   assign pattern_lines  = window[1][LINES_W-1:0];
+  assign count_ok       = (count_word.reserved == '0) && (count_word.count != '0);
 
   // Classify the instruction
   always_comb begin
@@ -334,6 +366,7 @@ module sgi_interp
     instr_step  = 1'b0;
     instr_op    = 1'b0;
     instr_mark  = 1'b0;
+    instr_poll  = 1'b0;
     case (instr.opcode)
       OP_PORT: begin
         head_ok = (port_arg.reserved_hi == '0) && (port_arg.reserved_lo == '0)
@@ -356,7 +389,7 @@ module sgi_interp
         instr_words = INSTR_WORDS_W'(2) + INSTR_WORDS_W'(shift_arg.stim_fill);
         instr_need  = instr_words;
         head_ok     = (shift_arg.reserved == '0);
-        ext_ok      = (count_word.reserved == '0) && (count_word.count != '0);
+        ext_ok      = count_ok;
       end
       OP_CAPTURE, OP_UPDATE, OP_END: begin
         head_ok    = (instr.operand == '0);
@@ -372,6 +405,13 @@ module sgi_interp
       OP_IDLE: begin
         head_ok    = (instr.operand != '0);
         instr_step = 1'b1;
+      end
+      OP_POLL: begin
+        instr_words = INSTR_WORDS_W'(3);
+        instr_need  = INSTR_WORDS_W'(6);
+        head_ok     = (poll_arg.reserved == '0);
+        ext_ok      = count_ok && (poll_rate.limit != '0);
+        instr_poll  = 1'b1;
       end
       OP_PATTERN: begin
         instr_words = INSTR_WORDS_W'(2);
@@ -405,7 +445,8 @@ module sgi_interp
   assign left_zero = (left_q == '0);
   assign need_ok = (left_q >= PROG_WORDS_W'(instr_need));
   assign words_here = ((32'(word_sel) + 32'(instr_words)) <= LINE_WORDS) ? have_first : have_second;
-  assign room = (!instr_step || step_room) && (!instr_op || op_room) && (!instr_mark || rel_room);
+  assign room = (!instr_step || step_room) && (!instr_op || op_room) && (!instr_mark || rel_room)
+                && (!instr_poll || (step_room && !poll_busy_q));
   assign length_error = decode_go && (left_zero || (have_first && head_ok && !need_ok));
   assign illegal_error = decode_go && !left_zero && have_first
                          && (!head_ok || (need_ok && words_here && !ext_ok));
@@ -414,6 +455,8 @@ module sgi_interp
                          && words_here && ext_ok && room;
   assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && op_room
                          && (((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second);
+  assign poll_fire     = (seq_q == SEQ_POLL) && !out_busy && step_room
+                         && (((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second);
 
   // Size the records of a SHIFT or an LOS capture
   assign is_shift = (instr.opcode == OP_SHIFT);
@@ -500,12 +543,14 @@ module sgi_interp
       advance_words = instr_words;
     end else if (seed_fire) begin
       advance_words = INSTR_WORDS_W'(2);
+    end else if (poll_fire) begin
+      advance_words = INSTR_WORDS_W'(3);
     end
   end
 
   assign used_words = rec_fire ? rec_words : USED_W'(advance_words);
 
-  assign advance = decode_fire || seed_fire || rec_fire;
+  assign advance = decode_fire || seed_fire || poll_fire || rec_fire;
   assign advance_sum = rec_fire ? rec_sum_up : SUM_W'(cursor_q) + SUM_W'({advance_words, BIT_SEL_W'(0)});
   assign line_pop = advance && advance_sum[CURSOR_W];
 
@@ -521,6 +566,8 @@ module sgi_interp
             seq_d = SEQ_RECORD;
           end else if (instr.opcode == OP_MISR) begin
             seq_d = SEQ_SEED;
+          end else if (instr_poll) begin
+            seq_d = SEQ_POLL;
           end else if (instr.opcode == OP_END) begin
             seq_d = SEQ_STOP;
           end
@@ -528,6 +575,11 @@ module sgi_interp
       end
       SEQ_SEED: begin
         if (seed_fire) begin
+          seq_d = SEQ_DECODE;
+        end
+      end
+      SEQ_POLL: begin
+        if (poll_fire) begin
           seq_d = SEQ_DECODE;
         end
       end
@@ -618,7 +670,7 @@ module sgi_interp
           end
         endcase
       end
-      if (shift_push && shift_fits && shift_rsp_q) begin
+      if (shift_push && shift_fits && (shift_rsp_q || shift_collect_q)) begin
         tag_q <= tag_q + COUNT_W'(shift_count_q);
       end
     end
@@ -660,6 +712,7 @@ module sgi_interp
       rec_fill_value_q <= window[2];
       shift_count_q    <= count_word.count;
       shift_rsp_q      <= shift_arg.respond;
+      shift_collect_q  <= shift_arg.collect;
       shift_streams_q  <= streams;
       shift_left_q     <= take_words(left_q, USED_W'(instr_words));
     end
@@ -725,7 +778,58 @@ module sgi_interp
     shift_step.pattern = pattern_q;
     shift_step.count   = shift_count_q;
     shift_step.respond = shift_rsp_q;
+    shift_step.collect = shift_collect_q;
     shift_step.error   = shift_fits ? CAUSE_DONE : CAUSE_LENGTH_ERROR;
+  end
+
+  // Fill the POLL register over the two decode cycles
+  // The step goes out with the second half, so the port engine can never take
+  // it before FILL, EXPECT and MASK are in place.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poll_param_q <= '0;
+    end else begin
+      if (decode_fire && instr_poll) begin
+        poll_param_q.interval <= poll_rate.interval;
+        poll_param_q.limit    <= poll_rate.limit;
+        poll_param_q.update   <= poll_arg.update;
+      end
+      if (poll_fire) begin
+        poll_param_q.fill        <= window[0];
+        poll_param_q.expect_bits <= window[1];
+        poll_param_q.mask        <= window[2];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decode_fire && instr_poll) begin
+      poll_count_q <= count_word.count;
+    end
+  end
+
+  // Hold the register until the port engine takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poll_busy_q <= 1'b0;
+    end else if (job_start_i || flush_i) begin
+      poll_busy_q <= 1'b0;
+    end else if (poll_push) begin
+      poll_busy_q <= 1'b1;
+    end else if (poll_taken_i) begin
+      poll_busy_q <= 1'b0;
+    end
+  end
+
+  assign poll_push = poll_fire;
+
+  always_comb begin
+    poll_step         = '0;
+    poll_step.kind    = STEP_POLL;
+    poll_step.port    = cfg_q;
+    poll_step.pattern = pattern_q;
+    poll_step.count   = poll_count_q;
+    poll_step.error   = CAUSE_DONE;
   end
 
   // Test the start rule of a PATTERN in its decode cycle
@@ -741,8 +845,8 @@ module sgi_interp
   end
 
   // Feed the queues
-  assign step_push  = shift_push || error_push || (decode_fire && instr_step);
-  assign step_value = shift_push ? shift_step : decode_step;
+  assign step_push  = shift_push || error_push || poll_push || (decode_fire && instr_step);
+  assign step_value = shift_push ? shift_step : (poll_push ? poll_step : decode_step);
   assign op_push    = seed_fire || (decode_fire && instr_op);
   assign rel_push   = decode_fire && instr_mark;
   assign rel_lines  = REL_W'(line_index_q) + REL_W'(pattern_lines);
@@ -823,15 +927,18 @@ module sgi_interp
       .ready_o          (ready_o)
   );
 
-  assign pc_o = pc_q;
+  assign pc_o         = pc_q;
+  assign poll_param_o = poll_param_q;
 
   `SGI_ASSERT_KNOWN(job_start_known_a, job_start_i)
   `SGI_ASSERT_KNOWN(flush_known_a, flush_i)
   `SGI_ASSERT_KNOWN(line_valid_known_a, line_valid_i)
+  `SGI_ASSERT_KNOWN(poll_taken_known_a, poll_taken_i)
   `SGI_ASSERT(start_flush_apart_a, !(job_start_i && flush_i))
   `SGI_ASSERT(line_known_a, line_take |-> !$isunknown(line_data_i))
-  `SGI_ASSERT(one_advance_a, $onehot0({decode_fire, seed_fire, rec_fire}))
-  `SGI_ASSERT(one_step_source_a, $onehot0({shift_push, error_push, decode_fire && instr_step}))
+  `SGI_ASSERT(one_advance_a, $onehot0({decode_fire, seed_fire, poll_fire, rec_fire}))
+  `SGI_ASSERT(one_step_source_a, $onehot0({shift_push, error_push, poll_push,
+                                           decode_fire && instr_step}))
   `SGI_ASSERT(pop_has_line_a, line_pop |-> have_first)
   `SGI_ASSERT(reads_committed_a, (seq_q == SEQ_DECODE) |-> (committed_i >= line_index_q))
   `SGI_ASSERT(buffer_range_a, 32'(buf_count_q) <= BUF_LINES)
@@ -847,5 +954,13 @@ module sgi_interp
   `SGI_ASSERT(stop_is_quiet_a, (seq_q == SEQ_STOP) |-> !advance && !op_push && !rel_push)
   `SGI_ASSERT(idle_is_quiet_a, (seq_q == SEQ_IDLE) |-> !step_push && !rec_fire && !op_push)
   `SGI_ASSERT(pc_known_a, !$isunknown(pc_o))
+
+  // POLL register
+  `SGI_ASSERT(poll_decode_free_a, decode_fire && instr_poll |-> !poll_busy_q)
+  `SGI_ASSERT(poll_taken_busy_a, poll_taken_i |-> poll_busy_q)
+  `SGI_ASSERT(poll_held_stable_a, poll_busy_q |=> $stable(poll_param_q))
+  `SGI_ASSERT(poll_second_free_a, (seq_q == SEQ_POLL) |-> !poll_busy_q)
+  `SGI_ASSERT(poll_step_legal_a, poll_push |-> (poll_count_q != '0) && (poll_param_q.limit != '0))
+  `SGI_ASSERT(poll_known_a, !$isunknown({poll_busy_q, poll_param_o}))
 
 endmodule
