@@ -31,6 +31,8 @@ module tb_sgi_chanpath;
   logic                       release_pulse;
   logic                       interp_ready;
   logic    [            31:0] pc;
+  poll_param_t                poll_param;
+  logic                       poll_taken;
   logic                       run;
   logic                       start;
   logic                       isolated;
@@ -88,8 +90,13 @@ module tb_sgi_chanpath;
       .op_ready_i       (op_ready),
       .pattern_release_o(release_pulse),
       .ready_o          (interp_ready),
-      .pc_o             (pc)
+      .pc_o             (pc),
+      .poll_param_o     (poll_param),
+      .poll_taken_i     (poll_taken)
   );
+
+  // The programs here hold no POLL, so no POLL step is ever taken
+  assign poll_taken = 1'b0;
 
   sgi_wport u_wport (
       .clk_i            (clk),

@@ -2,16 +2,18 @@
 
 // Program builder for the documented program format
 class sgi_prog_builder;
-  bit [31:0] words     [$];
-  int        pattern_at[$];
+  bit [31:0] words        [$];
+  int        pattern_at   [$];
   int        end_at;
   int        width;
   int        max_width;
+  int        poll_percent;
 
   function new(int max_width);
     this.max_width = max_width;
     width          = 1;
     end_at         = -1;
+    poll_percent   = 3;
   endfunction
 
   function void put(bit [31:0] value);
@@ -38,11 +40,11 @@ class sgi_prog_builder;
 
   // Append a SHIFT and its packed records, padded with zeros
   function void shift(int count, bit fill, bit [31:0] fill_value, bit expect_data, int mask_mode,
-                      bit respond);
+                      bit respond, bit collect = 1'b0);
     int     record_bits;
     longint total_bits;
     int     data_words;
-    put({8'h10, 19'h0, respond, 2'(mask_mode), expect_data, fill});
+    put({8'h10, 18'h0, collect, respond, 2'(mask_mode), expect_data, fill});
     put({8'h00, 24'(count)});
     if (fill) begin
       put(fill_value);
@@ -80,6 +82,24 @@ class sgi_prog_builder;
 
   function void idle(int cycles);
     put({8'h14, 24'(cycles)});
+  endfunction
+
+  function void poll(bit update, int count, int interval, int limit, bit [31:0] fill,
+                     bit [31:0] expect_bits, bit [31:0] mask);
+    put({8'h15, 23'h0, update});
+    put({8'h00, 24'(count)});
+    put({16'(limit), 16'(interval)});
+    put(fill);
+    put(expect_bits);
+    put(mask);
+  endfunction
+
+  function void random_poll();
+    int count;
+    count = 1 + (($urandom_range(3) == 0) ? $urandom_range(24'hFF_FFFE) : $urandom_range(40));
+    poll($urandom_range(1), count, ($urandom_range(1) == 0) ? 0 : $urandom_range(16'hFFFF),
+         1 + $urandom_range(($urandom_range(1) == 0) ? 16'hFFFE : 5), $urandom(), $urandom(),
+         $urandom());
   endfunction
 
   function void pattern(int index);
@@ -144,7 +164,7 @@ class sgi_prog_builder;
         put(32'h0);
       end
       7: begin
-        put({8'h10, 18'h0, 1'b1, 5'h00});
+        put({8'h10, 17'h0, 1'b1, 6'h00});
         put(32'h1);
       end
       8: begin
@@ -181,6 +201,26 @@ class sgi_prog_builder;
       18: put(32'h3F00_0001);
       19: put({8'h04, 12'h000, 4'($urandom()), 4'h1 << $urandom_range(3), 4'($urandom())});
       20: put({8'h04, 12'h001 << $urandom_range(11), 4'($urandom()), 4'h0, 4'($urandom())});
+      21: begin
+        put({8'h15, 23'h1 << $urandom_range(22), 1'($urandom())});
+        repeat (5) put(32'h0001_0001);
+      end
+      22: begin
+        put(32'h1500_0000);
+        put(32'h0);
+        repeat (4) put(32'h0001_0000);
+      end
+      23: begin
+        put(32'h1500_0001);
+        put({8'h01 << $urandom_range(7), 24'($urandom_range(1, 24'hFF_FFFF))});
+        repeat (4) put(32'h0001_0000);
+      end
+      24: begin
+        put(32'h1500_0000);
+        put(32'h0000_0003);
+        put({16'h0000, 16'($urandom())});
+        repeat (3) put($urandom());
+      end
       default: begin
         lanes = max_width + 1;
         put({8'h01, 12'h000, 4'h1, 2'b00, 1'b1, 5'(lanes - 1)});
@@ -194,6 +234,8 @@ class sgi_prog_builder;
     pick = $urandom_range(99);
     if (pick < shift_percent) begin
       random_shift();
+    end else if ($urandom_range(99) < poll_percent) begin
+      random_poll();
     end else if ($urandom_range(99) < 8) begin
       dcmp(($urandom_range(1) == 0) ? 4'h0 : 4'($urandom()), 4'($urandom()));
     end else begin
@@ -233,6 +275,7 @@ class sgi_prog_builder;
     bit fill;
     bit expect_data;
     int mask_mode;
+    bit collect;
     pick        = $urandom_range(99);
     fill        = ($urandom_range(99) < 35);
     expect_data = $urandom_range(1);
@@ -249,37 +292,42 @@ class sgi_prog_builder;
       mask_mode   = $urandom_range(1) ? 3 : 0;
       count       = 500 + $urandom_range(3000);
     end
-    shift(count, fill, $urandom(), expect_data, mask_mode, $urandom_range(1));
+    collect = ($urandom_range(3) == 0);
+    shift(count, fill, $urandom(), expect_data, mask_mode, $urandom_range(1), collect);
   endfunction
 endclass
 
 // Reference model of the step, record and operation streams
 class sgi_interp_model;
-  bit               [31:0] mem             [$];
-  int                      words;
-  int                      base_word;
-  int                      start_level;
-  int                      num_lines;
-  int                      max_width;
+  bit                   [31:0] mem             [$];
+  int                          words;
+  int                          base_word;
+  int                          start_level;
+  int                          num_lines;
+  int                          max_width;
 
-  sgi_pkg::step_t          steps           [$];
-  sgi_pkg::record_t        recs            [$];
-  bit                      rec_launch      [$];
-  sgi_pkg::rsp_op_t        ops             [$];
-  int                      pat_line        [$];
-  int                      pat_lines       [$];
-  int                      pc_final;
-  int                      lead_boundaries;
-  int                      first_need;
-  bit                      first_seen;
-  bit                      spare_records;
+  sgi_pkg::step_t              steps           [$];
+  sgi_pkg::record_t            recs            [$];
+  bit                          rec_launch      [$];
+  sgi_pkg::rsp_op_t            ops             [$];
+  sgi_pkg::poll_param_t        polls           [$];
+  int                          poll_pc         [$];
+  int                          poll_prev_pc    [$];
+  int                          collects;
+  int                          pat_line        [$];
+  int                          pat_lines       [$];
+  int                          pc_final;
+  int                          lead_boundaries;
+  int                          first_need;
+  bit                          first_seen;
+  bit                          spare_records;
 
   // Corner cases met by this program
-  int                      word_straddles;
-  int                      line_straddles;
-  bit               [32:0] widths_seen;
-  bit               [ 3:0] mask_modes_seen;
-  int                      fills;
+  int                          word_straddles;
+  int                          line_straddles;
+  bit                   [32:0] widths_seen;
+  bit                   [ 3:0] mask_modes_seen;
+  int                          fills;
 
   function new(bit [31:0] image[$], int length_words, int base, int level, int max_lanes);
     mem         = image;
@@ -357,6 +405,7 @@ class sgi_interp_model;
     bit                 [23:0] pattern;
     longint                    tag;
     int                        index;
+    int                        prev_pc;
     cfg             = '0;
     cfg.width       = 1;
     cfg.div         = 2;
@@ -368,11 +417,13 @@ class sgi_interp_model;
     first_need      = 0;
     first_seen      = 1'b0;
     spare_records   = 1'b0;
+    pc_final        = -1;
     forever begin
       bit [31:0] head;
       bit [ 7:0] opcode;
       bit [23:0] arg;
       int        need;
+      prev_pc  = pc_final;
       pc_final = index * 4;
       if (index >= words) begin
         stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
@@ -483,6 +534,39 @@ class sgi_interp_model;
           push_step(step);
           index += 1;
         end
+        8'h15: begin
+          bit                   [31:0] count_word;
+          bit                   [31:0] rate_word;
+          sgi_pkg::poll_param_t        param;
+          if (arg[23:1] != 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          if (index + 6 > words) begin
+            stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+            return;
+          end
+          count_word = mem[index+1];
+          rate_word  = mem[index+2];
+          if ((count_word[31:24] != 0) || (count_word[23:0] == 0) || (rate_word[31:16] == 0)) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          step       = base_step(sgi_pkg::STEP_POLL, cfg, pattern);
+          step.count = count_word[23:0];
+          push_step(step);
+          param             = '0;
+          param.update      = arg[0];
+          param.interval    = rate_word[15:0];
+          param.limit       = rate_word[31:16];
+          param.fill        = mem[index+3];
+          param.expect_bits = mem[index+4];
+          param.mask        = mem[index+5];
+          polls.push_back(param);
+          poll_pc.push_back(index * 4);
+          poll_prev_pc.push_back(prev_pc);
+          index += 6;
+        end
         8'h20: begin
           bit [31:0] lines_word;
           if (index + 2 > words) begin
@@ -552,7 +636,7 @@ class sgi_interp_model;
     fill        = arg[0];
     expect_data = arg[1];
     mask_mode   = int'(arg[3:2]);
-    if (arg[23:5] != 0) begin
+    if (arg[23:6] != 0) begin
       stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
       return 1'b0;
     end
@@ -580,7 +664,9 @@ class sgi_interp_model;
     step         = base_step(sgi_pkg::STEP_SHIFT, cfg, pattern);
     step.count   = count_word[23:0];
     step.respond = arg[4];
+    step.collect = arg[5];
     push_step(step);
+    collects += int'(arg[5]);
     lanes_mask                 = lane_mask(lanes);
     widths_seen[lanes]         = 1'b1;
     mask_modes_seen[mask_mode] = 1'b1;
@@ -618,7 +704,7 @@ class sgi_interp_model;
       recs.push_back(rec);
       rec_launch.push_back(1'b0);
     end
-    if (arg[4]) begin
+    if (arg[4] || arg[5]) begin
       tag += count;
     end
     index = first + int'(data_words);
@@ -633,29 +719,32 @@ module tb_sgi_interp;
   localparam int unsigned LEVEL_MAX = RING_LINES - MAX_BURST_BEATS;
   localparam int unsigned QUEUE_STEPS = 8;
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       job_start;
-  logic                       flush;
-  logic    [  AXI_ADDR_W-1:0] prog_base;
-  logic    [  PROG_LEN_W-1:0] prog_len;
-  logic    [     LEVEL_W-1:0] start_level;
-  logic                       line_valid;
-  logic    [  AXI_DATA_W-1:0] line_data;
-  logic                       line_ready;
-  logic    [PROG_LINES_W-1:0] committed;
-  logic                       step_valid;
-  step_t                      step;
-  logic                       step_ready;
-  logic                       rec_valid;
-  record_t                    rec;
-  logic                       rec_ready;
-  logic                       op_valid;
-  rsp_op_t                    op;
-  logic                       op_ready;
-  logic                       pattern_release;
-  logic                       ready;
-  logic    [            31:0] pc;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           job_start;
+  logic                           flush;
+  logic        [  AXI_ADDR_W-1:0] prog_base;
+  logic        [  PROG_LEN_W-1:0] prog_len;
+  logic        [     LEVEL_W-1:0] start_level;
+  logic                           line_valid;
+  logic        [  AXI_DATA_W-1:0] line_data;
+  logic                           line_ready;
+  logic        [PROG_LINES_W-1:0] committed;
+  logic                           step_valid;
+  step_t                          step;
+  logic                           step_ready;
+  logic                           rec_valid;
+  record_t                        rec;
+  logic                           rec_ready;
+  logic                           op_valid;
+  rsp_op_t                        op;
+  logic                           op_ready;
+  logic                           pattern_release;
+  logic                           ready;
+  logic        [            31:0] pc;
+
+  poll_param_t                    poll_param;
+  logic                           poll_taken;
 
   sgi_interp dut (
       .clk_i            (clk),
@@ -680,7 +769,9 @@ module tb_sgi_interp;
       .op_ready_i       (op_ready),
       .pattern_release_o(pattern_release),
       .ready_o          (ready),
-      .pc_o             (pc)
+      .pc_o             (pc),
+      .poll_param_o     (poll_param),
+      .poll_taken_i     (poll_taken)
   );
 
   initial begin
@@ -741,6 +832,20 @@ module tb_sgi_interp;
   int                               slow_ready_checks;
   int                               edge_jobs;
 
+  // POLL register
+  int                               polls_taken;
+  int                               take_wait;
+  int                               take_max;
+  bit                               take_now;
+  bit                               take_at_pop;
+  longint                           last_taken_cycle;
+  int                               poll_percent;
+  int                               total_polls;
+  int                               held_polls;
+  int                               collect_steps;
+
+  assign poll_taken = take_now || (take_at_pop && step_valid && step_ready && (step.kind == STEP_POLL));
+
   function automatic void fail(string text);
     errors++;
     $error("job %0d cycle %0d: %s", jobs, cycle, text);
@@ -748,7 +853,7 @@ module tb_sgi_interp;
 
   function automatic string step_text(step_t value);
     return $sformatf(
-        "%s port=%0d/%0d/%0d/%0d dcmp=%h/%h count=%0d rsp=%0d pulses=%0d los=%0d spacing=%0d window=%0d pattern=%0d error=%0d",
+        "%s port=%0d/%0d/%0d/%0d dcmp=%h/%h count=%0d rsp=%0d collect=%0d pulses=%0d los=%0d spacing=%0d window=%0d pattern=%0d error=%0d",
         value.kind.name(),
         value.port.parallel,
         value.port.width,
@@ -758,6 +863,7 @@ module tb_sgi_interp;
         value.port.dcmp_follow,
         value.count,
         value.respond,
+        value.collect,
         value.pulses,
         value.los,
         value.spacing,
@@ -784,8 +890,9 @@ module tb_sgi_interp;
         same &= (got.port == want.port) && (got.pattern == want.pattern);
       end
       if (!same) begin
-        fail($sformatf("step %0d is a boundary of %s, expected %s", steps_got, step_text(got),
-                       step_text(want)));
+        fail($sformatf(
+             "step %0d is a boundary of %s, expected %s", steps_got, step_text(got), step_text(want)
+             ));
       end
       boundaries_got++;
       if (steps_got == 0) begin
@@ -810,8 +917,12 @@ module tb_sgi_interp;
     end
     same = (got.kind == want.kind) && (got.port == want.port) && (got.pattern == want.pattern);
     case (want.kind)
-      STEP_SHIFT: same &= (got.count == want.count) && (got.respond == want.respond);
+      STEP_SHIFT: begin
+        same &= (got.count == want.count) && (got.respond == want.respond)
+                && (got.collect == want.collect);
+      end
       STEP_IDLE:  same &= (got.count == want.count);
+      STEP_POLL:  same &= (got.count == want.count);
       STEP_ATSPEED: begin
         same &= (got.pulses == want.pulses) && (got.los == want.los) && (got.spacing == want.spacing)
                 && (got.window == want.window);
@@ -865,6 +976,74 @@ module tb_sgi_interp;
     end
     last_rec_cycle = cycle;
     recs_got++;
+  endfunction
+
+  function automatic string poll_text(poll_param_t value);
+    return $sformatf(
+        "fill=%h expect=%h mask=%h interval=%0d limit=%0d update=%0d",
+        value.fill,
+        value.expect_bits,
+        value.mask,
+        value.interval,
+        value.limit,
+        value.update
+    );
+  endfunction
+
+  // The register must hold the POLL whose step is visible or waiting to be taken
+  function automatic void check_poll_param(string when);
+    if (polls_taken >= model.polls.size()) begin
+      fail($sformatf("POLL register %s with no POLL left", when));
+    end else if (poll_param !== model.polls[polls_taken]) begin
+      fail($sformatf(
+           "POLL %0d register %s is %s, expected %s",
+           polls_taken,
+           when,
+           poll_text(
+               poll_param
+           ),
+           poll_text(
+               model.polls[polls_taken]
+           )
+           ));
+    end
+  endfunction
+
+  // A POLL decodes no earlier than the cycle after the take of the POLL before
+  function automatic void check_poll_hold();
+    int next;
+    next = polls_taken + 1;
+    if ((next < model.poll_pc.size()) && (pc == 32'(model.poll_pc[next]))) begin
+      fail($sformatf("POLL %0d at byte %0d decoded before POLL %0d was taken", next, pc, polls_taken
+           ));
+    end
+    if ((polls_taken > 0) && (cycle == last_taken_cycle + 1) && (polls_taken < model.poll_pc.size())
+        && (pc == 32'(model.poll_pc[polls_taken]))) begin
+      fail($sformatf(
+           "POLL %0d decoded in the cycle POLL %0d was taken", polls_taken, polls_taken - 1));
+    end
+    if (step_valid && (step.kind == STEP_POLL) && (polls_taken > 0)
+        && (cycle < last_taken_cycle + 2)) begin
+      fail($sformatf(
+           "POLL %0d step queued %0d cycles after the take of POLL %0d",
+           polls_taken,
+           cycle - last_taken_cycle,
+           polls_taken - 1
+           ));
+    end
+  endfunction
+
+  // Count a take that found the next POLL waiting on the register alone
+  function automatic void count_held_poll();
+    int next;
+    int last_line;
+    next = polls_taken + 1;
+    if (next < model.poll_pc.size()) begin
+      last_line = (model.base_word + model.poll_pc[next] / 4 + 5) / 4;
+      if ((pc == 32'(model.poll_prev_pc[next])) && (taken > last_line)) begin
+        held_polls++;
+      end
+    end
   endfunction
 
   function automatic void check_op(rsp_op_t got);
@@ -944,7 +1123,7 @@ module tb_sgi_interp;
     // The first two leading boundaries are queued on their own, and the rest
     // are folded into the first step
     burst_steps = ((model.lead_boundaries < 2) ? model.lead_boundaries : 2) + 1;
-    burst_recs  = model.first_need;
+    burst_recs = model.first_need;
     armed = 1'b1;
   endfunction
 
@@ -969,6 +1148,23 @@ module tb_sgi_interp;
           fail("first records not queued when ready rose");
         end
         burst_recs--;
+      end
+      // PC still holds the last job's value in the start cycle
+      if (job_on && !job_start) begin
+        check_poll_hold();
+      end
+      if (poll_taken) begin
+        check_poll_param("at its take");
+        count_held_poll();
+        polls_taken++;
+        last_taken_cycle = cycle;
+      end else if (take_wait > 0) begin
+        check_poll_param("while its step waits");
+      end else if (step_valid && (step.kind == STEP_POLL)) begin
+        check_poll_param("while its step is queued");
+      end
+      if (step_valid && step_ready && (step.kind == STEP_POLL) && !poll_taken) begin
+        take_wait = 1 + $urandom_range(take_max);
       end
       if (step_valid && step_ready) begin
         check_step(step);
@@ -1001,11 +1197,19 @@ module tb_sgi_interp;
 
     // Drive lines, committed count and consumers for the next cycle
     if (!rst_n) begin
-      line_valid <= 1'b0;
-      step_ready <= 1'b0;
-      rec_ready  <= 1'b0;
-      op_ready   <= 1'b0;
+      line_valid  <= 1'b0;
+      step_ready  <= 1'b0;
+      rec_ready   <= 1'b0;
+      op_ready    <= 1'b0;
+      take_now    <= 1'b0;
+      take_at_pop <= 1'b0;
     end else begin
+      take_now <= 1'b0;
+      if (take_wait > 0) begin
+        take_wait--;
+        take_now <= job_on && (take_wait == 0);
+      end
+      take_at_pop <= ($urandom_range(2) == 0);
       if (job_on && (commit_count < num_lines) && (commit_count < taken + int'(RING))
           && ($urandom_range(
               99
@@ -1065,6 +1269,7 @@ module tb_sgi_interp;
   task automatic random_traffic();
     set_traffic(20 + $urandom_range(80), 20 + $urandom_range(80), 20 + $urandom_range(80),
                 20 + $urandom_range(80), 10 + $urandom_range(90));
+    take_max = ($urandom_range(3) == 0) ? $urandom_range(60) : $urandom_range(6);
   endtask
 
   // Start a job; returns once it is running
@@ -1091,6 +1296,9 @@ module tb_sgi_interp;
     burst_steps             = 0;
     burst_recs              = 0;
     due_cycles              = 0;
+    polls_taken             = 0;
+    take_wait               = 0;
+    last_taken_cycle        = -10;
     armed                   = 1'b0;
     job_on                  = 1'b1;
     job_start               = 1'b1;
@@ -1109,9 +1317,10 @@ module tb_sgi_interp;
 
   // End a job with a flush and check that every queue empties
   task automatic flush_job();
-    job_on = 1'b0;
-    armed  = 1'b0;
-    flush  = 1'b1;
+    job_on    = 1'b0;
+    armed     = 1'b0;
+    take_wait = 0;
+    flush     = 1'b1;
     @(negedge clk);
     flush = 1'b0;
     @(negedge clk);
@@ -1121,7 +1330,8 @@ module tb_sgi_interp;
 
   function automatic bit job_done();
     return (steps_got >= model.steps.size()) && (ops_got >= model.ops.size())
-           && (recs_got >= model.recs.size()) && (releases >= model.pat_line.size());
+           && (recs_got >= model.recs.size()) && (releases >= model.pat_line.size())
+           && (polls_taken >= model.polls.size());
   endfunction
 
   // Run one job to its end and check the totals
@@ -1136,7 +1346,7 @@ module tb_sgi_interp;
     end
     if (!job_done()) begin
       fail($sformatf(
-           "watchdog: steps %0d/%0d records %0d/%0d ops %0d/%0d releases %0d/%0d ready=%0d",
+           "watchdog: steps %0d/%0d records %0d/%0d ops %0d/%0d releases %0d/%0d polls %0d/%0d ready=%0d",
            steps_got,
            model.steps.size(),
            recs_got,
@@ -1145,6 +1355,8 @@ module tb_sgi_interp;
            model.ops.size(),
            releases,
            model.pat_line.size(),
+           polls_taken,
+           model.polls.size(),
            armed
            ));
     end
@@ -1169,6 +1381,8 @@ module tb_sgi_interp;
     total_recs += recs_got;
     total_ops += ops_got;
     total_releases += releases;
+    total_polls += polls_taken;
+    collect_steps += model.collects;
     word_straddles += model.word_straddles;
     line_straddles += model.line_straddles;
     widths_seen |= model.widths_seen;
@@ -1236,7 +1450,7 @@ module tb_sgi_interp;
   // Each kind of illegal instruction after a short valid prefix
   task automatic illegal_sweep();
     int kinds;
-    kinds = (MAX_PORT_W < 32) ? 22 : 21;
+    kinds = (MAX_PORT_W < 32) ? 26 : 25;
     $display("directed: %0d illegal instruction kinds", kinds);
     for (int variant = 0; variant < kinds; variant++) begin
       sgi_prog_builder prog;
@@ -1270,6 +1484,7 @@ module tb_sgi_interp;
     prog.misr(64'h1B, 64'h0);
     prog.atspeed(1, 1'b1, 2, 8, 32'h7F);
     prog.atspeed(1, 1'b0, 2, 8, 0);
+    prog.poll(1'b1, 3, 2, 4, 32'h1, 32'h2, 32'h3);
     prog.pattern(2);
     prog.check(64'h2);
     prog.idle(5);
@@ -1312,7 +1527,7 @@ module tb_sgi_interp;
     $display("directed: PROG_LEN inside extension words, inside SHIFT data and at END");
 
     // Cut inside the extension words of each multi-word instruction
-    for (int kind = 0; kind < 8; kind++) begin
+    for (int kind = 0; kind < 9; kind++) begin
       sgi_prog_builder prog;
       int              at;
       int              size;
@@ -1328,9 +1543,10 @@ module tb_sgi_interp;
         4: prog.atspeed(1, 1'b1, 2, 8, $urandom());
         5: prog.pattern(3);
         6: prog.misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
-        default: prog.check({$urandom(), $urandom()});
+        7: prog.check({$urandom(), $urandom()});
+        default: prog.random_poll();
       endcase
-      size = (kind == 6) ? 5 : ((kind == 2) || (kind == 4) || (kind == 7)) ? 3 : 2;
+      size = (kind == 8) ? 6 : (kind == 6) ? 5 : ((kind == 2) || (kind == 4) || (kind == 7)) ? 3 : 2;
       prog.update();
       prog.finish();
       for (int cut = 1; cut < size; cut++) begin
@@ -1405,6 +1621,264 @@ module tb_sgi_interp;
       end
     end
     $display("  %0d jobs", edge_jobs - runs);
+  endtask
+
+  // Check how the model ended a job against the cause and word the program format names
+  function automatic void expect_stop(string name, cause_e cause, int pc_word);
+    step_t last;
+    if (model.steps.size() == 0) begin
+      fail($sformatf("%s: the model gave no step", name));
+      return;
+    end
+    last = model.steps[model.steps.size()-1];
+    if ((last.kind != STEP_ERROR) || (last.error != cause)) begin
+      fail($sformatf("%s: the model ended with %s, expected %s", name, step_text(last), cause.name()
+           ));
+    end
+    if (model.pc_final != 4 * pc_word) begin
+      fail($sformatf(
+           "%s: the model ended at byte %0d, expected %0d", name, model.pc_final, 4 * pc_word));
+    end
+  endfunction
+
+  // Check one POLL of the model against the values written into the program
+  function automatic void expect_poll(int index, bit update, int count, int interval, int limit,
+                                      bit [31:0] fill, bit [31:0] expect_bits, bit [31:0] mask,
+                                      port_cfg_t cfg, bit [23:0] pattern);
+    poll_param_t want;
+    int          seen;
+    want             = '0;
+    want.update      = update;
+    want.interval    = 16'(interval);
+    want.limit       = 16'(limit);
+    want.fill        = fill;
+    want.expect_bits = expect_bits;
+    want.mask        = mask;
+    if ((index >= model.polls.size()) || (model.polls[index] != want)) begin
+      fail($sformatf("POLL %0d: the model did not take %s", index, poll_text(want)));
+    end
+    seen = 0;
+    foreach (model.steps[k]) begin
+      if (model.steps[k].kind == STEP_POLL) begin
+        if (seen == index) begin
+          if ((model.steps[k].count != 24'(count)) || (model.steps[k].port != cfg)
+              || (model.steps[k].pattern != pattern)) begin
+            fail($sformatf("POLL %0d: the model gave %s", index, step_text(model.steps[k])));
+          end
+          return;
+        end
+        seen++;
+      end
+    end
+    fail($sformatf("POLL %0d: the model gave no step", index));
+  endfunction
+
+  // POLL fields, including the extremes of each, at every base offset
+  task automatic poll_fields();
+    port_cfg_t cfg;
+    int        lanes;
+    lanes = (MAX_PORT_W < 4) ? MAX_PORT_W : 4;
+    $display("directed: POLL fields at every base offset");
+    cfg             = '0;
+    cfg.parallel    = 1'b1;
+    cfg.width       = 6'(lanes);
+    cfg.div         = 5'd3;
+    cfg.select_wir  = 1'b1;
+    cfg.dcmp_level  = 4'h3;
+    cfg.dcmp_follow = 4'h8;
+    for (int base_word = 0; base_word < 4; base_word++) begin
+      sgi_prog_builder prog;
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, lanes, 3);
+      prog.select_wir(1'b1);
+      prog.dcmp(4'h3, 4'h8);
+      prog.pattern(24'h00_ABCD);
+      prog.poll(1'b1, 24'hFF_FFFF, 16'hFFFF, 16'hFFFF, 32'hDEAD_BEEF, 32'h0000_0001, 32'hFFFF_FFFE);
+      prog.idle(3);
+      prog.poll(1'b0, 1, 0, 1, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0000_0000);
+      prog.capture();
+      prog.poll(1'b0, 24'h00_1234, 16'h8001, 16'h0002, 32'h8000_0001, 32'h5A5A_A5A5, 32'h0F0F_0000);
+      prog.poll(1'b1, 7, 16'h0001, 16'h8000, 32'hFFFF_FFFF, 32'h1234_5678, 32'h8000_0000);
+      prog.finish();
+      prog.set_line_counts(base_word, 0);
+      random_traffic();
+      run_job(prog, base_word, prog.words.size(), 24);
+      expect_poll(0, 1'b1, 24'hFF_FFFF, 16'hFFFF, 16'hFFFF, 32'hDEAD_BEEF, 32'h0000_0001,
+                  32'hFFFF_FFFE, cfg, 24'h00_ABCD);
+      expect_poll(1, 1'b0, 1, 0, 1, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0000_0000, cfg, 24'h00_ABCD);
+      expect_poll(2, 1'b0, 24'h00_1234, 16'h8001, 16'h0002, 32'h8000_0001, 32'h5A5A_A5A5,
+                  32'h0F0F_0000, cfg, 24'h00_ABCD);
+      expect_poll(3, 1'b1, 7, 16'h0001, 16'h8000, 32'hFFFF_FFFF, 32'h1234_5678, 32'h8000_0000, cfg,
+                  24'h00_ABCD);
+      if ((model.recs.size() != 0) || (model.steps.size() != 8)) begin
+        fail("POLL fields: the model gave records or the wrong step count");
+      end
+    end
+  endtask
+
+  // Illegal POLLs, the order of the checks, and PROG_LEN at each of the six words
+  task automatic poll_errors();
+    int lanes;
+    int runs;
+    lanes = (MAX_PORT_W < 5) ? MAX_PORT_W : 5;
+    runs  = 0;
+    $display("directed: illegal POLLs, check order and PROG_LEN at each word");
+    // variant: 0 reserved bit, 1 count 0, 2 count bits 31:24, 3 LIMIT 0, 4 legal
+    for (int variant = 0; variant < 5; variant++) begin
+      for (int cut = 0; cut <= 7; cut++) begin
+        sgi_prog_builder prog;
+        int              at;
+        int              base_word;
+        int              length_words;
+        cause_e          want;
+        int              want_word;
+        prog = new(MAX_PORT_W);
+        prog.port(1'b1, lanes, 2);
+        prog.capture();
+        at = prog.words.size();
+        case (variant)
+          0: begin
+            prog.put({8'h15, 23'h1 << $urandom_range(22), 1'($urandom())});
+            prog.put(32'h0000_0010);
+            repeat (4) prog.put(32'h0001_0001);
+          end
+          1: prog.poll(1'b0, 0, 5, 3, $urandom(), $urandom(), $urandom());
+          2: begin
+            prog.put(32'h1500_0001);
+            prog.put({8'h01 << $urandom_range(7), 24'h00_0010});
+            repeat (4) prog.put(32'h0001_0000);
+          end
+          3: prog.poll(1'b1, 9, 16'hFFFF, 0, $urandom(), $urandom(), $urandom());
+          default: prog.poll(1'b1, 9, 16'h0003, 2, $urandom(), $urandom(), $urandom());
+        endcase
+        prog.capture();
+        prog.finish();
+        // cut 7 keeps the whole program
+        length_words = (cut == 7) ? prog.words.size() : at + cut;
+        if (cut == 0) begin
+          want      = CAUSE_LENGTH_ERROR;
+          want_word = at;
+        end else if (variant == 0) begin
+          want      = CAUSE_ILLEGAL_INSTR;
+          want_word = at;
+        end else if (cut < 6) begin
+          want      = CAUSE_LENGTH_ERROR;
+          want_word = at;
+        end else if (variant < 4) begin
+          want      = CAUSE_ILLEGAL_INSTR;
+          want_word = at;
+        end else if (cut == 6) begin
+          want      = CAUSE_LENGTH_ERROR;
+          want_word = at + 6;
+        end else begin
+          want      = CAUSE_DONE;
+          want_word = prog.end_at;
+        end
+        base_word = (variant + cut) % 4;
+        random_traffic();
+        run_job(prog, base_word, length_words, 24);
+        if (want == CAUSE_DONE) begin
+          expect_end("legal POLL", STEP_END, want_word);
+        end else begin
+          expect_stop($sformatf("POLL variant %0d cut %0d words into it", variant, cut), want,
+                      want_word);
+        end
+        runs++;
+      end
+    end
+    $display("  %0d jobs", runs);
+  endtask
+
+  // POLLs back to back, each held until the port engine takes the one before
+  task automatic poll_hold(int rounds);
+    int held;
+    held = held_polls;
+    $display("directed: POLLs held until the register is taken, %0d rounds", rounds);
+    for (int round = 0; round < rounds; round++) begin
+      sgi_prog_builder prog;
+      int              base_word;
+      base_word = round % 4;
+      prog      = new(MAX_PORT_W);
+      prog.port(1'b1, (MAX_PORT_W < 3) ? MAX_PORT_W : 3, 2);
+      repeat (3) prog.random_poll();
+      prog.capture();
+      prog.random_poll();
+      prog.pattern(round);
+      prog.random_poll();
+      prog.shift(4, 1'b0, 0, 1'b1, 0, 1'b1);
+      repeat (2) prog.random_poll();
+      prog.finish();
+      prog.set_line_counts(base_word, 0);
+      set_traffic(100, 100, 100, 100, 100);
+      take_max = (round % 3 == 0) ? 0 : 10 + $urandom_range(50);
+      run_job(prog, base_word, prog.words.size(), 24);
+      if (model.polls.size() != 7) begin
+        fail("POLL hold: the model did not take seven POLLs");
+      end
+    end
+    $display("  %0d POLLs found waiting on the register at a take", held_polls - held);
+    if (held_polls == held) begin
+      fail("no POLL waited on the register");
+    end
+  endtask
+
+  // COLLECT passed with each SHIFT, and tags that count every sampled cycle
+  task automatic collect_tags();
+    int tags  [$];
+    int flags [$];
+    int seen;
+    int lanes;
+    lanes = (MAX_PORT_W < 5) ? MAX_PORT_W : 5;
+    $display("directed: COLLECT flags and operation tags");
+    // Tags are the sampled cycles decoded before each operation: 5, then
+    // 5 + 3, then no more for a SHIFT without RSP or COLLECT, then + 2 and + 7
+    tags  = '{5, 8, 8, 8, 10, 17};
+    flags = '{1, 1, 0, 0, 1};
+    for (int base_word = 0; base_word < 4; base_word++) begin
+      sgi_prog_builder prog;
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, lanes, 2);
+      prog.shift(5, 1'b1, $urandom(), 1'b0, 0, 1'b0, 1'b1);
+      prog.check({$urandom(), $urandom()});
+      prog.shift(3, 1'b0, 0, 1'b1, 2, 1'b1, 1'b1);
+      prog.misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
+      prog.shift(4, 1'b0, 0, 1'b0, 0, 1'b0, 1'b0);
+      prog.check({$urandom(), $urandom()});
+      prog.shift(2, 1'b1, $urandom(), 1'b1, 3, 1'b1, 1'b0);
+      prog.check({$urandom(), $urandom()});
+      prog.shift(7, 1'b0, 0, 1'b1, 1, 1'b0, 1'b1);
+      prog.check({$urandom(), $urandom()});
+      prog.finish();
+      random_traffic();
+      run_job(prog, base_word, prog.words.size(), 24);
+      if (model.ops.size() != tags.size()) begin
+        fail($sformatf("COLLECT: the model gave %0d operations", model.ops.size()));
+      end else begin
+        foreach (tags[k]) begin
+          if (model.ops[k].tag != 32'(tags[k])) begin
+            fail($sformatf(
+                 "COLLECT: operation %0d has tag %0d in the model, expected %0d",
+                 k,
+                 model.ops[k].tag,
+                 tags[k]
+                 ));
+          end
+        end
+      end
+      seen = 0;
+      foreach (model.steps[k]) begin
+        if (model.steps[k].kind == STEP_SHIFT) begin
+          if ((seen >= flags.size()) || (model.steps[k].collect != flags[seen])) begin
+            fail($sformatf("COLLECT: SHIFT %0d of the model is %s", seen, step_text(model.steps[k])
+                 ));
+          end
+          seen++;
+        end
+      end
+      if ((seen != flags.size()) || (model.recs.size() != 21)) begin
+        fail("COLLECT: the model gave the wrong SHIFT or record count");
+      end
+    end
   endtask
 
   // More leading boundaries than the step queue holds
@@ -1488,9 +1962,10 @@ module tb_sgi_interp;
     sgi_prog_builder prog;
     int              count;
     int              flavor;
-    prog   = new(MAX_PORT_W);
-    count  = 1 + $urandom_range(($urandom_range(3) == 0) ? 80 : 25);
-    flavor = $urandom_range(99);
+    prog              = new(MAX_PORT_W);
+    prog.poll_percent = poll_percent;
+    count             = 1 + $urandom_range(($urandom_range(3) == 0) ? 80 : 25);
+    flavor            = $urandom_range(99);
     if ($urandom_range(1)) begin
       prog.pattern($urandom_range(100));
     end
@@ -1498,7 +1973,7 @@ module tb_sgi_interp;
       prog.random_instruction(25 + $urandom_range(30));
     end
     if (flavor < 8) begin
-      prog.illegal($urandom_range((MAX_PORT_W < 32) ? 21 : 20));
+      prog.illegal($urandom_range((MAX_PORT_W < 32) ? 25 : 24));
       prog.random_instruction(30);
     end
     if (flavor != 8) begin
@@ -1551,9 +2026,10 @@ module tb_sgi_interp;
   // Reset in mid-job, then start the next job in the first cycle out of reset
   task automatic reset_in_job();
     sgi_prog_builder prog;
-    job_on = 1'b0;
-    armed  = 1'b0;
-    rst_n  = 1'b0;
+    job_on    = 1'b0;
+    armed     = 1'b0;
+    take_wait = 0;
+    rst_n     = 1'b0;
     repeat (1 + $urandom_range(3)) @(negedge clk);
     if (step_valid || rec_valid || op_valid || pattern_release || ready || line_ready) begin
       fail("outputs active in reset");
@@ -1568,38 +2044,88 @@ module tb_sgi_interp;
   endtask
 
   initial begin
-    int        random_count;
-    bit [31:0] no_words     [$];
+    int           random_count;
+    string        test;
+    bit    [31:0] no_words     [$];
     if (!$value$plusargs("jobs=%d", random_count)) begin
       random_count = 600;
     end
-    rst_n       = 1'b0;
-    job_start   = 1'b0;
-    flush       = 1'b0;
-    prog_base   = '0;
-    prog_len    = '0;
-    start_level = '0;
-    committed   = '0;
-    line_data   = '0;
-    quiet       = 1'b0;
-    job_on      = 1'b0;
-    model       = new(no_words, 0, 0, 0, MAX_PORT_W);
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "all";
+    end
+    poll_percent = 3;
+    take_max     = 3;
+    rst_n        = 1'b0;
+    job_start    = 1'b0;
+    flush        = 1'b0;
+    prog_base    = '0;
+    prog_len     = '0;
+    start_level  = '0;
+    committed    = '0;
+    line_data    = '0;
+    quiet        = 1'b0;
+    job_on       = 1'b0;
+    model        = new(no_words, 0, 0, 0, MAX_PORT_W);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
     quiet = 1'b1;
 
-    worked_example();
-    width_sweep();
-    illegal_sweep();
-    length_sweep();
-    length_edges();
-    leading_boundaries();
-    rate_checks();
-    op_pressure();
-    random_jobs(random_count);
+    case (test)
+      "poll": begin
+        poll_fields();
+        poll_errors();
+        poll_hold(24);
+        illegal_sweep();
+        poll_percent = 30;
+        random_jobs(random_count);
+        if (total_polls == 0) fail("no POLL was taken");
+      end
+      "collect": begin
+        collect_tags();
+        illegal_sweep();
+        random_jobs(random_count);
+        if (collect_steps == 0) fail("no SHIFT collected");
+      end
+      "all": begin
+        worked_example();
+        width_sweep();
+        illegal_sweep();
+        length_sweep();
+        length_edges();
+        leading_boundaries();
+        rate_checks();
+        op_pressure();
+        poll_fields();
+        poll_errors();
+        poll_hold(8);
+        collect_tags();
+        random_jobs(random_count);
+        run_corner_checks();
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
 
-    // Corner cases the run must have met
+    $display("jobs %0d: steps %0d, records %0d, ops %0d, releases %0d", jobs, total_steps,
+             total_recs, total_ops, total_releases);
+    $display(
+        "records straddling a word %0d, a line %0d; fills %0d; ILLEGAL jobs %0d, LENGTH jobs %0d",
+        word_straddles, line_straddles, fills, illegal_jobs, length_jobs);
+    $display("SHIFTs whose data ran past PROG_LEN %0d", overrun_jobs);
+    $display("steps with decompressor control set %0d", dcmp_steps);
+    $display("POLLs taken %0d, held at a take %0d; collecting SHIFTs %0d", total_polls, held_polls,
+             collect_steps);
+    $display("flushes %0d, resets in mid-job %0d", flushes, resets);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  // Corner cases the full run must have met
+  task automatic run_corner_checks();
     if (line_straddles == 0) fail("no record straddled a line");
     if (word_straddles == 0) fail("no record straddled a word");
     for (int lanes = 1; lanes <= MAX_PORT_W; lanes++) begin
@@ -1613,21 +2139,8 @@ module tb_sgi_interp;
     if ((illegal_jobs == 0) || (length_jobs == 0)) fail("an error cause was never reached");
     if (overrun_jobs == 0) fail("no SHIFT ran past PROG_LEN");
     if ((flushes == 0) || (resets == 0)) fail("no flush or reset in mid-job");
-
-    $display("jobs %0d: steps %0d, records %0d, ops %0d, releases %0d", jobs, total_steps,
-             total_recs, total_ops, total_releases);
-    $display(
-        "records straddling a word %0d, a line %0d; fills %0d; ILLEGAL jobs %0d, LENGTH jobs %0d",
-        word_straddles, line_straddles, fills, illegal_jobs, length_jobs);
-    $display("SHIFTs whose data ran past PROG_LEN %0d", overrun_jobs);
-    $display("steps with decompressor control set %0d", dcmp_steps);
-    $display("flushes %0d, resets in mid-job %0d", flushes, resets);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
-    $finish;
-  end
+    if ((total_polls == 0) || (held_polls == 0)) fail("no POLL was taken or held");
+    if (collect_steps == 0) fail("no SHIFT collected");
+  endtask
 
 endmodule
