@@ -24,6 +24,7 @@ sgi_fetch.sv
 sgi_interp_extract.sv
 sgi_interp_out.sv
 sgi_interp.sv
+sgi_wport_poll.sv
 sgi_wport.sv
 sgi_capseq.sv
 sgi_misr.sv

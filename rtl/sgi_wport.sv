@@ -24,6 +24,11 @@ module sgi_wport
     output logic    rec_ready_o,
     input  logic    pattern_release_i,
 
+    // POLL parameters and the response queue's room
+    input  poll_param_t                  poll_param_i,
+    output logic                         poll_taken_o,
+    input  logic        [RSP_FREE_W-1:0] rsp_free_i,
+
     // Wrapper
     output logic              wrck_o,
     output logic              selectwir_o,
@@ -48,10 +53,13 @@ module sgi_wport
     output logic [WINDOW_W-1:0] cap_window_o,
 
     // Job events
-    output logic                 end_o,
-    output logic                 abort_o,
-    output cause_e               abort_cause_o,
-    output logic   [COUNT_W-1:0] bwait_count_o
+    output logic                   end_o,
+    output logic                   abort_o,
+    output cause_e                 abort_cause_o,
+    output logic   [  COUNT_W-1:0] bwait_count_o,
+    output logic   [ATTEMPT_W-1:0] poll_attempts_o,
+    output logic   [   POLL_W-1:0] poll_resp_o,
+    output logic   [  COUNT_W-1:0] hold_count_o
 );
 
   // Credits never exceed the boundaries decoded and not yet passed: at most a
@@ -72,7 +80,8 @@ module sgi_wport
     SEQ_ATSPEED = 4'd6,
     SEQ_WAIT    = 4'd7,
     SEQ_END     = 4'd8,
-    SEQ_ABORT   = 4'd9
+    SEQ_ABORT   = 4'd9,
+    SEQ_GAP     = 4'd10
   } seq_e;
 
   // Intake
@@ -128,6 +137,8 @@ module sgi_wport
   port_cfg_t                     cfg_d;
   logic                          respond_q;
   logic                          respond_d;
+  logic                          collect_q;
+  logic                          collect_d;
   logic                          los_q;
   logic                          los_d;
   logic      [    PATTERN_W-1:0] pattern_q;
@@ -145,6 +156,35 @@ module sgi_wport
   logic                          rec_missing;
   logic                          load_stim;
   logic                          stopping;
+
+  // POLL attempts and the collect hold
+  logic                          poll_q;
+  logic                          poll_d;
+  logic                          interval_q;
+  logic                          interval_d;
+  logic                          part_first_q;
+  logic                          part_first_d;
+  logic      [    ATTEMPT_W-1:0] attempt_q;
+  logic      [    ATTEMPT_W-1:0] attempt_d;
+  logic      [SHIFT_COUNT_W-1:0] poll_count_q;
+  logic      [SHIFT_COUNT_W-1:0] poll_count_d;
+  logic                          poll_taken;
+  logic                          poll_part_end;
+  logic                          poll_decide;
+  logic                          poll_attempt;
+  logic                          poll_load;
+  logic                          poll_publish;
+  logic      [   INTERVAL_W-1:0] poll_interval;
+  logic      [    ATTEMPT_W-1:0] poll_limit;
+  logic                          poll_update;
+  logic      [       PORT_W-1:0] poll_fill;
+  logic                          poll_match;
+  logic                          poll_busy;
+  logic                          sampled;
+  logic                          hold;
+  logic                          held_q;
+  logic                          commit;
+  logic      [   RSP_FREE_W-1:0] committed_q;
 
   // Output stage
   logic                          park;
@@ -168,6 +208,9 @@ module sgi_wport
   cause_e                        abort_cause_q;
   logic                          phase_start_q;
   logic                          free_q;
+  logic                          poll_sample_q;
+  logic                          poll_out_q;
+  logic                          held_out_q;
   logic      [       PORT_W-1:0] lane_enable;
 
   // Period record kept for the response beat
@@ -178,6 +221,10 @@ module sgi_wport
   logic      [    PATTERN_W-1:0] period_pattern_q;
   logic                          period_parallel_q;
   logic      [       PORT_W-1:0] period_lanes_q;
+  logic                          period_respond_q;
+  logic                          period_collect_q;
+  logic                          period_last_q;
+  logic      [      WIDTH_W-1:0] period_width_q;
 
   // Beat, capture start and counters
   logic                          beat_valid_q;
@@ -189,41 +236,65 @@ module sgi_wport
   logic                          cap_los_q;
   logic      [     WINDOW_W-1:0] cap_window_q;
   logic      [      COUNT_W-1:0] bwait_q;
+  logic      [    ATTEMPT_W-1:0] poll_attempts_q;
+  logic      [      COUNT_W-1:0] hold_count_q;
 
   // Classify the queue head. Boundaries are also taken between job start and
   // run start, so that a program opening with empty patterns starts on time.
   assign pop_enable = run_i && (active_q || start_i);
   assign head_bound = step_valid_i && (step_i.kind == STEP_BOUNDARY);
-  assign head_real  = step_valid_i && (step_i.kind != STEP_BOUNDARY);
+  assign head_real = step_valid_i && (step_i.kind != STEP_BOUNDARY);
 
   // Add the boundaries folded into the head to those already popped
   assign head_needs = NEEDS_W'(pend_q) + NEEDS_W'(step_i.bounds);
   assign bound_fits = !head_needs[BOUND_W];
 
   // Decode the sequencer position
-  assign wrck_step  = (seq_q == SEQ_SHIFT) || (seq_q == SEQ_CAPTURE) || (seq_q == SEQ_UPDATE);
+  assign wrck_step = (seq_q == SEQ_SHIFT) || (seq_q == SEQ_CAPTURE) || (seq_q == SEQ_UPDATE);
   assign timed_step = (seq_q == SEQ_IDLE) || (seq_q == SEQ_ATSPEED);
   assign period_end = (phase_q == phase_last_q);
-  assign low_end    = (phase_q == low_last_q);
+  assign low_end = (phase_q == low_last_q);
   assign remain_one = (remain_q == SHIFT_COUNT_W'(1));
+
+  // Decide a POLL attempt in the cycle that describes the last cycle of its
+  // gap, from the registered compare
+  assign poll_part_end = poll_q && (wrck_step ? (period_end && remain_one)
+                                              : ((seq_q == SEQ_GAP) && remain_one));
+  assign poll_decide = poll_q && (seq_q == SEQ_GAP) && !interval_q && remain_one;
 
   always_comb begin
     step_done = 1'b0;
     if (wrck_step) begin
-      step_done = period_end && remain_one;
+      step_done = period_end && remain_one && !poll_q;
     end else if (timed_step) begin
       step_done = remain_one;
+    end else if (seq_q == SEQ_GAP) begin
+      step_done = poll_decide && poll_match;
     end else if ((seq_q == SEQ_PRE) || (seq_q == SEQ_WAIT)) begin
       step_done = 1'b1;
     end
   end
 
-  // Ask for the record of a shift period or of an LOS launch
+  // Hold a sampled period at k = 0 while the response queue cannot take its
+  // beat on top of those committed. A beat counts until the cycle after it is
+  // presented, because rsp_free_i does not show the push of its own cycle.
+  assign sampled = (respond_q || collect_q) && !poll_q;
+  assign hold = run_i && (seq_q == SEQ_SHIFT) && sampled && (phase_q == '0)
+             && ((RSP_FREE_W + 1)'(committed_q) + 1'b1 > (RSP_FREE_W + 1)'(rsp_free_i));
+
+  // Ask for the record of a shift period or of an LOS launch, once per period
   assign need_rec = run_i
-                 && (((seq_q == SEQ_SHIFT) && (phase_q == '0))
+                 && (((seq_q == SEQ_SHIFT) && (phase_q == '0) && !poll_q && !held_q)
                      || ((seq_q == SEQ_ATSPEED) && first_q && los_q));
   assign rec_missing = need_rec && !rec_valid_q;
   assign load_stim = need_rec && rec_valid_q;
+  assign commit = (seq_q == SEQ_SHIFT) && sampled && (phase_q == '0) && run_i && !hold
+               && !rec_missing;
+
+  // Drive the fill in every POLL shift period
+  assign poll_load = run_i && poll_q && (seq_q == SEQ_SHIFT) && (phase_q == '0);
+  assign poll_attempt = poll_q && (seq_q == SEQ_CAPTURE) && (first_q || part_first_q);
+  assign poll_publish = poll_q && (seq_q == SEQ_GAP) && !interval_q && part_first_q;
 
   // Pick the next step: the held step, or the queue head when nothing is held
   assign cand_valid = next_valid_q || head_real;
@@ -233,6 +304,7 @@ module sgi_wport
   assign go = take && cand_valid && (credit_q >= CREDIT_W'(cand_needs));
   assign go_next = go && next_valid_q;
   assign go_head = go && !next_valid_q;
+  assign poll_taken = go && (cand_step.kind == STEP_POLL);
 
   // Pop boundaries at once; pop a real step when it has a place
   assign pop_bound = (pop_enable || prestart_q) && head_bound && bound_fits;
@@ -325,25 +397,72 @@ module sgi_wport
     position_d   = position_q;
     cfg_d        = cfg_q;
     respond_d    = respond_q;
+    collect_d    = collect_q;
     los_d        = los_q;
     pattern_d    = pattern_q;
     cause_d      = cause_q;
+    poll_d       = poll_q;
+    interval_d   = interval_q;
+    part_first_d = 1'b0;
+    attempt_d    = attempt_q;
+    poll_count_d = poll_count_q;
 
-    // Move within the step
+    // Move within the step; a hold repeats k = 0
     if (wrck_step) begin
-      phase_d    = period_end ? '0 : phase_q + 1'b1;
-      high_d     = low_end ? 1'b1 : (period_end ? 1'b0 : high_q);
-      update_d   = (seq_q == SEQ_UPDATE) && (low_end ? !remain_one : update_q);
-      remain_d   = period_end ? remain_q - 1'b1 : remain_q;
-      position_d = period_end ? position_q + 1'b1 : position_q;
-    end else if (timed_step) begin
+      if (!hold) begin
+        phase_d    = period_end ? '0 : phase_q + 1'b1;
+        high_d     = low_end ? 1'b1 : (period_end ? 1'b0 : high_q);
+        update_d   = (seq_q == SEQ_UPDATE) && (low_end ? !remain_one : update_q);
+        remain_d   = period_end ? remain_q - 1'b1 : remain_q;
+        position_d = period_end ? position_q + 1'b1 : position_q;
+      end
+    end else if (timed_step || (seq_q == SEQ_GAP)) begin
       remain_d = remain_q - 1'b1;
     end else if ((seq_q == SEQ_END) || (seq_q == SEQ_ABORT)) begin
       seq_d = SEQ_OFF;
     end
 
+    // Step through the parts of a POLL attempt: capture, shift, update, gap,
+    // then the interval and the next attempt, or the timeout
+    if (poll_part_end && !step_done) begin
+      part_first_d = 1'b1;
+      phase_d      = '0;
+      high_d       = 1'b0;
+      update_d     = 1'b0;
+      unique case (seq_q)
+        SEQ_CAPTURE: begin
+          seq_d      = SEQ_SHIFT;
+          remain_d   = poll_count_q;
+          position_d = '0;
+        end
+        SEQ_SHIFT: begin
+          seq_d    = poll_update ? SEQ_UPDATE : SEQ_GAP;
+          remain_d = poll_update ? SHIFT_COUNT_W'(2) : SHIFT_COUNT_W'(G_POLL);
+        end
+        SEQ_UPDATE: begin
+          seq_d    = SEQ_GAP;
+          remain_d = SHIFT_COUNT_W'(G_POLL);
+        end
+        default: begin
+          if (!interval_q && (attempt_q == poll_limit)) begin
+            seq_d   = SEQ_ABORT;
+            cause_d = CAUSE_POLL_TIMEOUT;
+          end else if (!interval_q && (poll_interval != '0)) begin
+            interval_d = 1'b1;
+            remain_d   = SHIFT_COUNT_W'(poll_interval);
+          end else begin
+            seq_d      = SEQ_CAPTURE;
+            interval_d = 1'b0;
+            remain_d   = SHIFT_COUNT_W'(1);
+            attempt_d  = attempt_q + 1'b1;
+          end
+        end
+      endcase
+    end
+
     // Begin the next step, wait at a boundary, or stop for want of a step
     if (take) begin
+      poll_d = 1'b0;
       if (go) begin
         first_d      = 1'b1;
         phase_d      = '0;
@@ -354,6 +473,7 @@ module sgi_wport
         low_last_d   = cand_div_last >> 1;
         cfg_d        = cand_step.port;
         respond_d    = cand_step.respond;
+        collect_d    = cand_step.collect;
         los_d        = cand_step.los;
         pattern_d    = cand_step.pattern;
         cause_d      = cand_step.error;
@@ -376,6 +496,14 @@ module sgi_wport
           STEP_ATSPEED: begin
             seq_d    = SEQ_ATSPEED;
             remain_d = SHIFT_COUNT_W'(cand_step.window);
+          end
+          STEP_POLL: begin
+            seq_d        = SEQ_CAPTURE;
+            remain_d     = SHIFT_COUNT_W'(1);
+            poll_d       = 1'b1;
+            interval_d   = 1'b0;
+            attempt_d    = ATTEMPT_W'(1);
+            poll_count_d = cand_step.count;
           end
           STEP_END: begin
             seq_d = SEQ_END;
@@ -407,7 +535,8 @@ module sgi_wport
       seq_d = SEQ_PRE;
     end
     if (!run_i || job_start_i) begin
-      seq_d = SEQ_OFF;
+      seq_d  = SEQ_OFF;
+      poll_d = 1'b0;
     end
   end
 
@@ -437,9 +566,17 @@ module sgi_wport
       position_q   <= '0;
       cfg_q        <= '0;
       respond_q    <= 1'b0;
+      collect_q    <= 1'b0;
       los_q        <= 1'b0;
       pattern_q    <= '0;
       cause_q      <= CAUSE_DONE;
+      poll_q       <= 1'b0;
+      interval_q   <= 1'b0;
+      part_first_q <= 1'b0;
+      attempt_q    <= '0;
+      poll_count_q <= '0;
+      held_q       <= 1'b0;
+      committed_q  <= '0;
     end else begin
       if (job_start_i || !run_i || stopping) begin
         active_q <= 1'b0;
@@ -457,9 +594,23 @@ module sgi_wport
       position_q   <= position_d;
       cfg_q        <= cfg_d;
       respond_q    <= respond_d;
+      collect_q    <= collect_d;
       los_q        <= los_d;
       pattern_q    <= pattern_d;
       cause_q      <= cause_d;
+      poll_q       <= poll_d;
+      interval_q   <= interval_d;
+      part_first_q <= part_first_d;
+      attempt_q    <= attempt_d;
+      poll_count_q <= poll_count_d;
+      held_q       <= hold;
+
+      // Count beats committed and not yet seen by the response queue
+      if (job_start_i) begin
+        committed_q <= '0;
+      end else begin
+        committed_q <= committed_q + RSP_FREE_W'(commit) - RSP_FREE_W'(beat_valid_q);
+      end
     end
   end
 
@@ -480,8 +631,9 @@ module sgi_wport
 
   // Decompressor control follows the step from its first cycle. A boundary
   // wait drops the follow bits of the step before it: masking the held value
-  // with that step's level does so, and gives zero before the first step.
-  assign follow_step = (seq_q == SEQ_CAPTURE) || (seq_q == SEQ_ATSPEED);
+  // with that step's level does so, and gives zero before the first step. A
+  // POLL keeps its level through its captures.
+  assign follow_step = ((seq_q == SEQ_CAPTURE) && !poll_q) || (seq_q == SEQ_ATSPEED);
 
   always_comb begin
     dcmp_value_d = dcmp_value_q;
@@ -522,6 +674,9 @@ module sgi_wport
       abort_cause_q  <= CAUSE_DONE;
       phase_start_q  <= 1'b0;
       free_q         <= 1'b0;
+      poll_sample_q  <= 1'b0;
+      poll_out_q     <= 1'b0;
+      held_out_q     <= 1'b0;
     end else begin
       select_value_q <= select_value_d;
       dcmp_value_q <= dcmp_value_d;
@@ -544,15 +699,25 @@ module sgi_wport
         end else begin
           wsi_q <= rec_q.stim[0];
         end
+      end else if (poll_load) begin
+        if (cfg_q.parallel) begin
+          wpi_q <= poll_fill & lane_enable;
+        end else begin
+          wsi_q <= poll_fill[0];
+        end
       end
 
-      sample_q      <= !park && (seq_q == SEQ_SHIFT) && low_end && respond_q;
-      wait_q        <= !park && (seq_q == SEQ_WAIT);
-      end_q         <= run_i && (seq_q == SEQ_END);
-      abort_q       <= run_i && ((seq_q == SEQ_ABORT) || rec_missing);
+      sample_q <= !park && (seq_q == SEQ_SHIFT) && low_end && sampled && !hold;
+      poll_sample_q <= !park && (seq_q == SEQ_SHIFT) && low_end && poll_q;
+      poll_out_q <= !park && poll_q && (wrck_step || (seq_q == SEQ_GAP));
+      held_out_q <= !park && held_q;
+      wait_q <= !park && (seq_q == SEQ_WAIT);
+      end_q <= run_i && (seq_q == SEQ_END);
+      abort_q <= run_i && ((seq_q == SEQ_ABORT) || rec_missing);
       abort_cause_q <= rec_missing ? CAUSE_UNDERRUN : cause_q;
-      phase_start_q <= first_q || (wrck_step && (phase_q == '0));
-      free_q        <= !park && isolated_i && (wrck_step || timed_step || (seq_q == SEQ_WAIT));
+      phase_start_q <= first_q || part_first_q || (wrck_step && (phase_q == '0));
+      free_q        <= !park && isolated_i
+                    && (wrck_step || timed_step || (seq_q == SEQ_WAIT) || (seq_q == SEQ_GAP));
     end
   end
 
@@ -566,6 +731,10 @@ module sgi_wport
       period_pattern_q      <= pattern_q;
       period_parallel_q     <= cfg_q.parallel;
       period_lanes_q        <= lane_enable;
+      period_respond_q      <= respond_q;
+      period_collect_q      <= collect_q;
+      period_last_q         <= remain_one;
+      period_width_q        <= cfg_q.width;
     end
   end
 
@@ -586,6 +755,10 @@ module sgi_wport
       beat_q.expect_valid <= period_expect_valid_q;
       beat_q.pattern      <= period_pattern_q;
       beat_q.position     <= period_position_q;
+      beat_q.respond      <= period_respond_q;
+      beat_q.collect      <= period_collect_q;
+      beat_q.last         <= period_last_q;
+      beat_q.width        <= period_width_q;
     end
   end
 
@@ -623,25 +796,70 @@ module sgi_wport
     end
   end
 
-  assign dcmp_o        = dcmp_q;
-  assign wrck_o        = wrck_q;
-  assign selectwir_o   = selectwir_q;
-  assign shiftwr_o     = shiftwr_q;
-  assign capturewr_o   = capturewr_q;
-  assign updatewr_o    = updatewr_q;
-  assign wsi_o         = wsi_q;
-  assign wpi_o         = wpi_q;
-  assign beat_valid_o  = beat_valid_q;
-  assign beat_o        = beat_q;
-  assign cap_start_o   = cap_start_q;
-  assign cap_pulses_o  = cap_pulses_q;
-  assign cap_spacing_o = cap_spacing_q;
-  assign cap_los_o     = cap_los_q;
-  assign cap_window_o  = cap_window_q;
-  assign end_o         = end_q;
-  assign abort_o       = abort_q;
-  assign abort_cause_o = abort_cause_q;
-  assign bwait_count_o = bwait_q;
+  // Count held cycles and show each POLL attempt from its first cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q    <= '0;
+      poll_attempts_q <= '0;
+    end else if (job_start_i) begin
+      hold_count_q    <= '0;
+      poll_attempts_q <= '0;
+    end else begin
+      if (held_out_q) begin
+        hold_count_q <= hold_count_q + 1'b1;
+      end
+      if (poll_attempt) begin
+        poll_attempts_q <= attempt_q;
+      end
+    end
+  end
+
+  sgi_wport_poll u_poll (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_start_i(job_start_i),
+      .take_i     (poll_taken),
+      .param_i    (poll_param_i),
+      .interval_o (poll_interval),
+      .limit_o    (poll_limit),
+      .update_o   (poll_update),
+      .attempt_i  (poll_attempt),
+      .load_i     (poll_load),
+      .sample_i   (poll_sample_q),
+      .publish_i  (poll_publish),
+      .width_i    (cfg_q.width),
+      .lanes_i    (lane_enable),
+      .parallel_i (cfg_q.parallel),
+      .wso_i      (wso_i),
+      .wpo_i      (wpo_i),
+      .fill_o     (poll_fill),
+      .match_o    (poll_match),
+      .busy_o     (poll_busy),
+      .resp_o     (poll_resp_o)
+  );
+
+  assign dcmp_o          = dcmp_q;
+  assign wrck_o          = wrck_q;
+  assign selectwir_o     = selectwir_q;
+  assign shiftwr_o       = shiftwr_q;
+  assign capturewr_o     = capturewr_q;
+  assign updatewr_o      = updatewr_q;
+  assign wsi_o           = wsi_q;
+  assign wpi_o           = wpi_q;
+  assign beat_valid_o    = beat_valid_q;
+  assign beat_o          = beat_q;
+  assign cap_start_o     = cap_start_q;
+  assign cap_pulses_o    = cap_pulses_q;
+  assign cap_spacing_o   = cap_spacing_q;
+  assign cap_los_o       = cap_los_q;
+  assign cap_window_o    = cap_window_q;
+  assign end_o           = end_q;
+  assign abort_o         = abort_q;
+  assign abort_cause_o   = abort_cause_q;
+  assign bwait_count_o   = bwait_q;
+  assign poll_taken_o    = poll_taken;
+  assign poll_attempts_o = poll_attempts_q;
+  assign hold_count_o    = hold_count_q;
 
 `ifdef SGI_ASSERTIONS_ON
   // First output cycle of each step and boundary wait
@@ -652,6 +870,24 @@ module sgi_wport
       step_first_q <= 1'b0;
     end else begin
       step_first_q <= first_q;
+    end
+  end
+
+  // A POLL has matched, in the sequencer and on the outputs
+  logic poll_matched_q;
+  logic poll_matched_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poll_matched_q     <= 1'b0;
+      poll_matched_out_q <= 1'b0;
+    end else begin
+      if (poll_taken || job_start_i) begin
+        poll_matched_q <= 1'b0;
+      end else if (poll_decide && poll_match) begin
+        poll_matched_q <= 1'b1;
+      end
+      poll_matched_out_q <= poll_matched_q;
     end
   end
 `endif
@@ -693,12 +929,13 @@ module sgi_wport
   // Step fields the interpreter guarantees
   `SGI_ASSERT(
       step_div_range_a,
-      head_real && (step_i.kind inside {STEP_SHIFT, STEP_CAPTURE, STEP_UPDATE}) |-> (step_i.port.div >= DIV_W'(2)) && (step_i.port.div <= DIV_W'(16)))
+      head_real && (step_i.kind inside {STEP_SHIFT, STEP_CAPTURE, STEP_UPDATE, STEP_POLL}) |-> (step_i.port.div >= DIV_W'(2)) && (step_i.port.div <= DIV_W'(16)))
   `SGI_ASSERT(
       step_width_range_a,
-      head_real && (step_i.kind == STEP_SHIFT) |-> (step_i.port.width >= WIDTH_W'(1)) && (32'(step_i.port.width) <= MAX_PORT_W) && (step_i.port.parallel || (step_i.port.width == WIDTH_W'(1))))
-  `SGI_ASSERT(step_count_range_a,
-              head_real && (step_i.kind inside {STEP_SHIFT, STEP_IDLE}) |-> step_i.count != '0)
+      head_real && (step_i.kind inside {STEP_SHIFT, STEP_POLL}) |-> (step_i.port.width >= WIDTH_W'(1)) && (32'(step_i.port.width) <= MAX_PORT_W) && (step_i.port.parallel || (step_i.port.width == WIDTH_W'(1))))
+  `SGI_ASSERT(
+      step_count_range_a,
+      head_real && (step_i.kind inside {STEP_SHIFT, STEP_IDLE, STEP_POLL}) |-> step_i.count != '0)
   `SGI_ASSERT(step_window_range_a,
               head_real && (step_i.kind == STEP_ATSPEED) |-> step_i.window >= WINDOW_W'(4))
 
@@ -741,6 +978,31 @@ module sgi_wport
   `SGI_ASSERT(beat_lanes_a, beat_valid_o |-> (beat_o.resp & ~PORT_LANES) == '0)
   `SGI_ASSERT(end_not_abort_a, !(end_o && abort_o))
   `SGI_ASSERT(cap_start_pulse_a, cap_start_o |=> !cap_start_o)
+
+  // POLL: parameters taken as the step begins, decisions on settled compares,
+  // no capture after the match and no beat
+  `SGI_ASSERT_KNOWN(poll_taken_known_a, poll_taken_o)
+  `SGI_ASSERT(poll_taken_first_a, poll_taken_o |=> first_q && poll_q && (seq_q == SEQ_CAPTURE))
+  `SGI_ASSERT(poll_first_taken_a, first_q && poll_q |-> $past(poll_taken_o))
+  `SGI_ASSERT(poll_decide_settled_a, poll_decide |-> !poll_busy)
+  `SGI_ASSERT(poll_limit_range_a, poll_q |-> (poll_limit != '0) && (attempt_q <= poll_limit))
+  `SGI_ASSERT(poll_no_capture_after_match_a, poll_q && (seq_q == SEQ_CAPTURE) |-> !poll_matched_q)
+  `SGI_ASSERT(poll_no_capture_edge_a, poll_out_q && capturewr_o && $rose(wrck_o)
+                                      |-> !poll_matched_out_q)
+  `SGI_ASSERT(poll_no_beat_a, beat_valid_o |-> !$past(poll_out_q))
+  `SGI_ASSERT(poll_no_sample_a, !(sample_q && poll_sample_q))
+  `SGI_COVER(poll_timeout_c, abort_o && (abort_cause_o == CAUSE_POLL_TIMEOUT))
+
+  // Collect hold: only at k = 0 of a sampled SHIFT period, repeating that
+  // cycle, and never more beats committed than the queue has room for
+  `SGI_ASSERT_KNOWN(rsp_free_known_a, rsp_free_i)
+  `SGI_ASSERT(hold_at_start_a,
+              hold |-> (seq_q == SEQ_SHIFT) && (phase_q == '0) && sampled && !poll_q)
+  `SGI_ASSERT(held_repeats_a,
+              free_q && $past(free_q) && held_out_q |-> !wrck_o && shiftwr_o && $stable
+              ({selectwir_o, shiftwr_o, capturewr_o, updatewr_o, wsi_o, wpi_o, dcmp_o}))
+  `SGI_ASSERT(queue_no_overflow_a, run_i |-> committed_q <= rsp_free_i)
+  `SGI_COVER(hold_c, held_out_q)
 
 `ifdef FORMAL
   // No strobe without isolation in the cycle before

@@ -20,6 +20,10 @@ module order_harness
     input record_t rec_i,
     input logic    pattern_release_i,
 
+    // POLL parameters and the response queue's room, both free
+    input poll_param_t                  poll_param_i,
+    input logic        [RSP_FREE_W-1:0] rsp_free_i,
+
     // Wrapper responses
     input logic              wso_i,
     input logic [PORT_W-1:0] wpo_i,
@@ -52,6 +56,10 @@ module order_harness
   logic                  port_abort;
   cause_e                port_abort_cause;
   logic   [ COUNT_W-1:0] bwait_count;
+  logic                       poll_taken;
+  logic        [ATTEMPT_W-1:0] poll_attempts;
+  logic        [   POLL_W-1:0] poll_resp;
+  logic        [  COUNT_W-1:0] hold_count;
   logic   [  DCMP_W-1:0] dcmp;
 
   sgi_wport u_wport (
@@ -69,6 +77,9 @@ module order_harness
       .rec_i            (rec_i),
       .rec_ready_o      (rec_ready),
       .pattern_release_i(pattern_release_i),
+      .poll_param_i     (poll_param_i),
+      .poll_taken_o     (poll_taken),
+      .rsp_free_i       (rsp_free_i),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -89,7 +100,10 @@ module order_harness
       .end_o            (port_end),
       .abort_o          (port_abort),
       .abort_cause_o    (port_abort_cause),
-      .bwait_count_o    (bwait_count)
+      .bwait_count_o    (bwait_count),
+      .poll_attempts_o  (poll_attempts),
+      .poll_resp_o      (poll_resp),
+      .hold_count_o     (hold_count)
   );
 
   // Lifecycle as the isolation controller drives it
@@ -159,7 +173,7 @@ module order_harness
         assume ((step_i.port.width >= WIDTH_W'(1)) && (step_i.port.width <= WIDTH_W'(MAX_PORT_W)));
         assume (step_i.port.parallel == parallel_i);
         assume (step_i.port.parallel || (step_i.port.width == WIDTH_W'(1)));
-        if ((step_i.kind == STEP_SHIFT) || (step_i.kind == STEP_IDLE)) begin
+        if (step_i.kind inside {STEP_SHIFT, STEP_IDLE, STEP_POLL}) begin
           assume (step_i.count != '0);
         end
         if (step_i.kind == STEP_ATSPEED) begin
@@ -198,7 +212,8 @@ module order_harness
 `endif
   assign low         = shiftwr && !wrck && !in_los;
   assign lane_value  = parallel_i ? wpi[lane_i] : wsi;
-  assign shift_point = wrck && !wrck_q && shiftwr;
+  // The shift periods of a POLL drive its fill and take no record
+  assign shift_point = wrck && !wrck_q && shiftwr && !u_wport.poll_out_q;
   assign los_point   = los_next_q && run_q;
   assign point       = shift_point || los_point;
   assign pop         = rec_valid_i && rec_ready;

@@ -25,6 +25,10 @@ module strobe_harness
     input record_t rec_i,
     input logic    pattern_release_i,
 
+    // POLL parameters and the response queue's room, both free
+    input poll_param_t                  poll_param_i,
+    input logic        [RSP_FREE_W-1:0] rsp_free_i,
+
     // Wrapper, clock controller and power and reset manager
     input logic              wso_i,
     input logic [PORT_W-1:0] wpo_i,
@@ -69,6 +73,10 @@ module strobe_harness
   logic                       cap_los;
   logic        [WINDOW_W-1:0] cap_window;
   logic        [ COUNT_W-1:0] bwait_count;
+  logic                       poll_taken;
+  logic        [ATTEMPT_W-1:0] poll_attempts;
+  logic        [   POLL_W-1:0] poll_resp;
+  logic        [  COUNT_W-1:0] hold_count;
   logic                       occ_req;
   logic        [         1:0] occ_pulses;
   logic        [         7:0] occ_spacing;
@@ -127,6 +135,9 @@ module strobe_harness
       .rec_i            (rec_i),
       .rec_ready_o      (rec_ready),
       .pattern_release_i(pattern_release_i),
+      .poll_param_i     (poll_param_i),
+      .poll_taken_o     (poll_taken),
+      .rsp_free_i       (rsp_free_i),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -147,7 +158,10 @@ module strobe_harness
       .end_o            (port_end),
       .abort_o          (port_abort),
       .abort_cause_o    (port_abort_cause),
-      .bwait_count_o    (bwait_count)
+      .bwait_count_o    (bwait_count),
+      .poll_attempts_o  (poll_attempts),
+      .poll_resp_o      (poll_resp),
+      .hold_count_o     (hold_count)
   );
 
   sgi_capseq u_capseq (

@@ -28,7 +28,10 @@ module sgi_order_check
     input logic [PORT_W-1:0] wpi_o,
     input logic              cap_start_o,
     input logic              cap_los_o,
-    input logic              end_o
+    input logic              end_o,
+
+    // Output cycle of a POLL, whose shift periods drive the fill
+    input logic poll_out_i
 );
 
   localparam int unsigned DEPTH = 4;
@@ -64,7 +67,7 @@ module sgi_order_check
     end
   end
 
-  assign shift_point = wrck_o && !wrck_q && shiftwr_o;
+  assign shift_point = wrck_o && !wrck_q && shiftwr_o && !poll_out_i;
   assign los_point   = los_next_q && run_q;
   assign point       = shift_point || los_point;
 
@@ -215,5 +218,6 @@ bind sgi_wport sgi_order_check u_order_check (
     .wpi_o       (wpi_o),
     .cap_start_o (cap_start_o),
     .cap_los_o   (cap_los_o),
-    .end_o       (end_o)
+    .end_o       (end_o),
+    .poll_out_i  (poll_out_q)
 );

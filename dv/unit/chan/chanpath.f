@@ -5,6 +5,7 @@
 ../../../rtl/sgi_interp_extract.sv
 ../../../rtl/sgi_interp_out.sv
 ../../../rtl/sgi_interp.sv
+../../../rtl/sgi_wport_poll.sv
 ../../../rtl/sgi_wport.sv
 ../../../rtl/sgi_capseq.sv
 ../../sva/sgi_order_check.sv

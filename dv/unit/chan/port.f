@@ -1,6 +1,7 @@
 +incdir+../../../rtl
 +incdir+.
 ../../../rtl/sgi_pkg.sv
+../../../rtl/sgi_wport_poll.sv
 ../../../rtl/sgi_wport.sv
 ../../../rtl/sgi_capseq.sv
 ../../sva/sgi_order_check.sv
