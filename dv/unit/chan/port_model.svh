@@ -36,6 +36,11 @@ typedef struct packed {
   logic                abort_pulse;
   cause_e              abort_cause;
   logic [COUNT_W-1:0]  bwait;
+  logic                poll_taken;
+  logic [ATTEMPT_W-1:0] poll_attempts;
+  logic [POLL_W-1:0]   poll_resp;
+  logic [COUNT_W-1:0]  hold_count;
+  logic [RSP_FREE_W-1:0] rsp_free;
 } port_cycle_t;
 
 // Scheduled wrapper values of one cycle, before parking and isolation
@@ -50,6 +55,7 @@ typedef struct packed {
   logic [DCMP_W-1:0] dcmp;
   logic              following;
   logic              waiting;
+  logic              held;
 } port_sched_t;
 
 // A response sample the schedule calls for
@@ -62,7 +68,19 @@ typedef struct packed {
   logic                     expect_valid;
   logic [PATTERN_W-1:0]     pattern;
   logic [SHIFT_COUNT_W-1:0] position;
+  logic                     respond;
+  logic                     collect;
+  logic                     last;
 } port_sample_t;
+
+// A POLL response sample: its cycle, the attempt's first cycle and the shift bit of lane 0
+typedef struct packed {
+  int unsigned        cycle;
+  int unsigned        attempt_at;
+  int unsigned        base;
+  logic               parallel;
+  logic [WIDTH_W-1:0] width;
+} port_poll_sample_t;
 
 // An at-speed window the schedule calls for
 typedef struct packed {
@@ -115,6 +133,21 @@ class port_job;
   int             wir_length;
   logic    [31:0] wir_expect;
 
+  // POLL parameters in step order, and the status register of a BIST engine
+  // that the wrapper captures: status_value[i] from cycle status_from[i] on
+  poll_param_t    polls          [$];
+  int             status_from    [$];
+  logic    [31:0] status_value   [$];
+  int             bist_width;
+
+  // Response queue: entries at job start, cycles in which it takes no pop,
+  // extra cycles allowed for holds, and the free count seen in each cycle
+  int             queue_init;
+  int             pop_stop_from  [$];
+  int             pop_stop_to    [$];
+  int             hold_slack;
+  int             free_seen      [$];
+
   function new(string name);
     this.name           = name;
     this.start_at       = 12;
@@ -123,6 +156,33 @@ class port_job;
     this.ack_high_until = -1;
     this.wir_length     = 0;
     this.wir_expect     = '0;
+    this.bist_width     = 0;
+    this.queue_init     = 0;
+    this.hold_slack     = 0;
+  endfunction
+
+  // Value of the BIST status register in a cycle
+  function logic [31:0] status(int cycle);
+    logic [31:0] value;
+    value = '0;
+    foreach (status_from[i]) begin
+      if (status_from[i] <= cycle) value = status_value[i];
+    end
+    return value;
+  endfunction
+
+  // Whether the response queue takes no pop in a cycle
+  function bit pop_stopped(int cycle);
+    foreach (pop_stop_from[i]) begin
+      if (cycle >= pop_stop_from[i] && cycle < pop_stop_to[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Free entries the port engine sees in a cycle, all of them where none were recorded
+  function int free_at(int cycle);
+    if (cycle >= 0 && cycle < free_seen.size()) return free_seen[cycle];
+    return RSP_QUEUE_DEPTH;
   endfunction
 
   // Queue a step, available from the given cycle
@@ -148,6 +208,11 @@ class port_job;
           steps[i].port.dcmp_follow, steps[i].count, steps[i].respond, steps[i].los,
           steps[i].window);
     end
+    foreach (polls[i]) begin
+      $display("  poll %0d: fill %h expect %h mask %h interval %0d limit %0d update %0d", i,
+               polls[i].fill, polls[i].expect_bits, polls[i].mask, polls[i].interval,
+               polls[i].limit, polls[i].update);
+    end
     foreach (releases[i]) begin
       $display("  release %0d at %0d", i, releases[i]);
     end
@@ -161,6 +226,17 @@ class port_model;
   port_window_t windows         [       $];
   port_stim_t   stims           [       $];
   int           stop_at;
+
+  // POLL and hold events of the plan
+  bit           poll_taken_at   [int];
+  int           attempt_at      [int];
+  logic [31:0]  resp_at         [int];
+  port_poll_sample_t poll_samples [$];
+  int           commit_at       [$];
+  int           commit_low      [$];
+  int           poll_first      [$];
+  int           poll_end        [$];
+  int           poll_tries      [$];
   bit           stop_is_end;
   cause_e       stop_cause;
   int           horizon;
@@ -182,6 +258,13 @@ class port_model;
   int unsigned  follow_cycles;
   int unsigned  dcmp_wait_cycles;
   int unsigned  dcmp_abort_drops;
+  int unsigned  polls_seen;
+  int unsigned  attempts_seen;
+  int unsigned  poll_matches;
+  int unsigned  poll_timeouts;
+  int unsigned  held_seen;
+  int unsigned  collect_beats;
+  int unsigned  poll_checks;
   bit           divides_seen    [      17];
   bit           widths_seen     [PORT_W+1];
 
@@ -217,8 +300,20 @@ class port_model;
     stop_cause  = cause;
   endfunction
 
+  // Beats committed and not yet seen by the response queue in a cycle: a
+  // period commits in its last k = 0 cycle and its beat is pushed in the cycle
+  // after its sample, which the free count shows one cycle later
+  function int committed(int cycle);
+    int count;
+    count = 0;
+    foreach (commit_at[i]) begin
+      if (commit_at[i] <= cycle && cycle <= commit_at[i] + commit_low[i]) count++;
+    end
+    return count;
+  endfunction
+
   // Lay out the schedule of a job: steps back to back from start + 3
-  function void plan(port_job job);
+  function void plan(port_job job, bit counting = 1'b1);
     int                        t;
     int                        pend;
     int                        passed;
@@ -241,11 +336,32 @@ class port_model;
     logic         [DCMP_W-1:0] dcmp_level;
     logic         [DCMP_W-1:0] dcmp_step;
     logic                      following;
+    int                        next_poll;
+    poll_param_t               param;
+    int                        attempt;
+    int                        width;
+    int                        shift_bits;
+    logic         [      31:0] result;
+    logic         [      31:0] capture_status;
+    logic         [      31:0] bits_mask;
+    port_poll_sample_t         poll_sample;
+    int                        first;
+    int                        last_first;
 
     sched.delete();
     samples.delete();
     windows.delete();
     stims.delete();
+    poll_taken_at.delete();
+    attempt_at.delete();
+    resp_at.delete();
+    poll_samples.delete();
+    commit_at.delete();
+    commit_low.delete();
+    poll_first.delete();
+    poll_end.delete();
+    poll_tries.delete();
+    next_poll = 0;
     stop_at     = -1;
     stop_is_end = 1'b0;
     stop_cause  = CAUSE_DONE;
@@ -308,7 +424,8 @@ class port_model;
       // Lay out the step
       divide = int'(step.port.div);
       low    = divide - divide / 2;
-      if (step.kind inside {STEP_SHIFT, STEP_CAPTURE, STEP_UPDATE, STEP_IDLE, STEP_ATSPEED}) begin
+      if (step.kind inside {STEP_SHIFT, STEP_CAPTURE, STEP_UPDATE, STEP_IDLE, STEP_ATSPEED,
+                            STEP_POLL}) begin
         select_wir = step.port.select_wir;
       end
 
@@ -322,28 +439,40 @@ class port_model;
           if (step.port.parallel) begin
             widths_seen[step.port.width] = 1'b1;
           end
+          first = t;
           for (int p = 0; p < int'(step.count) && !stopped; p++) begin
-            for (int k = 0; k < divide; k++) begin
-              int c;
-              c = t + p * divide + k;
-              if (k == 0) begin
-                if (next_rec >= job.recs.size() || job.rec_push[next_rec] > c - 2) begin
-                  stop(c, 1'b0, CAUSE_UNDERRUN);
-                  stopped = 1'b1;
-                  break;
-                end
-                rec = job.recs[next_rec];
-                next_rec++;
-                if (step.port.parallel) begin
-                  wpi = rec.stim & port_lanes(6'd32);
-                end else begin
-                  wsi = rec.stim[0];
-                end
-                stim.select_wir = step.port.select_wir;
-                stim.parallel   = step.port.parallel;
-                stim.value      = step.port.parallel ? wpi : PORT_W'(wsi);
-                stims.push_back(stim);
+            // The record is due at the period's first cycle, held or not
+            if (next_rec >= job.recs.size() || job.rec_push[next_rec] > first - 2) begin
+              stop(first, 1'b0, CAUSE_UNDERRUN);
+              stopped = 1'b1;
+              break;
+            end
+            rec = job.recs[next_rec];
+            next_rec++;
+            if (step.port.parallel) begin
+              wpi = rec.stim & port_lanes(6'd32);
+            end else begin
+              wsi = rec.stim[0];
+            end
+            stim.select_wir = step.port.select_wir;
+            stim.parallel   = step.port.parallel;
+            stim.value      = step.port.parallel ? wpi : PORT_W'(wsi);
+            stims.push_back(stim);
+
+            // A sampled period repeats k = 0 while the queue cannot take its
+            // beat on top of those committed, judged in the cycle before
+            last_first = first;
+            if (step.respond || step.collect) begin
+              while (job.free_at(last_first - 1) < committed(last_first - 1) + 1
+                     && last_first < horizon && last_first < first + 100000) begin
+                last_first++;
               end
+              commit_at.push_back(last_first);
+              commit_low.push_back(low);
+            end
+            for (int c = first; c < last_first + divide; c++) begin
+              int k;
+              k = (c <= last_first) ? 0 : c - last_first;
               reach(c, select_wir, wsi, wpi, dcmp_level);
               entry           = sched[c];
               entry.wrck      = (k >= low);
@@ -352,8 +481,9 @@ class port_model;
               entry.wsi       = wsi;
               entry.wpi       = wpi;
               entry.dcmp      = dcmp_step;
+              entry.held      = (c > first) && (c <= last_first);
               sched[c]        = entry;
-              if (step.respond && (k == low - 1)) begin
+              if ((step.respond || step.collect) && (c == last_first + low - 1)) begin
                 sample.cycle        = c;
                 sample.parallel     = step.port.parallel;
                 sample.width        = step.port.width;
@@ -362,11 +492,133 @@ class port_model;
                 sample.expect_valid = rec.expect_valid;
                 sample.pattern      = step.pattern;
                 sample.position     = SHIFT_COUNT_W'(p);
+                sample.respond      = step.respond;
+                sample.collect      = step.collect;
+                sample.last         = (p == int'(step.count) - 1);
                 samples.push_back(sample);
               end
             end
+            first = last_first + divide;
           end
-          length = int'(step.count) * divide;
+          length = first - t;
+        end
+        STEP_POLL: begin
+          if (next_poll >= job.polls.size()) begin
+            fail($sformatf("%s: a POLL step without parameters", job.name));
+            stopped = 1'b1;
+            break;
+          end
+          param = job.polls[next_poll];
+          next_poll++;
+          poll_taken_at[t-2] = 1'b1;
+          if (counting) polls_seen++;
+          divides_seen[divide] = 1'b1;
+          width = int'(step.port.width);
+          shift_bits = int'(step.count) * width;
+          bits_mask = (shift_bits >= 32) ? '1 : ((32'd1 << shift_bits) - 1);
+          attempt = 1;
+          poll_first.push_back(t);
+          forever begin
+            attempt_at[t] = attempt;
+            if (counting) attempts_seen++;
+            first = t;
+
+            // Capture, with the status loaded where WRCK rises
+            for (int j = 0; j < divide; j++) begin
+              reach(t + j, select_wir, wsi, wpi, dcmp_level);
+              entry           = sched[t+j];
+              entry.wrck      = (j >= low);
+              entry.capturewr = 1'b1;
+              entry.selectwir = select_wir;
+              entry.dcmp      = dcmp_step;
+              sched[t+j]      = entry;
+            end
+            capture_status = job.status(t + low);
+            t += divide;
+
+            // Shift the fill: lane l of period p drives FILL[(p * W + l) mod 32]
+            for (int p = 0; p < int'(step.count); p++) begin
+              logic [PORT_W-1:0] value;
+              value = '0;
+              for (int lane = 0; lane < width; lane++) begin
+                value[lane] = param.fill[(p*width+lane)%32];
+              end
+              if (step.port.parallel) begin
+                wpi = value & port_lanes(6'd32);
+              end else begin
+                wsi = value[0];
+              end
+              stim.select_wir = step.port.select_wir;
+              stim.parallel   = step.port.parallel;
+              stim.value      = step.port.parallel ? wpi : PORT_W'(wsi);
+              stims.push_back(stim);
+              for (int k = 0; k < divide; k++) begin
+                reach(t + k, select_wir, wsi, wpi, dcmp_level);
+                entry           = sched[t+k];
+                entry.wrck      = (k >= low);
+                entry.shiftwr   = 1'b1;
+                entry.selectwir = select_wir;
+                entry.wsi       = wsi;
+                entry.wpi       = wpi;
+                entry.dcmp      = dcmp_step;
+                sched[t+k]      = entry;
+              end
+              poll_sample.cycle      = t + low - 1;
+              poll_sample.attempt_at = first;
+              poll_sample.base       = p * width;
+              poll_sample.parallel   = step.port.parallel;
+              poll_sample.width      = step.port.width;
+              poll_samples.push_back(poll_sample);
+              t += divide;
+            end
+
+            // Update, when the POLL asks for it
+            if (param.update) begin
+              for (int j = 0; j < 2 * divide; j++) begin
+                reach(t + j, select_wir, wsi, wpi, dcmp_level);
+                entry           = sched[t+j];
+                entry.wrck      = ((j % divide) >= low);
+                entry.updatewr  = (j >= low) && (j <= divide + low - 1);
+                entry.selectwir = select_wir;
+                entry.dcmp      = dcmp_step;
+                sched[t+j]      = entry;
+              end
+              t += 2 * divide;
+            end
+
+            // Decision gap; the response shows from its first cycle
+            result = capture_status & bits_mask;
+            resp_at[t] = result;
+            for (int j = 0; j < int'(G_POLL); j++) begin
+              reach(t + j, select_wir, wsi, wpi, dcmp_level);
+              sched[t+j].selectwir = select_wir;
+              sched[t+j].dcmp      = dcmp_step;
+            end
+            t += int'(G_POLL);
+            if (((result ^ param.expect_bits) & ~param.mask) == '0) begin
+              if (counting) poll_matches++;
+              poll_end.push_back(t);
+              poll_tries.push_back(attempt);
+              break;
+            end
+            if (attempt == int'(param.limit)) begin
+              if (counting) poll_timeouts++;
+              poll_end.push_back(t);
+              poll_tries.push_back(attempt);
+              stop(t, 1'b0, CAUSE_POLL_TIMEOUT);
+              stopped = 1'b1;
+              break;
+            end
+            for (int j = 0; j < int'(param.interval); j++) begin
+              reach(t + j, select_wir, wsi, wpi, dcmp_level);
+              sched[t+j].selectwir = select_wir;
+              sched[t+j].dcmp      = dcmp_step;
+            end
+            t += int'(param.interval);
+            attempt++;
+            if (t >= horizon) break;
+          end
+          length = 0;
         end
         STEP_CAPTURE, STEP_UPDATE: begin
           length = (step.kind == STEP_CAPTURE) ? divide : 2 * divide;
@@ -484,6 +736,11 @@ class port_model;
     bit                        timeout_at   [int];
     port_window_t              window_at    [int];
     int                        last;
+    int unsigned               holds;
+    logic         [ATTEMPT_W-1:0] want_attempts;
+    logic         [   POLL_W-1:0] want_resp;
+    logic         [   POLL_W-1:0] traced     [int];
+    int                        stop_limit;
 
     shown = 0;
     last = trace.size();
@@ -572,9 +829,38 @@ class port_model;
       windows_checked++;
     end
 
+    // Responses of each POLL attempt as the wrapper gave them at the planned
+    // samples; the plan took them from the status register instead
+    stop_limit = (stop_at >= 0) ? stop_at : PORT_NEVER;
+    foreach (poll_samples[i]) begin
+      port_poll_sample_t sample;
+      logic [PORT_W-1:0] lanes_value;
+      sample = poll_samples[i];
+      if (!traced.exists(sample.attempt_at)) traced[sample.attempt_at] = '0;
+      if (int'(sample.cycle) >= last || int'(sample.base) >= 32) continue;
+      lanes_value = sample.parallel ? (trace[sample.cycle].wpo & port_lanes(sample.width)) :
+          PORT_W'(trace[sample.cycle].wso);
+      traced[sample.attempt_at] |= POLL_W'(lanes_value) << sample.base;
+    end
+    foreach (resp_at[gap]) begin
+      int attempt_first;
+      attempt_first = -1;
+      foreach (attempt_at[a]) begin
+        if (a < gap) attempt_first = a;
+      end
+      if (gap < last && gap - 2 < run_low && traced.exists(attempt_first)
+          && traced[attempt_first] !== resp_at[gap]) begin
+        fail($sformatf("%s cycle %0d: the wrapper gave response %h, the plan %h", job.name, gap,
+                       traced[attempt_first], resp_at[gap]));
+      end
+    end
+
     // Walk the cycles
-    waits        = 0;
-    sample_index = 0;
+    waits         = 0;
+    holds         = 0;
+    want_attempts = '0;
+    want_resp     = '0;
+    sample_index  = 0;
     for (int c = 0; c < last; c++) begin
       now        = trace[c];
       iso_before = (c > 0) ? trace[c-1].isolated : 1'b0;
@@ -641,6 +927,39 @@ class port_model;
         waits_seen++;
       end
 
+      // Held cycles, cleared by job_start
+      if (c >= 1 && now.hold_count !== COUNT_W'(holds)) begin
+        fail($sformatf("%s cycle %0d: hold count %0d, expected %0d", job.name, c, now.hold_count,
+                       holds));
+      end
+      if (entry.held && c <= run_low) begin
+        holds++;
+        held_seen++;
+      end
+
+      // POLL: parameters taken two cycles before the step, the attempt from
+      // its first cycle and the response from the first cycle of its gap
+      want = poll_taken_at.exists(c) && (c < run_low) && (c < stop_limit);
+      if (now.poll_taken !== want) begin
+        fail($sformatf("%s cycle %0d: poll_taken %b, expected %b", job.name, c, now.poll_taken,
+                       want));
+      end
+      if (attempt_at.exists(c) && c - 2 < run_low && c <= stop_limit) begin
+        want_attempts = ATTEMPT_W'(attempt_at[c]);
+      end
+      if (resp_at.exists(c) && c - 2 < run_low && c <= stop_limit) begin
+        want_resp = resp_at[c];
+      end
+      if (c >= 1 && now.poll_attempts !== want_attempts) begin
+        fail($sformatf("%s cycle %0d: poll attempts %0d, expected %0d", job.name, c,
+                       now.poll_attempts, want_attempts));
+      end
+      if (c >= 1 && now.poll_resp !== want_resp) begin
+        fail($sformatf("%s cycle %0d: poll response %h, expected %h", job.name, c, now.poll_resp,
+                       want_resp));
+      end
+      if (c >= 1 && (want_attempts != '0 || want_resp != '0)) poll_checks++;
+
       // Beats, one cycle after their sample
       while (sample_index < samples.size() && int'(samples[sample_index].cycle) < c - 1) begin
         sample_index++;
@@ -661,6 +980,11 @@ class port_model;
         beat.expect_valid = sample.expect_valid;
         beat.pattern = sample.pattern;
         beat.position = sample.position;
+        beat.respond = sample.respond;
+        beat.collect = sample.collect;
+        beat.last = sample.last;
+        beat.width = sample.width;
+        if (sample.collect) collect_beats++;
         if (now.beat !== beat) begin
           fail($sformatf("%s cycle %0d: beat %h, expected %h", job.name, c, now.beat, beat));
         end

@@ -57,6 +57,11 @@ module tb_sgi_chanpath;
   logic                       port_abort;
   cause_e                     port_abort_cause;
   logic    [     COUNT_W-1:0] bwait_count;
+  poll_param_t                poll_param;
+  logic                       poll_taken;
+  logic    [   ATTEMPT_W-1:0] poll_attempts;
+  logic    [      POLL_W-1:0] poll_resp;
+  logic    [     COUNT_W-1:0] hold_count;
   logic                       occ_req;
   logic                       occ_ack;
   logic    [             1:0] occ_pulses;
@@ -64,6 +69,9 @@ module tb_sgi_chanpath;
   logic                       occ_los;
   logic                       cap_timeout;
   logic                       cap_idle;
+
+  // These programs hold no POLL, so its register stays clear
+  assign poll_param = '0;
 
   sgi_interp u_interp (
       .clk_i            (clk),
@@ -106,6 +114,9 @@ module tb_sgi_chanpath;
       .rec_i            (rec),
       .rec_ready_o      (rec_ready),
       .pattern_release_i(release_pulse),
+      .poll_param_i     (poll_param),
+      .poll_taken_o     (poll_taken),
+      .rsp_free_i       (RSP_FREE_W'(RSP_QUEUE_DEPTH)),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -126,7 +137,10 @@ module tb_sgi_chanpath;
       .end_o            (port_end),
       .abort_o          (port_abort),
       .abort_cause_o    (port_abort_cause),
-      .bwait_count_o    (bwait_count)
+      .bwait_count_o    (bwait_count),
+      .poll_attempts_o  (poll_attempts),
+      .poll_resp_o      (poll_resp),
+      .hold_count_o     (hold_count)
   );
 
   sgi_capseq u_capseq (

@@ -80,6 +80,12 @@ module tb_sgi_port;
   logic                   port_abort;
   cause_e                 port_abort_cause;
   logic    [ COUNT_W-1:0] bwait_count;
+  poll_param_t            poll_param;
+  logic                   poll_taken;
+  logic [RSP_FREE_W-1:0]  rsp_free;
+  logic [ ATTEMPT_W-1:0]  poll_attempts;
+  logic [    POLL_W-1:0]  poll_resp;
+  logic [   COUNT_W-1:0]  hold_count;
   logic                   occ_req;
   logic                   occ_ack;
   logic    [         1:0] occ_pulses;
@@ -103,6 +109,9 @@ module tb_sgi_port;
       .rec_i            (rec),
       .rec_ready_o      (rec_ready),
       .pattern_release_i(release_pulse),
+      .poll_param_i     (poll_param),
+      .poll_taken_o     (poll_taken),
+      .rsp_free_i       (rsp_free),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -123,7 +132,10 @@ module tb_sgi_port;
       .end_o            (port_end),
       .abort_o          (port_abort),
       .abort_cause_o    (port_abort_cause),
-      .bwait_count_o    (bwait_count)
+      .bwait_count_o    (bwait_count),
+      .poll_attempts_o  (poll_attempts),
+      .poll_resp_o      (poll_resp),
+      .hold_count_o     (hold_count)
   );
 
   sgi_capseq u_capseq (
@@ -199,10 +211,12 @@ module tb_sgi_port;
     return result;
   endfunction
 
-  function automatic step_t make_shift(port_cfg_t cfg, int count, bit respond, int pattern);
+  function automatic step_t make_shift(port_cfg_t cfg, int count, bit respond, int pattern,
+                                       bit collect = 1'b0);
     step_t result;
     result         = make_step(STEP_SHIFT, cfg, count, pattern);
     result.respond = respond;
+    result.collect = collect;
     return result;
   endfunction
 
@@ -261,7 +275,7 @@ module tb_sgi_port;
   endfunction
 
   function automatic void add_shift(port_job job, port_cfg_t cfg, int count, bit respond,
-                                    int pattern);
+                                    int pattern, bit collect = 1'b0);
     int mask_mode;
     bit expect_valid;
     bit fill;
@@ -270,7 +284,7 @@ module tb_sgi_port;
     expect_valid = $urandom_range(1);
     fill         = ($urandom_range(4) == 0);
     fill_rec     = random_rec(cfg, mask_mode, expect_valid);
-    job.add_step(make_shift(cfg, count, respond, pattern));
+    job.add_step(make_shift(cfg, count, respond, pattern, collect));
     for (int i = 0; i < count; i++) begin
       job.add_rec(fill ? fill_rec : random_rec(
                   cfg, (mask_mode == 2) ? $urandom_range(3) : mask_mode, expect_valid));
@@ -285,6 +299,37 @@ module tb_sgi_port;
     end
     job.occ_delay.push_back(delay);
     job.occ_hold.push_back(hold);
+  endfunction
+
+  // POLL steps, their parameters, and the status the wrapper captures
+  function automatic poll_param_t make_poll(logic [31:0] fill, logic [31:0] expect_bits,
+                                            logic [31:0] mask, int interval, int limit,
+                                            bit update);
+    poll_param_t result;
+    result.fill        = fill;
+    result.expect_bits = expect_bits;
+    result.mask        = mask;
+    result.interval    = INTERVAL_W'(interval);
+    result.limit       = ATTEMPT_W'(limit);
+    result.update      = update;
+    return result;
+  endfunction
+
+  function automatic void add_poll(port_job job, port_cfg_t cfg, int count, poll_param_t param,
+                                   int pattern = 0);
+    job.add_step(make_step(STEP_POLL, cfg, count, pattern));
+    job.polls.push_back(param);
+    job.bist_width = int'(cfg.width);
+  endfunction
+
+  function automatic void set_status(port_job job, int from, logic [31:0] value);
+    job.status_from.push_back(from);
+    job.status_value.push_back(value);
+  endfunction
+
+  // Attempt length from the specification: D (1 + N + 2U) + G_POLL
+  function automatic int attempt_length(int divide, int count, bit update);
+    return divide * (1 + count + 2 * int'(update)) + int'(G_POLL);
   endfunction
 
   // Run one job as the channel would: PREP, RUN, DRAIN, RELEASE
@@ -309,6 +354,10 @@ module tb_sgi_port;
     port_wrapper wrapper;
     int          bad;
     int          errors_before;
+    int          poll_index;
+    int          queued;
+    logic [31:0] bist_reg;
+    logic        wrck_before;
 
     errors_before = model.errors;
 
@@ -320,7 +369,7 @@ module tb_sgi_port;
       if (job.rec_push[i] < job.rec_push[i-1]) job.rec_push[i] = job.rec_push[i-1];
     end
 
-    model.plan(job);
+    model.plan(job, 1'b0);
     limit              = model.budget(job);
     cycle              = 0;
     step_index         = 0;
@@ -336,6 +385,12 @@ module tb_sgi_port;
     run_low            = -1;
     drain_done         = -1;
     dispatch_cancelled = 1'b0;
+    poll_index         = 0;
+    queued             = job.queue_init;
+    bist_reg           = '0;
+    wrck_before        = 1'b0;
+    limit += job.hold_slack;
+    job.free_seen.delete();
 
     forever begin
       // Inputs of this cycle
@@ -355,7 +410,15 @@ module tb_sgi_port;
       rec <= (rec_index < job.recs.size()) ? job.recs[rec_index] : '0;
       wso <= 1'($urandom());
       wpo <= $urandom();
+      // A BIST status register behind the wrapper: lanes below W show its low bits
+      if (job.bist_width > 0) begin
+        wso <= bist_reg[0];
+        wpo <= ($urandom() & ~port_lanes(WIDTH_W'(job.bist_width)))
+            | (bist_reg & port_lanes(WIDTH_W'(job.bist_width)));
+      end
       occ_ack <= ack_next;
+      poll_param <= (poll_index < job.polls.size()) ? job.polls[poll_index] : '0;
+      rsp_free <= RSP_FREE_W'(RSP_QUEUE_DEPTH - queued);
       @(posedge clk);
 
       // Record the cycle
@@ -393,12 +456,37 @@ module tb_sgi_port;
       now.abort_pulse   = port_abort;
       now.abort_cause   = port_abort_cause;
       now.bwait         = bwait_count;
+      now.poll_taken    = poll_taken;
+      now.poll_attempts = poll_attempts;
+      now.poll_resp     = poll_resp;
+      now.hold_count    = hold_count;
+      now.rsp_free      = rsp_free;
       trace.push_back(now);
+      job.free_seen.push_back(int'(rsp_free));
 
       // Transfers at this edge
       if (step_valid && step_ready) step_index++;
       if (rec_valid && rec_ready) rec_index++;
       if (release_pulse) release_index++;
+      if (poll_taken) poll_index++;
+
+      // Response queue: one entry leaves unless pops are stopped, and a beat
+      // needs a free entry without counting on the pop of its own cycle
+      if (beat_valid && queued >= RSP_QUEUE_DEPTH) begin
+        $error("%s cycle %0d: response queue overflow, a beat with %0d queued", job.name, cycle,
+               queued);
+        model.errors++;
+      end
+      if (queued > 0 && !job.pop_stopped(cycle)) queued--;
+      if (beat_valid) queued++;
+
+      // The wrapper captures the status, or shifts it by W, where WRCK rises
+      if (wrck && !wrck_before && capturewr) begin
+        bist_reg = job.status(cycle);
+      end else if (wrck && !wrck_before && shiftwr && job.bist_width > 0) begin
+        bist_reg = bist_reg >> job.bist_width;
+      end
+      wrck_before = wrck;
 
       // Clock controller: answer each request after its delay
       if (!occ_busy && occ_req) begin
@@ -447,6 +535,8 @@ module tb_sgi_port;
       end
     end
 
+    // Lay the schedule out again with the free counts the engine saw
+    model.plan(job);
     errors_before = model.errors;
     model.check(job, trace);
     if (model.errors != errors_before) begin
@@ -930,6 +1020,262 @@ module tb_sgi_port;
     end
   endtask
 
+  // The schedule must place a POLL where the specification does
+  function automatic void expect_poll(port_job job, int index, int first, int attempts, int ends);
+    if (index >= model.poll_first.size() || index >= model.poll_end.size()) begin
+      $error("%s: POLL %0d was not laid out", job.name, index);
+      model.errors++;
+      return;
+    end
+    if (model.poll_first[index] != first || model.poll_tries[index] != attempts
+        || model.poll_end[index] != ends) begin
+      $error("%s: POLL %0d runs from %0d to %0d in %0d attempts, expected %0d to %0d in %0d",
+             job.name, index, model.poll_first[index], model.poll_end[index],
+             model.poll_tries[index], first, ends, attempts);
+      model.errors++;
+    end
+  endfunction
+
+  // POLL: attempt timing at several divides, intervals, the update flag, a
+  // match on the first and on a later attempt, the timeout, the fill and the
+  // last compared bit
+  task automatic test_poll();
+    port_job     job;
+    port_cfg_t   cfg;
+    poll_param_t param;
+    int          divides   [3] = '{2, 3, 7};
+    int          intervals [3] = '{0, 1, 5};
+    int          first;
+    int          length;
+    int          low;
+    int          match;
+    logic [31:0] expect_bits;
+    logic [31:0] mask;
+
+    // Serial status polls, matching on attempt 1 or 3, or timing out after 4
+    foreach (divides[d]) begin
+      foreach (intervals[i]) begin
+        for (int update = 0; update < 2; update++) begin
+          for (int outcome = 0; outcome < 3; outcome++) begin
+            match = (outcome == 0) ? 1 : (outcome == 1) ? 3 : 0;
+            job = new($sformatf("poll divide %0d interval %0d update %0d match %0d", divides[d],
+                                intervals[i], update, match));
+            cfg = make_cfg(1'b0, 1, divides[d], 1'b1, 4'b0101, 4'b0011);
+            expect_bits = 32'h0000_0021;
+            mask        = 32'hffff_ffc0 | 32'h0000_0002;
+            param = make_poll($urandom(), expect_bits, mask, intervals[i], 4, update);
+            job.add_step(make_step(STEP_IDLE, cfg, 4));
+            add_poll(job, cfg, 6, param);
+            cfg.select_wir = 1'b0;
+            add_shift(job, cfg, 2, 1'b1, 0);
+            job.add_step(make_step(STEP_END, cfg));
+            first  = job.start_at + 3 + 4;
+            length = attempt_length(divides[d], 6, update);
+            low    = divides[d] - divides[d] / 2;
+
+            // Busy before the capture of attempt 'match', done from it on; the
+            // busy value differs in a compared bit and agrees in the masked ones
+            set_status(job, 0, (expect_bits ^ 32'h0000_0001) | 32'h1234_5680);
+            if (match > 0) begin
+              set_status(job, first + (match - 1) * (length + intervals[i]) + low - 1,
+                         expect_bits | ($urandom() & mask));
+            end
+            run_job(job);
+            if (match > 0) begin
+              expect_poll(job, 0, first, match,
+                          first + match * length + (match - 1) * intervals[i]);
+            end else begin
+              expect_poll(job, 0, first, 4, first + 4 * length + 3 * intervals[i]);
+              if (model.stop_at != first + 4 * length + 3 * intervals[i]
+                  || model.stop_cause != CAUSE_POLL_TIMEOUT) begin
+                $error("%s: stop at %0d with cause %0d, expected a POLL_TIMEOUT at %0d",
+                       job.name, model.stop_at, model.stop_cause,
+                       first + 4 * length + 3 * intervals[i]);
+                model.errors++;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // One shift period of every lane, N = 1 and W = 32, matching on attempt 2
+    for (int divide = 2; divide <= 4; divide++) begin
+      job = new($sformatf("poll one period of %0d lanes divide %0d", MAX_PORT_W, divide));
+      cfg = make_cfg(1'b1, 32, divide, 1'b1);
+      expect_bits = $urandom();
+      param = make_poll($urandom(), expect_bits, '0, 1, 3, divide == 3);
+      add_poll(job, cfg, 1, param);
+      job.add_step(make_step(STEP_END, cfg));
+      first  = job.start_at + 3;
+      length = attempt_length(divide, 1, divide == 3);
+      low    = divide - divide / 2;
+      set_status(job, 0, ~expect_bits);
+      set_status(job, first + length + 1 + low - 1, expect_bits);
+      run_job(job);
+      if (MAX_PORT_W == 32) begin
+        expect_poll(job, 0, first, 2, first + 2 * length + 1);
+      end
+    end
+
+    // The fill pattern over more than 32 shift bits, at widths 1 and 3
+    for (int lanes = 1; lanes <= 3; lanes += 2) begin
+      for (int divide = 2; divide <= 3; divide++) begin
+        job = new($sformatf("poll fill width %0d divide %0d", lanes, divide));
+        cfg = make_cfg(lanes > 1, lanes, divide, 1'b0);
+        param = make_poll($urandom(), '0, 32'hffff_fffe, 0, 2, 1'b0);
+        add_shift(job, cfg, 3, 1'b1, 0);
+        add_poll(job, cfg, 45 / lanes, param);
+        add_shift(job, cfg, 3, 1'b1, 0);
+        job.add_step(make_step(STEP_END, cfg));
+        set_status(job, 0, 32'h0000_0001);
+        set_status(job, job.start_at + 3 + 3 * divide + 2, $urandom() & 32'hffff_fffe);
+        run_job(job);
+      end
+    end
+
+    // Only the last bit of the last shift period is compared, at divide 2 and 3
+    for (int divide = 2; divide <= 3; divide++) begin
+      for (int lanes = 1; lanes <= 3; lanes += 2) begin
+        int bit_index;
+        int width;
+        width = (lanes > MAX_PORT_W) ? MAX_PORT_W : lanes;
+        bit_index = 4 * width - 1;
+        job = new($sformatf("poll last bit %0d divide %0d", bit_index, divide));
+        cfg = make_cfg(lanes > 1, lanes, divide, 1'b1);
+        mask = ~(32'd1 << bit_index);
+        param = make_poll($urandom(), 32'd1 << bit_index, mask, 0, 5, 1'b0);
+        add_poll(job, cfg, 4, param);
+        job.add_step(make_step(STEP_IDLE, cfg, 2));
+        job.add_step(make_step(STEP_END, cfg));
+        first  = job.start_at + 3;
+        length = attempt_length(divide, 4, 1'b0);
+        low    = divide - divide / 2;
+        set_status(job, 0, $urandom() & mask);
+        set_status(job, first + 2 * length + low - 1, $urandom() | ~mask);
+        run_job(job);
+        expect_poll(job, 0, first, 3, first + 3 * length);
+      end
+    end
+
+    // Two POLLs back to back, each with its own parameters, and response bits
+    // past the 32nd shift bit ignored
+    job = new("poll twice");
+    cfg = make_cfg(1'b1, 5, 2, 1'b1);
+    param = make_poll(32'hdead_beef, 32'h0000_0300, 32'hffff_fcff, 2, 6, 1'b1);
+    add_poll(job, cfg, 9, param);
+    cfg.div = DIV_W'(4);
+    param = make_poll(32'h1357_9bdf, 32'h8000_0000, 32'h7fff_ffff, 0, 3, 1'b0);
+    add_poll(job, cfg, 8, param);
+    job.add_step(make_step(STEP_END, cfg));
+    first = job.start_at + 3;
+    set_status(job, 0, 32'h0000_0100);
+    set_status(job, first + 2 * (attempt_length(2, 9, 1'b1) + 2), 32'h8000_0300);
+    run_job(job);
+    if (MAX_PORT_W >= 5) begin
+      expect_poll(job, 0, first, 3, first + 3 * attempt_length(2, 9, 1'b1) + 2 * 2);
+      expect_poll(job, 1, first + 3 * attempt_length(2, 9, 1'b1) + 2 * 2, 1,
+                  first + 3 * attempt_length(2, 9, 1'b1) + 2 * 2 + attempt_length(4, 8, 1'b0));
+    end
+
+    // Host aborts at every cycle of a short POLL
+    for (int at = 14; at < 60; at++) begin
+      job = new($sformatf("poll host abort at %0d", at));
+      cfg = make_cfg(1'b0, 1, 2, 1'b1, 4'b0010, 4'b0001);
+      param = make_poll($urandom(), 32'h1, 32'hffff_fffe, 1, 3, at % 2);
+      add_poll(job, cfg, 3, param);
+      job.add_step(make_step(STEP_END, cfg));
+      set_status(job, 0, 32'h0);
+      job.abort_at = at;
+      run_job(job);
+    end
+  endtask
+
+  // Collect hold: a full queue at the first period and at a later one, at
+  // several divides, with and without RSP
+  task automatic test_hold();
+    port_job     job;
+    port_cfg_t   cfg;
+    int          divides [3] = '{2, 3, 5};
+    int          resume;
+    int unsigned held_before;
+
+    // The queue is full when the SHIFT begins and drains from a given cycle
+    foreach (divides[d]) begin
+      for (int respond = 0; respond < 2; respond++) begin
+        for (int late = 0; late < 4; late++) begin
+          job = new($sformatf("hold first period divide %0d rsp %0d resume %0d", divides[d],
+                              respond, late));
+          cfg = make_cfg(1'b1, 4, divides[d], 1'b0);
+          add_shift(job, cfg, 6, respond, 0, 1'b1);
+          add_shift(job, cfg, 2, 1'b1, 0);
+          job.add_step(make_step(STEP_END, cfg));
+          resume = job.start_at + 3 + 2 * late;
+          job.queue_init = RSP_QUEUE_DEPTH;
+          job.pop_stop_from.push_back(0);
+          job.pop_stop_to.push_back(resume);
+          job.hold_slack = 40;
+          held_before = model.held_seen;
+          run_job(job);
+          if (model.held_seen == held_before) begin
+            $error("%s: no held cycle", job.name);
+            model.errors++;
+          end
+        end
+      end
+    end
+
+    // The queue fills during a long collecting SHIFT and drains later
+    foreach (divides[d]) begin
+      for (int serial = 0; serial < 2; serial++) begin
+        for (int resume_after = 10; resume_after <= 40; resume_after += 15) begin
+          job = new($sformatf("hold later period divide %0d serial %0d resume %0d", divides[d],
+                              serial, resume_after));
+          cfg = make_cfg(!serial, 3, divides[d], 1'b0);
+          add_shift(job, cfg, 3, 1'b1, 0);
+          add_shift(job, cfg, 20, 1'b0, 0, 1'b1);
+          job.add_step(make_step(STEP_CAPTURE, cfg));
+          add_shift(job, cfg, 4, 1'b1, 0, 1'b1);
+          job.add_step(make_step(STEP_END, cfg));
+          job.pop_stop_from.push_back(job.start_at);
+          job.pop_stop_to.push_back(job.start_at + 3 + 3 * divides[d] + 12 * divides[d]
+                                    + resume_after);
+          job.pop_stop_from.push_back(job.start_at + 3 + 24 * divides[d] + 2 * resume_after);
+          job.pop_stop_to.push_back(job.start_at + 3 + 24 * divides[d] + 3 * resume_after);
+          job.hold_slack = 200;
+          held_before = model.held_seen;
+          run_job(job);
+          if (model.held_seen == held_before) begin
+            $error("%s: no held cycle", job.name);
+            model.errors++;
+          end
+        end
+      end
+    end
+
+    // Pops stopped at random, with host aborts in some jobs
+    for (int n = 0; n < 40; n++) begin
+      job = new($sformatf("hold random %0d", n));
+      cfg = make_cfg($urandom_range(1), $urandom_range(MAX_PORT_W, 1), $urandom_range(6, 2),
+                     1'b0);
+      for (int i = 0; i < 4; i++) begin
+        add_shift(job, cfg, $urandom_range(16, 1), $urandom_range(1), 0, $urandom_range(3) != 0);
+        if ($urandom_range(2) == 0) job.add_step(make_step(STEP_IDLE, cfg, $urandom_range(5, 1)));
+      end
+      job.add_step(make_step(STEP_END, cfg));
+      job.queue_init = $urandom_range(RSP_QUEUE_DEPTH);
+      for (int w = 0; w < 4; w++) begin
+        int from;
+        from = $urandom_range(300);
+        job.pop_stop_from.push_back(from);
+        job.pop_stop_to.push_back(from + $urandom_range(40));
+      end
+      if ($urandom_range(3) == 0) job.abort_at = $urandom_range(200, job.start_at);
+      job.hold_slack = 400;
+      run_job(job);
+    end
+  endtask
+
   // Constrained-random jobs
   task automatic test_random(int count);
     port_job   job;
@@ -1098,6 +1444,8 @@ module tb_sgi_port;
     wso            = 1'b0;
     wpo            = '0;
     occ_ack        = 1'b0;
+    poll_param     = '0;
+    rsp_free       = RSP_FREE_W'(RSP_QUEUE_DEPTH);
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     @(posedge clk);
@@ -1141,6 +1489,14 @@ module tb_sgi_port;
       test_dcmp();
       $display("dcmp: %0d jobs so far, %0d errors", jobs_run, model.errors);
     end
+    if (test_name == "all" || test_name == "poll") begin
+      test_poll();
+      $display("poll: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "hold") begin
+      test_hold();
+      $display("hold: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
     if (test_name == "all" || test_name == "random") begin
       test_random(random_jobs);
       $display("random: %0d jobs so far, %0d errors", jobs_run, model.errors);
@@ -1164,6 +1520,12 @@ module tb_sgi_port;
     if (test_name == "all" || test_name == "wir") covered &= model.wrapper_checks >= 5;
     if (test_name == "all" || test_name == "folds") covered &= fold_waits > 600;
     if (test_name == "all" || test_name == "random") covered &= model.dcmp_cycles > 1000;
+    if (test_name == "all" || test_name == "poll") begin
+      covered &= model.poll_matches > 40 && model.poll_timeouts > 10 && model.poll_checks > 1000;
+    end
+    if (test_name == "all" || test_name == "hold") begin
+      covered &= model.held_seen > 100 && model.collect_beats > 500;
+    end
     if (test_name == "all" || test_name == "dcmp") begin
       covered &= model.follow_cycles > 100 && model.dcmp_wait_cycles > 10
           && model.dcmp_abort_drops > 10;
@@ -1178,6 +1540,10 @@ module tb_sgi_port;
     $display(
         "tb_sgi_port: dcmp high in %0d cycles, %0d under capture-follow, %0d in waits, %0d cleared by an abort",
         model.dcmp_cycles, model.follow_cycles, model.dcmp_wait_cycles, model.dcmp_abort_drops);
+    $display(
+        "tb_sgi_port: %0d POLL steps, %0d attempts, %0d matches, %0d timeouts, %0d held cycles, %0d collected beats",
+        model.polls_seen, model.attempts_seen, model.poll_matches, model.poll_timeouts,
+        model.held_seen, model.collect_beats);
     if (!covered) begin
       $error("too little seen for a verdict");
     end
