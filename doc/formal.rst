@@ -48,7 +48,7 @@ Stimulus order
 The order proof shows that every stimulus record reaches the wrapper exactly
 once and in order. The harness drives ``sgi_wport`` with free steps and
 records that stay stable at the queue heads until they are popped. Every
-step carries a legal port configuration, SHIFT and IDLE steps have a
+step carries a legal port configuration, SHIFT, IDLE and POLL steps have a
 non-zero count and at-speed steps a window of at least 4 cycles. Jobs start
 while the engine is parked, run once and stay isolated while they run, as
 the isolation controller drives them.
@@ -56,6 +56,9 @@ the isolation controller drives them.
 The harness picks one popped record at a free time and one lane, and counts
 the records popped but not yet shifted. A record reaches the chain at a WRCK
 rise under ShiftWR, or in the first cycle of a launch-off-shift window. The
+shift periods of a POLL drive its fill and take no record, so a WRCK rise in
+an output cycle of a POLL (the engine's ``poll_out_q``) is not a point. The
+POLL parameters and the response queue's free count are free inputs. The
 proof asserts that:
 
 * every such point uses a record popped before it, and at most two records
@@ -123,11 +126,12 @@ budget       ``admitted_in_budget``    ``admitted_in_budget_a`` of
 
 The order assertions are in the checker ``sgi_order_check``
 (``dv/sva/sgi_order_check.sv``), which a bind statement in the same file
-places in every ``sgi_wport``. It is in the file lists of the top-level
+places in every ``sgi_wport``, with ``poll_out_q`` of the engine to leave
+out the shift periods of a POLL. It is in the file lists of the top-level
 testbench and of the port and channel-path testbenches, so it runs on all
 16 channels of the top level and in both unit testbenches. The harness
 facts of ``order_timing`` about the sequencer's internal state have no
-counterpart, because the checker reads only ports.
+counterpart, because the checker reads only ports and ``poll_out_q``.
 
 The checker follows the same stream as the order proof, but every record
 rather than one picked record. It keeps the SHIFT and launch-off-shift

@@ -30,6 +30,10 @@ The engine has three stages.
 * The output stage registers WRCK, the strobes, WSI and WPI, and a sample
   flag that captures WSO or WPO on the edge on which WRCK rises.
 
+The POLL datapath is a unit of its own, ``sgi_wport_poll``, inside the port
+engine. It holds the step's copy of the POLL parameters, rotates the fill,
+registers the sampled lanes, builds the attempt's response R and compares it.
+
 ``sgi_capseq`` is a separate unit. It opens the four-phase handshake with
 the OCC and times the capture window.
 
@@ -53,12 +57,25 @@ Port                  Dir   Use
 ``step_ready_o``      out   pop of the step queue head
 ``rec_ready_o``       out   pop of the record queue head
 ``pattern_release_i`` in    one release credit per pulse
-``beat_valid_o``      out   one pulse per responding shift period
+``poll_param_i``      in    the channel's POLL register, taken with the step
+``poll_taken_o``      out   pulse in the cycle the engine selects a POLL step
+                            and takes ``poll_param_i``
+``rsp_free_i``        in    free entries of the response queue, registered in
+                            the compare unit, without this cycle's push or pop
+``beat_valid_o``      out   one pulse per sampled shift period (RSP or COLLECT)
 ``cap_start_o``       out   pulse in the cycle before an at-speed step begins
 ``end_o``             out   pulse in the first cycle of END
-``abort_o``           out   pulse with ``abort_cause_o`` for ERROR or UNDERRUN
+``abort_o``           out   pulse with ``abort_cause_o`` for ERROR, UNDERRUN
+                            or POLL_TIMEOUT
 ``bwait_count_o``     out   cycles waited at boundaries in this job
+``poll_attempts_o``   out   attempt number of the latest POLL (POLL_ATTEMPTS)
+``poll_resp_o``       out   R of the latest finished attempt (POLL_RESP)
+``hold_count_o``      out   cycles held by the collect hold in this job
+                            (HOLD_COUNT)
 ===================== ===== ==================================================
+
+``job_start_i`` also clears ``poll_attempts_o``, ``poll_resp_o`` and
+``hold_count_o``.
 
 Timing
 ======
@@ -87,6 +104,7 @@ SHIFT *N*     *N* × *D*   WRCK high for ``k`` ≥ *L*; ShiftWR high; record *p*
 CAPTURE       *D*         WRCK high for ``k`` ≥ *L*; CaptureWR high
 UPDATE        2 × *D*     WRCK high for ``k`` ≥ *L*; UpdateWR high for *L* ≤ *j* ≤ *D* + *L* − 1
 IDLE *N*      *N*         WRCK, ShiftWR, CaptureWR and UpdateWR low
+POLL *N*      attempts    see `POLL`_
 ATSPEED       window      WRCK low; LOC: CaptureWR high; LOS: ShiftWR high and the launch
                           record on WSI or WPI from the first cycle
 boundary wait as needed   as IDLE; SelectWIR, WSI and WPI keep their values
@@ -94,7 +112,7 @@ END, ERROR    one cycle   every strobe, WSI and WPI low, ``end_o`` or ``abort_o`
 ============= =========== ============================================================
 
 SelectWIR takes the step's value in the first cycle of every SHIFT,
-CAPTURE, UPDATE, IDLE or ATSPEED step. A serial step drives WSI and leaves
+CAPTURE, UPDATE, IDLE, ATSPEED or POLL step. A serial step drives WSI and leaves
 WPI as it was, and a parallel step drives WPI and leaves WSI as it was. WPI
 lanes at or above MAX_PORT_W are always low.
 
@@ -119,12 +137,104 @@ change only in ``k`` = 0 or in the first cycle of a step, where WRCK is low.
 Responses
 ---------
 
-The sample of a period is taken on the clock edge that ends cycle
-``k`` = *L* − 1. ``beat_valid_o`` is high in the next cycle, with
-``resp`` equal to ``wso_i`` in lane 0 for a serial step or to ``wpo_i`` with
-the lanes at or above the width cleared for a parallel step. The expected
-bits, mask and ``expect_valid`` come from the period's record, ``pattern``
-from the step and ``position`` is the period index within the SHIFT.
+A SHIFT period is sampled when the step has RSP or COLLECT set. The sample
+is taken on the clock edge that ends cycle ``k`` = *L* − 1.
+``beat_valid_o`` is high in the next cycle, with ``resp`` equal to
+``wso_i`` in lane 0 for a serial step or to ``wpo_i`` with the lanes at or
+above the width cleared for a parallel step. The other fields of the beat
+are filled as follows.
+
+================================================ ==================================
+Field                                            Value
+================================================ ==================================
+``expect_bits``, ``mask`` and ``expect_valid``   from the period's record
+``pattern``                                      the step's pattern index
+``position``                                     period index within the SHIFT
+``respond``                                      the step's RSP
+``collect``                                      the step's COLLECT
+``last``                                         set in the SHIFT's last period
+``width``                                        the port width *W* of the step
+================================================ ==================================
+
+A POLL sends no beat.
+
+POLL
+----
+
+A POLL step runs its attempts inside the sequencer. The capture, shift and
+update parts use the sequencer states of CAPTURE, SHIFT and UPDATE with a
+POLL flag set, and the decision gap and the interval use a state of their
+own in which WRCK and every strobe are low and the data lanes hold. The
+step's divide, width, port and SelectWIR come from the step, and *N* is its
+count.
+
+The engine selects a POLL step two cycles before its first cycle, like any
+step. In that cycle it raises ``poll_taken_o`` and copies ``poll_param_i``
+into ``sgi_wport_poll``, so the interpreter can write the next POLL's
+parameters from the following cycle on.
+
+Each attempt takes *T* = *D* (1 + *N* + 2*U*) + 4 cycles, and *I* interval
+cycles follow a mismatch that is not the last. Cycle *j* counts from the
+first cycle of the attempt.
+
+==================== ==========================================================
+Cycles *j*           Outputs
+==================== ==========================================================
+0 to *D* − 1         as CAPTURE (CaptureWR high, WRCK high for ``k`` ≥ *L*)
+*D* to               as SHIFT, with lane *l* of period *p* driving
+*D* (1 + *N*) − 1    FILL[(*p* *W* + *l*) mod 32] from ``k`` = 0; lanes at or
+                     above *W* low
+next 2 *D* if UPD    as UPDATE
+next 4               decision gap: WRCK, ShiftWR, CaptureWR and UpdateWR low
+next *I*             interval, as the gap
+==================== ==========================================================
+
+``poll_attempts_o`` shows the attempt number from the attempt's first cycle,
+and ``poll_resp_o`` shows its R from the first cycle of its gap.
+``dcmp_o`` is LEVEL for the whole step, because the capture-follow bits do
+not apply to the POLL's captures.
+
+The response of period *p* is sampled on the edge that ends ``k`` = *L* − 1,
+as for a SHIFT, and goes through three registers:
+
+#. the lanes below *W* (or ``wso_i``) are registered,
+#. the registered lanes are inserted into R at bit *p* *W*, and bits at or
+   above 32 are dropped,
+#. R is compared with EXPECT under MASK into a match flop.
+
+The last sample of an attempt is taken on the edge that ends ``k`` = *L* − 1
+of its last period, so the match flop is settled by the second cycle of the
+gap even at *D* = 2 and *D* = 3. The decision is made in the sequencer cycle that describes the
+last cycle of the gap, and the assertion ``poll_decide_settled_a`` checks
+that no sample is still in the three registers then. After a match the
+next step begins in the cycle after the gap. After a mismatch the interval
+and the next attempt follow, or, when the attempt was number LIMIT, the
+sequencer enters the abort state, so ``abort_o`` rises with
+CAUSE_POLL_TIMEOUT in the cycle after the gap and the outputs are parked in
+that cycle as for an underrun.
+
+The fill is rotated right by *W* after each period. The rotator, the
+insertion and the compare each sit between flops, and the attempt limit is
+compared with the attempt counter, which is a register too.
+
+Collect hold
+------------
+
+Every sampled SHIFT period passes the hold check in the sequencer cycle that
+describes its ``k`` = 0. The engine counts the beats it has committed to: a
+period commits when the sequencer leaves its ``k`` = 0, and its beat stops
+counting in the cycle after ``beat_valid_o``, because ``rsp_free_i`` does
+not show the push of the beat's own cycle. The period is held while
+``rsp_free_i`` is smaller than the committed count plus one. The committed
+count can therefore never exceed ``rsp_free_i``, and the queue of
+RSP_QUEUE_DEPTH entries never overflows (``queue_no_overflow_a``).
+
+A held cycle repeats ``k`` = 0: WRCK stays low, every other output keeps its
+value, and the sequencer does not advance. The period's record is taken in
+the first ``k`` = 0 cycle only, and an underrun is judged only there. Each
+held cycle adds one to ``hold_count_o``. With the engine sampling every
+period at *D* = 2, a period is held unless ``rsp_free_i`` is at least 2,
+because the beat of the period before still counts in the decision cycle.
 
 Boundaries
 ----------
@@ -175,9 +285,9 @@ Parking
 -------
 
 With ``run_i`` low in cycle *a* + 1, every strobe, WSI and WPI is low from
-cycle *a* + 2, and nothing more is popped. END, ERROR and UNDERRUN park the
-outputs in their own cycle and stop the engine until the next
-``job_start_i``.
+cycle *a* + 2, and nothing more is popped. END, ERROR, UNDERRUN and
+POLL_TIMEOUT park the outputs in their own cycle and stop the engine until
+the next ``job_start_i``.
 
 Decompressor control
 --------------------
@@ -222,7 +332,12 @@ Checks
 Both units carry concurrent assertions on the queue handshakes, the step
 fields, the WRCK phase rules (data on the falling edge, UpdateWR across one
 falling edge, SelectWIR stable under UpdateWR), the four-phase rules and the
-strobe gating. Under ``FORMAL`` each unit also states the gating invariant
+strobe gating. The port engine also asserts that ``poll_taken_o`` comes
+only in the cycle before a POLL's first sequencer cycle, that a POLL
+decides only on settled compares, makes no capture after its match and
+sends no beat, that a hold comes only at ``k`` = 0 of a sampled SHIFT
+period and repeats its outputs, and that the committed beats never exceed
+``rsp_free_i``. Under ``FORMAL`` each unit also states the gating invariant
 as an immediate assertion: no strobe is high unless ``isolated_i`` was high
 in the cycle before.
 
@@ -231,7 +346,14 @@ step and record queues and compares every output in every cycle with a
 cycle model written from the timing schedule. It also replays the wrapper
 side through a behavioural IEEE 1500 wrapper, which checks that every
 shifted value reaches the chain once and in order and that WIR loads
-deliver the program's opcode. Its sets are selected with ``+TEST=``:
+deliver the program's opcode. For POLL steps the testbench puts a BIST
+status register behind the wrapper, which the POLL's capture loads from a
+status that changes at chosen cycles and its shift moves *W* bits at a time,
+and it drives ``poll_param_i`` as the interpreter's register does. The
+response queue is modelled with pops that can be stopped for chosen cycles,
+and ``rsp_free_i`` is driven from it. The cycle model lays out the hold from
+the free counts that the engine saw. Its sets are selected with
+``+TEST=``:
 
 ============== ====================================================================
 Set            Content
@@ -248,6 +370,15 @@ Set            Content
 ``aborts``     a host abort at every cycle of a job, and isolation loss
 ``occ``        acknowledge delays and hold times around the window edge, an
                acknowledge left high
+``dcmp``       capture-follow and level bits over every step kind, boundary
+               waits, and every kind of abort while a follow bit is high
+``poll``       divides 2, 3 and 7 with intervals 0, 1 and 5, with and without
+               update, matching on attempt 1 or 3 or timing out after 4; one
+               period of MAX_PORT_W lanes; the fill over more than 32 shift
+               bits at widths 1 and 3; only the last shift bit compared; two
+               POLLs back to back; host aborts in every cycle of a POLL
+``hold``       the queue full when a collecting SHIFT begins, filling during
+               a long one, at divides 2, 3 and 5, and random pop stops
 ``random``     constrained-random jobs (``+JOBS=``), with all the faults above
 ============== ====================================================================
 
