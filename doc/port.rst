@@ -355,32 +355,35 @@ and ``rsp_free_i`` is driven from it. The cycle model lays out the hold from
 the free counts that the engine saw. Its sets are selected with
 ``+TEST=``:
 
-============== ====================================================================
-Set            Content
-============== ====================================================================
-``divides``    every divide from 2 to 16 with every step kind, serial and parallel
-``widths``     every width from 1 to MAX_PORT_W
-``wir``        WIR loads of 3 to 31 bits, then data shifts and updates
-``boundaries`` credited, late and missing releases, late steps after a boundary
-``folds``      runs of 2 to 255 boundaries folded into a step or queued as one
-               entry right behind one-cycle steps, the third of a folded run
-               released late, runs longer than the pending count, and late
-               steps behind a boundary entry and behind a folded run
-``underrun``   missing steps and records, one cycle either side of the due cycle
-``aborts``     a host abort at every cycle of a job, and isolation loss
-``occ``        acknowledge delays and hold times around the window edge, an
-               acknowledge left high
-``dcmp``       capture-follow and level bits over every step kind, boundary
-               waits, and every kind of abort while a follow bit is high
-``poll``       divides 2, 3 and 7 with intervals 0, 1 and 5, with and without
-               update, matching on attempt 1 or 3 or timing out after 4; one
-               period of MAX_PORT_W lanes; the fill over more than 32 shift
-               bits at widths 1 and 3; only the last shift bit compared; two
-               POLLs back to back; host aborts in every cycle of a POLL
-``hold``       the queue full when a collecting SHIFT begins, filling during
-               a long one, at divides 2, 3 and 5, and random pop stops
-``random``     constrained-random jobs (``+JOBS=``), with all the faults above
-============== ====================================================================
+=============== ====================================================================
+Set             Content
+=============== ====================================================================
+``divides``     every divide from 2 to 16 with every step kind, serial and parallel
+``widths``      every width from 1 to MAX_PORT_W
+``wir``         WIR loads of 3 to 31 bits, then data shifts and updates
+``boundaries``  credited, late and missing releases, late steps after a boundary
+``folds``       runs of 2 to 255 boundaries folded into a step or queued as one
+                entry right behind one-cycle steps, the third of a folded run
+                released late, runs longer than the pending count, and late
+                steps behind a boundary entry and behind a folded run
+``underrun``    missing steps and records, one cycle either side of the due cycle
+``aborts``      a host abort at every cycle of a job, and isolation loss
+``occ``         acknowledge delays and hold times around the window edge, an
+                acknowledge left high
+``dcmp``        capture-follow and level bits over every step kind, boundary
+                waits, and every kind of abort while a follow bit is high
+``poll``        divides 2, 3 and 7 with intervals 0, 1 and 5, with and without
+                update, matching on attempt 1 or 3 or timing out after 4, one
+                period of MAX_PORT_W lanes, the fill over more than 32 shift
+                bits at widths 1 and 3, only the last shift bit compared, two
+                POLLs back to back, and a host abort in each cycle of a job
+                with a short POLL
+``hold``        the queue full when a collecting SHIFT begins, filling during
+                a long one, at divides 2, 3 and 5, and random pop stops
+``random``      constrained-random jobs (``+JOBS=``), with all the faults above
+``poll_random`` the random jobs with POLL steps, collecting SHIFTs and stopped
+                pops of the response queue added
+=============== ====================================================================
 
 The joint testbench ``dv/unit/chan/tb_sgi_chanpath.sv`` runs programs
 through ``sgi_interp``, ``sgi_wport`` and ``sgi_capseq`` together. It

@@ -1276,8 +1276,37 @@ module tb_sgi_port;
     end
   endtask
 
-  // Constrained-random jobs
-  task automatic test_random(int count);
+  // A POLL with random parameters, a few compared bits and a status that
+  // changes around the time it runs; every POLL of a job has the job's width
+  function automatic void add_random_poll(port_job job, ref port_cfg_t cfg, input int pattern,
+                                          ref int estimate);
+    poll_param_t        param;
+    int                 count;
+    int                 shift_bits;
+    logic        [31:0] bits_mask;
+    logic        [31:0] mask;
+    if (job.bist_width > 0) begin
+      cfg.width = WIDTH_W'(job.bist_width);
+      if (job.bist_width > 1) cfg.parallel = 1'b1;
+    end
+    count      = $urandom_range(10, 1);
+    shift_bits = count * int'(cfg.width);
+    bits_mask  = (shift_bits >= 32) ? '1 : ((32'd1 << shift_bits) - 1);
+    mask       = ~($urandom() & $urandom() & bits_mask);
+    param = make_poll($urandom(), $urandom(), mask, $urandom_range(6), $urandom_range(5, 1),
+                      $urandom_range(1));
+    add_poll(job, cfg, count, param, pattern);
+    for (int i = 0; i < 3; i++) begin
+      set_status(job, estimate + $urandom_range(80), ($urandom_range(1) == 0) ? $urandom() :
+                 ((param.expect_bits & ~mask) | ($urandom() & mask)));
+    end
+    estimate += int'(param.limit)
+        * (attempt_length(int'(cfg.div), count, param.update) + int'(param.interval));
+  endfunction
+
+  // Constrained-random jobs; the extended ones add POLL steps, collecting
+  // SHIFTs and stopped pops of the response queue
+  task automatic test_random(int count, bit extended = 1'b0);
     port_job   job;
     port_knobs knobs;
     port_cfg_t cfg;
@@ -1350,9 +1379,12 @@ module tb_sgi_port;
         after_boundary = 1'b0;
         steps_before   = job.steps.size();
         pick -= boundary_w;
-        if (pick < shift_w) begin
+        if (extended && $urandom_range(4) == 0) begin
+          add_random_poll(job, cfg, pattern, estimate);
+        end else if (pick < shift_w) begin
           length = $urandom_range(knobs.max_count, 1);
-          add_shift(job, cfg, length, $urandom_range(3) != 0, pattern);
+          add_shift(job, cfg, length, $urandom_range(3) != 0, pattern,
+                    extended && $urandom_range(2) == 0);
           estimate += length * int'(cfg.div);
         end else if (pick < shift_w + capture_w) begin
           job.add_step(make_step(STEP_CAPTURE, cfg, 1, pattern));
@@ -1413,6 +1445,16 @@ module tb_sgi_port;
         4: job.ack_high_until = $urandom_range(estimate, 2);
         default: ;
       endcase
+      if (extended && $urandom_range(1) == 0) begin
+        job.queue_init = $urandom_range(RSP_QUEUE_DEPTH);
+        for (int w = $urandom_range(3, 1); w > 0; w--) begin
+          int from;
+          from = $urandom_range(estimate, job.start_at);
+          job.pop_stop_from.push_back(from);
+          job.pop_stop_to.push_back(from + $urandom_range(60, 1));
+        end
+        job.hold_slack = 500;
+      end
       run_job(job);
     end
   endtask
@@ -1501,6 +1543,10 @@ module tb_sgi_port;
       test_random(random_jobs);
       $display("random: %0d jobs so far, %0d errors", jobs_run, model.errors);
     end
+    if (test_name == "all" || test_name == "poll_random") begin
+      test_random(random_jobs, 1'b1);
+      $display("poll_random: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
 
     // Require that the checks saw what they are for
     covered = (jobs_run > 0) && (model.cycles_checked > 0);
@@ -1525,6 +1571,10 @@ module tb_sgi_port;
     end
     if (test_name == "all" || test_name == "hold") begin
       covered &= model.held_seen > 100 && model.collect_beats > 500;
+    end
+    if (test_name == "all" || test_name == "poll_random") begin
+      covered &= model.polls_seen > 100 && model.poll_matches > 20 && model.poll_timeouts > 10
+          && model.held_seen > 100 && model.collect_beats > 500;
     end
     if (test_name == "all" || test_name == "dcmp") begin
       covered &= model.follow_cycles > 100 && model.dcmp_wait_cycles > 10
