@@ -20,7 +20,7 @@ module order_harness
     input record_t rec_i,
     input logic    pattern_release_i,
 
-    // POLL parameters and the response queue's free count
+    // POLL parameters and the response queue's room, both free
     input poll_param_t                  poll_param_i,
     input logic        [RSP_FREE_W-1:0] rsp_free_i,
 
@@ -173,16 +173,12 @@ module order_harness
         assume ((step_i.port.width >= WIDTH_W'(1)) && (step_i.port.width <= WIDTH_W'(MAX_PORT_W)));
         assume (step_i.port.parallel == parallel_i);
         assume (step_i.port.parallel || (step_i.port.width == WIDTH_W'(1)));
-        if ((step_i.kind == STEP_SHIFT) || (step_i.kind == STEP_IDLE)) begin
+        if (step_i.kind inside {STEP_SHIFT, STEP_IDLE, STEP_POLL}) begin
           assume (step_i.count != '0);
         end
         if (step_i.kind == STEP_ATSPEED) begin
           assume (step_i.window >= WINDOW_W'(4));
         end
-
-        // A POLL shifts its fill and takes no record, so the points below
-        // would count its shift periods. Its order is left to simulation.
-        assume (step_i.kind != STEP_POLL);
       end
     end
   end
@@ -216,7 +212,8 @@ module order_harness
 `endif
   assign low         = shiftwr && !wrck && !in_los;
   assign lane_value  = parallel_i ? wpi[lane_i] : wsi;
-  assign shift_point = wrck && !wrck_q && shiftwr;
+  // The shift periods of a POLL drive its fill and take no record
+  assign shift_point = wrck && !wrck_q && shiftwr && !u_wport.poll_out_q;
   assign los_point   = los_next_q && run_q;
   assign point       = shift_point || los_point;
   assign pop         = rec_valid_i && rec_ready;

@@ -25,7 +25,7 @@ module strobe_harness
     input record_t rec_i,
     input logic    pattern_release_i,
 
-    // POLL parameters and the response queue's free count, both free
+    // POLL parameters and the response queue's room, both free
     input poll_param_t                  poll_param_i,
     input logic        [RSP_FREE_W-1:0] rsp_free_i,
 
