@@ -68,12 +68,7 @@ proof asserts that:
   lane of WPI (parallel) in that cycle and in the cycle before the WRCK rise.
 
 The port mode is fixed for a whole trace, and both modes are proved. SHIFT
-counts, divides and windows keep their full ranges. The POLL parameters and
-the response queue's free count are free, so the collect hold can stop any
-sampled period. POLL steps are left out by an assumption, because a POLL
-shifts its fill under ShiftWR without taking a record and the harness would
-count its shift periods as points. The proof therefore says nothing about
-the fill stimulus of a POLL.
+counts, divides and windows keep their full ranges.
 
 The order_timing proof uses the same harness with ``ORDER_TIMING`` defined.
 It shows that a stimulus lane changes only in the first low WRCK cycle of a

@@ -238,9 +238,6 @@ Verification
   coverage run, and in release 1.0 the order proof once took 17 minutes
   beside other jobs. ``make formal`` limits each proof to 2400 s, and a
   proof that runs out of time fails.
-* The order proof assumes that no step is a POLL, because the harness
-  counts every WRCK rise under ShiftWR as the use of a shift record. The
-  fill stimulus of a POLL is therefore not covered by a proof.
 * The channel's check that POLL responses never reach the compare unit
   (``beat_account_a`` of ``sgi_chan``) compares the beats of a job with the
   sampled shift cycles of the steps the port engine has taken. The engine
