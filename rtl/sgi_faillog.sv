@@ -13,9 +13,9 @@ module sgi_faillog
     input chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg_i,
     input logic      [NUM_CHANNELS-1:0] job_start_i,
 
-    // Records from the compare units, without back-pressure
-    input logic      [NUM_CHANNELS-1:0] rec_valid_i,
-    input fail_rec_t [NUM_CHANNELS-1:0] rec_i,
+    // Records from the compare units, slot 0 first, without back-pressure
+    input logic      [NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] rec_valid_i,
+    input fail_rec_t [NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] rec_i,
 
     // Status
     output log_status_t [NUM_CHANNELS-1:0] log_status_o,
@@ -107,128 +107,138 @@ module sgi_faillog
   endfunction
 
   // Configuration
-  logic                                       log_en;
-  logic                                       log_en_q;
-  logic                                       enable_edge;
-  logic      [        SEQ_W-1:0]              ring_mask_q;
-  logic      [        SEQ_W-1:0]              ring_used_q;
-  logic      [        SEQ_W-1:0]              ring_used_d;
-  logic      [        SEQ_W-1:0]              rptr_inverse;
-  logic      [        SEQ_W-1:0]              moved_sum;
-  logic      [        SEQ_W-2:0]              moved_majority;
-  logic      [        SEQ_W-1:0]              moved_carry;
-  logic      [        SEQ_W-1:0]              used_held;
-  logic      [        SEQ_W-1:0]              used_moved;
-  logic      [        SEQ_W-1:0]              used_restart;
-  logic      [        SEQ_W-1:0]              used_enable;
-  logic                                       ring_space;
+  logic                                           log_en;
+  logic                                           log_en_q;
+  logic                                           enable_edge;
+  logic      [        SEQ_W-1:0]                  ring_mask_q;
+  logic      [        SEQ_W-1:0]                  ring_used_q;
+  logic      [        SEQ_W-1:0]                  ring_used_d;
+  logic      [        SEQ_W-1:0]                  rptr_inverse;
+  logic      [        SEQ_W-1:0]                  moved_sum;
+  logic      [        SEQ_W-2:0]                  moved_majority;
+  logic      [        SEQ_W-1:0]                  moved_carry;
+  logic      [        SEQ_W-1:0]                  used_held;
+  logic      [        SEQ_W-1:0]                  used_moved;
+  logic      [        SEQ_W-1:0]                  used_restart;
+  logic      [        SEQ_W-1:0]                  used_enable;
+  logic                                           ring_space;
 
   // Sequence pointers: reserved, in a burst, acknowledged, counted as lost
-  logic      [        SEQ_W-1:0]              reserved_q;
-  logic      [        SEQ_W-1:0]              formed_q;
-  logic      [        SEQ_W-1:0]              wptr_q;
-  logic      [        SEQ_W-1:0]              walk_ptr_q;
-  logic      [        SEQ_W-1:0]              counted_q;
-  logic      [        SEQ_W-1:0]              done_ptr;
-  logic      [       DIST_W-1:0]              done_d;
-  logic      [        SEQ_W-1:0]              reserved_d;
-  logic      [        SEQ_W-1:0]              reserved_carry;
-  logic      [        SEQ_W-1:0]              reserved_moved;
-  logic      [        SEQ_W-1:0]              formed_d;
-  logic      [        SEQ_W-1:0]              wptr_d;
-  logic      [        SEQ_W-1:0]              walk_ptr_d;
-  logic      [        SEQ_W-1:0]              counted_d;
-  logic                                       error_d;
-  logic                                       walk_valid_d;
+  logic      [        SEQ_W-1:0]                  reserved_q;
+  logic      [        SEQ_W-1:0]                  formed_q;
+  logic      [        SEQ_W-1:0]                  wptr_q;
+  logic      [        SEQ_W-1:0]                  walk_ptr_q;
+  logic      [        SEQ_W-1:0]                  counted_q;
+  logic      [        SEQ_W-1:0]                  done_ptr;
+  logic      [       DIST_W-1:0]                  done_d;
+  logic      [        SEQ_W-1:0]                  reserved_d;
+  logic      [        SEQ_W-1:0]                  reserved_carry;
+  logic      [        SEQ_W-1:0]                  reserved_moved;
+  logic      [        SEQ_W-1:0]                  formed_d;
+  logic      [        SEQ_W-1:0]                  wptr_d;
+  logic      [        SEQ_W-1:0]                  walk_ptr_d;
+  logic      [        SEQ_W-1:0]                  counted_d;
+  logic                                           error_d;
+  logic                                           walk_valid_d;
 
   // Stop after a write error
-  logic                                       error_q;
-  logic                                       walk_valid_q;
-  logic      [       CHAN_W-1:0]              walk_chan_q;
-  logic                                       walk_done;
-  logic                                       restart;
+  logic                                           error_q;
+  logic                                           walk_valid_q;
+  logic      [       CHAN_W-1:0]                  walk_chan_q;
+  logic                                           walk_done;
+  logic                                           restart;
 
-  // Staging registers
-  logic      [ NUM_CHANNELS-1:0]              staged_q;
-  fail_rec_t [ NUM_CHANNELS-1:0]              staged_rec_q;
-  logic      [ NUM_CHANNELS-1:0][  CAP_W-1:0] staged_count_q;
-  logic      [ NUM_CHANNELS-1:0]              take;
-  logic      [ NUM_CHANNELS-1:0]              cap_reached;
-  logic      [ NUM_CHANNELS-1:0]              stage;
-  logic      [ NUM_CHANNELS-1:0]              drop_arrival;
-  logic      [ NUM_CHANNELS-1:0]              drop_staged;
-  logic      [ NUM_CHANNELS-1:0]              drop_walk;
-  logic      [ NUM_CHANNELS-1:0]              error_loss;
+  // Staging, two records per channel with the oldest in place 0
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] staged_q;
+  fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] staged_rec_q;
+  logic      [ NUM_CHANNELS-1:0][      CAP_W-1:0] accepted_q;
+  logic      [ NUM_CHANNELS-1:0]                  has_staged;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] take;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] arrival_data;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] disabled_data;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] cap_reached;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] no_place;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] stage;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] drop_arrival;
+  logic      [ NUM_CHANNELS-1:0]                  purge;
+  logic      [ NUM_CHANNELS-1:0]                  error_head;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] drop_staged;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] removed;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] kept;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] staged_d;
+  fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] staged_rec_d;
+  logic      [ NUM_CHANNELS-1:0]                  drop_walk;
+  logic      [ NUM_CHANNELS-1:0]                  error_loss;
 
   // Per-channel results
-  logic      [ NUM_CHANNELS-1:0]              truncated_q;
-  logic      [ NUM_CHANNELS-1:0]              error_drop_q;
-  logic      [ NUM_CHANNELS-1:0][COUNT_W-1:0] overflow_q;
-  logic      [ NUM_CHANNELS-1:0][COUNT_W-3:0] overflow_upper_inc_q;
-  logic      [ NUM_CHANNELS-1:0][        2:0] overflow_low;
-  logic      [ NUM_CHANNELS-1:0][COUNT_W-1:0] overflow_add;
-  logic      [ NUM_CHANNELS-1:0]              outstanding_q;
-  logic      [ NUM_CHANNELS-1:0][ DIST_W-1:0] last_seq_q;
-  logic      [ NUM_CHANNELS-1:0][ DIST_W-1:0] past_last;
+  logic      [ NUM_CHANNELS-1:0]                  truncated_q;
+  logic      [ NUM_CHANNELS-1:0]                  error_drop_q;
+  logic      [ NUM_CHANNELS-1:0][    COUNT_W-1:0] overflow_q;
+  logic      [ NUM_CHANNELS-1:0][    COUNT_W-3:0] overflow_upper_inc_q;
+  logic      [ NUM_CHANNELS-1:0][            2:0] overflow_low;
+  logic      [ NUM_CHANNELS-1:0][    COUNT_W-1:0] overflow_add;
+  logic      [ NUM_CHANNELS-1:0]                  outstanding_q;
+  logic      [ NUM_CHANNELS-1:0][     DIST_W-1:0] last_seq_q;
+  logic      [ NUM_CHANNELS-1:0][     DIST_W-1:0] past_last;
 
   // Arbitration into the record queue
-  logic      [ NUM_CHANNELS-1:0]              arb_req;
-  logic      [ NUM_CHANNELS-1:0]              arb_gnt;
-  logic                                       arb_any;
-  logic                                       arb_resolve;
-  logic      [ NUM_CHANNELS-1:0]              move;
-  logic      [ NUM_CHANNELS-1:0]              no_space;
-  logic                                       move_any;
-  fail_rec_t                                  move_rec;
-  logic      [       CHAN_W-1:0]              move_chan;
-  logic      [       CHAN_W-1:0]              tag_q                [TAG_DEPTH];
+  logic      [ NUM_CHANNELS-1:0]                  arb_req;
+  logic      [ NUM_CHANNELS-1:0]                  arb_gnt;
+  logic                                           arb_any;
+  logic                                           arb_resolve;
+  logic      [ NUM_CHANNELS-1:0]                  move;
+  logic      [ NUM_CHANNELS-1:0]                  no_space;
+  logic                                           move_any;
+  fail_rec_t                                      move_rec;
+  logic      [       CHAN_W-1:0]                  move_chan;
+  logic      [       CHAN_W-1:0]                  tag_q                [TAG_DEPTH];
 
   // Record queue
-  logic                                       rec_push_ready;
-  logic                                       rec_pop_valid;
-  logic                                       rec_pop;
-  logic      [        REC_W-1:0]              rec_pop_data;
-  logic      [  REC_COUNT_W-1:0]              rec_count;
+  logic                                           rec_push_ready;
+  logic                                           rec_pop_valid;
+  logic                                           rec_pop;
+  logic      [        REC_W-1:0]                  rec_pop_data;
+  logic      [  REC_COUNT_W-1:0]                  rec_count;
 
   // Burst formation
-  logic      [  REC_COUNT_W-1:0]              unformed;
-  logic      [  BURST_LEN_W-1:0]              to_boundary;
-  logic                                       reaches_boundary;
-  logic      [  BURST_LEN_W-1:0]              burst_len;
-  logic                                       form;
-  logic                                       b_error_now;
-  logic      [        SEQ_W-1:0]              formed_offset;
+  logic      [  REC_COUNT_W-1:0]                  unformed;
+  logic      [  BURST_LEN_W-1:0]                  to_boundary;
+  logic                                           reaches_boundary;
+  logic      [  BURST_LEN_W-1:0]                  burst_len;
+  logic                                           form;
+  logic                                           b_error_now;
+  logic      [        SEQ_W-1:0]                  formed_offset;
 
   // Write address register
-  logic                                       awvalid_q;
-  logic      [   AXI_ADDR_W-1:0]              awaddr_q;
-  logic      [              7:0]              awlen_q;
+  logic                                           awvalid_q;
+  logic      [   AXI_ADDR_W-1:0]                  awaddr_q;
+  logic      [              7:0]                  awlen_q;
 
   // Write data
-  logic                                       wlen_push_ready;
-  logic                                       wlen_valid;
-  logic                                       wlen_pop;
-  logic      [  BURST_LEN_W-1:0]              wlen_head;
-  logic      [BURST_COUNT_W-1:0]              wlen_count;
-  logic      [  BURST_OFF_W-1:0]              beat_q;
-  logic                                       beat_last;
-  logic                                       w_load;
-  logic                                       w_discard;
-  logic                                       wvalid_q;
-  logic      [        REC_W-1:0]              wdata_q;
-  logic                                       wlast_q;
-  logic      [BURST_COUNT_W-1:0]              w_done_q;
+  logic                                           wlen_push_ready;
+  logic                                           wlen_valid;
+  logic                                           wlen_pop;
+  logic      [  BURST_LEN_W-1:0]                  wlen_head;
+  logic      [BURST_COUNT_W-1:0]                  wlen_count;
+  logic      [  BURST_OFF_W-1:0]                  beat_q;
+  logic                                           beat_last;
+  logic                                           w_load;
+  logic                                           w_discard;
+  logic                                           wvalid_q;
+  logic      [        REC_W-1:0]                  wdata_q;
+  logic                                           wlast_q;
+  logic      [BURST_COUNT_W-1:0]                  w_done_q;
 
   // Write responses
-  logic                                       bready_q;
-  logic                                       b_fire;
-  logic                                       b_error;
-  logic                                       blen_push_ready;
-  logic                                       blen_valid;
-  logic      [  BURST_LEN_W-1:0]              blen_head;
-  logic      [BURST_COUNT_W-1:0]              bursts_out;
+  logic                                           bready_q;
+  logic                                           b_fire;
+  logic                                           b_error;
+  logic                                           blen_push_ready;
+  logic                                           blen_valid;
+  logic      [  BURST_LEN_W-1:0]                  blen_head;
+  logic      [BURST_COUNT_W-1:0]                  bursts_out;
 
-  logic                                       unused_inputs;
+  logic                                           unused_inputs;
 
   assign log_en = glob_cfg_i.log_en;
   assign enable_edge = log_en && !log_en_q && !error_q;
@@ -285,7 +295,7 @@ module sgi_faillog
   assign ring_space = (ring_used_q & ~ring_mask_q) == '0;
 
   // Arbitrate the staged records
-  assign arb_req    = error_q ? '0 : staged_q;
+  assign arb_req    = error_q ? '0 : has_staged;
 
   sgi_rr_arb #(
       .N(NUM_CHANNELS)
@@ -309,36 +319,74 @@ module sgi_faillog
     move_chan = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (arb_gnt[c]) begin
-        move_rec  = move_rec | staged_rec_q[c];
+        move_rec  = move_rec | staged_rec_q[c][0];
         move_chan = move_chan | CHAN_W'(c);
       end
     end
   end
 
-  // Decide every arriving record
+  // Drop staged records: every one behind a record that finds the ring full, and one per
+  // cycle once the log has stopped
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      take[c] = rec_valid_i[c] && log_en;
-      cap_reached[c] = staged_count_q[c] >= chan_cfg_i[c].log_cap;
-      drop_arrival[c] = take[c] && (truncated_q[c] || error_q || cap_reached[c] ||
-                                    (staged_q[c] && !move[c]));
-      stage[c] = take[c] && !drop_arrival[c];
-      drop_staged[c] = staged_q[c] && (no_space[c] || error_q);
+      has_staged[c]  = staged_q[c] != '0;
+      purge[c]       = no_space[c];
+      error_head[c]  = has_staged[c] && error_q;
+      drop_staged[c] = purge[c] ? staged_q[c] : STAGE_W'(error_head[c]);
+      removed[c]     = (move[c] || error_head[c]) ? STAGE_W'(1) : drop_staged[c];
+      kept[c]        = staged_q[c] - removed[c];
+    end
+  end
+
+  // Decide every arriving record in slot order. The second of two is checked against the
+  // cap and the free places that the first leaves. Both checks only tighten from slot 0 to
+  // slot 1, so the second record drops whenever the first does.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int k = 0; k < STAGE_DEPTH; k++) begin
+        arrival_data[c][k] = rec_i[c][k].kind == REC_DATA;
+        take[c][k] = rec_valid_i[c][k] && log_en;
+        disabled_data[c][k] = rec_valid_i[c][k] && !log_en && arrival_data[c][k];
+        cap_reached[c][k]   = {1'b0, accepted_q[c]} + (CAP_W + 1)'(k) >=
+                              {1'b0, chan_cfg_i[c].log_cap};
+        no_place[c][k] = 32'(staged_q[c]) + 32'(k) >= STAGE_DEPTH + 32'(move[c]);
+        drop_arrival[c][k]  = take[c][k] && (truncated_q[c] || error_q || purge[c] ||
+                                             cap_reached[c][k] || no_place[c][k]);
+        stage[c][k] = take[c][k] && !drop_arrival[c][k];
+      end
       drop_walk[c] = walk_valid_q && (walk_chan_q == CHAN_W'(c));
-      error_loss[c]   = (drop_arrival[c] && error_q && !truncated_q[c]) ||
-                        (staged_q[c] && error_q) || drop_walk[c];
-      overflow_add[c] = COUNT_W'(drop_arrival[c]) + COUNT_W'(drop_staged[c]) +
-                        COUNT_W'(drop_walk[c]);
-      overflow_low[c] = {1'b0, overflow_q[c][1:0]} + {1'b0, overflow_add[c][1:0]};
+      error_loss[c] = (take[c][0] && error_q && !truncated_q[c]) || error_head[c] || drop_walk[c];
+      overflow_add[c] = COUNT_W'(drop_arrival[c][0] || disabled_data[c][0]) +
+                        COUNT_W'(drop_arrival[c][1] || disabled_data[c][1]) +
+                        COUNT_W'(drop_staged[c]) + COUNT_W'(drop_walk[c]);
+      overflow_low[c] = {1'b0, overflow_q[c][1:0]} + overflow_add[c][2:0];
+    end
+  end
+
+  // Close up the staging and append the staged arrivals
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      staged_d[c] = kept[c] + STAGE_W'(stage[c][0]) + STAGE_W'(stage[c][1]);
+      staged_rec_d[c] = staged_rec_q[c];
+      if (kept[c] != '0) begin
+        staged_rec_d[c][0] = (removed[c] != '0) ? staged_rec_q[c][1] : staged_rec_q[c][0];
+      end
+      if (kept[c] == '0) begin
+        staged_rec_d[c][0] = rec_i[c][0];
+        staged_rec_d[c][1] = rec_i[c][1];
+      end else if (kept[c] == STAGE_W'(1)) begin
+        staged_rec_d[c][1] = rec_i[c][0];
+      end
+      staged_rec_d[c][0].channel = 4'(c);
+      staged_rec_d[c][1].channel = 4'(c);
     end
   end
 
   // Hold staged records
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (stage[c]) begin
-        staged_rec_q[c]         <= rec_i[c];
-        staged_rec_q[c].channel <= 4'(c);
+      if ((removed[c] != '0) || (stage[c] != '0)) begin
+        staged_rec_q[c] <= staged_rec_d[c];
       end
     end
   end
@@ -346,33 +394,29 @@ module sgi_faillog
   // Count and flag per channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      staged_q       <= '0;
-      staged_count_q <= '0;
-      truncated_q    <= '0;
-      error_drop_q   <= '0;
-      overflow_q     <= '0;
+      staged_q     <= '0;
+      accepted_q   <= '0;
+      truncated_q  <= '0;
+      error_drop_q <= '0;
+      overflow_q   <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         overflow_upper_inc_q[c] <= (COUNT_W - 2)'(1);
       end
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (stage[c]) begin
-          staged_q[c] <= 1'b1;
-        end else if (move[c] || drop_staged[c]) begin
-          staged_q[c] <= 1'b0;
-        end
+        staged_q[c] <= staged_d[c];
 
         if (job_start_i[c]) begin
-          staged_count_q[c]       <= '0;
+          accepted_q[c]           <= '0;
           truncated_q[c]          <= 1'b0;
           error_drop_q[c]         <= 1'b0;
           overflow_q[c]           <= '0;
           overflow_upper_inc_q[c] <= (COUNT_W - 2)'(1);
         end else begin
-          staged_count_q[c] <= staged_count_q[c] + CAP_W'(stage[c]);
+          accepted_q[c] <= accepted_q[c] + CAP_W'(stage[c][0]) + CAP_W'(stage[c][1]);
           truncated_q[c] <= truncated_q[c] || (overflow_add[c] != '0);
           error_drop_q[c] <= error_drop_q[c] || error_loss[c];
-          // Add 0 to 3: the late carry out of the low two bits only selects
+          // Add 0 to 4: the late carry out of the low two bits only selects
           // the upper bits plus one, which a register holds ready, because
           // synthesis turned every combinational form of this add back
           // into a chain behind the drop decision.
@@ -626,10 +670,11 @@ module sgi_faillog
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      log_status_o[c].pending        = staged_q[c] || outstanding_q[c];
+      log_status_o[c].pending        = has_staged[c] || outstanding_q[c];
       log_status_o[c].truncated      = truncated_q[c];
       log_status_o[c].error_drop     = error_drop_q[c];
       log_status_o[c].overflow_count = overflow_q[c];
+      log_status_o[c].staged         = staged_q[c];
     end
   end
 
@@ -668,13 +713,29 @@ module sgi_faillog
 
   // A channel's log is a prefix: nothing is staged after its first drop
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel_checks
-    `SGI_ASSERT(prefix_a, stage[c] |-> !truncated_q[c] && !drop_staged[c] && !drop_walk[c])
+    `SGI_ASSERT(prefix_a,
+                (stage[c] != '0) |-> !truncated_q[c] && (drop_staged[c] == '0) && !drop_walk[c])
+    `SGI_ASSERT(stage_in_order_a, stage[c][1] |-> stage[c][0])
+    `SGI_ASSERT(slot_order_a, rec_valid_i[c][1] |-> rec_valid_i[c][0])
+    `SGI_ASSERT(staging_bound_a, 32'(staged_q[c]) <= STAGE_DEPTH)
+    `SGI_ASSERT(staging_no_overflow_a,
+                32'(kept[c]) + 32'(stage[c][0]) + 32'(stage[c][1]) <= STAGE_DEPTH)
+    `SGI_ASSERT(remove_bound_a, removed[c] <= staged_q[c])
     `SGI_ASSERT(drop_marks_a, (overflow_add[c] != '0) && !job_start_i[c] |=> truncated_q[c])
+    `SGI_ASSERT(overflow_add_bound_a, overflow_add[c] <= COUNT_W'(4))
     `SGI_ASSERT(overflow_upper_inc_a, overflow_upper_inc_q[c] == overflow_q[c][COUNT_W-1:2] + 1'b1)
     `SGI_ASSERT(overflow_count_a,
                 !job_start_i[c] |=> overflow_q[c] == $past(overflow_q[c] + overflow_add[c]))
-    `SGI_ASSERT(start_quiet_a, job_start_i[c] |-> !rec_valid_i[c] && !staged_q[c])
+    `SGI_ASSERT(start_quiet_a, job_start_i[c] |-> (rec_valid_i[c] == '0) && !has_staged[c])
     `SGI_ASSERT(pending_known_a, !$isunknown(log_status_o[c].pending))
+
+    // The records of a collected cycle always find a free place: a DATA record, and a
+    // fail record that arrives with one
+    `SGI_ASSERT(collected_place0_a,
+                take[c][0] && (arrival_data[c][0] || rec_valid_i[c][1]) && !truncated_q[c] &&
+                !error_q && !purge[c] && !cap_reached[c][0] |-> !no_place[c][0])
+    `SGI_ASSERT(collected_place1_a,
+                take[c][1] && stage[c][0] && !cap_reached[c][1] |-> !no_place[c][1])
   end
 
 `ifdef SGI_ASSERTIONS_ON
@@ -710,6 +771,36 @@ module sgi_faillog
   end
 
   `SGI_ASSERT(w_after_aw_a, m_axi_wvalid_o |-> (sva_wr_q != sva_rd_q) || sva_aw_new)
+
+  // Number the staged records of each channel and check that they leave in that order
+  logic      [NUM_CHANNELS-1:0][1:0] sva_in_q;
+  logic      [NUM_CHANNELS-1:0][1:0] sva_out_q;
+  fail_rec_t [NUM_CHANNELS-1:0][3:0] sva_ring_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_in_q  <= '0;
+      sva_out_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (stage[c][0]) begin
+          sva_ring_q[c][sva_in_q[c]] <= rec_i[c][0];
+        end
+        if (stage[c][1]) begin
+          sva_ring_q[c][sva_in_q[c]+2'd1] <= rec_i[c][1];
+        end
+        sva_in_q[c]  <= sva_in_q[c] + 2'(stage[c][0]) + 2'(stage[c][1]);
+        sva_out_q[c] <= sva_out_q[c] + 2'(removed[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_order_checks
+    `SGI_ASSERT(staged_count_a, sva_in_q[c] - sva_out_q[c] == 2'(staged_q[c]))
+    `SGI_ASSERT(leave_in_order_a,
+                move[c] |-> move_rec == {sva_ring_q[c][sva_out_q[c]][REC_W-1:28], 4'(c),
+                                         sva_ring_q[c][sva_out_q[c]][23:0]})
+  end
   `SGI_ASSERT(
       w_beats_a,
       m_axi_wvalid_o && (sva_wr_q != sva_rd_q) |-> (sva_beats_q <= sva_len_q[sva_rd_q[BURST_COUNT_W-2:0]]) && (m_axi_wlast_o == (sva_beats_q == sva_len_q[sva_rd_q[BURST_COUNT_W-2:0]])))
