@@ -165,6 +165,56 @@ class faillog_env;
     return rec;
   endfunction
 
+  // A DATA record of 1 to 64 bits, zero above its count
+  function fail_rec_t data_record(int c);
+    fail_rec_t   rec;
+    int unsigned count = ($urandom_range(3) == 0) ? $urandom_range(1, 64) : 64;
+    rec.kind     = REC_DATA;
+    rec.channel  = 4'(c);
+    rec.pattern  = PATTERN_W'($urandom());
+    rec.position = 24'($urandom());
+    rec.reserved = 8'(count);
+    rec.payload  = {$urandom(), $urandom()};
+    if (count < 64) rec.payload &= (64'd1 << count) - 1;
+    return rec;
+  endfunction
+
+  // The records of one cycle, as the compare unit sends them. Records of a collected cycle
+  // wait until the staging has room for all of them, counting nothing as leaving.
+  function bit send_records(int c);
+    int unsigned pick = $urandom_range(99);
+    int unsigned count;
+    bit          collected;
+    fail_rec_t   first;
+    fail_rec_t   second;
+    if (pick < knobs.pair_percent) begin
+      count     = 2;
+      collected = 1'b1;
+      first     = $urandom_range(1) ? random_record(c) : data_record(c);
+      second    = data_record(c);
+    end else if ($urandom_range(99) < knobs.data_percent) begin
+      count     = 1;
+      collected = 1'b1;
+      first     = data_record(c);
+    end else begin
+      count     = 1;
+      collected = knobs.calm || ($urandom_range(1) == 1);
+      first     = random_record(c);
+    end
+    if (collected && (int'(vif.log_status[c].staged) + count > STAGE_DEPTH)) begin
+      model.hit("collected records waiting for room");
+      return 1'b0;
+    end
+    vif.rec_valid[c][0] = 1'b1;
+    vif.rec[c][0]       = first;
+    if (count == 2) begin
+      vif.rec_valid[c][1] = 1'b1;
+      vif.rec[c][1]       = second;
+      model.hit("two records in one cycle");
+    end
+    return 1'b1;
+  endfunction
+
   // Begin a job: pulse job_start and pick its length and cap
   function void begin_job(int c);
     int unsigned cap;
@@ -183,7 +233,7 @@ class faillog_env;
   // Drive one channel for this cycle
   function void drive_channel(int c);
     vif.job_start[c] = 1'b0;
-    vif.rec_valid[c] = 1'b0;
+    vif.rec_valid[c] = '0;
     case (phase[c])
       JOB_OFF: begin
         if (start_request[c] || (auto_jobs && !stopping && (cycle >= idle_until[c]))) begin
@@ -198,9 +248,7 @@ class faillog_env;
       JOB_RUN: begin
         if ((job_left[c] == 0) || (stopping && $urandom_range(99) < 2)) begin
           phase[c] = JOB_END;
-        end else if (cycle >= next_record[c]) begin
-          vif.rec_valid[c] = 1'b1;
-          vif.rec[c]       = random_record(c);
+        end else if ((cycle >= next_record[c]) && send_records(c)) begin
           job_left[c]--;
           run_left[c]--;
           if (run_left[c] == 0) begin
@@ -278,6 +326,15 @@ class faillog_env;
       total += vif.log_status[c].overflow_count;
     end
     model.check_cycle(vif.wptr, vif.error, status);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (status[c].staged > STAGE_W'(STAGE_DEPTH)) begin
+        model.fail($sformatf("channel %0d stages %0d records", c, status[c].staged));
+      end
+      if ((status[c].staged != '0) && !status[c].pending) begin
+        model.fail($sformatf("channel %0d stages records without pending", c));
+      end
+      if (status[c].staged == STAGE_W'(STAGE_DEPTH)) model.hit("staging full");
+    end
 
     if ((since_reset >= 2) && !vif.bready) model.fail("BREADY low out of reset");
     if (aw_held && !(vif.awvalid && (vif.awaddr == aw_addr_held) && (vif.awlen == aw_len_held))) begin
@@ -353,10 +410,10 @@ class faillog_env;
     if ((since_reset == 1) && record_after_reset) begin
       // The first cycle out of reset carries a record of every channel
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        vif.rec_valid[c] = 1'b1;
-        vif.rec[c]       = random_record(c);
-        job_left[c]      = $urandom_range(knobs.job_max, knobs.job_min);
-        next_record[c]   = cycle + $urandom_range(knobs.spacing_max, knobs.spacing_min);
+        vif.rec_valid[c][0] = 1'b1;
+        vif.rec[c][0]       = random_record(c);
+        job_left[c]         = $urandom_range(knobs.job_max, knobs.job_min);
+        next_record[c]      = cycle + $urandom_range(knobs.spacing_max, knobs.spacing_min);
       end
       record_after_reset = 1'b0;
       model.hit("record in the first cycle after reset");
@@ -366,7 +423,11 @@ class faillog_env;
 
     // Tell the model what happens at the coming edge
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (vif.rec_valid[c]) model.record(c, rec_bits_t'(vif.rec[c]), vif.log_status[c].truncated);
+      for (int k = 0; k < STAGE_DEPTH; k++) begin
+        if (vif.rec_valid[c][k]) begin
+          model.record(c, rec_bits_t'(vif.rec[c][k]), vif.log_status[c].truncated);
+        end
+      end
     end
     if (restart_pulse) begin
       bit refuse = (model.bursts.size() != 0) || vif.awvalid || vif.wvalid || !bus.idle();

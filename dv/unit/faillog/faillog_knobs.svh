@@ -20,6 +20,10 @@ class faillog_knobs;
   rand int unsigned cap_max_small;
   rand int unsigned active_percent;
 
+  // DATA records, alone or behind a fail record of the same cycle, and two DATA records
+  rand int unsigned data_percent;
+  rand int unsigned pair_percent;
+
   // Write channel
   rand int unsigned aw_ready_percent;
   rand int unsigned w_ready_percent;
@@ -52,6 +56,8 @@ class faillog_knobs;
     cap_small_percent <= 100;
     cap_max_small <= 40;
     active_percent inside {[1 : 100]};
+    data_percent <= 100;
+    pair_percent <= 100;
     aw_ready_percent inside {[5 : 100]};
     w_ready_percent inside {[5 : 100]};
     stall_permille <= 10;
@@ -66,7 +72,8 @@ class faillog_knobs;
     return $sformatf(
         {
           "ring 2^%0d, reads %0d/1000, gaps %0d..%0d, runs %0d..%0d at %0d..%0d, ",
-          "jobs %0d..%0d, small caps %0d%%, AW %0d%%, W %0d%%, stalls %0d/1000 of ",
+          "jobs %0d..%0d, small caps %0d%%, DATA %0d%%, pairs %0d%%, AW %0d%%, W %0d%%, ",
+          "stalls %0d/1000 of ",
           "%0d..%0d, B latency %0d..%0d, B errors %0d/1000%s"
         },
         size_log2,
@@ -80,6 +87,8 @@ class faillog_knobs;
         job_min,
         job_max,
         cap_small_percent,
+        data_percent,
+        pair_percent,
         aw_ready_percent,
         w_ready_percent,
         stall_permille,

@@ -16,19 +16,23 @@ endclass
 
 // What one channel's job has sent and what of it the log holds
 class faillog_job;
-  bit          active;
-  int unsigned number;
-  rec_bits_t   sent            [$];
-  int unsigned logged;
-  int unsigned cap;
-  bit          calm;
-  bit          must_error_drop;
-  bit          error_in_job;
+  bit              active;
+  int unsigned     number;
+  rec_bits_t       sent            [$];
+  longint unsigned sent_cycle      [$];
+  int unsigned     logged;
+  bit              disabled;
+  int unsigned     cap;
+  bit              calm;
+  bit              must_error_drop;
+  bit              error_in_job;
 
-  function void start(int unsigned cap, bit calm, bit stopped);
+  function void start(int unsigned cap, bit calm, bit stopped, bit disabled);
     active = 1'b1;
     number++;
     sent.delete();
+    sent_cycle.delete();
+    this.disabled   = disabled;
     logged          = 0;
     this.cap        = cap;
     this.calm       = calm;
@@ -89,7 +93,7 @@ class faillog_model;
     ended_error_drop.delete();
     restart_asked = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      jobs[c].start(0, 1'b0, 1'b0);
+      jobs[c].start(0, 1'b0, 1'b0, 1'b0);
       jobs[c].active = 1'b0;
     end
   endfunction
@@ -126,17 +130,27 @@ class faillog_model;
   endfunction
 
   function void job_start(int c, int unsigned cap, bit calm);
-    jobs[c].start(cap, calm, stopped);
+    jobs[c].start(cap, calm, stopped, !log_en);
     hit("job start");
   endfunction
 
+  // With the log disabled a fail record is ignored and a DATA record is counted as dropped
   function void record(int c, rec_bits_t rec, bit truncated_seen);
+    bit data = (rec[31:28] == 4'(REC_DATA));
+    if (!jobs[c].active) fail($sformatf("channel %0d sent a record outside a job", c));
     if (!log_en) begin
-      hit("record with the log disabled");
+      if (data) begin
+        jobs[c].sent.push_back(rec);
+        jobs[c].sent_cycle.push_back(cycle);
+        hit("DATA record with the log disabled");
+      end else begin
+        hit("fail record with the log disabled");
+      end
       return;
     end
-    if (!jobs[c].active) fail($sformatf("channel %0d sent a record outside a job", c));
+    if (data) hit("DATA record");
     jobs[c].sent.push_back(rec);
+    jobs[c].sent_cycle.push_back(cycle);
     record_job[rec] = job_key(c, jobs[c].number);
     phase_sent++;
     hit("record");
@@ -222,6 +236,7 @@ class faillog_model;
       fail($sformatf("channel %0d ended a job without error_drop, then lost its record", c));
     end
     hit("record lost to an error");
+    if (rec[31:28] == 4'(REC_DATA)) hit("DATA record lost to an error");
   endfunction
 
   function void b(bit [1:0] resp, longint unsigned now);
@@ -357,7 +372,7 @@ class faillog_model;
       fail($sformatf("channel %0d logged %0d records with LOG_CAP %0d", c, job.logged, job.cap));
     end
     if (job.calm) begin
-      want = (sent < job.cap) ? sent : job.cap;
+      want = job.disabled ? 0 : (sent < job.cap) ? sent : job.cap;
       if (job.logged != want) begin
         fail($sformatf(
              "channel %0d logged %0d of %0d records with LOG_CAP %0d, expected %0d",
@@ -378,7 +393,13 @@ class faillog_model;
     end
     if (status.error_drop) hit("job with error_drop");
     if (status.truncated) hit("truncated job");
-    if ((job.cap < sent) && (job.logged == job.cap)) hit("job stopped by its cap");
+    if ((job.cap < sent) && (job.logged == job.cap) && !job.disabled) begin
+      hit("job stopped by its cap");
+      if ((job.cap > 0) && (job.sent_cycle[job.cap-1] == job.sent_cycle[job.cap])) begin
+        hit("cap between two records of one cycle");
+      end
+    end
+    if (job.disabled && (sent != 0)) hit("job with DATA records and the log disabled");
     job.active = 1'b0;
     ended_error_drop[job_key(c, job.number)] = status.error_drop;
     hit("job end");

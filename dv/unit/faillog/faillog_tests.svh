@@ -236,6 +236,7 @@ class test_backpressure extends faillog_test;
           b_latency_max == 100;
           b_error_permille == 0;
           read_permille == 1000;
+          pair_percent == 0;
         }) begin
       $fatal(1, "test knobs have no solution");
     end
@@ -316,7 +317,7 @@ endclass
 class test_disabled extends faillog_test;
   function new(faillog_env env);
     super.new(env);
-    required.push_back("record with the log disabled");
+    required.push_back("fail record with the log disabled");
     required.push_back("exact job");
   endfunction
 
@@ -395,5 +396,132 @@ class test_random extends faillog_test;
       env.set_log(1'b0, env.model.size_log2, env.model.base);
       env.run(4);
     end
+  endtask
+endclass
+
+// Quiet traffic of DATA dumps: runs of DATA records, often two in a cycle behind a fail record
+function automatic void dump_knobs(faillog_knobs knobs);
+  if (!knobs.randomize() with {
+        size_log2 inside {[9 : 11]};
+        read_permille inside {[300 : 600]};
+        gap_min inside {[50 : 100]};
+        gap_max inside {[100 : 300]};
+        run_min inside {[20 : 40]};
+        run_max inside {[40 : 64]};
+        spacing_min == 1;
+        spacing_max inside {[1 : 4]};
+        job_min inside {[40 : 80]};
+        job_max inside {[80 : 200]};
+        idle_max inside {[1 : 100]};
+        cap_small_percent == 0;
+        active_percent inside {[20 : 40]};
+        aw_ready_percent inside {[80 : 100]};
+        w_ready_percent inside {[80 : 100]};
+        stall_permille == 0;
+        b_latency_min inside {[1 : 10]};
+        b_latency_max inside {[10 : 40]};
+        b_error_permille == 0;
+        data_percent inside {[60 : 100]};
+        pair_percent inside {[20 : 50]};
+      }) begin
+    $fatal(1, "test knobs have no solution");
+  end
+  knobs.hold_reads = 1'b0;
+endfunction
+
+// With the log disabled fail records are ignored and every DATA record is counted as dropped
+class test_data_disabled extends faillog_test;
+  function new(faillog_env env);
+    super.new(env);
+    required.push_back("DATA record with the log disabled");
+    required.push_back("fail record with the log disabled");
+    required.push_back("job with DATA records and the log disabled");
+    required.push_back("two records in one cycle");
+    required.push_back("truncated job");
+    required.push_back("exact job");
+  endfunction
+
+  virtual task body();
+    int unsigned aw_before;
+    for (int round = 0; round < 3; round++) begin
+      dump_knobs(env.knobs);
+      env.knobs.calm = 1'b1;
+      env.bus.clear_stalls();
+      env.set_log(1'b0, env.knobs.size_log2, random_base(env.knobs.size_log2));
+      aw_before = env.bus.aw_count;
+      auto_run(6000);
+      if (env.bus.aw_count != aw_before) env.model.fail("AW issued with the log disabled");
+      enable_log(env.knobs.size_log2);
+      auto_run(6000);
+      env.set_log(1'b0, env.model.size_log2, env.model.base);
+      env.run(4);
+    end
+  endtask
+endclass
+
+// Small caps that fall inside DATA dumps, between two records of one cycle too: every job
+// logs exactly the first LOG_CAP of its records
+class test_cap_dump extends faillog_test;
+  function new(faillog_env env);
+    super.new(env);
+    required.push_back("exact job");
+    required.push_back("job stopped by its cap");
+    required.push_back("cap between two records of one cycle");
+    required.push_back("two records in one cycle");
+    required.push_back("collected records waiting for room");
+    required.push_back("staging full");
+    required.push_back("DATA record");
+  endfunction
+
+  virtual task body();
+    for (int round = 0; round < 4; round++) begin
+      dump_knobs(env.knobs);
+      env.knobs.cap_small_percent = 80;
+      env.knobs.cap_max_small     = 10 + 20 * round;
+      env.knobs.calm              = 1'b1;
+      env.bus.clear_stalls();
+      enable_log(env.knobs.size_log2);
+      auto_run(15000);
+      env.set_log(1'b0, env.model.size_log2, env.model.base);
+      env.run(4);
+    end
+  endtask
+endclass
+
+// Write errors in the middle of DATA dumps: the lost DATA records are counted with
+// error_drop, and after a restart the dumps log in full again
+class test_error_dump extends faillog_test;
+  function new(faillog_env env);
+    super.new(env);
+    required.push_back("write error");
+    required.push_back("restart taken");
+    required.push_back("record lost to an error");
+    required.push_back("DATA record lost to an error");
+    required.push_back("record while stopped");
+    required.push_back("job with error_drop");
+    required.push_back("two records in one cycle");
+    required.push_back("exact job");
+  endfunction
+
+  virtual task body();
+    enable_log(10);
+    for (int round = 0; round < 4; round++) begin
+      dump_knobs(env.knobs);
+      env.knobs.size_log2        = 10;
+      env.knobs.active_percent   = 60;
+      env.knobs.b_latency_max    = 80;
+      env.knobs.b_error_permille = 15;
+      env.knobs.restart_wait_max = 200;
+      env.knobs.calm             = 1'b0;
+      auto_run(12000);
+    end
+
+    // Let software clear the error, then check exact logging again
+    env.knobs.b_error_permille = 0;
+    while (env.vif.error) env.run(1);
+    dump_knobs(env.knobs);
+    env.knobs.size_log2 = 10;
+    env.knobs.calm      = 1'b1;
+    auto_run(10000);
   endtask
 endclass

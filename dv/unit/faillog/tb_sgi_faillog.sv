@@ -62,14 +62,17 @@ module tb_sgi_faillog;
   end
 
   function automatic faillog_test make_test(string name, faillog_env env);
-    faillog_test      chosen;
-    test_calm         calm;
-    test_ring_fill    ring_fill;
-    test_backpressure backpressure;
-    test_bus_error    bus_error;
-    test_disabled     disabled;
-    test_reset        reset;
-    test_random       random;
+    faillog_test       chosen;
+    test_calm          calm;
+    test_ring_fill     ring_fill;
+    test_backpressure  backpressure;
+    test_bus_error     bus_error;
+    test_disabled      disabled;
+    test_reset         reset;
+    test_random        random;
+    test_data_disabled data_disabled;
+    test_cap_dump      cap_dump;
+    test_error_dump    error_dump;
     case (name)
       "calm": begin
         calm   = new(env);
@@ -98,6 +101,18 @@ module tb_sgi_faillog;
       "random": begin
         random = new(env);
         chosen = random;
+      end
+      "data_disabled": begin
+        data_disabled = new(env);
+        chosen        = data_disabled;
+      end
+      "cap_dump": begin
+        cap_dump = new(env);
+        chosen   = cap_dump;
+      end
+      "error_dump": begin
+        error_dump = new(env);
+        chosen     = error_dump;
       end
       default: chosen = null;
     endcase
