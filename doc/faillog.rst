@@ -2,8 +2,8 @@
 Fail-log writer
 =================
 
-``sgi_faillog`` takes the fail records of all channels and writes them to the
-log ring in memory through the AXI4 write channels. It is instantiated once
+``sgi_faillog`` takes the fail records and DATA records of all channels and
+writes them to the log ring in memory through the AXI4 write channels. It is instantiated once
 in ``sgi_top``. What software sees of the log (LOG_CTRL, LOG_WPTR, LOG_RPTR,
 LOG_STATUS, LOG_CAP, OVERFLOW_COUNT, TRUNCATED and the LOG_ERROR and
 LOG_TRUNCATED causes) is specified in "Sweetgum-IST interface", section "Fail
@@ -15,9 +15,9 @@ Structure
 
 ::
 
-   rec_i[c] --> staging[c] --+
-                             |  round robin, one record per cycle
-                             v
+   rec_i[c][0..1] --> staging[c] (2) --+
+                                       |  round robin, one record per cycle
+                                       v
                       ring place free? --no--> drop, count
                              | yes
                              v
@@ -53,9 +53,10 @@ glob_cfg_i          in    glob_cfg_t              log_en, log_size_log2, log_bas
 chan_cfg_i          in    chan_cfg_t [16]         log_cap of each channel
 job_start_i         in    [16]                    first cycle of PREP: clears the channel's
                                                   counters and flags
-rec_valid_i, rec_i  in    [16], fail_rec_t [16]   one record per channel and cycle, no ready
+rec_valid_i, rec_i  in    [16][2],                up to two records per channel and cycle,
+                          fail_rec_t [16][2]      slot 0 first, no ready
 log_status_o        out   log_status_t [16]       pending, truncated, error_drop,
-                                                  overflow_count
+                                                  overflow_count, staged
 wptr_o              out   [32]                    LOG_WPTR
 error_o             out   1                       LOG_STATUS.ERROR
 m_axi_aw*, w*, b*   AXI4                          write channels of the AXI4 manager
@@ -67,14 +68,22 @@ Normal operation
 Staging and reservation
 -----------------------
 
-Each channel has one staging register. A record that arrives while the
-channel's staged record moves on in the same cycle is staged. A round-robin
-arbiter over the full staging registers offers one record per cycle to the
-record queue. If the ring has a free place (reserved − LOG_RPTR below
+Each channel has a staging register of two records, which leave in the
+order they arrived. A channel can send two records in one cycle, slot 0
+first, and slot 1 is valid only together with slot 0. A place that the
+oldest staged record leaves in a cycle can take an arriving record in the
+same cycle. ``staged`` in ``log_status_o`` is the number of records held,
+from a flop, so it does not yet show the arrivals or departures of the
+current cycle. The compare unit uses it to hold a collected response until
+its records surely fit.
+
+A round-robin arbiter over the channels with a staged record offers the
+oldest record of the granted channel to the record queue, one record per
+cycle. If the ring has a free place (reserved − LOG_RPTR below
 2\ :sup:`SIZE_LOG2`) and the queue has room, the record moves, takes the
 place and writes its channel into the tag array at its sequence number. If
-the ring is full, the offered record is dropped at once, so a record never
-waits for software. If only the queue is full, the record stays staged. The
+the ring is full, the offered record and any record staged behind it are
+dropped at once, so a record never waits for software. If only the queue is full, the record stays staged. The
 free-place count is registered, so a LOG_RPTR write frees places from the
 cycle after the one in which the unit sees it.
 
@@ -103,7 +112,7 @@ return in order, and each OKAY response adds its burst's length to LOG_WPTR.
 Pending
 -------
 
-``pending`` of a channel is high while its staging register is full or while
+``pending`` of a channel is high while its staging holds a record or while
 the last record it moved into the queue has a sequence number at or above
 the acknowledged pointer (LOG_WPTR, or ``counted`` after a write error).
 Because responses return in order, that one comparison covers every record
@@ -114,27 +123,40 @@ update.
 Drops and counters
 ==================
 
-An arriving record is handled by the first rule that matches:
+An arriving record is handled by the first rule that matches. Two records
+of one cycle are decided in slot order, and the second sees the cap count
+and the free places as the first leaves them.
 
 ===== ========================================= =========================================
 Order Condition                                 Result
 ===== ========================================= =========================================
-1     LOG_CTRL.EN clear                         ignored, nothing counted
-2     the channel is already truncated          counted
-3     the log is stopped after a write error    counted, truncated, error_drop
-4     LOG_CAP records were staged in the job    counted, truncated
-5     staging register full and not moving      counted, truncated
-6     its staged record is dropped this cycle   counted, truncated
-7     otherwise                                 staged
+1     LOG_CTRL.EN clear, fail record            ignored, nothing counted
+2     LOG_CTRL.EN clear, DATA record            counted, truncated
+3     the channel is already truncated, or      counted
+      slot 0 of the same cycle was dropped
+4     the log is stopped after a write error    counted, truncated, error_drop
+5     LOG_CAP records were staged in the job    counted, truncated
+6     a staged record is dropped this cycle     counted, truncated
+      because the ring is full
+7     no free place in the staging              counted, truncated
+8     otherwise                                 staged
 ===== ========================================= =========================================
 
-A staged record is also dropped, counted and marks the channel truncated
-when the arbiter offers it and the ring is full, and when the log stops. The
-cap counts staged records. After the first drop of a job nothing more is
-staged, so the records in memory are always an exact prefix of the
-channel's records. Up to three drops of one channel can meet in one cycle
-(an arrival, its staged record and a record counted after a write error),
-and OVERFLOW_COUNT adds them all.
+Rule 7 never applies to a DATA record, nor to a fail record that arrives
+together with one, because the compare unit sends the records of a
+collected cycle only when the staging has room for them. An assertion
+checks this.
+
+When the arbiter offers a staged record and the ring is full, that record
+and the one behind it are dropped together, counted, and the channel is
+marked truncated. After a write error the staged records are dropped one
+per cycle. The cap counts staged records of both kinds. After the first drop
+of a job nothing more is staged, so the records in memory are always an
+exact prefix of the channel's records. Up to four drops of one channel can
+meet in one cycle (two arrivals and two staged records, or two arrivals, a
+staged record and a record counted after a write error), and OVERFLOW_COUNT
+adds them all. The count keeps its registered upper part plus one, so the
+late drop decisions only select it.
 
 ``job_start_i`` clears OVERFLOW_COUNT, TRUNCATED, error_drop and the cap
 count. A record must not arrive in that cycle, which the channel lifecycle
@@ -156,7 +178,8 @@ and stops the log:
   numbers one per cycle, reads each record's channel from the tag array, and
   counts the record as dropped with error_drop set. This takes at most 288
   cycles (32 queued records and 16 bursts of 16).
-* Staged records and every later arrival are dropped (rules 3 and 6).
+* Staged records are dropped one per cycle, and every later arrival is
+  dropped (rule 4).
 * Queued records that were never put in a burst are discarded once the
   formed bursts have left the queue.
 
@@ -180,13 +203,14 @@ channel is IDLE, so no record is in the unit when they change.
 Timing
 ======
 
-All outputs come from flops except ``pending``, which is the OR of two
-flops.
+All outputs come from flops except ``pending``, which is the OR of the
+staged count and a flop.
 
 ======================================= ===========================================
 Event in cycle t                        Seen at the outputs
 ======================================= ===========================================
-record staged                           pending high from t + 1
+record staged                           pending high and ``staged`` raised from
+                                        t + 1
 record dropped                          OVERFLOW_COUNT and TRUNCATED from t + 1
 B response OKAY                         LOG_WPTR advanced and pending updated
                                         from t + 1
@@ -213,12 +237,20 @@ The module checks these properties with the project's assertion macros:
 * No burst is formed while the log is stopped.
 * Per channel, nothing is staged after a drop in the same job, every drop
   marks the channel truncated, and no record arrives with ``job_start_i``.
+* The staging never holds more than two records, slot 1 arrives only with
+  slot 0, and a record that moves to the queue is the oldest one the
+  channel staged.
+* A DATA record, or a fail record that arrives with one, always finds a
+  free place in the staging.
 
 Verification
 ============
 
 The unit testbench is ``dv/unit/faillog/tb_sgi_faillog.sv``. It drives 16
-channels with random runs of records, an AXI4 write memory with random AW,
+channels with random runs of fail records, DATA records and pairs of
+records in one cycle. Like the compare unit, it sends the records of a
+collected cycle only when ``staged`` leaves room for all of them. It also
+drives an AXI4 write memory with random AW,
 W and B delays, long stalls and random SLVERR and DECERR responses, and a
 software model that reads the ring and moves LOG_RPTR at random. The
 reference model is written from the interface document. It checks every AW
@@ -247,13 +279,21 @@ disabled       records with LOG_CTRL.EN clear, then with it set
 reset          reset in mid-traffic, records in the first cycle after reset
 random         every knob at random, with the log reconfigured and disabled
                between epochs
+data_disabled  DATA dumps with LOG_CTRL.EN clear: every DATA record is counted
+               in OVERFLOW_COUNT and sets TRUNCATED, fail records are not
+               counted; then the same dumps with the log enabled
+cap_dump       dense DATA dumps with pairs and small caps, so that the cap
+               falls inside a dump and between the two records of one cycle;
+               every job is predicted exactly
+error_dump     write errors during DATA dumps, restarts, then a phase that is
+               predicted exactly
 ============== ===============================================================
 
 The tests run with ``make test TESTS=faillog``. At the load of 16 records
 per 17 cycles (0.941 per cycle) on a ready bus with B latencies of 20 to 100
 cycles, the writer carried 0.940 records per cycle with no drop
-(``make test TESTS=faillog_backpressure``, seed 1). Every test also passed
-on seeds 1 to 150 with the simulator. The testbench builds and passes with
-Verilator (``--binary --timing --assert``) as well.
+(``make test TESTS=faillog_backpressure``, seed 1).
 
-The unit has not been run at the top level or in a formal proof yet.
+The two-record staging and the DATA records have been run in this unit
+testbench only. They have not been run at the top level, with Verilator or
+in a formal proof yet.
