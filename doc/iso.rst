@@ -222,31 +222,106 @@ Response side
 =============
 
 ``sgi_cmp`` takes the channel's response beats from the port engine and the
-response operations (TAPS, SEED and CHECK) from the interpreter, and drives
-``sgi_misr``. Beats have no back-pressure and go into a queue of four.
+response operations (TAPS, SEED and CHECK) from the interpreter, drives
+``sgi_misr``, compares, packs collected beats into DATA records and sends
+the channel's records to the fail log.
+
+=================== ===== ====================== ==============================================
+Port                Dir   Type                   Use
+=================== ===== ====================== ==============================================
+beat_valid_i,       in    1, beat_t              one sampled shift cycle, no back-pressure
+beat_i
+rsp_free_o          out   RSP_FREE_W             free entries of the response queue, from a
+                                                 flop
+op_valid_i, op_i,   in,   1, rsp_op_t, 1         response operations, ready/valid
+op_ready_o          out
+misr_*              out                          taps and seed loads, step and data of the MISR
+misr_sig_i          in    64                     signature
+log_staged_i        in    STAGE_W                ``staged`` of the channel in the fail log
+rec_valid_o, rec_o  out   [2], fail_rec_t [2]    up to two records per cycle, slot 0 first
+verdict_o,          out                          verdict and FAIL_COUNT of the job
+fail_count_o
+idle_o              out   1                      nothing queued, in the pipeline or unsent
+=================== ===== ====================== ==============================================
+
+Issue and execute
+-----------------
+
+Beats go into the response queue of RSP_QUEUE_DEPTH = 8 entries.
+``rsp_free_o`` is registered, so it does not yet show the push or pop of
+the current cycle. The port engine reads it to hold a WRCK period before the
+queue could overflow (see "Collect hold" in the interface document).
 Operations are taken into a queue of four as soon as they are offered.
 Each cycle one item is issued, in program order: the operation at the head
 of its queue if its tag equals the number of beats taken in the job, and
-otherwise the oldest beat. The interpreter offers an operation before the
-port engine can produce the beat that follows it, so an operation is always
+otherwise the oldest beat. Every beat counts, whether it is a response
+cycle, a collected cycle or both, because the interpreter counts tags over
+every sampled cycle. The interpreter offers an operation before the port
+engine can produce the beat that follows it, so an operation is always
 queued before that beat can issue.
 
-An issued item reaches the execute stage in the next cycle, where it steps
-or loads the MISR and is compared. A failure is registered there, its fail
-record leaves on ``rec_valid_o`` one cycle later, and ``fail_count_o`` rises
-one cycle after the record. The signature therefore reflects a beat two cycles after
-the beat was issued, and a CHECK always sees every earlier beat. The count
-saturates at its maximum, and the verdict stays FAIL.
+An issued item reaches the execute stage in the next cycle. A beat with
+``respond`` set steps the MISR and, in bit mode with streamed expected data,
+is compared. A beat with only ``collect`` set never reaches the MISR or the
+failure count. A failure is registered in the execute stage, its record
+leaves one cycle later, and ``fail_count_o`` rises one cycle after the
+record. The signature therefore reflects a beat two cycles after the beat
+was issued, and a CHECK always sees every earlier beat. The count saturates
+at its maximum, and the verdict stays FAIL.
 
-``job_start_i`` empties both queues and clears the beat count, the failure
-count, the remembered seed, the MISR taps and the signature, so every job
-starts from zero. The mode is latched at the same time.
+DATA packing
+------------
+
+A beat with ``collect`` set adds its lanes below ``beat.width`` to the open
+DATA record, behind the bits already there, so bits follow in lane order and
+then in cycle order. The issue stage keeps the count of bits in the open
+record, and the execute stage keeps the bits and the shift cycle of the
+record's first bit. A record is closed by the beat that brings its 64th bit,
+and the bits of that beat above the 64th start the next record, whose
+POSITION is that beat's shift cycle. A beat with ``last`` set closes the
+open record whatever its length, and also the next one when its bits cross
+the 64-bit boundary. COUNT is placed in the reserved byte (bits 63:56), and
+the payload is zero above COUNT. PATTERN is the beat's pattern index.
+
+A beat can therefore make up to three records: its fail record, the DATA
+record it closes, and, as the last beat of its SHIFT across a record
+boundary, the record of its remaining bits. They leave in that order. The
+first two leave together in slots 0 and 1. The third leaves alone in a later
+cycle, and nothing is issued until it has left.
+
+Records and the collect wait
+----------------------------
+
+The fail log stages two records per channel and drops a fail record of a
+response cycle that finds no free place, as before. The records of a
+collected cycle must never be dropped for want of staging, so a collected
+beat whose records are not known to fit waits at the head of the response
+queue. The issue stage counts the head beat's records from the bits of the
+open record, ``last``, and a failure noted as the beat was queued. The beat
+issues only if ``log_staged_i`` plus the records still in the execute and
+report stages plus its own records (at most two) does not exceed two. This
+counts every record on its way as staged and none as leaving, so it holds
+whatever the arbitration in the fail log does. A third record leaves only
+when ``log_staged_i`` plus the records being reported is at most one.
+
+Beats that are not collected and operations never wait for the staging.
+Their records are sent as they are made, and the fail log may drop them.
+While a collected beat waits, the queue fills and the port engine holds.
+A single channel collecting at W = 32 and D = 2 with the writer always
+ready makes one beat every two cycles and a DATA record every four. Its
+records leave the staging before the next record is due, so no beat ever
+waits (``make test TESTS=rsp_pace``).
+
+``job_start_i`` empties both queues and clears the beat count, the open
+DATA record, the failure count, the remembered seed, the MISR taps and the
+signature, so every job starts from zero. The mode is latched at the same
+time. A DATA record left open by an abort is never sent.
 
 ``idle_o`` is high when no beat is queued, arriving or in the pipeline, no
-operation is offered or due, no record is leaving and no failure is being
-counted. A queued operation
-whose tag is ahead of the beats taken does not hold ``idle_o`` low, because
-after an abort those beats never come.
+operation is offered or due, no record is leaving or waiting to leave, and
+no failure is being counted. A queued operation whose tag is ahead of the
+beats taken does not hold ``idle_o`` low, because after an abort those beats
+never come.
 
 The unit issues one item per cycle, so operations that fall due between two
 closely spaced beats delay the beats behind them. At D = 2 a run of up to
@@ -255,6 +330,13 @@ queue is empty again after as many further response cycles as the run had
 operations. Programs stay well inside this, because a CHECK takes three
 program words and a MISR instruction five. An overflow is reported by an
 assertion.
+
+Assertions check that the queue never overflows and its free count matches
+its fill, that a collected record never reaches the staging unless it fits
+with nothing leaving, that DATA records of a SHIFT start at position 0 and
+rise until the SHIFT's last record, that only response beats step the MISR,
+that a cycle with a DATA record in slot 0 counts no failure, and that every
+item makes the records its issue count said.
 
 Testbenches
 ===========
@@ -272,12 +354,39 @@ every cycle. The test fails unless every abort cause, every timeout and
 every state has been reached a minimum number of times.
 
 ``dv/unit/rsp`` drives ``sgi_cmp`` and ``sgi_misr`` with random jobs in
-all three modes: MISR set-up, shifts with streamed, static, partial and full
-masks, checks that pass and fail, and runs of operations between beats up to
-the limit above. Beats and operations arrive with random timing, jobs are
-cut short as an abort does, and the block is reset in mid-traffic with a new
-job started in the first cycle after the reset. A reference written from the
-response compaction rules of the interface specification gives the
-signature, failure count, verdict and records, and whenever ``idle_o`` is
-high the outputs must equal the reference after exactly the items delivered
-so far.
+all three modes: MISR set-up, response, collected and collected response
+shifts at widths that change between shifts, streamed, static, partial and
+full masks, checks that pass and fail, and runs of operations between beats
+up to the limit above. Beats and operations arrive with random timing, and
+beats only while ``rsp_free_o`` shows a free entry, as the port engine
+sends them. A model of the channel's staging passes records on at a random
+rate, sometimes not at all for a while, drives ``log_staged_i`` from a
+register and fails the test when a record of a collected cycle meets a full
+staging. Jobs are cut short as an abort does, and the block is reset in
+mid-traffic with a new job started in the first cycle after the reset. A
+reference written from the response compaction and collected data rules of
+the interface specification gives the signature, failure count, verdict and
+records, numbering the bits of each SHIFT and cutting records at multiples
+of 64. Records are compared in order, the first two records of a beat must
+leave in one cycle, and whenever ``idle_o`` is high the outputs must equal
+the reference after exactly the items delivered so far.
+
+=========== ===================================================================
+Test        What it does
+=========== ===================================================================
+random      400 random jobs (``rsp_random``, ``rsp_random_s2``)
+pack        SHIFTs at W = 1, 3, 32, 24, 5 and 7, collected with and without
+            responses, whose record positions and counts are also checked
+            against values worked out by hand: SHIFTs that end inside a
+            record, beats split over two records, and last beats that close
+            two records
+pair        bit mode with collected responses and failures on the beats that
+            close records: the fail record in slot 0 beside the DATA record,
+            and the third record of a failing last beat
+wait        a full staging that passes nothing on: a response SHIFT that is
+            never held, then a W = 32 collected SHIFT whose second beat waits
+            while the queue fills to ``rsp_free_o`` = 0 after exactly 29
+            beats, and no DATA record leaves
+pace        W = 32 at one beat every two cycles with the staging passing a
+            record on every cycle: the queue never holds more than one beat
+=========== ===================================================================
