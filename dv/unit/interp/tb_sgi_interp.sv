@@ -838,6 +838,7 @@ module tb_sgi_interp;
   int                               take_max;
   bit                               take_now;
   bit                               take_at_pop;
+  bit                               take_at_once;
   longint                           last_taken_cycle;
   int                               poll_percent;
   int                               total_polls;
@@ -1209,7 +1210,7 @@ module tb_sgi_interp;
         take_wait--;
         take_now <= job_on && (take_wait == 0);
       end
-      take_at_pop <= ($urandom_range(2) == 0);
+      take_at_pop <= take_at_once || ($urandom_range(2) == 0);
       if (job_on && (commit_count < num_lines) && (commit_count < taken + int'(RING))
           && ($urandom_range(
               99
@@ -1786,7 +1787,46 @@ module tb_sgi_interp;
         runs++;
       end
     end
+
+    // Each reserved operand bit on its own
+    for (int bit_index = 1; bit_index < 24; bit_index++) begin
+      sgi_prog_builder prog;
+      int              at;
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, lanes, 2);
+      at = prog.words.size();
+      prog.poll(1'b0, 4, 1, 1, $urandom(), $urandom(), $urandom());
+      prog.words[at][bit_index] = 1'b1;
+      prog.finish();
+      random_traffic();
+      run_job(prog, bit_index % 4, prog.words.size(), 24);
+      expect_stop($sformatf("POLL with reserved bit %0d", bit_index), CAUSE_ILLEGAL_INSTR, at);
+      runs++;
+    end
     $display("  %0d jobs", runs);
+  endtask
+
+  // POLLs back to back, each taken as soon as its step is queued
+  task automatic poll_rate();
+    sgi_prog_builder prog;
+    longint          span;
+    $display("directed: POLL rate");
+    prog = new(MAX_PORT_W);
+    for (int k = 0; k < 100; k++) begin
+      prog.poll($urandom_range(1), 1 + $urandom_range(9), $urandom_range(3), 1 + $urandom_range(3),
+                $urandom(), $urandom(), $urandom());
+    end
+    prog.finish();
+    set_traffic(100, 100, 100, 100, 100);
+    take_max     = 0;
+    take_at_once = 1'b1;
+    run_job(prog, 3, prog.words.size(), 24);
+    take_at_once = 1'b0;
+    span         = last_step_cycle - first_step_cycle + 1;
+    $display("  100 POLL steps and END, each POLL taken as it is queued, in %0d cycles", span);
+    if (span > 3 * 100 + 4) begin
+      fail($sformatf("100 POLL steps took %0d cycles", span));
+    end
   endtask
 
   // POLLs back to back, each held until the port engine takes the one before
@@ -2055,6 +2095,7 @@ module tb_sgi_interp;
     end
     poll_percent = 3;
     take_max     = 3;
+    take_at_once = 1'b0;
     rst_n        = 1'b0;
     job_start    = 1'b0;
     flush        = 1'b0;
@@ -2076,6 +2117,7 @@ module tb_sgi_interp;
         poll_fields();
         poll_errors();
         poll_hold(24);
+        poll_rate();
         illegal_sweep();
         poll_percent = 30;
         random_jobs(random_count);
@@ -2099,6 +2141,7 @@ module tb_sgi_interp;
         poll_fields();
         poll_errors();
         poll_hold(8);
+        poll_rate();
         collect_tags();
         random_jobs(random_count);
         run_corner_checks();
