@@ -5,16 +5,18 @@ Program interpreter
 Each channel has one interpreter, ``sgi_interp``. It reads the channel's
 program as 128-bit lines from the prefetch ring, decodes it, and fills three
 queues: steps for the port engine, shift records for the port engine, and
-response operations for the compare unit. It also tells the port engine when
-each pattern may start, and tells the channel controller when the job is
-ready to be dispatched.
+response operations for the compare unit. It holds the channel's POLL
+register, which the port engine reads as a POLL step begins. It also tells
+the port engine when each pattern may start, and tells the channel
+controller when the job is ready to be dispatched.
 
 The unit is split into three modules.
 
 ===================== ===========================================================
 Module                Contents
 ===================== ===========================================================
-sgi_interp            line buffer, cursor, instruction decode, SHIFT length check
+sgi_interp            line buffer, cursor, instruction decode, SHIFT length check,
+                      POLL register
 sgi_interp_extract    record alignment and field split
 sgi_interp_out        step, record, operation and pattern-start queues, ready
 ===================== ===========================================================
@@ -27,6 +29,7 @@ Pipeline
    lines --> line buffer --> cursor --+--> decode ----------+--> step queue (8)
              (3 lines)                |                     +--> op queue (4)
                                       |                     +--> start queue (8)
+                                      |                     +--> POLL register
                                       +--> align --> split ----> record queue (8)
 
 The line buffer holds up to three lines. The first two form a 256-bit window,
@@ -35,7 +38,8 @@ cycle the sequencer does one of three things:
 
 * decodes one instruction, reading the instruction word and all its
   extension words (up to three words) from the window at once;
-* reads the two seed words of a MISR instruction;
+* reads the two seed words of a MISR instruction, or the FILL, EXPECT and
+  MASK words of a POLL;
 * issues one shift record of B bits at any bit offset.
 
 The cursor then moves by the words or bits used. When it passes the end of
@@ -70,6 +74,7 @@ PATTERN                         d (BOUNDARY), or folded    d
 ATSPEED, LOC                    d                          d
 ATSPEED, LOS                    d, record in d + 2         d, d + 1
 MISR                            TAPS in d, SEED in d + 1   d, d + 1
+POLL                            d + 1                      d, d + 1
 CHECK                           CHECK op in d              d
 SHIFT of N cycles               d + 1                      d to d + N
 SHIFT near the program end      d + 4                      d to max(d + N, d + 4)
@@ -91,11 +96,14 @@ With lines in the buffer and room in the queues, the interpreter guarantees
 these decode costs:
 
 * one cycle for every instruction, whatever its extension words, except
-  MISR, which takes two;
+  MISR and POLL, which take two;
 * one more cycle for every shift cycle of a SHIFT, fills included, and one
   for the record of an LOS at-speed capture;
 * for a SHIFT near the program end, at least five cycles from its decode to
-  the next decode.
+  the next decode;
+* for a POLL behind an earlier POLL, a decode no earlier than the cycle after
+  the earlier one's take, so three cycles per POLL when each step is taken
+  as soon as it is queued.
 
 The sequencer issues a record only against free space in the record queue
 (``rec_credit``), and it decodes nothing behind a SHIFT until the SHIFT's
@@ -109,7 +117,9 @@ rules already hold, because the run is folded into the step behind it.
 
 The decoder stops when a queue it needs is full: the step queue for a step,
 the operation queue for MISR and CHECK, the start queue for PATTERN, and the
-record queue for records.
+record queue for records. It also stops at a POLL while the POLL register
+still waits for the port engine to take an earlier POLL (see `POLL
+register`_).
 
 Queues
 ======
@@ -150,9 +160,14 @@ mask to the effective mask, with every lane at or above W masked. The record
 of an LOS at-speed capture has the launch stimulus in stim, expect_valid
 low, no expected data and only the lanes at or above W masked.
 
-An operation carries as tag the number of response beats (shift cycles of
-SHIFTs with RSP = 1) decoded before its instruction, and the current pattern
-index.
+A SHIFT step carries RSP in ``respond`` and COLLECT in ``collect``. A SHIFT
+with COLLECT set issues its records exactly as any other SHIFT, because
+COLLECT changes only what the compare unit does with the responses.
+
+An operation carries as tag the number of sampled cycles decoded before its
+instruction, and the current pattern index. The sampled cycles are the shift
+cycles of SHIFTs with RSP = 1 or COLLECT = 1, each counted once, because
+the compare unit counts every beat it takes.
 
 Flush
 -----
@@ -162,6 +177,46 @@ queue per cycle until all four are empty, which takes at most eight cycles.
 During that time every valid output and ``pattern_release_o`` stay low. A
 ``job_start_i`` that comes before the queues are empty is taken, and the new
 job starts decoding once they are.
+
+POLL register
+=============
+
+A POLL is decoded in two cycles. The first reads the POLL word, the count
+word and the word with I and LIMIT, and the second reads FILL, EXPECT and
+MASK. The register is written over these two cycles, and the STEP_POLL
+step is pushed in the second, so the port engine cannot take the step
+before the register is complete. The step carries N in ``count``, the
+current port set-up and the current pattern index. A POLL issues no
+records.
+
+=================== ======================================================
+Field               Source
+=================== ======================================================
+``fill``            FILL word
+``expect_bits``     EXPECT word
+``mask``            MASK word (a set bit is not compared)
+``interval``        bits 15:0 of the third word, I
+``limit``           bits 31:16 of the third word, LIMIT
+``update``          operand bit 0, UPD
+=================== ======================================================
+
+The words are passed as the program gives them. They are never masked to
+the port width and do not depend on MAX_PORT_W.
+
+=================== ===== ===================================================
+Port                Dir   Use
+=================== ===== ===================================================
+``poll_param_o``    out   the POLL register (``poll_param_t``)
+``poll_taken_i``    in    pulse from the port engine in the cycle in which it
+                          begins a STEP_POLL and takes the register
+=================== ===== ===================================================
+
+The register is busy from the push of the STEP_POLL until ``poll_taken_i``.
+A POLL that reaches decode while it is busy waits there, and so does every
+instruction behind it. It is decoded no earlier than the cycle after the
+take, so the new values never reach the port engine while it still needs
+the old ones. ``job_start_i`` and ``flush_i`` clear the busy state. A POLL
+that fails a check does not wait, because it never writes the register.
 
 Pattern start rule
 ==================
@@ -214,11 +269,12 @@ gives the cause:
    a field out of range (ILLEGAL_INSTR);
 #. one of its extension words lies beyond PROG_LEN (LENGTH_ERROR);
 #. an extension word is out of range: a count of zero or with bits 31:24
-   set, or a window below 4 (ILLEGAL_INSTR);
+   set, a window below 4, or a POLL LIMIT of zero (ILLEGAL_INSTR);
 #. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR).
 
 Bits 31:16 of the window and line-count words and the bits of the fill
-value and of the LOS launch word above W are not checked.
+value and of the LOS launch word above W are not checked. All six words of
+a POLL count in the third check.
 
 The STEP_ERROR takes the place of the failing instruction's step, after every
 earlier step, and nothing is pushed after it. If a SHIFT fails the last
@@ -250,6 +306,10 @@ It checks:
 * at the rise of ``ready_o``, the leading releases, and that the first step
   and its records are queued;
 * ``pc_o`` at the end of each job;
+* the POLL register against the model in every cycle in which a STEP_POLL is
+  queued or waits to be taken, and at its take;
+* that no POLL is decoded (``pc_o``) or pushed before the cycle after the
+  take of the POLL before it;
 * every queue empty and every output low after a flush or a reset in
   mid-job, with the next job started in the first cycle after reset.
 
@@ -266,13 +326,26 @@ program format names. The random jobs start at every word offset of a line,
 end at every word offset, and contain records that straddle words and lines.
 The run fails if any of these corner cases was not met.
 
+POLL jobs take every field at its limits and at every base offset, stop at
+each kind of illegal POLL (every reserved operand bit among them) and at
+each of its six words cut off by PROG_LEN, in every combination that the
+check order decides, and run POLLs back to back while the testbench delays
+each take by up to 60 cycles. A COLLECT job checks the ``collect`` flag of
+each SHIFT and the tags behind SHIFTs with RSP, COLLECT, both and neither.
+For these jobs the testbench also checks the model against the values
+written into the program.
+
 ========================================= ==============
 Rate, every queue drained at once         Measured
 ========================================= ==============
 400 records of 96 bits                    400 cycles
 201 one-word steps                        201 cycles
 102 steps of two-cycle SHIFTs             302 cycles
+100 POLLs and END, each taken at once     299 cycles
 ========================================= ==============
 
 These figures are printed by the unit test (``make test``, tests
-``interp_*``) and checked against the decode rate above.
+``interp_*``) and checked against the decode rate above. The tests
+``interp_poll`` and ``interp_poll_small`` run the POLL jobs on their own,
+followed by random programs in which POLL is frequent, and
+``interp_collect`` runs the COLLECT job followed by random programs.
