@@ -431,9 +431,8 @@ module sgi_wport
       update_d     = 1'b0;
       unique case (seq_q)
         SEQ_CAPTURE: begin
-          seq_d      = SEQ_SHIFT;
-          remain_d   = poll_count_q;
-          position_d = '0;
+          seq_d    = SEQ_SHIFT;
+          remain_d = poll_count_q;
         end
         SEQ_SHIFT: begin
           seq_d    = poll_update ? SEQ_UPDATE : SEQ_GAP;
