@@ -286,3 +286,33 @@ Implementation
   delay, and both meet the clock after routing, which is the check of
   ``make pnr``. In the full build the committed count comes from a flop,
   and the path report of ``make synth`` is positive.
+
+POLL and the collect hold
+-------------------------
+
+These points are left open by the port engine's POLL step and collect hold
+of release 1.2.
+
+* The port engine takes the POLL register when it selects the step, two
+  cycles before the step's first cycle on the wrapper, and pulses
+  ``poll_taken_o`` then. The specification says the register is taken in
+  the first cycle of the step. Taking it earlier is safe, because the
+  interpreter writes the next POLL's parameters only after the pulse.
+* ``poll_taken_o`` is combinational from the step selection, a path from
+  the step queue head through the credit compare. The interpreter must
+  register it before any wide logic.
+* The hold is judged one cycle before the ``k`` = 0 cycle that it repeats,
+  and a beat counts against the response queue until the cycle after
+  ``beat_valid_o``. A SHIFT at divide 2 that samples every period is
+  therefore held unless two entries are free. The specification counts
+  held cycles and does not give them, and ``port_hold`` checks the engine's
+  own rule to the cycle against a queue model of the testbench, not
+  against the compare unit's queue.
+* The POLL tests of ``tb_sgi_port`` take the responses from a status
+  register model that the POLL's capture loads and its shift moves by W.
+  In jobs whose response queue never stops, the status shows only in the
+  sample cycles of the schedule and random values elsewhere, so a sample in
+  another cycle is caught. In the ``poll_random`` jobs with stopped pops a
+  hold can move the schedule, so the status register there holds its value
+  through each period, and a POLL sample one cycle early or late is not
+  caught by those jobs.

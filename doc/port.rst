@@ -349,7 +349,9 @@ shifted value reaches the chain once and in order and that WIR loads
 deliver the program's opcode. For POLL steps the testbench puts a BIST
 status register behind the wrapper, which the POLL's capture loads from a
 status that changes at chosen cycles and its shift moves *W* bits at a time,
-and it drives ``poll_param_i`` as the interpreter's register does. The
+and it drives ``poll_param_i`` as the interpreter's register does. Where no
+hold can move the schedule, the register's bits show only in the POLL's
+sample cycles and random values in the others. The
 response queue is modelled with pops that can be stopped for chosen cycles,
 and ``rsp_free_i`` is driven from it. The cycle model lays out the hold from
 the free counts that the engine saw. Its sets are selected with

@@ -358,6 +358,8 @@ module tb_sgi_port;
     int          queued;
     logic [31:0] bist_reg;
     logic        wrck_before;
+    bit          sample_at  [int];
+    bit          exact;
 
     errors_before = model.errors;
 
@@ -371,6 +373,11 @@ module tb_sgi_port;
 
     model.plan(job, 1'b0);
     limit              = model.budget(job);
+
+    // Where no hold can move the schedule, the status shows only in the POLL
+    // sample cycles of the plan, so that a sample in another cycle is caught
+    exact = (job.queue_init == 0) && (job.pop_stop_from.size() == 0);
+    foreach (model.poll_samples[i]) sample_at[model.poll_samples[i].cycle] = 1'b1;
     cycle              = 0;
     step_index         = 0;
     rec_index          = 0;
@@ -411,7 +418,7 @@ module tb_sgi_port;
       wso <= 1'($urandom());
       wpo <= $urandom();
       // A BIST status register behind the wrapper: lanes below W show its low bits
-      if (job.bist_width > 0) begin
+      if (job.bist_width > 0 && (!exact || sample_at.exists(cycle))) begin
         wso <= bist_reg[0];
         wpo <= ($urandom() & ~port_lanes(WIDTH_W'(job.bist_width)))
             | (bist_reg & port_lanes(WIDTH_W'(job.bist_width)));
