@@ -59,8 +59,6 @@ module tb_sgi_chanpath;
   logic                       port_abort;
   cause_e                     port_abort_cause;
   logic    [     COUNT_W-1:0] bwait_count;
-  poll_param_t                poll_param;
-  logic                       poll_taken;
   logic    [   ATTEMPT_W-1:0] poll_attempts;
   logic    [      POLL_W-1:0] poll_resp;
   logic    [     COUNT_W-1:0] hold_count;
@@ -71,9 +69,6 @@ module tb_sgi_chanpath;
   logic                       occ_los;
   logic                       cap_timeout;
   logic                       cap_idle;
-
-  // These programs hold no POLL, so its register stays clear
-  assign poll_param = '0;
 
   sgi_interp u_interp (
       .clk_i            (clk),
@@ -102,9 +97,6 @@ module tb_sgi_chanpath;
       .poll_param_o     (poll_param),
       .poll_taken_i     (poll_taken)
   );
-
-  // The programs here hold no POLL, so no POLL step is ever taken
-  assign poll_taken = 1'b0;
 
   sgi_wport u_wport (
       .clk_i            (clk),
