@@ -892,8 +892,8 @@ also ends the job with UNDERRUN. Because the first record of a SHIFT or an
 LOS capture is issued a cycle after its decode, such a step that is late
 underruns even behind a boundary.
 
-A POLL is decoded in two cycles, like MISR, and pushes one step. Its
-parameters go to the channel's POLL register, which the port engine takes
+A POLL is decoded in two cycles, like MISR, and pushes its one step in
+the second. Its parameters go to the channel's POLL register, which the port engine takes
 in the first cycle of the POLL step. A POLL that finds the register still
 waiting for an earlier POLL step to begin is held at decode until the
 cycle after that step's first cycle. A POLL needs no records.
