@@ -894,9 +894,9 @@ underruns even behind a boundary.
 
 A POLL is decoded in two cycles, like MISR, and pushes its one step in
 the second. Its parameters go to the channel's POLL register, which the port engine takes
-in the first cycle of the POLL step. A POLL that finds the register still
-waiting for an earlier POLL step to begin is held at decode until the
-cycle after that step's first cycle. A POLL needs no records.
+two cycles before the first cycle of the POLL step. A POLL that finds the
+register still waiting for an earlier POLL step is held at decode until
+the cycle after the register is taken. A POLL needs no records.
 
 Behind a SHIFT of N ≥ 10 cycles at divide D whose records run nine ahead,
 the next instruction is decoded 10D − 1 cycles before the SHIFT ends,
