@@ -1149,14 +1149,15 @@ SHIFT (from 0) holds bits 64r to 64r + 63 in PAYLOAD bits 64 up, its
 POSITION is ⌊64r / W⌋ and its COUNT is the smaller of 64 and N × W − 64r,
 so a SHIFT makes ⌈N × W / 64⌉ DATA records. A record is closed by the
 cycle that brings its 64th bit, or by the SHIFT's last cycle, and the bits
-of one cycle can be split over two records. PATTERN is the SHIFT's pattern
+of one cycle can be split over two records. The last cycle of a SHIFT can
+therefore close two records when W does not divide 64. PATTERN is the SHIFT's pattern
 index.
 
 A DATA record is not a failure. It changes neither FAIL_COUNT nor the
 verdict. The records of a channel enter the log in the order in which they
 are made: fail records and DATA records in the order of their cycles and
 response operations, and when one cycle both fails in bit mode and closes
-a DATA record, the fail record first. The record that is being packed when
+DATA records, the fail record first. The record that is being packed when
 the job is aborted is lost.
 
 Fail log
@@ -1190,7 +1191,7 @@ is therefore always an exact prefix of its sequence of records, whatever
 the bus timing. A scan test never waits for the log and an accepted record
 never waits for software.
 
-The records of a collected cycle (its DATA record and its fail record) are
+The records of a collected cycle (its DATA records and its fail record) are
 never dropped for want of staging. The cycle's response waits in the
 response queue until the staging has room for them, and the port engine
 holds as `Collect hold`_ gives. So repair data is lost only at the cap, at
