@@ -352,6 +352,38 @@ rise until the SHIFT's last record, that only response beats step the MISR,
 that a cycle with a DATA record in slot 0 counts no failure, and that every
 item makes the records its issue count said.
 
+Channel checks
+==============
+
+``sgi_chan`` connects the interpreter, the port engine, the capture
+sequencer, ``sgi_iso``, ``sgi_cmp`` and ``sgi_misr`` of one channel. It passes
+the POLL register from the interpreter to the port engine, the response
+queue's free count and the staged count of the fail log to the units that
+hold to them, and the compare unit's two record slots to the fail log. Its
+own assertions check what no single unit sees.
+
+======================== =====================================================
+Assertion                Rule
+======================== =====================================================
+``strobe_isolated_a``    no strobe or ``dcmp_o`` bit without an acknowledged
+                         isolation in the cycle before
+``dcmp_run_a``,          ``dcmp_o`` zero outside RUN and while WRSTN is low
+``dcmp_wrstn_a``
+``slot_order_a``         record slot 1 valid only together with slot 0
+``rsp_free_range_a``     the free count never above RSP_QUEUE_DEPTH
+``poll_taken_pulse_a``   the POLL register is taken in single cycles
+``beat_sampled_a``       every beat has ``respond`` or ``collect`` set
+``beat_account_a``       the beats of a job never outnumber the sampled shift
+                         cycles of the SHIFT steps that the port engine has
+                         taken, so no POLL response reaches the compare unit
+======================== =====================================================
+
+The last check counts steps as the port engine takes them, one step ahead
+of the one it runs. A beat sent by a POLL is caught once the beats outrun
+the sampled cycles taken, which happens at the latest with the job's last
+beat, and not at all in a job that is aborted first. The port
+engine checks the POLL itself with its own assertions.
+
 Testbenches
 ===========
 
