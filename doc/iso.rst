@@ -381,7 +381,7 @@ Assertion                Rule
 The last check counts steps as the port engine takes them, one step ahead
 of the one it runs. A beat sent by a POLL is caught once the beats outrun
 the sampled cycles taken, which happens at the latest with the job's last
-beat, and not at all in a job that is aborted first. The port
+beat, and not if the job is aborted before then. The port
 engine checks the POLL itself with its own assertions.
 
 Testbenches

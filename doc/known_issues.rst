@@ -242,7 +242,7 @@ Verification
   (``beat_account_a`` of ``sgi_chan``) compares the beats of a job with the
   sampled shift cycles of the steps the port engine has taken. The engine
   takes a step ahead, so a POLL beat is caught only once the beats outrun
-  those cycles, and it is not caught at all if the job is aborted first.
+  those cycles, and it is not caught if the job is aborted before then.
 
 Decompressor control
 --------------------
