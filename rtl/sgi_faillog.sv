@@ -107,138 +107,146 @@ module sgi_faillog
   endfunction
 
   // Configuration
-  logic                                           log_en;
-  logic                                           log_en_q;
-  logic                                           enable_edge;
-  logic      [        SEQ_W-1:0]                  ring_mask_q;
-  logic      [        SEQ_W-1:0]                  ring_used_q;
-  logic      [        SEQ_W-1:0]                  ring_used_d;
-  logic      [        SEQ_W-1:0]                  rptr_inverse;
-  logic      [        SEQ_W-1:0]                  moved_sum;
-  logic      [        SEQ_W-2:0]                  moved_majority;
-  logic      [        SEQ_W-1:0]                  moved_carry;
-  logic      [        SEQ_W-1:0]                  used_held;
-  logic      [        SEQ_W-1:0]                  used_moved;
-  logic      [        SEQ_W-1:0]                  used_restart;
-  logic      [        SEQ_W-1:0]                  used_enable;
-  logic                                           ring_space;
+  logic                                                            log_en;
+  logic                                                            log_en_q;
+  logic                                                            enable_edge;
+  logic      [        SEQ_W-1:0]                                   ring_mask_q;
+  logic      [        SEQ_W-1:0]                                   ring_used_q;
+  logic      [        SEQ_W-1:0]                                   ring_used_d;
+  logic      [        SEQ_W-1:0]                                   rptr_inverse;
+  logic      [        SEQ_W-1:0]                                   moved_sum;
+  logic      [        SEQ_W-2:0]                                   moved_majority;
+  logic      [        SEQ_W-1:0]                                   moved_carry;
+  logic      [        SEQ_W-1:0]                                   used_held;
+  logic      [        SEQ_W-1:0]                                   used_moved;
+  logic      [        SEQ_W-1:0]                                   used_restart;
+  logic      [        SEQ_W-1:0]                                   used_enable;
+  logic                                                            ring_space;
 
   // Sequence pointers: reserved, in a burst, acknowledged, counted as lost
-  logic      [        SEQ_W-1:0]                  reserved_q;
-  logic      [        SEQ_W-1:0]                  formed_q;
-  logic      [        SEQ_W-1:0]                  wptr_q;
-  logic      [        SEQ_W-1:0]                  walk_ptr_q;
-  logic      [        SEQ_W-1:0]                  counted_q;
-  logic      [        SEQ_W-1:0]                  done_ptr;
-  logic      [       DIST_W-1:0]                  done_d;
-  logic      [        SEQ_W-1:0]                  reserved_d;
-  logic      [        SEQ_W-1:0]                  reserved_carry;
-  logic      [        SEQ_W-1:0]                  reserved_moved;
-  logic      [        SEQ_W-1:0]                  formed_d;
-  logic      [        SEQ_W-1:0]                  wptr_d;
-  logic      [        SEQ_W-1:0]                  walk_ptr_d;
-  logic      [        SEQ_W-1:0]                  counted_d;
-  logic                                           error_d;
-  logic                                           walk_valid_d;
+  logic      [        SEQ_W-1:0]                                   reserved_q;
+  logic      [        SEQ_W-1:0]                                   formed_q;
+  logic      [        SEQ_W-1:0]                                   wptr_q;
+  logic      [        SEQ_W-1:0]                                   walk_ptr_q;
+  logic      [        SEQ_W-1:0]                                   counted_q;
+  logic      [        SEQ_W-1:0]                                   done_ptr;
+  logic      [       DIST_W-1:0]                                   done_d;
+  logic      [        SEQ_W-1:0]                                   reserved_d;
+  logic      [        SEQ_W-1:0]                                   reserved_carry;
+  logic      [        SEQ_W-1:0]                                   reserved_moved;
+  logic      [        SEQ_W-1:0]                                   formed_d;
+  logic      [        SEQ_W-1:0]                                   wptr_d;
+  logic      [        SEQ_W-1:0]                                   walk_ptr_d;
+  logic      [        SEQ_W-1:0]                                   counted_d;
+  logic                                                            error_d;
+  logic                                                            walk_valid_d;
 
   // Stop after a write error
-  logic                                           error_q;
-  logic                                           walk_valid_q;
-  logic      [       CHAN_W-1:0]                  walk_chan_q;
-  logic                                           walk_done;
-  logic                                           restart;
+  logic                                                            error_q;
+  logic                                                            walk_valid_q;
+  logic      [       CHAN_W-1:0]                                   walk_chan_q;
+  logic                                                            walk_done;
+  logic                                                            restart;
 
   // Staging, two records per channel with the oldest in place 0
-  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] staged_q;
-  fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] staged_rec_q;
-  logic      [ NUM_CHANNELS-1:0][      CAP_W-1:0] accepted_q;
-  logic      [ NUM_CHANNELS-1:0]                  has_staged;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] take;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] arrival_data;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] disabled_data;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] cap_reached;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] no_place;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] stage;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] drop_arrival;
-  logic      [ NUM_CHANNELS-1:0]                  purge;
-  logic      [ NUM_CHANNELS-1:0]                  error_head;
-  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] drop_staged;
-  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] removed;
-  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] kept;
-  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0] staged_d;
-  fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] staged_rec_d;
-  logic      [ NUM_CHANNELS-1:0]                  drop_walk;
-  logic      [ NUM_CHANNELS-1:0]                  error_loss;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  staged_q;
+  fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  staged_rec_q;
+  logic      [ NUM_CHANNELS-1:0][      CAP_W-1:0]                  accepted_q;
+  logic      [ NUM_CHANNELS-1:0][        CAP_W:0]                  accepted_next_q;
+  logic      [ NUM_CHANNELS-1:0][        CAP_W:0]                  accepted_plus2;
+  logic      [ NUM_CHANNELS-1:0][        CAP_W:0]                  accepted_plus3;
+  logic      [ NUM_CHANNELS-1:0]                                   has_staged;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  take;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  arrival_data;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  disabled_data;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  cap_reached;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  no_place;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  stage;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  drop_arrival;
+  logic      [ NUM_CHANNELS-1:0]                                   purge;
+  logic      [ NUM_CHANNELS-1:0]                                   error_head;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  drop_staged;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  removed;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  kept;
+  logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  staged_d;
+  fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  staged_rec_d;
+  logic      [ NUM_CHANNELS-1:0]                                   drop_walk;
+  logic      [              1:0]                                   move_if;
+  logic      [              1:0]                                   purge_if;
+  logic      [ NUM_CHANNELS-1:0][            1:0][STAGE_DEPTH-1:0] drop_if;
+  logic      [ NUM_CHANNELS-1:0][            1:0][    STAGE_W-1:0] purged_if;
+  logic      [ NUM_CHANNELS-1:0][            1:0][            2:0] low_if;
+  logic      [ NUM_CHANNELS-1:0]                                   error_loss;
 
   // Per-channel results
-  logic      [ NUM_CHANNELS-1:0]                  truncated_q;
-  logic      [ NUM_CHANNELS-1:0]                  error_drop_q;
-  logic      [ NUM_CHANNELS-1:0][    COUNT_W-1:0] overflow_q;
-  logic      [ NUM_CHANNELS-1:0][    COUNT_W-3:0] overflow_upper_inc_q;
-  logic      [ NUM_CHANNELS-1:0][            2:0] overflow_low;
-  logic      [ NUM_CHANNELS-1:0][    COUNT_W-1:0] overflow_add;
-  logic      [ NUM_CHANNELS-1:0]                  outstanding_q;
-  logic      [ NUM_CHANNELS-1:0][     DIST_W-1:0] last_seq_q;
-  logic      [ NUM_CHANNELS-1:0][     DIST_W-1:0] past_last;
+  logic      [ NUM_CHANNELS-1:0]                                   truncated_q;
+  logic      [ NUM_CHANNELS-1:0]                                   error_drop_q;
+  logic      [ NUM_CHANNELS-1:0][    COUNT_W-1:0]                  overflow_q;
+  logic      [ NUM_CHANNELS-1:0][    COUNT_W-3:0]                  overflow_upper_inc_q;
+  logic      [ NUM_CHANNELS-1:0][            2:0]                  overflow_low;
+  logic      [ NUM_CHANNELS-1:0][    COUNT_W-1:0]                  overflow_add;
+  logic      [ NUM_CHANNELS-1:0]                                   outstanding_q;
+  logic      [ NUM_CHANNELS-1:0][     DIST_W-1:0]                  last_seq_q;
+  logic      [ NUM_CHANNELS-1:0][     DIST_W-1:0]                  past_last;
 
   // Arbitration into the record queue
-  logic      [ NUM_CHANNELS-1:0]                  arb_req;
-  logic      [ NUM_CHANNELS-1:0]                  arb_gnt;
-  logic                                           arb_any;
-  logic                                           arb_resolve;
-  logic      [ NUM_CHANNELS-1:0]                  move;
-  logic      [ NUM_CHANNELS-1:0]                  no_space;
-  logic                                           move_any;
-  fail_rec_t                                      move_rec;
-  logic      [       CHAN_W-1:0]                  move_chan;
-  logic      [       CHAN_W-1:0]                  tag_q                [TAG_DEPTH];
+  logic      [ NUM_CHANNELS-1:0]                                   arb_req;
+  logic      [ NUM_CHANNELS-1:0]                                   arb_gnt;
+  logic                                                            arb_any;
+  logic                                                            arb_resolve;
+  logic      [ NUM_CHANNELS-1:0]                                   move;
+  logic      [ NUM_CHANNELS-1:0]                                   no_space;
+  logic                                                            move_any;
+  fail_rec_t                                                       move_rec;
+  logic      [       CHAN_W-1:0]                                   move_chan;
+  logic      [       CHAN_W-1:0]                                   tag_q                [TAG_DEPTH];
 
   // Record queue
-  logic                                           rec_push_ready;
-  logic                                           rec_pop_valid;
-  logic                                           rec_pop;
-  logic      [        REC_W-1:0]                  rec_pop_data;
-  logic      [  REC_COUNT_W-1:0]                  rec_count;
+  logic                                                            rec_push_ready;
+  logic                                                            rec_pop_valid;
+  logic                                                            rec_pop;
+  logic      [        REC_W-1:0]                                   rec_pop_data;
+  logic      [  REC_COUNT_W-1:0]                                   rec_count;
 
   // Burst formation
-  logic      [  REC_COUNT_W-1:0]                  unformed;
-  logic      [  BURST_LEN_W-1:0]                  to_boundary;
-  logic                                           reaches_boundary;
-  logic      [  BURST_LEN_W-1:0]                  burst_len;
-  logic                                           form;
-  logic                                           b_error_now;
-  logic      [        SEQ_W-1:0]                  formed_offset;
+  logic      [  REC_COUNT_W-1:0]                                   unformed;
+  logic      [  BURST_LEN_W-1:0]                                   to_boundary;
+  logic                                                            reaches_boundary;
+  logic      [  BURST_LEN_W-1:0]                                   burst_len;
+  logic                                                            form;
+  logic                                                            b_error_now;
+  logic      [        SEQ_W-1:0]                                   formed_offset;
 
   // Write address register
-  logic                                           awvalid_q;
-  logic      [   AXI_ADDR_W-1:0]                  awaddr_q;
-  logic      [              7:0]                  awlen_q;
+  logic                                                            awvalid_q;
+  logic      [   AXI_ADDR_W-1:0]                                   awaddr_q;
+  logic      [              7:0]                                   awlen_q;
 
   // Write data
-  logic                                           wlen_push_ready;
-  logic                                           wlen_valid;
-  logic                                           wlen_pop;
-  logic      [  BURST_LEN_W-1:0]                  wlen_head;
-  logic      [BURST_COUNT_W-1:0]                  wlen_count;
-  logic      [  BURST_OFF_W-1:0]                  beat_q;
-  logic                                           beat_last;
-  logic                                           w_load;
-  logic                                           w_discard;
-  logic                                           wvalid_q;
-  logic      [        REC_W-1:0]                  wdata_q;
-  logic                                           wlast_q;
-  logic      [BURST_COUNT_W-1:0]                  w_done_q;
+  logic                                                            wlen_push_ready;
+  logic                                                            wlen_valid;
+  logic                                                            wlen_pop;
+  logic      [  BURST_LEN_W-1:0]                                   wlen_head;
+  logic      [BURST_COUNT_W-1:0]                                   wlen_count;
+  logic      [  BURST_OFF_W-1:0]                                   beat_q;
+  logic                                                            beat_last;
+  logic                                                            w_load;
+  logic                                                            w_discard;
+  logic                                                            wvalid_q;
+  logic      [        REC_W-1:0]                                   wdata_q;
+  logic                                                            wlast_q;
+  logic      [BURST_COUNT_W-1:0]                                   w_done_q;
 
   // Write responses
-  logic                                           bready_q;
-  logic                                           b_fire;
-  logic                                           b_error;
-  logic                                           blen_push_ready;
-  logic                                           blen_valid;
-  logic      [  BURST_LEN_W-1:0]                  blen_head;
-  logic      [BURST_COUNT_W-1:0]                  bursts_out;
+  logic                                                            bready_q;
+  logic                                                            b_fire;
+  logic                                                            b_error;
+  logic                                                            blen_push_ready;
+  logic                                                            blen_valid;
+  logic      [  BURST_LEN_W-1:0]                                   blen_head;
+  logic      [BURST_COUNT_W-1:0]                                   bursts_out;
 
-  logic                                           unused_inputs;
+  logic                                                            unused_inputs;
 
   assign log_en = glob_cfg_i.log_en;
   assign enable_edge = log_en && !log_en_q && !error_q;
@@ -340,26 +348,56 @@ module sgi_faillog
 
   // Decide every arriving record in slot order. The second of two is checked against the
   // cap and the free places that the first leaves. Both checks only tighten from slot 0 to
-  // slot 1, so the second record drops whenever the first does.
+  // slot 1, so the second record drops whenever the first does. Every decision and the low
+  // bits of the overflow count are worked out for both values of the channel's grant, which
+  // comes late from the arbiter and then only selects one of them.
+  assign move_if  = {ring_space && rec_push_ready, 1'b0};
+  assign purge_if = {!ring_space, 1'b0};
+
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int k = 0; k < STAGE_DEPTH; k++) begin
-        arrival_data[c][k] = rec_i[c][k].kind == REC_DATA;
-        take[c][k] = rec_valid_i[c][k] && log_en;
-        disabled_data[c][k] = rec_valid_i[c][k] && !log_en && arrival_data[c][k];
-        cap_reached[c][k]   = {1'b0, accepted_q[c]} + (CAP_W + 1)'(k) >=
-                              {1'b0, chan_cfg_i[c].log_cap};
-        no_place[c][k] = 32'(staged_q[c]) + 32'(k) >= STAGE_DEPTH + 32'(move[c]);
-        drop_arrival[c][k]  = take[c][k] && (truncated_q[c] || error_q || purge[c] ||
-                                             cap_reached[c][k] || no_place[c][k]);
-        stage[c][k] = take[c][k] && !drop_arrival[c][k];
-      end
+      cap_reached[c][0] = accepted_q[c] >= chan_cfg_i[c].log_cap;
+      cap_reached[c][1] = (accepted_q[c] >= chan_cfg_i[c].log_cap) ||
+                          (accepted_next_q[c] == {1'b0, chan_cfg_i[c].log_cap});
       drop_walk[c] = walk_valid_q && (walk_chan_q == CHAN_W'(c));
+      for (int k = 0; k < STAGE_DEPTH; k++) begin
+        arrival_data[c][k]  = rec_i[c][k].kind == REC_DATA;
+        take[c][k]          = rec_valid_i[c][k] && log_en;
+        disabled_data[c][k] = rec_valid_i[c][k] && !log_en && arrival_data[c][k];
+      end
+
+      for (int g = 0; g < 2; g++) begin
+        for (int k = 0; k < STAGE_DEPTH; k++) begin
+          drop_if[c][g][k] = take[c][k] && (truncated_q[c] || error_q || purge_if[g] ||
+                                            cap_reached[c][k] ||
+                                            (32'(staged_q[c]) + 32'(k) >=
+                                             STAGE_DEPTH + 32'(move_if[g])));
+        end
+        purged_if[c][g] = purge_if[g] ? staged_q[c] : STAGE_W'(error_head[c]);
+        low_if[c][g] = {1'b0, overflow_q[c][1:0]} +
+                       3'(drop_if[c][g][0] || disabled_data[c][0]) +
+                       3'(drop_if[c][g][1] || disabled_data[c][1]) + 3'(purged_if[c][g]) +
+                       3'(drop_walk[c]);
+      end
+
+      for (int k = 0; k < STAGE_DEPTH; k++) begin
+        no_place[c][k]     = 32'(staged_q[c]) + 32'(k) >= STAGE_DEPTH + 32'(move[c]);
+        drop_arrival[c][k] = drop_if[c][arb_gnt[c]][k];
+        stage[c][k]        = take[c][k] && !drop_arrival[c][k];
+      end
       error_loss[c] = (take[c][0] && error_q && !truncated_q[c]) || error_head[c] || drop_walk[c];
       overflow_add[c] = COUNT_W'(drop_arrival[c][0] || disabled_data[c][0]) +
                         COUNT_W'(drop_arrival[c][1] || disabled_data[c][1]) +
                         COUNT_W'(drop_staged[c]) + COUNT_W'(drop_walk[c]);
-      overflow_low[c] = {1'b0, overflow_q[c][1:0]} + overflow_add[c][2:0];
+      overflow_low[c] = low_if[c][arb_gnt[c]];
+    end
+  end
+
+  // Keep the cap count one and two records ahead
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      accepted_plus2[c] = accepted_next_q[c] + 1'b1;
+      accepted_plus3[c] = accepted_next_q[c] + (CAP_W + 1)'(2);
     end
   end
 
@@ -400,6 +438,7 @@ module sgi_faillog
       error_drop_q <= '0;
       overflow_q   <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
+        accepted_next_q[c]      <= (CAP_W + 1)'(1);
         overflow_upper_inc_q[c] <= (COUNT_W - 2)'(1);
       end
     end else begin
@@ -408,12 +447,21 @@ module sgi_faillog
 
         if (job_start_i[c]) begin
           accepted_q[c]           <= '0;
+          accepted_next_q[c]      <= (CAP_W + 1)'(1);
           truncated_q[c]          <= 1'b0;
           error_drop_q[c]         <= 1'b0;
           overflow_q[c]           <= '0;
           overflow_upper_inc_q[c] <= (COUNT_W - 2)'(1);
         end else begin
-          accepted_q[c] <= accepted_q[c] + CAP_W'(stage[c][0]) + CAP_W'(stage[c][1]);
+          // Count the staged records by selecting a sum kept ready, so that the
+          // late staging decision does not ripple through an adder
+          if (stage[c][1]) begin
+            accepted_q[c]      <= accepted_next_q[c][CAP_W-1:0] + 1'b1;
+            accepted_next_q[c] <= accepted_plus3[c];
+          end else if (stage[c][0]) begin
+            accepted_q[c]      <= accepted_next_q[c][CAP_W-1:0];
+            accepted_next_q[c] <= accepted_plus2[c];
+          end
           truncated_q[c] <= truncated_q[c] || (overflow_add[c] != '0);
           error_drop_q[c] <= error_drop_q[c] || error_loss[c];
           // Add 0 to 4: the late carry out of the low two bits only selects
@@ -723,6 +771,14 @@ module sgi_faillog
     `SGI_ASSERT(remove_bound_a, removed[c] <= staged_q[c])
     `SGI_ASSERT(drop_marks_a, (overflow_add[c] != '0) && !job_start_i[c] |=> truncated_q[c])
     `SGI_ASSERT(overflow_add_bound_a, overflow_add[c] <= COUNT_W'(4))
+    `SGI_ASSERT(overflow_low_a,
+                overflow_low[c] == {1'b0, overflow_q[c][1:0]} + overflow_add[c][2:0])
+    `SGI_ASSERT(grant_cases_a,
+                (move[c] == move_if[arb_gnt[c]]) && (no_space[c] == purge_if[arb_gnt[c]]))
+    `SGI_ASSERT(accepted_next_a, accepted_next_q[c] == {1'b0, accepted_q[c]} + 1'b1)
+    `SGI_ASSERT(cap_second_a,
+                rec_valid_i[c][1] |-> cap_reached[c][1] ==
+                ({1'b0, accepted_q[c]} + 1'b1 >= {1'b0, chan_cfg_i[c].log_cap}))
     `SGI_ASSERT(overflow_upper_inc_a, overflow_upper_inc_q[c] == overflow_q[c][COUNT_W-1:2] + 1'b1)
     `SGI_ASSERT(overflow_count_a,
                 !job_start_i[c] |=> overflow_q[c] == $past(overflow_q[c] + overflow_add[c]))
