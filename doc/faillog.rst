@@ -155,8 +155,15 @@ of a job nothing more is staged, so the records in memory are always an
 exact prefix of the channel's records. Up to four drops of one channel can
 meet in one cycle (two arrivals and two staged records, or two arrivals, a
 staged record and a record counted after a write error), and OVERFLOW_COUNT
-adds them all. The count keeps its registered upper part plus one, so the
-late drop decisions only select it.
+adds them all.
+
+The grant of the arbiter is the latest signal of the drop decisions. Every
+decision of a channel and the low bits of its overflow count are therefore
+worked out for both values of the grant, and the grant only selects one.
+The upper part of the count plus one is kept in a register, so the carry
+out of the low bits only selects it. The cap count is also kept one record
+ahead, so the second record of a cycle is checked with an equality instead
+of a second comparison.
 
 ``job_start_i`` clears OVERFLOW_COUNT, TRUNCATED, error_drop and the cap
 count. A record must not arrive in that cycle, which the channel lifecycle
