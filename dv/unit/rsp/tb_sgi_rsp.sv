@@ -833,6 +833,10 @@ package rsp_tb_pkg;
         pace.may_stop        = 1'b1;
         if ($urandom_range(7) == 0) freeze_until = now + $urandom_range(20, 200);
         run_job(budget(), 1'b1);
+        if ((j + 1) % 100 == 0) begin
+          $display("rsp: %0d jobs done at cycle %0d, %0d records, %0d errors", j + 1, now, records,
+                   errors);
+        end
       end
     endtask
 
@@ -945,6 +949,8 @@ package rsp_tb_pkg;
         steady((round == 1) ? 30 : 100);
         env.pace.beat_spacing = 2 + round;
         env.run_job(env.budget(), 1'b0);
+        $display("pack: round %0d done at cycle %0d, %0d records, %0d errors", round, env.now,
+                 env.records, env.errors);
       end
     endtask
 
@@ -964,6 +970,8 @@ package rsp_tb_pkg;
         env.job.finish();
         steady((round < 2) ? 100 : 25 * (round - 1));
         env.run_job(env.budget(), 1'b0);
+        $display("pair: round %0d done at cycle %0d, %0d records, %0d errors", round, env.now,
+                 env.records, env.errors);
       end
       if (env.third_records < 12) env.fail($sformatf("%0d third records", env.third_records));
       if (env.fail_data_pairs < 30)
@@ -1002,6 +1010,8 @@ package rsp_tb_pkg;
         if (env.rec_index == 0) env.fail("no fail record of the response SHIFT");
         if (env.held_cycles == beats_before) env.fail("the port engine was never held");
         env.finish_job(env.budget(), 1'b0, 1'b0);
+        $display("wait: round %0d done at cycle %0d, %0d records, %0d errors", round, env.now,
+                 env.records, env.errors);
       end
     endtask
 
@@ -1016,6 +1026,8 @@ package rsp_tb_pkg;
         env.job.finish();
         steady(100);
         env.run_job(env.budget(), 1'b0);
+        $display("pace: round %0d done at cycle %0d, %0d records, %0d errors", round, env.now,
+                 env.records, env.errors);
         if (env.least_free < RSP_QUEUE_DEPTH - 1) begin
           env.fail($sformatf("queue fell to %0d free entries", env.least_free));
         end
