@@ -750,6 +750,7 @@ module sgi_faillog
   `SGI_ASSERT(pointer_order_a, (formed_q - wptr_q) <= (reserved_q - wptr_q))
   `SGI_ASSERT(tags_bound_a, (reserved_q - done_ptr) <= SEQ_W'(IN_FLIGHT_MAX))
   `SGI_ASSERT(no_aw_after_error_a, error_q |-> !form)
+  `SGI_ASSERT(restart_unstaged_a, restart |-> has_staged == '0)
   `SGI_ASSERT(walk_bound_a, error_q |-> (walk_ptr_q - counted_q) <= 32'd1)
 
   // Match the reserved and ring counts to the plain sums
