@@ -301,6 +301,7 @@ per 17 cycles (0.941 per cycle) on a ready bus with B latencies of 20 to 100
 cycles, the writer carried 0.940 records per cycle with no drop
 (``make test TESTS=faillog_backpressure``, seed 1).
 
-The two-record staging and the DATA records have been run in this unit
-testbench only. They have not been run at the top level, with Verilator or
-in a formal proof yet.
+The testbench also builds with Verilator (``--binary --timing --assert``),
+and every test of the table passes with it on seed 1. The two-record
+staging and the DATA records have been run in this unit testbench only.
+They have not been run at the top level or in a formal proof yet.
