@@ -390,3 +390,6 @@ wait        a full staging that passes nothing on: a response SHIFT that is
 pace        W = 32 at one beat every two cycles with the staging passing a
             record on every cycle: the queue never holds more than one beat
 =========== ===================================================================
+
+The response testbench also builds with Verilator (``--binary --timing
+--assert``), and every test of the table passes with it on seed 1.
