@@ -162,3 +162,70 @@ gating, and found no serious fault in this part, so it adds no row to the
 table above. The rules it checked are covered by ``port_dcmp``,
 ``chanpath_random``, ``top_dcmp_follow``, ``top_dcmp_abort`` and the proof
 ``strobe``.
+
+Memory BIST dispatch
+====================
+
+The plan for memory BIST dispatch (release 1.2) was reviewed before its
+design by a reviewer who had only the requirements, the plan and the
+released specification. Its five findings are fixed in the specification
+and covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 36 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-15
+     - high
+     - POLL's expected value and mask rode in a shift record, whose lanes at
+       or above W are masked. A serial POLL for a DONE bit at bit 2 then
+       compared nothing and matched while the March was still running. The
+       small build's records are only four lanes wide.
+     - Fill, expected value and mask are 32-bit fields in shift-bit order in
+       a per-channel POLL register filled at decode, never lane-masked and
+       independent of MAX_PORT_W.
+     - top_poll_serial_done, top_small_poll_serial_done, interp_poll,
+       port_poll
+   * - DR-16
+     - high
+     - Four channels collecting 4,096-bit registers at 32 lanes and D = 2
+       made about one DATA record per cycle against the writer's 0.85. A
+       full staging register dropped a record and, by the prefix rule, the
+       rest of every dump.
+     - DATA records are never dropped for rate. A sampled SHIFT holds WRCK
+       low at k = 0 of a period while the response queue is full, and the
+       held cycles are counted in HOLD_COUNT.
+     - top_bist_collect_load, top_collect_hold, port_hold, rsp_wait,
+       rsp_pace
+   * - DR-17
+     - medium
+     - A bit-mode SHIFT with EXP and COLLECT whose failing cycle also closed
+       a DATA record made two records in one cycle against one staging
+       register, so one was dropped and the rest of the log was lost.
+     - The staging holds two records per channel, and the fail record is
+       staged first. A collected cycle is taken only when the staging has
+       room for all of its records.
+     - top_collect_bit_records, rsp_pair, faillog_cap_dump
+   * - DR-18
+     - medium
+     - With W = 32, D = 2, N = 1 and I = 0 the next attempt was selected
+       before the matching response was sampled and compared, so the engine
+       saw one more WRCK capture and the schedule differed from the model.
+     - Every attempt ends with a decision gap of G_POLL = 4 cycles. The step
+       ends with the matching attempt's gap, and the interval follows the
+       gap only after a mismatch.
+     - top_poll_last_bit, port_poll, port_poll_random
+   * - DR-19
+     - medium
+     - A collecting job run with LOG_CTRL.EN clear logged and counted
+       nothing, so it ended DONE and PASS with no repair data in memory and
+       no sign of the loss.
+     - With EN clear every DATA record is counted in OVERFLOW_COUNT and sets
+       TRUNCATED, and LOG_TRUNCATED is posted. Fail records keep the
+       released rule.
+     - top_collect_log_off, top_bist_log_off, faillog_data_disabled
