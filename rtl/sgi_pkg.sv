@@ -294,13 +294,13 @@ package sgi_pkg;
 
   // Per-channel job counters and results reported to the register file
   typedef struct packed {
-    logic [31:0]        pc;
-    logic [MISR_W-1:0]  signature;
-    logic [COUNT_W-1:0] fail_count;
-    logic [COUNT_W-1:0] bwait_count;
+    logic [31:0]          pc;
+    logic [MISR_W-1:0]    signature;
+    logic [COUNT_W-1:0]   fail_count;
+    logic [COUNT_W-1:0]   bwait_count;
     logic [ATTEMPT_W-1:0] poll_attempts;
-    logic [POLL_W-1:0]  poll_resp;
-    logic [COUNT_W-1:0] hold_count;
+    logic [POLL_W-1:0]    poll_resp;
+    logic [COUNT_W-1:0]   hold_count;
   } chan_result_t;
 
   // Job end report from the channel to the register file
