@@ -9,10 +9,13 @@ timing cannot move. Responses are compacted in a MISR or compared bit by
 bit, and results come back in registers, through one interrupt and in a fail
 log in memory.
 
-This is release 1.1 of the block. Its ID register reads 0x53474911, and
+This is release 1.2 of the block. Its ID register reads 0x53474912, and
 the release number is in the register's MAJOR and MINOR fields. Release 1.1
-adds the control of compressed cores, whose wrappers hold a linear
-decompressor and an XOR compactor.
+added the control of compressed cores, whose wrappers hold a linear
+decompressor and an XOR compactor. Release 1.2 adds the dispatch of memory
+BIST engines through the same wrappers: a program starts an engine, waits
+for it with POLL, judges its status and collects its repair data to the
+log in memory.
 
 ```
               APB4                                   AXI4 (128-bit)
@@ -27,7 +30,7 @@ decompressor and an XOR compactor.
                |     |  sgi_chan x16                    |     |
                +---->|  sgi_iso    lifecycle, PRM       |     |
                      |  sgi_interp decode, records      |     |
-                     |  sgi_wport  WRCK and strobes     |     |
+                     |  sgi_wport  strobes and POLL     |     |
                      |  sgi_capseq OCC handshake        |  +--+----------+
                      |  sgi_cmp + sgi_misr  verdict  ---+->| sgi_faillog |
                      +---+--------------+-----------+---+  +-------------+
@@ -62,6 +65,13 @@ decompressor and an XOR compactor.
   set by the program's DCMP instruction from the next step on, with
   capture-follow bits that are high over every CAPTURE and at-speed capture,
   gated by isolation like the strobes and cleared by an abort.
+- Memory BIST dispatch: a POLL instruction that repeats a capture, a shift
+  of a fill value and an optional update, compares 32 response bits under
+  a mask after a fixed decision gap, and ends the job with POLL_TIMEOUT at
+  its attempt limit; a COLLECT flag on SHIFT that packs every response bit
+  into 64-bit DATA records of the log, never dropped for rate, because the
+  shift holds WRCK at a period boundary while the channel's staging is
+  full; POLL_ATTEMPTS, POLL_RESP and HOLD_COUNT per channel.
 
 The specification is [doc/interface.rst](doc/interface.rst), the C register
 header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
