@@ -185,6 +185,20 @@ class sgi_wrapper_model;
   sgi_codec_model      codec;
   bit           [31:0] op_intest_compressed;
   bit           [31:0] wir_capture_value;
+  // Memory BIST status register: serial, or one bit on each WPO lane. A 32-bit update of
+  // the start command starts the engine, and a capture then loads the busy status until
+  // the engine has seen ready_at captures, the done status from then on.
+  bit                  has_status;
+  bit           [31:0] op_status_serial;
+  bit           [31:0] op_status_parallel;
+  bit           [31:0] status_start_command;
+  bit           [31:0] status_busy;
+  bit           [31:0] status_done;
+  int                  status_ready_at;
+  bit                  status_started;
+  int                  status_captures;
+  bit           [31:0] status_reg;
+  int                  status_starts;
   bit           [31:0] wir;
   bit           [31:0] wir_shift;
   bit                  wby;
@@ -220,6 +234,25 @@ class sgi_wrapper_model;
     op_intest_parallel = pick_opcode(used, limit);
   endfunction
 
+  // Status register with opcodes of its own, distinct from the scan opcodes
+  function void add_status_register(bit [31:0] busy, bit [31:0] done, int ready_at);
+    bit [31:0] used[$];
+    bit [31:0] limit = low_mask(wir_len);
+    used = '{0, op_extest, op_intest_serial, op_intest_parallel};
+    if (codec != null) used.push_back(op_intest_compressed);
+    op_status_serial = pick_opcode(used, limit);
+    op_status_parallel = pick_opcode(used, limit);
+    status_start_command = 32'h5A00_00C3;
+    status_busy = busy;
+    status_done = done;
+    status_ready_at = ready_at;
+    has_status = 1;
+  endfunction
+
+  function bit status_selected();
+    return has_status && (wir == op_status_serial || wir == op_status_parallel);
+  endfunction
+
   local function bit [31:0] pick_opcode(ref bit [31:0] used[$], input bit [31:0] limit);
     bit [31:0] value;
     do value = urand(1, limit); while (value inside {used});
@@ -245,6 +278,17 @@ class sgi_wrapper_model;
     other.wpo = wpo;
     other.pin_wrck = pin_wrck;
     other.pin_upd = pin_upd;
+    other.has_status = has_status;
+    other.op_status_serial = op_status_serial;
+    other.op_status_parallel = op_status_parallel;
+    other.status_start_command = status_start_command;
+    other.status_busy = status_busy;
+    other.status_done = status_done;
+    other.status_ready_at = status_ready_at;
+    other.status_started = status_started;
+    other.status_captures = status_captures;
+    other.status_reg = status_reg;
+    other.status_starts = status_starts;
     return other;
   endfunction
 
@@ -276,6 +320,7 @@ class sgi_wrapper_model;
 
   function void refresh(bit select_wir);
     if (select_wir) wso = wir_shift[0];
+    else if (status_selected()) wso = wir == op_status_serial ? status_reg[0] : wby;
     else
       case (serial_target())
         1: wso = wbr.size() > 0 ? wbr[0] : 1'b0;
@@ -287,6 +332,10 @@ class sgi_wrapper_model;
       for (int c = 0; c < core.num_chains() && c < 32; c++) wpo[c] = core.chain_out(c);
     end
     if (is_compressed() && !select_wir) wpo[2:0] = codec.compact(chain_outputs());
+    if (status_selected() && !select_wir && wir == op_status_parallel) begin
+      wpo = status_reg;
+      return;
+    end
     if (junk_lanes) begin
       bit [31:0] used_lanes = is_parallel() && !select_wir ? low_mask(core.num_chains()) :
           is_compressed() && !select_wir ? low_mask(sgi_codec_model::LANES) : 0;
@@ -300,6 +349,11 @@ class sgi_wrapper_model;
     if (updatewr) begin
       updates++;
       if (select_wir) wir = wir_shift & low_mask(wir_len);
+      else if (status_selected() && status_reg == status_start_command) begin
+        status_started = 1;
+        status_captures = 0;
+        status_starts++;
+      end
     end
     refresh(select_wir);
   endfunction
@@ -332,6 +386,9 @@ class sgi_wrapper_model;
       if (select_wir) begin
         wir_shift = (wir_shift >> 1) & low_mask(wir_len - 1);
         wir_shift[wir_len-1] = wsi;
+      end else if (status_selected()) begin
+        if (wir == op_status_parallel) status_reg = wpi;
+        else status_reg = {wsi, status_reg[31:1]};
       end else begin
         case (serial_target())
           1: begin
@@ -350,7 +407,11 @@ class sgi_wrapper_model;
     end else if (capturewr) begin
       captures++;
       if (select_wir) wir_shift = wir_capture_value & low_mask(wir_len);
-      else
+      else if (status_selected()) begin
+        if (status_started) status_captures++;
+        status_reg = status_started && status_captures >= status_ready_at ? status_done :
+            status_busy;
+      end else
         case (serial_target())
           1: begin
             foreach (wbr[i]) wbr[i] = wbr[i] ^ core.get_flat(i % core.total_bits());
