@@ -371,7 +371,7 @@ class sgi_env;
 
   // Clear the channel's CAUSE bits so that each job's bits can be checked alone
   task automatic clear_cause(int c);
-    chan_wr(c, R_CAUSE, 32'hFFFF);
+    chan_wr(c, R_CAUSE, ALL_CAUSES);
   endtask
 
   task automatic abort_job(sgi_job job);
@@ -437,6 +437,9 @@ class sgi_env;
     chan_rd(c, R_OVERFLOW_COUNT, job.overflow_count);
     chan_rd(c, R_BWAIT_COUNT, job.bwait_count);
     chan_rd(c, R_UNDERRUN_COUNT, job.underrun_count);
+    chan_rd(c, R_POLL_ATTEMPTS, job.poll_attempts);
+    chan_rd(c, R_POLL_RESP, job.poll_resp);
+    chan_rd(c, R_HOLD_COUNT, job.hold_count);
   endtask
 
   // Everything low while a channel has no job
@@ -503,7 +506,7 @@ class sgi_env;
     int                  exp_outcome;
     int                  exp_cause;
     int                  exp_verdict;
-    bit           [15:0] exp_bits;
+    bit           [16:0] exp_bits;
     string               who = job.name;
     sgi_rsp_model        rsp = job.pred.rsp;
     exp_cause = job.effective_cause >= 0 ? job.effective_cause : job.pred.cause;
@@ -527,7 +530,7 @@ class sgi_env;
     if (job.skip_results) return;
     sgi_report::check(job.verdict() == exp_verdict, who, $sformatf(
                       "VERDICT %0d, expected %0d", job.verdict(), exp_verdict));
-    exp_bits = 16'(1 << exp_cause);
+    exp_bits = 17'(1 << exp_cause);
     if (exp_verdict == VD_FAIL) exp_bits[CA_FAIL] = 1;
     if (job.truncated()) exp_bits[CA_LOG_TRUNCATED] = 1;
     sgi_report::check(
@@ -570,6 +573,31 @@ class sgi_env;
       sgi_report::check(job.fail_count == 32'(exp_fails), who, $sformatf(
                         "FAIL_COUNT %0d, expected %0d", job.fail_count, exp_fails));
     end
+    // POLL registers hold the latest POLL of the steps that ran in full
+    if (job.dispatched && exp_cause inside {CA_DONE, CA_ILLEGAL_INSTR, CA_LENGTH_ERROR,
+                                           CA_CAPTURE_TIMEOUT, CA_POLL_TIMEOUT}) begin
+      int        exp_attempts = job.pred.poll_attempts;
+      bit [31:0] exp_resp = job.pred.poll_resp;
+      if (job.abort_step >= 0) begin
+        exp_attempts = job.pred.steps[job.abort_step+1].poll_attempts_before;
+        exp_resp = job.pred.steps[job.abort_step+1].poll_resp_before;
+      end
+      sgi_report::check(job.poll_attempts == 32'(exp_attempts), who, $sformatf(
+                        "POLL_ATTEMPTS %0d, expected %0d", job.poll_attempts, exp_attempts));
+      sgi_report::check(job.poll_resp == exp_resp, who, $sformatf(
+                        "POLL_RESP %h, expected %h", job.poll_resp, exp_resp));
+      if (!job.skip_pins) begin
+        sgi_report::check(job.hold_count == 32'(job.holds_seen), who, $sformatf(
+                          "HOLD_COUNT %0d, collect-hold cycles seen on the pins %0d",
+                          job.hold_count,
+                          job.holds_seen
+                          ));
+      end
+    end
+    if (!job.pred.has_collect) begin
+      sgi_report::check(job.hold_count == 0, who, $sformatf(
+                        "HOLD_COUNT %0d in a job without COLLECT", job.hold_count));
+    end
     if (job.pred.rsp.records.size() == 0) begin
       sgi_report::check(job.overflow_count == 0 && !job.truncated(), who, $sformatf(
                         "OVERFLOW_COUNT %0d TRUNCATED %0b without fail records",
@@ -609,8 +637,17 @@ class sgi_env;
       int     predicted = job.pred.rsp.records.size();
       int     logged = enabled ? predicted - int'(job.overflow_count) : 0;
       if (!enabled) begin
-        sgi_report::check(job.overflow_count == 0, job.name,
-                          "OVERFLOW_COUNT counted with the log off");
+        int data_records = job.pred.rsp.data_records;
+        sgi_report::check(job.overflow_count == 32'(data_records), job.name, $sformatf(
+                          "OVERFLOW_COUNT %0d with the log off, expected the %0d DATA records",
+                          job.overflow_count,
+                          data_records
+                          ));
+        sgi_report::check(job.truncated() == (data_records > 0), job.name, $sformatf(
+                          "TRUNCATED %0b with the log off and %0d DATA records",
+                          job.truncated(),
+                          data_records
+                          ));
       end
       if (logged < 0 || logged > predicted) begin
         sgi_report::fail(

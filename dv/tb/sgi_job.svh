@@ -50,7 +50,7 @@ class sgi_job;
   int                       prio;
   int                       start_level         = 24;
   int                       log_cap             = 'hFFFF;
-  bit                [15:0] cause_en;
+  bit                [16:0] cause_en;
   bit                       timed;
   bit                       periodic;
   bit                [63:0] start_time;
@@ -64,7 +64,7 @@ class sgi_job;
   int                       expect_outcome      = -1;
   int                       expect_cause        = -1;
   bit                       skip_results;
-  bit                [15:0] allow_extra;
+  bit                [16:0] allow_extra;
   bit                       skip_pins;
 
   // Timing seen by the testbench
@@ -90,6 +90,9 @@ class sgi_job;
   bit                [ 3:0] dcmp_seen_low;
   // Capture-follow seen on CAPTURE, ATSPEED LOC and ATSPEED LOS
   bit                [ 2:0] follow_seen;
+  // Collect hold on the pins: held cycles and the periods that held
+  int                       holds_seen;
+  int                       hold_events;
 
   // Registers read after the job
   bit                [31:0] status;
@@ -101,6 +104,9 @@ class sgi_job;
   bit                [31:0] overflow_count;
   bit                [31:0] bwait_count;
   bit                [31:0] underrun_count;
+  bit                [31:0] poll_attempts;
+  bit                [31:0] poll_resp;
+  bit                [31:0] hold_count;
   int                       logged;
 
   function new(string name, int channel);

@@ -11,6 +11,7 @@ class sgi_instr;
   bit        exp_en;
   int        mask_mode;
   bit        rsp;
+  bit        collect;
   bit [31:0] fill;
   bit [31:0] stim       [$];
   bit [31:0] expv       [$];
@@ -120,12 +121,14 @@ class sgi_program;
 
   // Returns the instruction so that expected data can be filled in later
   function sgi_instr shift(int count, bit stim_fill, bit exp_en, int mask_mode, bit rsp,
-                           bit [31:0] fill = 0);
+                           bit [31:0] fill = 0, bit collect = 0);
     sgi_instr instr = add(
         OPC_SHIFT,
-        24'(!stim_fill ? 0 : 1) | (24'(exp_en) << 1) | (24'(mask_mode) << 2) | (24'(rsp) << 4)
+        24'(!stim_fill ? 0 : 1) | (24'(exp_en) << 1) | (24'(mask_mode) << 2) | (24'(rsp) << 4) |
+            (24'(collect) << 5)
     );
     instr.count = count;
+    instr.collect = collect;
     instr.stim_fill = stim_fill;
     instr.exp_en = exp_en;
     instr.mask_mode = mask_mode;
@@ -159,6 +162,19 @@ class sgi_program;
 
   function void idle(int cycles);
     void'(add(OPC_IDLE, 24'(cycles)));
+  endfunction
+
+  // Extension words: count, interval and limit, fill, expected value, mask
+  function sgi_instr poll(int count, int interval, int limit, bit [31:0] fill, bit [31:0] expected,
+                          bit [31:0] mask, bit update = 0);
+    sgi_instr instr = add(OPC_POLL, 24'(update));
+    instr.count = count;
+    instr.ext.push_back(32'(count));
+    instr.ext.push_back({16'(limit), 16'(interval)});
+    instr.ext.push_back(fill);
+    instr.ext.push_back(expected);
+    instr.ext.push_back(mask);
+    return instr;
   endfunction
 
   function void pattern(int index);

@@ -10,7 +10,8 @@ typedef enum int {
   SK_END,
   SK_ERROR,
   SK_MISR,
-  SK_CHECK
+  SK_CHECK,
+  SK_POLL
 } tb_step_kind_e;
 
 class sgi_step;
@@ -25,6 +26,7 @@ class sgi_step;
   bit                   exp_en;
   int                   mask_mode;
   bit                   rsp;
+  bit                   collect;
   bit            [31:0] static_mask;
   bit            [31:0] stim         [$];
   bit            [31:0] expv         [$];
@@ -43,14 +45,43 @@ class sgi_step;
   // Decompressor control stamped at decode
   bit            [ 3:0] dcmp_level;
   bit            [ 3:0] dcmp_follow;
+  // POLL fields
+  int                   interval;
+  int                   limit;
+  bit            [31:0] poll_fill;
+  bit            [31:0] poll_expect;
+  bit            [31:0] poll_mask;
+  bit                   poll_update;
+  // POLL attempts as the model runs them: response R of each, and whether the last matched
+  bit            [31:0] attempt_resp [$];
+  bit                   matched;
   // Every cycle of the step was compared on the pins
   bit                   played;
   // Response state when the step begins
   bit            [63:0] sig_before;
   int                   fails_before;
+  int                   poll_attempts_before;
+  bit            [31:0] poll_resp_before;
 
   function bit timed();
-    return kind inside {SK_SHIFT, SK_CAPTURE, SK_UPDATE, SK_IDLE, SK_ATSPEED};
+    return kind inside {SK_SHIFT, SK_CAPTURE, SK_UPDATE, SK_IDLE, SK_ATSPEED, SK_POLL};
+  endfunction
+
+  // Shift periods of a SHIFT sample responses
+  function bit sampled();
+    return kind == SK_SHIFT && (rsp || collect);
+  endfunction
+
+  // One POLL attempt without the interval
+  function int attempt_length();
+    return divide * (1 + count + (poll_update ? 2 : 0)) + TB_G_POLL;
+  endfunction
+
+  // Stimulus of shift period p of a POLL attempt, lanes at or above W low
+  function bit [31:0] poll_stim(int p);
+    bit [31:0] value = 0;
+    for (int lane = 0; lane < width; lane++) value[lane] = poll_fill[(p*width+lane)%32];
+    return value;
   endfunction
 
   // dcmp_o in every cycle of the step
@@ -67,6 +98,10 @@ class sgi_step;
       SK_UPDATE: return 2 * divide;
       SK_IDLE: return count;
       SK_ATSPEED: return count;
+      SK_POLL: begin
+        int attempts = attempt_resp.size();
+        return attempts * attempt_length() + (attempts > 0 ? attempts - 1 : 0) * interval;
+      end
       default: return 0;
     endcase
   endfunction
@@ -79,7 +114,7 @@ class sgi_step;
     case (kind)
       SK_SHIFT:
       return $sformatf(
-          "SHIFT n=%0d w=%0d par=%0b d=%0d sel=%0b fill=%0b exp=%0b mask=%0d rsp=%0b",
+          "SHIFT n=%0d w=%0d par=%0b d=%0d sel=%0b fill=%0b exp=%0b mask=%0d rsp=%0b collect=%0b",
           count,
           width,
           par,
@@ -88,7 +123,8 @@ class sgi_step;
           stim_fill,
           exp_en,
           mask_mode,
-          rsp
+          rsp,
+          collect
       );
       SK_CAPTURE: return $sformatf("CAPTURE d=%0d sel=%0b", divide, select);
       SK_UPDATE: return $sformatf("UPDATE d=%0d sel=%0b", divide, select);
@@ -99,6 +135,18 @@ class sgi_step;
       SK_ERROR: return $sformatf("ERROR %s", cause_name(cause));
       SK_MISR: return "MISR";
       SK_CHECK: return "CHECK";
+      SK_POLL:
+      return $sformatf(
+          "POLL n=%0d w=%0d par=%0b d=%0d upd=%0b I=%0d limit=%0d attempts=%0d",
+          count,
+          width,
+          par,
+          divide,
+          poll_update,
+          interval,
+          limit,
+          attempt_resp.size()
+      );
       default: return "?";
     endcase
   endfunction
@@ -215,7 +263,7 @@ class sgi_decoder;
           int             ndata;
           int             first;
           int             position;
-          if (operand[23:5] != 0) begin
+          if (operand[23:6] != 0) begin
             stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
             return;
           end
@@ -234,6 +282,7 @@ class sgi_decoder;
           step.exp_en = operand[1];
           step.mask_mode = int'(operand[3:2]);
           step.rsp = operand[4];
+          step.collect = operand[5];
           step.static_mask = static_mask;
           first = pc + 2;
           if (step.stim_fill) begin
@@ -313,6 +362,35 @@ class sgi_decoder;
           step.count = int'(operand);
           steps.push_back(step);
           pc++;
+        end
+        OPC_POLL: begin
+          sgi_step        step;
+          bit      [31:0] count_word;
+          bit      [31:0] timing_word;
+          if (operand[23:1] != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          if (pc + 5 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          count_word  = words[pc+1];
+          timing_word = words[pc+2];
+          if (count_word[31:24] != 0 || count_word == 0 || timing_word[31:16] == 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          step = new_step(SK_POLL, width, par, divide, select, pattern, pc);
+          step.count = int'(count_word);
+          step.interval = int'(timing_word[15:0]);
+          step.limit = int'(timing_word[31:16]);
+          step.poll_fill = words[pc+3];
+          step.poll_expect = words[pc+4];
+          step.poll_mask = words[pc+5];
+          step.poll_update = operand[0];
+          steps.push_back(step);
+          pc += 6;
         end
         OPC_PATTERN: begin
           sgi_step step;
@@ -398,6 +476,11 @@ class sgi_rsp_model;
   int         checks;
   // Signature before each beat, for aborted jobs
   bit [ 63:0] sig_history [$];
+  // DATA record being packed: bits so far and the SHIFT's bit number of its first bit
+  bit [ 63:0] data_bits;
+  int         data_count;
+  int         data_first;
+  int         data_records;
 
   function new(int channel, int mode);
     this.channel = channel;
@@ -433,6 +516,32 @@ class sgi_rsp_model;
     end
   endfunction
 
+  // Collected cycle p of a SHIFT of n cycles: bit b = p * W + l, records of 64 bits
+  function void collect(bit [31:0] resp, int width, int p, int n, int pattern);
+    for (int lane = 0; lane < width; lane++) begin
+      if (data_count == 0) data_first = p * width + lane;
+      data_bits[data_count++] = resp[lane];
+      if (data_count == 64) close_data(width, pattern);
+    end
+    if (p == n - 1 && data_count > 0) close_data(width, pattern);
+  endfunction
+
+  local function void close_data(int width, int pattern);
+    bit [127:0] rec = 0;
+    rec[23:0] = 24'(pattern);
+    rec[27:24] = 4'(channel);
+    rec[31:28] = 4'd3;
+    rec[55:32] = 24'(data_first / width);
+    rec[63:56] = 8'(data_count);
+    rec[127:64] = data_bits & (data_count == 64 ? 64'hFFFF_FFFF_FFFF_FFFF :
+                               (64'h1 << data_count) - 1);
+    records.push_back(rec);
+    record_width.push_back(width);
+    data_records++;
+    data_bits  = 0;
+    data_count = 0;
+  endfunction
+
   function void check(bit [63:0] expected, int pattern);
     checks++;
     if (sig != expected) begin
@@ -465,6 +574,11 @@ class sgi_job_prediction;
   bit           [63:0] check_values[$];
   bit           [63:0] check_sigs  [$];
   int                  num_lines;
+  // POLL_ATTEMPTS and POLL_RESP after the last step that ran
+  int                  poll_attempts;
+  bit           [31:0] poll_resp;
+  bit                  has_collect;
+  bit                  has_poll;
 endclass
 
 // Runs the steps against a wrapper model at transaction level
@@ -484,8 +598,11 @@ class sgi_ref_model;
     result.num_lines = (base_offset + prog_len_bytes + 15) / 16;
     foreach (result.steps[i]) begin
       sgi_step step = result.steps[i];
-      step.sig_before   = result.rsp.sig;
+      bit      poll_timeout = 0;
+      step.sig_before = result.rsp.sig;
       step.fails_before = result.rsp.fail_count;
+      step.poll_attempts_before = result.poll_attempts;
+      step.poll_resp_before = result.poll_resp;
       if (step.kind == SK_END || step.kind == SK_ERROR) begin
         result.final_kind = step.kind;
         result.cause = step.kind == SK_END ? CA_DONE : step.cause;
@@ -525,6 +642,10 @@ class sgi_ref_model;
               result.rsp.beat(sampled, step.expv[p], mask, step.exp_en, step.pattern, p,
                               step.width);
             end
+            if (step.collect) begin
+              result.has_collect = 1;
+              result.rsp.collect(sampled, step.width, p, step.count, step.pattern);
+            end
             if (step.par) held_wpi = step.stim[p] & low_mask(step.width);
             else held_wsi = step.stim[p][0];
             wrapper.rise(1'b1, 1'b0, step.select, held_wsi, held_wpi, step.dcmp_value());
@@ -548,9 +669,66 @@ class sgi_ref_model;
           end
           wrapper.atspeed(step.pulses, step.los, held_wsi, held_wpi, step.select, step.dcmp_value());
         end
+        SK_POLL: begin
+          result.has_poll = 1;
+          run_poll(step, wrapper, held_wsi, held_wpi);
+          result.poll_attempts = step.attempt_resp.size();
+          result.poll_resp = step.attempt_resp[$];
+          poll_timeout = !step.matched;
+        end
         default: ;
       endcase
+      if (poll_timeout) begin
+        result.final_kind = SK_ERROR;
+        result.cause = CA_POLL_TIMEOUT;
+        result.last_step = i;
+        break;
+      end
     end
     return result;
+  endfunction
+
+  // Attempts of a POLL until a match or the limit; each ends with WRCK low in its gap
+  static function void run_poll(sgi_step step, sgi_wrapper_model wrapper, ref bit held_wsi,
+                                ref bit [31:0] held_wpi);
+    bit [3:0] dcmp = step.dcmp_value();
+    step.attempt_resp.delete();
+    step.matched = 0;
+    for (int attempt = 1; attempt <= step.limit; attempt++) begin
+      bit [31:0] response = 0;
+
+      // Capture
+      wrapper.rise(1'b0, 1'b1, step.select, held_wsi, held_wpi, dcmp);
+
+      // Shift the fill, sampling each period before its rising edge
+      for (int p = 0; p < step.count; p++) begin
+        bit [31:0] sampled;
+        bit [31:0] stim = step.poll_stim(p);
+        wrapper.fall(1'b0, step.select);
+        sampled = step.par ? (wrapper.wpo & low_mask(step.width)) : {31'h0, wrapper.wso};
+        for (int lane = 0; lane < step.width; lane++) begin
+          if (p * step.width + lane < 32) response[p*step.width+lane] = sampled[lane];
+        end
+        if (step.par) held_wpi = stim;
+        else held_wsi = stim[0];
+        wrapper.rise(1'b1, 1'b0, step.select, held_wsi, held_wpi, dcmp);
+      end
+
+      // Update
+      if (step.poll_update) begin
+        wrapper.fall(1'b0, step.select);
+        wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, dcmp);
+        wrapper.fall(1'b1, step.select);
+        wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, dcmp);
+      end
+
+      // Decision gap
+      wrapper.fall(1'b0, step.select);
+      step.attempt_resp.push_back(response);
+      if (((response ^ step.poll_expect) & ~step.poll_mask) == 0) begin
+        step.matched = 1;
+        return;
+      end
+    end
   endfunction
 endclass

@@ -106,8 +106,51 @@ class sgi_replay;
           end
         end else e.capt = 1;
       end
+      SK_POLL: poll_frame(step, j, e);
       default: ;
     endcase
+  endfunction
+
+  // Cycle j of a POLL step: capture, shift of the fill, update, then gap and interval
+  local static function void poll_frame(sgi_step step, int j, ref tb_expect_t e);
+    int divide = step.divide;
+    int low = wrck_low(divide);
+    int span = step.attempt_length() + step.interval;
+    int t = j % span;
+    int shift_end = divide * (1 + step.count);
+    int update_end = shift_end + (step.poll_update ? 2 * divide : 0);
+    if (t >= divide || j >= span) begin
+      bit [31:0] last = step.poll_stim(step.count - 1);
+      if (t < divide || t >= shift_end) begin
+        if (step.par) begin
+          e.wpi = last;
+          e.wpi_care = 32'hFFFF_FFFF;
+        end else begin
+          e.wsi = last[0];
+          e.wsi_care = 1;
+        end
+      end
+    end
+    if (t < divide) begin
+      e.wrck = t >= low;
+      e.capt = 1;
+    end else if (t < shift_end) begin
+      int u = t - divide;
+      bit [31:0] stim = step.poll_stim(u / divide);
+      e.wrck  = u % divide >= low;
+      e.shift = 1;
+      if (step.par) begin
+        e.wpi = stim;
+        e.wpi_care = 32'hFFFF_FFFF;
+      end else begin
+        e.wsi = stim[0];
+        e.wsi_care = 1;
+      end
+    end else if (t < update_end) begin
+      int u = t - shift_end;
+      e.wrck = u % divide >= low;
+      e.upd  = u >= low && u <= divide + low - 1;
+    end
   endfunction
 
   local function bit idle_like(tb_frame_t f, bit sel, bit [3:0] dcmp, bit wsi, bit wsi_care,
@@ -184,6 +227,8 @@ class sgi_replay;
     bit                       wsi_care = 1;
     bit                [31:0] held_wpi = 0;
     bit                [31:0] wpi_care = 32'hFFFF_FFFF;
+    // A collect hold can follow only collected responses
+    bit                       hold_allowed = 0;
     tb_expect_t               quiet;
     quiet = '{default: 0};
     quiet.occ_care = 1;
@@ -226,7 +271,8 @@ class sgi_replay;
     foreach (pred.steps[i]) begin
       sgi_step step = pred.steps[i];
       if (!step.timed() && step.kind != SK_END && step.kind != SK_ERROR) continue;
-      if (step.kind inside {SK_SHIFT, SK_CAPTURE, SK_ATSPEED} || (step.timed() && step.select)) begin
+      if (step.kind inside {SK_SHIFT, SK_CAPTURE, SK_ATSPEED, SK_POLL} ||
+          (step.timed() && step.select)) begin
         for (longint cycle = dispatch; cycle <= dispatch + 64 && cycle <= stop_at; cycle++) begin
           tb_frame_t f = env.frame(c, cycle);
           if ((f.wrck | f.sel | f.shift | f.capt | f.upd | f.occ_req) === 1'b1) begin
@@ -322,6 +368,7 @@ class sgi_replay;
       end
 
       // Timed steps
+      if (step.kind == SK_SHIFT && step.collect) hold_allowed = 1;
       begin
         int     len = step.length();
         int     low = wrck_low(step.divide);
@@ -378,6 +425,24 @@ class sgi_replay;
           last_dcmp = e.dcmp;
           compared++;
           cyc++;
+          if (k == 0 && step.sampled()) begin
+            int held = collect_hold(job, cyc - 1, e, low, stop_at);
+            if (held > 0 && !hold_allowed) begin
+              sgi_report::fail(job.name, $sformatf(
+                               "cycle %0d: %s period %0d held %0d cycles, with no collected response before it",
+                               cyc,
+                               step.describe(),
+                               p,
+                               held
+                               ));
+            end
+            for (int h = 0; h < held; h++) begin
+              compare_frame(job, cyc, e, $sformatf("%s hold in period %0d", step.describe(), p));
+              cyc++;
+            end
+            job.holds_seen += held;
+            if (held > 0) job.hold_events++;
+          end
         end
         step.played = compared == len;
         if (step.played && step.dcmp_follow != 0 && job.pin_mismatches == mismatches_before) begin
@@ -395,6 +460,15 @@ class sgi_replay;
             held_wsi = step.stim[step.count-1][0];
             wsi_care = 1;
           end
+        end else if (step.kind == SK_POLL) begin
+          bit [31:0] last = step.poll_stim(step.count - 1);
+          if (step.par) begin
+            held_wpi = last;
+            wpi_care = 32'hFFFF_FFFF;
+          end else begin
+            held_wsi = last[0];
+            wsi_care = 1;
+          end
         end else if (step.kind == SK_ATSPEED && step.los) begin
           if (step.par) begin
             held_wpi = step.launch & low_mask(step.width);
@@ -405,6 +479,11 @@ class sgi_replay;
           end
         end
         sel = step.select;
+        if (step.kind == SK_POLL && !step.matched && cyc <= stop_at) begin
+          end_point = cyc;
+          end_kind  = SK_POLL;
+          break;
+        end
         if (step.kind == SK_ATSPEED && cyc <= stop_at && !occ_closed) begin
           end_point = cyc;
           end_kind = SK_ATSPEED;
@@ -444,6 +523,19 @@ class sgi_replay;
         if (end_kind == SK_END && cycle == end_point && (strobes | f.occ_req) !== 1'b0) begin
           sgi_report::fail(job.name, $sformatf("strobes not low in the END cycle %0d", cycle));
         end
+        if (end_kind == SK_POLL && cycle == end_point && ((strobes | f.occ_req) !== 1'b0 ||
+                                                          f.dcmp !== 4'h0)) begin
+          sgi_report::fail(job.name, $sformatf(
+                           "strobes or dcmp_o not parked in the POLL_TIMEOUT abort cycle %0d (wrck %b sel %b shift %b capt %b upd %b dcmp %h)",
+                           cycle,
+                           f.wrck,
+                           f.sel,
+                           f.shift,
+                           f.capt,
+                           f.upd,
+                           f.dcmp
+                           ));
+        end
         if (cycle >= end_point + 4) begin
           if (strobes !== 1'b0 || f.wrstn !== 1'b0 || f.wsi !== 1'b0 || f.wpi !== 32'h0) begin
             sgi_report::fail(job.name, $sformatf(
@@ -477,7 +569,8 @@ class sgi_replay;
     // and a capture timeout meets the first cycle of the next step.
     begin
       longint   limit = job.post_cycle >= 0 ? job.post_cycle - 1 : env.last_cycle();
-      longint   zero_from = end_kind == SK_END ? end_point + 4 : end_point + 1;
+      longint   zero_from = end_kind == SK_END ? end_point + 4 :
+          end_kind == SK_POLL ? end_point : end_point + 1;
       longint   from = end_kind == SK_ERROR && end_point == stop_at ? end_point + 1 : end_point;
       bit [3:0] allowed = end_kind == SK_ATSPEED ? last_dcmp | next_dcmp : last_dcmp;
       for (longint cycle = from; cycle <= limit; cycle++) begin
@@ -498,6 +591,19 @@ class sgi_replay;
         allowed &= f.dcmp;
       end
     end
+  endfunction
+
+  // Cycles held at k = 0 of a sampled period: the frame of k = 0 repeats and WRCK rises L
+  // cycles after the last repeat, so the run of frames equal to k = 0 is L plus the hold
+  local function int collect_hold(sgi_job job, longint first, tb_expect_t e, int low,
+                                  longint stop_at);
+    int run = 1;
+    while (first + run <= stop_at && first + run <= env.last_cycle() &&
+           frame_matches(env.frame(job.channel, first + run), e)) begin
+      run++;
+    end
+    if (first + run > env.last_cycle() || first + run > stop_at) return 0;
+    return run > low ? run - low : 0;
   endfunction
 
   // Shift periods on the pins in a cycle window

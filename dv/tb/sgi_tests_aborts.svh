@@ -412,7 +412,7 @@ class sgi_test_aborts extends sgi_test_base;
 
     // Setup phase while the block is still in reset
     env.apb.transfer(1'b0, A_ID, 0, 4'h0, data, err, last);
-    sgi_report::check(data == 32'h5347_4911 && !err, name, $sformatf(
+    sgi_report::check(data == TB_ID_VALUE && !err, name, $sformatf(
                       "ID read across reset release: %h err %0b", data, err));
     sgi_report::check(last >= env.out_of_reset_cycle, name, "transfer completed inside reset");
     env.expect_reg(A_BUDGET, 'hFFF, "BUDGET after reset");
@@ -493,7 +493,7 @@ class sgi_test_aborts extends sgi_test_base;
     cfg.wbr_access = 1;
     cfg.num_patterns = 2;
     job = new_job("random_state", c, scan_program(c, cfg, "rs"), 40'h0A_0000_0000, RES_CORE_MODE);
-    env.expect_reg(A_ID, 32'h5347_4911, "ID");
+    env.expect_reg(A_ID, TB_ID_VALUE, "ID");
     env.expect_reg(A_ADMITTED, 0, "ADMITTED after reset");
     for (int k = 0; k < NCH; k++) env.expect_reg(chan_addr(k, R_STATUS), 0, "STATUS after reset");
     env.start_job(job);

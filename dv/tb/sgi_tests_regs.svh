@@ -26,7 +26,7 @@ class sgi_test_regs extends sgi_test_base;
         '{R_CTRL, 0, 32'h0000_000C, "CTRL"},
         '{R_STATUS, 0, 0, "STATUS"},
         '{R_CAUSE, 0, 0, "CAUSE"},
-        '{R_CAUSE_EN, 0, 32'h0000_FFFF, "CAUSE_EN"},
+        '{R_CAUSE_EN, 0, ALL_CAUSES, "CAUSE_EN"},
         '{R_PROG_BASE_LO, 0, 32'hFFFF_FFFC, "PROG_BASE_LO"},
         '{R_PROG_BASE_HI, 0, 32'h0000_00FF, "PROG_BASE_HI"},
         '{R_PROG_LEN, 0, 32'h00FF_FFFC, "PROG_LEN"},
@@ -48,13 +48,16 @@ class sgi_test_regs extends sgi_test_base;
         '{R_OVERFLOW_COUNT, 0, 0, "OVERFLOW_COUNT"},
         '{R_BWAIT_COUNT, 0, 0, "BWAIT_COUNT"},
         '{R_UNDERRUN_COUNT, 0, 0, "UNDERRUN_COUNT"},
-        '{R_MISSED_COUNT, 0, 0, "MISSED_COUNT"}
+        '{R_MISSED_COUNT, 0, 0, "MISSED_COUNT"},
+        '{R_POLL_ATTEMPTS, 0, 0, "POLL_ATTEMPTS"},
+        '{R_POLL_RESP, 0, 0, "POLL_RESP"},
+        '{R_HOLD_COUNT, 0, 0, "HOLD_COUNT"}
     };
   endfunction
 
   function void global_regs(ref tb_reg_t regs[$]);
     regs = '{
-        '{8'h00, 32'h5347_4911, 0, "ID"},
+        '{8'h00, TB_ID_VALUE, 0, "ID"},
         '{
             8'h04,
             32'(
@@ -364,9 +367,9 @@ class sgi_test_regs extends sgi_test_base;
           13'h001,
           13'h00A,
           13'h103,
-          chan_addr(0, 8'h68),
+          chan_addr(0, 8'h74),
           chan_addr(NCH - 1, 8'hFC),
-          chan_addr(urand(0, NCH - 1), 8'(urand('h1A, 'h3F) * 4))
+          chan_addr(urand(0, NCH - 1), 8'(urand('h1D, 'h3F) * 4))
       };
       for (int page = NCH + 1; page < 32; page++)
       bad.push_back(13'(page * 'h100 + urand(0, 63) * 4));
