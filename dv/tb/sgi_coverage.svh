@@ -43,6 +43,7 @@ class sgi_coverage;
       bins boundary = {SK_BOUNDARY};
       bins misr = {SK_MISR};
       bins check = {SK_CHECK};
+      bins poll = {SK_POLL};
       bins end_step = {SK_END};
       bins error = {SK_ERROR};
     }
@@ -79,8 +80,20 @@ class sgi_coverage;
     cp_outcome: coverpoint outcome {bins o[] = {[1 : 3]};}
     // RELEASE_TIMEOUT (10) is posted on its own and never ends a job
     cp_cause: coverpoint cause {
-      bins c[] = {[0 : 9], 11, 12};
+      bins c[] = {[0 : 9], 11, 12, 16};
     }
+  endgroup
+
+  // How each POLL ended, in jobs whose pins followed the schedule through it
+  covergroup cg_poll with function sample (int outcome);
+    cp_outcome: coverpoint outcome {
+      bins first_attempt = {0}; bins later_attempt = {1}; bins timeout = {2};
+    }
+  endgroup
+
+  // Collect hold on the pins, and a cycle that gave a fail record and a DATA record, both logged
+  covergroup cg_collect with function sample (int event_kind);
+    cp_event: coverpoint event_kind {bins hold = {0}; bins two_records = {1};}
   endgroup
 
   function new();
@@ -91,6 +104,8 @@ class sgi_coverage;
     cg_run    = new();
     cg_follow = new();
     cg_dcmp   = new();
+    cg_poll   = new();
+    cg_collect = new();
   endfunction
 
   // Take the bus logs of the environment and watch the write channel
@@ -253,6 +268,24 @@ class sgi_coverage;
     end
     sample_corners(job);
     sample_runs(job);
+    sample_bist(job);
+  endfunction
+
+  local function void sample_bist(sgi_job job);
+    if (!job.dispatched || job.pin_mismatches != 0) return;
+    foreach (job.pred.steps[i]) begin
+      sgi_step step = job.pred.steps[i];
+      if (i > job.pred.last_step) break;
+      if (step.kind != SK_POLL || !step.played) continue;
+      if (!step.matched) cg_poll.sample(2);
+      else cg_poll.sample(step.attempt_resp.size() == 1 ? 0 : 1);
+    end
+    if (job.holds_seen > 0) cg_collect.sample(0);
+  endfunction
+
+  // A job whose logged records all matched the model, with a cycle that gave two of them
+  function void sample_logged(sgi_job job, int first_double);
+    if (first_double >= 0 && first_double + 1 < job.logged) cg_collect.sample(1);
   endfunction
 
   function void report(string name);
@@ -264,5 +297,7 @@ class sgi_coverage;
              cg_run.get_coverage());
     $display("COVER %s: capture-follow %0.1f%%, dcmp_o bits %0.1f%%", name,
              cg_follow.get_coverage(), cg_dcmp.get_coverage());
+    $display("COVER %s: POLL outcomes %0.1f%%, collect hold and record pairs %0.1f%%", name,
+             cg_poll.get_coverage(), cg_collect.get_coverage());
   endfunction
 endclass

@@ -634,6 +634,7 @@ class sgi_env;
     foreach (jobs[j]) begin
       sgi_job job = jobs[j];
       int     c = job.channel;
+      bit     matched = 1;
       int     predicted = job.pred.rsp.records.size();
       int     logged = enabled ? predicted - int'(job.overflow_count) : 0;
       if (!enabled) begin
@@ -674,10 +675,12 @@ class sgi_env;
         seen = per_channel[c][consumed[c]++];
         // Response lanes at or above the port width are not specified
         if (expected[31:28] == 2) care[127:96] = low_mask(job.pred.rsp.record_width[i]);
+        if ((seen & care) != (expected & care)) matched = 0;
         sgi_report::check((seen & care) == (expected & care), job.name, $sformatf(
                           "log record %0d: %h, expected %h", i, seen, expected));
       end
       job.logged = logged;
+      if (matched) coverage.sample_logged(job, job.pred.rsp.first_double);
     end
     foreach (per_channel[c]) begin
       sgi_report::check(consumed[c] == per_channel[c].size(), "log", $sformatf(

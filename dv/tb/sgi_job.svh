@@ -48,7 +48,7 @@ class sgi_job;
   int                       mode;
   int                       weight;
   int                       prio;
-  int                       start_level         = 24;
+  int                       start_level         = TB_START_LEVEL_MAX < 24 ? TB_START_LEVEL_MAX : 24;
   int                       log_cap             = 'hFFFF;
   bit                [16:0] cause_en;
   bit                       timed;

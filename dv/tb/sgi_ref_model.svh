@@ -481,6 +481,9 @@ class sgi_rsp_model;
   int         data_count;
   int         data_first;
   int         data_records;
+  // Cycles that give a fail record and a DATA record, and the first such fail record
+  int         double_records;
+  int         first_double = -1;
 
   function new(int channel, int mode);
     this.channel = channel;
@@ -627,6 +630,7 @@ class sgi_ref_model;
         SK_SHIFT: begin
           for (int p = 0; p < step.count; p++) begin
             bit [31:0] sampled;
+            int        records_before = result.rsp.records.size();
             if (p > 0) wrapper.fall(1'b0, step.select);
             sampled = step.par ? (wrapper.wpo & low_mask(step.width)) : {31'h0, wrapper.wso};
             if (step.rsp) begin
@@ -645,6 +649,9 @@ class sgi_ref_model;
             if (step.collect) begin
               result.has_collect = 1;
               result.rsp.collect(sampled, step.width, p, step.count, step.pattern);
+            end
+            if (result.rsp.records.size() - records_before == 2) begin
+              if (result.rsp.double_records++ == 0) result.rsp.first_double = records_before;
             end
             if (step.par) held_wpi = step.stim[p] & low_mask(step.width);
             else held_wsi = step.stim[p][0];

@@ -26,6 +26,11 @@ class sgi_gen_cfg;
   bit      beyond_delivery;
   // Percentage of the places offered that get a DCMP
   int      dcmp_pct         = 0;
+  // Status POLLs after an unload, unloads that also collect, and POLLs left to time out.
+  // At zero they draw nothing, so that older seeds give the programs they gave.
+  int      poll_pct         = 0;
+  int      collect_pct      = 0;
+  int      poll_timeout_pct = 0;
 
   constraint c_mode {mode inside {[0 : 2]};}
   constraint c_patterns {num_patterns inside {[1 : 6]};}
@@ -65,6 +70,9 @@ class sgi_scan_gen;
   bit               [63:0] taps;
   bit               [63:0] seed;
   bit               [31:0] dcmp_state;
+  // POLLs whose EXPECT and LIMIT the good-core run sets, and which of them time out
+  sgi_instr                polls         [$];
+  bit                      poll_timeout  [$];
 
   function new(sgi_wrapper_model wrapper, sgi_gen_cfg cfg, string name);
     this.wrapper = wrapper;
@@ -108,12 +116,12 @@ class sgi_scan_gen;
   endfunction
 
   function sgi_instr add_shift(int count, bit stim_fill, bit exp_en, int mask_mode, bit rsp,
-                               bit [31:0] fill = 0);
+                               bit [31:0] fill = 0, bit collect = 0);
     sgi_instr instr;
     int bits = width * ((stim_fill ? 0 : 1) + (exp_en ? 1 : 0) + (mask_mode == 2 ? 1 : 0));
     int need = min_divide_for(bits);
     if (divide < need) set_port(width, par, need);
-    instr = prog.shift(count, stim_fill, exp_en, mask_mode, rsp, fill);
+    instr = prog.shift(count, stim_fill, exp_en, mask_mode, rsp, fill, collect);
     foreach (instr.stim[i]) begin
       instr.stim[i]  = $urandom() & low_mask(width);
       instr.maskv[i] = mask_mode == 2 ? ($urandom() & $urandom() & low_mask(width)) : 0;
@@ -202,6 +210,40 @@ class sgi_scan_gen;
     void'(add_shift(length, 1, 0, 0, 1, $urandom()));
   endfunction
 
+  // Start the wrapper's BIST engine and POLL its status, serially or on parallel lanes, then
+  // return to the scan opcode and port
+  function void status_poll(bit [31:0] scan_opcode);
+    int        keep_width = width;
+    bit        keep_par = par;
+    int        keep_divide = divide;
+    bit        serial = TB_MAX_PORT_W == 1 || chance(50);
+    int        count = urand(1, 12);
+    bit        update = chance(25);
+    bit [31:0] mask = ~(32'h1 | ($urandom() & $urandom() & $urandom()));
+    sgi_instr  instr;
+
+    // Start command
+    load_wir(wrapper.op_status_serial);
+    set_port(1, 0, urand(2, 4));
+    instr = add_shift(32, 0, 0, 0, 0);
+    foreach (instr.stim[i]) instr.stim[i] = 32'(wrapper.status_start_command[i]);
+    add_update();
+
+    // POLL; EXPECT and LIMIT come from the good-core run
+    if (serial) set_port(1, 0, urand(2, 6));
+    else begin
+      load_wir(wrapper.op_status_parallel);
+      set_port(urand(1, TB_MAX_PORT_W), 1, urand(2, 6));
+    end
+    instr = prog.poll(count, urand(0, 12), 64, $urandom(), 0, mask, update);
+    polls.push_back(instr);
+    poll_timeout.push_back(cfg.poll_timeout_pct > 0 && chance(cfg.poll_timeout_pct));
+    note_step(divide * (1 + count + (update ? 2 : 0)) + TB_G_POLL);
+
+    load_wir(scan_opcode);
+    set_port(keep_width, keep_par, keep_divide);
+  endfunction
+
   // DCMP choices come from a stream of their own, seeded from the MISR draws, so that
   // every other draw of a seed is the same with and without them
   local function bit [31:0] dcmp_draw();
@@ -258,9 +300,11 @@ class sgi_scan_gen;
       // Load, then capture at WRCK or at speed
       mask_mode = pick_mask_mode();
       if (cfg.overlap && p > 0) begin
-        void'(add_shift(depth, cfg.fill_stim && chance(20), exp_en, mask_mode, 1, $urandom()));
+        void'(add_shift(depth, cfg.fill_stim && chance(20), exp_en, mask_mode, 1, $urandom(),
+                        cfg.collect_pct > 0 && chance(cfg.collect_pct)));
       end else begin
-        void'(add_shift(depth + (cfg.random_steps ? urand(0, 3) : 0), 0, 0, 0, 0));
+        void'(add_shift(depth + (cfg.random_steps ? urand(0, 3) : 0), 0, 0, 0, 0, 0,
+                        cfg.collect_pct > 0 && chance(cfg.collect_pct / 3)));
       end
       maybe_dcmp(cfg.dcmp_pct);
       if (chance(cfg.atspeed_pct)) add_atspeed(chance(cfg.los_pct));
@@ -271,10 +315,14 @@ class sgi_scan_gen;
       if (!cfg.overlap || last) begin
         maybe_dcmp(cfg.dcmp_pct / 2);
         mask_mode = pick_mask_mode();
-        void'(add_shift(depth, 1, exp_en, mask_mode, 1, chance(50) ? 32'h0 : $urandom()));
+        void'(add_shift(depth, 1, exp_en, mask_mode, 1, chance(50) ? 32'h0 : $urandom(),
+                        cfg.collect_pct > 0 && chance(cfg.collect_pct)));
         if (cfg.random_steps && chance(20)) void'(add_shift(urand(1, 3), 1, 0, 3, 1, 32'h0));
       end
       if (cfg.mode == RES_PATTERN_MODE) void'(prog.check());
+      if (cfg.poll_pct > 0 && wrapper.has_status && chance(cfg.poll_pct)) begin
+        status_poll(cfg.serial_scan ? wrapper.op_intest_serial : wrapper.op_intest_parallel);
+      end
     end
   endfunction
 
@@ -298,6 +346,8 @@ class sgi_scan_gen;
     return finish_program();
   endfunction
 
+  extern function void set_polls();
+
   // END, then expected data and signatures from the fault-free core
   function sgi_program finish_program();
     sgi_wrapper_model good;
@@ -306,6 +356,7 @@ class sgi_scan_gen;
     int check_index = 0;
     prog.end_program();
     prog.pack();
+    set_polls();
 
     // Good-core run gives the expected data and signatures
     good = wrapper.clone();
@@ -330,6 +381,54 @@ class sgi_scan_gen;
     return prog;
   endfunction
 endclass
+
+// Each POLL in program order, from a run that the POLLs before it already decide: a match
+// on the first attempt that shows DONE (bit 0), or on the second, or no match before LIMIT
+function void sgi_scan_gen::set_polls();
+  foreach (polls[n]) begin
+    sgi_wrapper_model  good = wrapper.clone();
+    sgi_job_prediction result;
+    sgi_step           step;
+    bit        [31:0] mask = polls[n].ext[4];
+    bit        [31:0] responses[$];
+    int                target = 2;
+    good.core.clear_faults();
+
+    // Probe every attempt up to 64 with a compare that no status is expected to meet
+    polls[n].ext[1][31:16] = 16'd64;
+    polls[n].ext[3] = 32'hFFFF_FFFF;
+    polls[n].ext[4] = 32'h0;
+    prog.pack();
+    result = sgi_ref_model::predict(prog.words, prog.length_bytes(), prog.base_offset, 0, cfg.mode,
+                                    good);
+    polls[n].ext[4] = mask;
+    foreach (result.steps[i]) begin
+      if (result.steps[i].kind == SK_POLL && result.steps[i].word_index == polls[n].word_index) begin
+        step = result.steps[i];
+      end
+    end
+    if (step == null) begin
+      prog.pack();
+      return;
+    end
+    responses = step.attempt_resp;
+    foreach (responses[a]) begin
+      if (responses[a][0]) begin
+        target = a + 1;
+        break;
+      end
+    end
+    if (target > responses.size()) target = responses.size();
+    if (poll_timeout[n]) begin
+      polls[n].ext[3] = ~responses[0] ^ ($urandom() & mask);
+      polls[n].ext[1][31:16] = 16'(urand(1, 3));
+    end else begin
+      polls[n].ext[3] = responses[target-1] ^ ($urandom() & mask);
+      polls[n].ext[1][31:16] = 16'(target + urand(0, 3));
+    end
+    prog.pack();
+  end
+endfunction
 
 // Wrappers and cores of the sixteen channels
 class sgi_core_factory;

@@ -26,5 +26,6 @@ package sgi_tb_pkg;
   `include "sgi_tests_boundary.svh"
   `include "sgi_tests_dcmp.svh"
   `include "sgi_tests_comp.svh"
+  `include "sgi_tests_poll.svh"
   `include "sgi_tests.svh"
 endpackage

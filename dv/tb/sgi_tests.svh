@@ -50,6 +50,12 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_comp test = new(env, name);
       return test;
     end
+    "poll_serial_done", "poll_last_bit", "poll_timeout", "poll_update", "poll_illegal",
+        "collect_bit_records", "collect_log_off", "collect_cap", "collect_write_error",
+        "collect_hold", "random_bist": begin
+      sgi_test_poll test = new(env, name);
+      return test;
+    end
     default: begin
       sgi_test_base test = new(env, name);
       return test;

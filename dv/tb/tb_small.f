@@ -1,0 +1,6 @@
+-F ../../rtl/sgi_small.f
+../sva/sgi_order_check.sv
++incdir+.
+sgi_tb_if.sv
+sgi_tb_pkg.sv
+tb_sgi_top.sv
