@@ -63,12 +63,18 @@ Reference model    Decodes a program image, turns it into steps and runs
                    carries the SelectWIR value and the DCMP levels and
                    capture-follow flags in force when it was decoded. It
                    predicts the responses, the MISR signature, the fail
-                   records in order, FAIL_COUNT, the verdict and the cause
-                   of the outcome.
+                   and DATA records in order, FAIL_COUNT, the verdict and
+                   the cause of the outcome. It runs every POLL attempt
+                   against the wrapper, so it predicts the attempt that
+                   matches or the POLL_TIMEOUT, POLL_ATTEMPTS and
+                   POLL_RESP.
 Replay checker     Compares every wrapper output of a channel, ``dcmp_o``
                    included, in every cycle of a job with the schedule, from
                    the dispatch cycle in START_STAMP, then checks the
-                   parking after END or an abort.
+                   parking after END or an abort. It takes a collect hold
+                   only at k = 0 of a sampled period of a job that has
+                   collected before, counts its cycles and compares them
+                   with HOLD_COUNT.
 ================== =========================================================
 
 Each model also checks the protocol it sees:
@@ -144,174 +150,208 @@ through the test runner:
 Each test writes ``RESULT`` lines with its measured figures and a ``COVER``
 line with the cover points it reached.
 
-================= ============================================================
-Test              What it checks
-================= ============================================================
-model_check       The program builder against the worked example, the
-                  decoder, the MISR and bit records, and that pins played
-                  from the schedule give the model's responses.
-reg_map           Reset values of every register, read and write of every
-                  RW register, read-only registers, every refused access,
-                  the timer latch, a channel held in PREP, a dropped job,
-                  W1C with CAUSE_EN and the exact ``irq_o`` timing.
-main_path         One channel: WIR load, serial WBR access, parallel scan
-                  with a signature check from START to DONE, a faulty core
-                  that fails, and a serial scan. The first strobe must be
-                  at START_STAMP + 4.
-all_channels      Sixteen channels at once, mixed widths, divides and modes,
-                  with the fail log.
-random_programs   Random programs: unaligned bases, programs ending in a
-                  line, records across word and line boundaries, fill
-                  values, every mask mode, port changes, at-speed steps,
-                  runs of PATTERNs behind short steps, and DCMPs with
-                  random levels and capture-follow flags, before the first
-                  step and inside patterns.
-diagnosis         Pattern and bit modes with faulty cores: fail records in
-                  the log, FAIL_COUNT and the verdict.
-illegal           Each kind of illegal instruction and programs that run
-                  past PROG_LEN, with the abort at the right point.
-timed             One-shot timed start, a start time in the past, a start
-                  missed in PREP, and START meeting a timed entry.
-periodic          Periodic starts, catch-up with MISSED_COUNT, a busy
-                  occurrence and a PERIOD of zero.
-power             Admission order, head-of-line blocking, weight above
-                  BUDGET, BUDGET writes while jobs wait and ABORT near the
-                  admission. ADMITTED is polled against BUDGET, and the
-                  weights of the released wrappers are checked against
-                  BUDGET in every cycle.
-abort_states      ABORT in WAIT, PREP, ARMED, RUN, during an at-speed
-                  request and in RELEASE, and an ABORT after an earlier
-                  abort. WRSTN must be low within 64 cycles. The jobs
-                  aborted in RUN set DCMP levels, which must be cleared.
-abort_reads       ABORT with reads in flight, then a new program: no stale
-                  data, and no new fetch before the old reads returned.
-handshakes        Quiesce and isolate timeouts, loss of isolation in RUN
-                  with DCMP levels set, a late OCC, and an OCC that keeps
-                  its acknowledge high so that DRAIN waits, with an ABORT in
-                  DRAIN.
-reset_traffic     Reset during traffic with ``dcmp_o`` levels on the pins,
-                  a transfer set up inside reset, a quiesce acknowledge left
-                  high across the reset, a START in the first cycle after
-                  reset, and new jobs.
-random_state      The main path from the simulator's random start state.
-log_overflow      Fail-log overflow, cap and ring full with a back-pressured
-                  write channel, then a write error and the restart, then
-                  bit-mode records faster than a write channel that takes
-                  AW and W in 5% and 10% of the cycles, dropped below the
-                  cap in a ring with room.
-delivery          Eight channels, 16 lanes at divide 2, read latency 100 to
-                  300 cycles: the delivered shift cycles over 20,000 cycles.
-boundary_waits    Patterns streamed faster than memory delivers, with
-                  START_LEVEL at its maximum: the patterns wait at their
-                  boundaries, never inside, and BWAIT_COUNT counts the wait.
-r2_stale_reads    A job missed in PREP and a job that ends long before its
-                  length, each with reads in flight, then a restart with
-                  another program that must run only its own words.
-r2_abort_timed    One-shot and periodic jobs aborted in WAIT never enter
-                  WAIT again; a periodic job aborted by a timeout advances
-                  START_TIME before its next occurrence.
-r2_los            Launch-off-shift captures: ShiftWR and the launch
-                  stimulus for the whole window, and one launch shift.
-r2_fill_starve    Eight channels at the delivery target while eight more
-                  make their first fills: no pause inside a pattern and at
-                  most FILL_SLOTS read IDs held by first fills.
-r2_underrun       A bit-mode pattern faster than memory aborts with
-                  UNDERRUN and no verdict; at a safe divide it passes.
-r2_occ_late_fall  OCC acknowledges that fall just inside, at the end of and
-                  after the window, with a second capture right behind.
-abort_drain       An ABORT in DRAIN after END leaves the outcome DONE.
-cause_collision   A W1C meeting the set of the same CAUSE bit, and a BUDGET
-                  write swept across the admission cycle.
-never_answers     A quiesce acknowledge that never comes holds only its own
-                  channel, while other jobs run to DONE.
-cores_pass        Gate-level cores, fault-free, in all three resolutions,
-                  the compressed core through its decompressor: verdict
-                  and signature equal kyupy's prediction.
-cores_faulty      Stuck-at faults of the gate-level cores, the compressed
-                  core included: the failing patterns, shift positions and
-                  lanes kyupy predicts, and PASS for the faults it
-                  predicts undetected.
-worst_bank_run    Fifteen channels at half the delivery rate while channel 0
-                  shifts 16 lanes at divide 2. In eight waves the memory
-                  holds their full bursts until they fill every read ID,
-                  then returns one beat of each in turn, so that every round
-                  of beats writes one bank sixteen times in a row. The
-                  longest run on the read data channel must be exactly
-                  sixteen, and every job is replayed, with UNDERRUN_COUNT 0
-                  and BWAIT_COUNT equal to the waits seen.
-cores_bit_faults  A fixed draw of 25 more detected faults per gate-level
-                  core in bit mode, the compressed core included, with the
-                  good cores, against kyupy's failing patterns, shift
-                  positions and lanes.
-comp_bypass       The compressed core's decompressor bypass (parallel
-                  INTEST) in core resolution: PASS with the predicted
-                  signature.
-comp_no_update    The compressed core's core-resolution program with and
-                  without its DCMP, side by side on the good core. Without
-                  DCMP the decompressor never leaves its reset state, so
-                  the job must end FAIL with the predicted signature and
-                  FAIL_COUNT, while the program with DCMP passes.
-boundary_runs     Runs of 2, 3 and 8 PATTERNs with no step between them,
-                  behind three IDLE 1, CAPTURE at divide 2 or one-cycle
-                  SHIFT steps, in each resolution: no boundary wait and
-                  BWAIT_COUNT 0 with the whole program in the ring, every
-                  pin and OCC request on the model's cycle, and fail records
-                  that carry the index of the last PATTERN of each run.
-lone_bounds       Runs of one and two PATTERNs behind a step queue drained
-                  by a long step, on sixteen channels at a time. A SHIFT of
-                  2 to 56 cycles at 32 lanes and divide 2, or an IDLE of 20
-                  or 60, is followed by up to three one-cycle steps and by
-                  four or eight runs, each followed by one or two steps of
-                  IDLE 1, CAPTURE at divide 2 or a one-cycle SHIFT. The
-                  programs of ``chanpath_lone_bounds`` with eight runs of
-                  two right behind IDLE 1 are among them. Programs over the
-                  decode budget, read as in ``chanpath_lone_bounds``, are
-                  left out. Every program is in the ring before dispatch,
-                  and each job must end DONE with PASS, BWAIT_COUNT 0, no
-                  wait on the pins and every pin on the model's cycle. The
-                  test fails on the release 1.0 RTL, where 15 of its 341
-                  programs wait one cycle at their first run.
-lone_long         The programs of the ``lone_bounds`` sweep with eight runs
-                  of two, each run followed by a one-cycle SHIFT, with the
-                  same checks. It fails (see Known issues).
-dcmp_follow       Capture-follow over a WRCK CAPTURE, an LOC and an LOS
-                  capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
-                  at each capture edge and OCC request, at the level at
-                  each shift edge, and every cycle on the schedule.
-dcmp_first_step   A DCMP ahead of the first step, with a CAPTURE and with
-                  the WIR load as that step: zero up to START_STAMP + 3 and
-                  the new value at START_STAMP + 4. A job without DCMP on the
-                  same channel then keeps ``dcmp_o`` at zero.
-dcmp_boundary     Captures followed by boundary waits on slow memory: the
-                  follow bits fall in the first cycle of the wait and the
-                  level holds through it.
-dcmp_illegal      DCMPs with a reserved operand bit, ahead of every step,
-                  in front of a capture and right behind one: ILLEGAL_INSTR
-                  where the DCMP would have run, PC at the DCMP, and
-                  ``dcmp_o`` zero from the next cycle.
-dcmp_abort        ABORT written in the middle of a compressed load at
-                  D = 2, 7 and 11: the abort cycle inside the load,
-                  ``dcmp_o`` and WRSTN low from the next cycle, and WRSTN
-                  within 64 cycles.
-dcmp_isolation    The isolate and the quiesce acknowledge dropped during a
-                  compressed load: ISOLATION_LOST and ``dcmp_o`` zero from
-                  the cycle after the acknowledge falls.
-comp_abort        ABORT written inside the loads of the compressed core's
-                  program 0 on the good core, one job each early, in the
-                  middle and late in the load shift of a drawn pattern and
-                  in its masked shift. The abort cycle must show ShiftWR
-                  and ENABLE, and ``dcmp_o`` must be zero and WRSTN low
-                  from the next cycle. WRSTN must be low within 64 cycles
-                  and the job must end ABORTED with HOST_ABORT. Program 0
-                  then runs again on the same channel and wrapper and must
-                  pass with kyupy's signature.
-comp_isolation    The isolate acknowledge dropped in a load shift and in a
-                  masked shift of program 0. The job must end ABORTED with
-                  ISOLATION_LOST, with ``dcmp_o`` zero and WRSTN low from
-                  the cycle after the acknowledge falls and every strobe
-                  low while isolation is not acknowledged. A repeat of the
-                  program must pass as in ``comp_abort``.
-================= ============================================================
+=================== ==========================================================
+Test                What it checks
+=================== ==========================================================
+model_check         The program builder against the worked example, the
+                    decoder, the MISR and bit records, and that pins played
+                    from the schedule give the model's responses.
+reg_map             Reset values of every register, read and write of every
+                    RW register, read-only registers, every refused access,
+                    the timer latch, a channel held in PREP, a dropped job,
+                    W1C with CAUSE_EN and the exact ``irq_o`` timing.
+main_path           One channel: WIR load, serial WBR access, parallel scan
+                    with a signature check from START to DONE, a faulty core
+                    that fails, and a serial scan. The first strobe must be
+                    at START_STAMP + 4.
+all_channels        Sixteen channels at once, mixed widths, divides and modes,
+                    with the fail log.
+random_programs     Random programs: unaligned bases, programs ending in a
+                    line, records across word and line boundaries, fill
+                    values, every mask mode, port changes, at-speed steps,
+                    runs of PATTERNs behind short steps, and DCMPs with
+                    random levels and capture-follow flags, before the first
+                    step and inside patterns.
+diagnosis           Pattern and bit modes with faulty cores: fail records in
+                    the log, FAIL_COUNT and the verdict.
+illegal             Each kind of illegal instruction and programs that run
+                    past PROG_LEN, with the abort at the right point.
+timed               One-shot timed start, a start time in the past, a start
+                    missed in PREP, and START meeting a timed entry.
+periodic            Periodic starts, catch-up with MISSED_COUNT, a busy
+                    occurrence and a PERIOD of zero.
+power               Admission order, head-of-line blocking, weight above
+                    BUDGET, BUDGET writes while jobs wait and ABORT near the
+                    admission. ADMITTED is polled against BUDGET, and the
+                    weights of the released wrappers are checked against
+                    BUDGET in every cycle.
+abort_states        ABORT in WAIT, PREP, ARMED, RUN, during an at-speed
+                    request and in RELEASE, and an ABORT after an earlier
+                    abort. WRSTN must be low within 64 cycles. The jobs
+                    aborted in RUN set DCMP levels, which must be cleared.
+abort_reads         ABORT with reads in flight, then a new program: no stale
+                    data, and no new fetch before the old reads returned.
+handshakes          Quiesce and isolate timeouts, loss of isolation in RUN
+                    with DCMP levels set, a late OCC, and an OCC that keeps
+                    its acknowledge high so that DRAIN waits, with an ABORT in
+                    DRAIN.
+reset_traffic       Reset during traffic with ``dcmp_o`` levels on the pins,
+                    a transfer set up inside reset, a quiesce acknowledge left
+                    high across the reset, a START in the first cycle after
+                    reset, and new jobs.
+random_state        The main path from the simulator's random start state.
+log_overflow        Fail-log overflow, cap and ring full with a back-pressured
+                    write channel, then a write error and the restart, then
+                    bit-mode records faster than a write channel that takes
+                    AW and W in 5% and 10% of the cycles, dropped below the
+                    cap in a ring with room.
+delivery            Eight channels, 16 lanes at divide 2, read latency 100 to
+                    300 cycles: the delivered shift cycles over 20,000 cycles.
+boundary_waits      Patterns streamed faster than memory delivers, with
+                    START_LEVEL at its maximum: the patterns wait at their
+                    boundaries, never inside, and BWAIT_COUNT counts the wait.
+r2_stale_reads      A job missed in PREP and a job that ends long before its
+                    length, each with reads in flight, then a restart with
+                    another program that must run only its own words.
+r2_abort_timed      One-shot and periodic jobs aborted in WAIT never enter
+                    WAIT again; a periodic job aborted by a timeout advances
+                    START_TIME before its next occurrence.
+r2_los              Launch-off-shift captures: ShiftWR and the launch
+                    stimulus for the whole window, and one launch shift.
+r2_fill_starve      Eight channels at the delivery target while eight more
+                    make their first fills: no pause inside a pattern and at
+                    most FILL_SLOTS read IDs held by first fills.
+r2_underrun         A bit-mode pattern faster than memory aborts with
+                    UNDERRUN and no verdict; at a safe divide it passes.
+r2_occ_late_fall    OCC acknowledges that fall just inside, at the end of and
+                    after the window, with a second capture right behind.
+abort_drain         An ABORT in DRAIN after END leaves the outcome DONE.
+cause_collision     A W1C meeting the set of the same CAUSE bit, and a BUDGET
+                    write swept across the admission cycle.
+never_answers       A quiesce acknowledge that never comes holds only its own
+                    channel, while other jobs run to DONE.
+cores_pass          Gate-level cores, fault-free, in all three resolutions,
+                    the compressed core through its decompressor: verdict
+                    and signature equal kyupy's prediction.
+cores_faulty        Stuck-at faults of the gate-level cores, the compressed
+                    core included: the failing patterns, shift positions and
+                    lanes kyupy predicts, and PASS for the faults it
+                    predicts undetected.
+worst_bank_run      Fifteen channels at half the delivery rate while channel 0
+                    shifts 16 lanes at divide 2. In eight waves the memory
+                    holds their full bursts until they fill every read ID,
+                    then returns one beat of each in turn, so that every round
+                    of beats writes one bank sixteen times in a row. The
+                    longest run on the read data channel must be exactly
+                    sixteen, and every job is replayed, with UNDERRUN_COUNT 0
+                    and BWAIT_COUNT equal to the waits seen.
+cores_bit_faults    A fixed draw of 25 more detected faults per gate-level
+                    core in bit mode, the compressed core included, with the
+                    good cores, against kyupy's failing patterns, shift
+                    positions and lanes.
+comp_bypass         The compressed core's decompressor bypass (parallel
+                    INTEST) in core resolution: PASS with the predicted
+                    signature.
+comp_no_update      The compressed core's core-resolution program with and
+                    without its DCMP, side by side on the good core. Without
+                    DCMP the decompressor never leaves its reset state, so
+                    the job must end FAIL with the predicted signature and
+                    FAIL_COUNT, while the program with DCMP passes.
+boundary_runs       Runs of 2, 3 and 8 PATTERNs with no step between them,
+                    behind three IDLE 1, CAPTURE at divide 2 or one-cycle
+                    SHIFT steps, in each resolution: no boundary wait and
+                    BWAIT_COUNT 0 with the whole program in the ring, every
+                    pin and OCC request on the model's cycle, and fail records
+                    that carry the index of the last PATTERN of each run.
+lone_bounds         Runs of one and two PATTERNs behind a step queue drained
+                    by a long step, on sixteen channels at a time. A SHIFT of
+                    2 to 56 cycles at 32 lanes and divide 2, or an IDLE of 20
+                    or 60, is followed by up to three one-cycle steps and by
+                    four or eight runs, each followed by one or two steps of
+                    IDLE 1, CAPTURE at divide 2 or a one-cycle SHIFT. The
+                    programs of ``chanpath_lone_bounds`` with eight runs of
+                    two right behind IDLE 1 are among them. Programs over the
+                    decode budget, read as in ``chanpath_lone_bounds``, are
+                    left out. Every program is in the ring before dispatch,
+                    and each job must end DONE with PASS, BWAIT_COUNT 0, no
+                    wait on the pins and every pin on the model's cycle. The
+                    test fails on the release 1.0 RTL, where 15 of its 341
+                    programs wait one cycle at their first run.
+lone_long           The programs of the ``lone_bounds`` sweep with eight runs
+                    of two, each run followed by a one-cycle SHIFT, with the
+                    same checks. It fails (see Known issues).
+dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
+                    capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
+                    at each capture edge and OCC request, at the level at
+                    each shift edge, and every cycle on the schedule.
+dcmp_first_step     A DCMP ahead of the first step, with a CAPTURE and with
+                    the WIR load as that step: zero up to START_STAMP + 3 and
+                    the new value at START_STAMP + 4. A job without DCMP on the
+                    same channel then keeps ``dcmp_o`` at zero.
+dcmp_boundary       Captures followed by boundary waits on slow memory: the
+                    follow bits fall in the first cycle of the wait and the
+                    level holds through it.
+dcmp_illegal        DCMPs with a reserved operand bit, ahead of every step,
+                    in front of a capture and right behind one: ILLEGAL_INSTR
+                    where the DCMP would have run, PC at the DCMP, and
+                    ``dcmp_o`` zero from the next cycle.
+dcmp_abort          ABORT written in the middle of a compressed load at
+                    D = 2, 7 and 11: the abort cycle inside the load,
+                    ``dcmp_o`` and WRSTN low from the next cycle, and WRSTN
+                    within 64 cycles.
+dcmp_isolation      The isolate and the quiesce acknowledge dropped during a
+                    compressed load: ISOLATION_LOST and ``dcmp_o`` zero from
+                    the cycle after the acknowledge falls.
+comp_abort          ABORT written inside the loads of the compressed core's
+                    program 0 on the good core, one job each early, in the
+                    middle and late in the load shift of a drawn pattern and
+                    in its masked shift. The abort cycle must show ShiftWR
+                    and ENABLE, and ``dcmp_o`` must be zero and WRSTN low
+                    from the next cycle. WRSTN must be low within 64 cycles
+                    and the job must end ABORTED with HOST_ABORT. Program 0
+                    then runs again on the same channel and wrapper and must
+                    pass with kyupy's signature.
+comp_isolation      The isolate acknowledge dropped in a load shift and in a
+                    masked shift of program 0. The job must end ABORTED with
+                    ISOLATION_LOST, with ``dcmp_o`` zero and WRSTN low from
+                    the cycle after the acknowledge falls and every strobe
+                    low while isolation is not acknowledged. A repeat of the
+                    program must pass as in ``comp_abort``.
+poll_serial_done    A serial POLL of 32 and of 3 cycles with mask 0xFFFFFFFB
+                    on a status whose DONE bit 2 is set from the third
+                    capture. The busy status differs from EXPECT in DONE
+                    alone, the done status in every other bit, so the POLL
+                    must match on attempt 3 exactly. Also run in the small
+                    build.
+poll_last_bit       N = 1, W = 32, D = 2 with I = 0 and I = 1, comparing lane
+                    31 of the only shift cycle: one WRCK capture per attempt,
+                    no WRCK edge in the gap of the matching attempt, and the
+                    SHIFT behind it starting at POLL start + 2T + I.
+poll_timeout        A POLL that never matches: abort cycle at dispatch + 4 +
+                    LIMIT × T + (LIMIT − 1) × I, strobes and ``dcmp_o`` parked
+                    in it, WRSTN low within 64 cycles, POLL_ATTEMPTS = LIMIT
+                    and the cause POLL_TIMEOUT (bit 16).
+poll_update         UPD = 1, matching on the first attempt and on the fourth.
+poll_illegal        Reserved operand bits, N = 0, count bits 31:24, LIMIT = 0,
+                    POLLs cut by PROG_LEN, and the order of these checks.
+collect_bit_records A bit-mode SHIFT of 10 cycles on 16 lanes with EXP, RSP
+                    and COLLECT whose failing cycles 3, 7 and 9 close DATA
+                    records: every record logged, the fail record first.
+collect_log_off     COLLECT with LOG_CTRL.EN clear: OVERFLOW_COUNT equal to
+                    the DATA records, TRUNCATED and LOG_TRUNCATED.
+collect_cap         DATA records that reach LOG_CAP in the middle of a dump:
+                    exactly LOG_CAP records logged, the rest counted.
+collect_write_error A SLVERR on the first write burst of a dump: LOG_ERROR,
+                    TRUNCATED and LOG_WPTR plus OVERFLOW_COUNT equal to the
+                    DATA records.
+collect_hold        32-lane collection at D = 2 against a stalled write
+                    channel beside a scan job: the collect hold on the pins
+                    equals HOLD_COUNT, no collected record is lost, and the
+                    scan job never holds.
+random_bist         Random programs with status POLLs, some left to time out,
+                    and unloads that also collect. Also run in the small
+                    build.
+=================== ==========================================================
 
 Fetch path cases
 ----------------
@@ -729,6 +769,11 @@ The class ``sgi_coverage`` samples every checked job:
                             RUN
   ========================= ===================================================
 
+* how each POLL ended (a match on the first attempt, on a later attempt, or
+  a timeout), from jobs whose pins matched the schedule;
+* a collect hold on the pins, and a cycle that gave a fail record and a
+  DATA record that were both logged as the model predicted.
+
 The simulator prints the coverage of each group at the end of a test.
 Verilator collects the same points with ``--coverage-user`` for the
 coverage target. Abort states and abort latency are reported as ``RESULT``
@@ -745,6 +790,11 @@ What is not covered yet
   step, and the response lanes at or above W in a BIT record are not
   compared.
 * PC is checked for its reset value and after an illegal DCMP only.
+* Where a collect hold happens, and how long, depends on the write channel,
+  so the replay accepts any hold at k = 0 of a sampled period of a job that
+  has collected. A hold in a later cycle of a period with WRCK still low
+  looks the same on the pins and is accepted too.
+* Records of a burst that got a write error during a dump are not compared.
 * A DCMP right in front of a PATTERN whose boundary waits.
 * Faults on the scan path of the gate-level cores and the other fault
   sites of `Sites that are not modelled`_.
