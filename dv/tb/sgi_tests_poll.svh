@@ -583,7 +583,7 @@ class sgi_test_poll extends sgi_test_base;
         cfg.serial_scan = chance(15);
         cfg.poll_pct = 60;
         cfg.collect_pct = 50;
-        cfg.poll_timeout_pct = 8;
+        cfg.poll_timeout_pct = 4;
         job = new_job($sformatf("b%0d_ch%0d", round, c), c,
                       scan_program(c, cfg, $sformatf("bist%0d_%0d", round, c)),
                       40'h60_0000_0000 + 40'(round) * 40'h100_0000 + 40'(c) * 40'h10_0000,

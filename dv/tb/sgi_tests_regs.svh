@@ -106,6 +106,9 @@ class sgi_test_regs extends sgi_test_base;
     bit           [31:0] expected                     [$];
     sgi_decoder          decoder = new();
     sgi_rsp_model        rsp = new(3, RES_BIT_MODE);
+    int                  polls_seen;
+    int                  collects_seen;
+    int                  timeouts_seen;
     prog.base_offset = 4;
     prog.select(1);
     begin
@@ -221,6 +224,64 @@ class sgi_test_regs extends sgi_test_base;
         rsp.records.size() == 1 && rsp.records[0] == {32'h5, 32'h1, 8'h0, 24'd2, 4'd2, 4'd3, 24'd7},
         name, "bit record wrong");
 
+    // DATA records of 24 lanes over 6 cycles, worked out by hand: two records of 64 bits closed
+    // in cycles 2 and 5, and the last 16 bits closed by the last cycle
+    begin
+      sgi_rsp_model data = new(5, RES_CORE_MODE);
+      bit [127:0] expected_data[$];
+      expected_data = '{
+          128'hC322_A5C3_11A5_C300_4000_0000_3500_0009,
+          128'h55A5_C344_A5C3_33A5_4000_0002_3500_0009,
+          128'h0000_0000_0000_A5C3_1000_0005_3500_0009
+      };
+      for (int p = 0; p < 6; p++) data.collect(32'hA5_C300 + 32'(17 * p), 24, p, 6, 9);
+      sgi_report::check(data.records.size() == 3 && data.data_records == 3, name, $sformatf(
+                        "%0d DATA records, expected 3", data.records.size()));
+      foreach (expected_data[i]) begin
+        if (i < data.records.size()) begin
+          sgi_report::check(data.records[i] == expected_data[i], name, $sformatf(
+                            "DATA record %0d %h, expected %h", i, data.records[i], expected_data[i]
+                            ));
+        end
+      end
+    end
+
+    // POLL fields, and its checks in the order of the specification
+    begin
+      sgi_program poll_prog = new("poll");
+      poll_prog.port(4, 1, 3);
+      void'(poll_prog.poll(5, 7, 3, 32'h1234_5678, 32'h8765_4321, 32'hFFFF_0000, 1));
+      poll_prog.end_program();
+      poll_prog.pack();
+      sgi_report::check(poll_prog.words[1] == 32'h1500_0001 && poll_prog.words[3] == 32'h0003_0007,
+                        name, "POLL words");
+      decoder.decode(poll_prog.words, poll_prog.length_bytes(), 0);
+      sgi_report::check(
+          decoder.steps.size() == 2 && decoder.steps[0].kind == SK_POLL &&
+              decoder.steps[0].count == 5 && decoder.steps[0].interval == 7 &&
+              decoder.steps[0].limit == 3 && decoder.steps[0].poll_fill == 32'h1234_5678 &&
+              decoder.steps[0].poll_expect == 32'h8765_4321 &&
+              decoder.steps[0].poll_mask == 32'hFFFF_0000 && decoder.steps[0].poll_update &&
+              decoder.steps[0].width == 4 && decoder.steps[0].divide == 3 &&
+              decoder.steps[0].attempt_length() == 3 * (1 + 5 + 2) + 4, name,
+          "POLL decoded wrong");
+      decoder.decode(poll_prog.words, 4 * 6, 0);
+      sgi_report::check(decoder.steps[$].cause == CA_LENGTH_ERROR, name,
+                        "POLL without its MASK word not a LENGTH_ERROR");
+      poll_prog.words[1] = 32'h1500_0003;
+      decoder.decode(poll_prog.words, 4 * 2, 0);
+      sgi_report::check(decoder.steps[$].cause == CA_ILLEGAL_INSTR, name,
+                        "POLL with a reserved bit and no extension words not an ILLEGAL_INSTR");
+      poll_prog.words[1] = 32'h1500_0000;
+      poll_prog.words[3] = 32'h0000_0007;
+      decoder.decode(poll_prog.words, 4 * 6, 0);
+      sgi_report::check(decoder.steps[$].cause == CA_LENGTH_ERROR, name,
+                        "POLL with LIMIT 0 and a missing word not a LENGTH_ERROR");
+      decoder.decode(poll_prog.words, poll_prog.length_bytes(), 0);
+      sgi_report::check(decoder.steps[$].cause == CA_ILLEGAL_INSTR, name,
+                        "POLL with LIMIT 0 not an ILLEGAL_INSTR");
+    end
+
     // Pins played from the schedule give the model's responses
     for (int round = 0; round < 20; round++) begin
       sgi_wrapper_model         source = sgi_core_factory::make(round, urand(1, 8), 4, 30);
@@ -276,6 +337,77 @@ class sgi_test_regs extends sgi_test_base;
       sgi_report::check(pred.final_kind == SK_END && pred.rsp.fail_count == 0, name, $sformatf(
                         "round %0d: generated program does not pass on its own core", round));
     end
+    // Pins played from the POLL and COLLECT schedule give the model's attempts and DATA records
+    for (int round = 0; round < 20; round++) begin
+      sgi_wrapper_model         source = sgi_core_factory::make(round, urand(1, 8), 4, 30);
+      sgi_gen_cfg               cfg = random_cfg();
+      sgi_scan_gen              gen;
+      sgi_program               built;
+      sgi_job_prediction        pred;
+      sgi_wrapper_model         pins;
+      sgi_rsp_model             collected = new(0, cfg.mode);
+      tb_expect_t               e;
+      bit                [31:0] poll_seen                                                  [$];
+      bit                [31:0] poll_model                                                 [$];
+      bit                [127:0] data_model                                                [$];
+      source.add_status_register($urandom() & ~32'h1, $urandom() | 32'h1, urand(1, 4));
+      cfg.random_steps = 1;
+      cfg.fill_stim = 1;
+      cfg.serial_scan = chance(20);
+      cfg.poll_pct = 70;
+      cfg.collect_pct = 50;
+      cfg.poll_timeout_pct = 10;
+      gen = new(source, cfg, "bist_loop");
+      built = gen.build();
+      pred = sgi_ref_model::predict(built.words, built.length_bytes(), built.base_offset, 0,
+                                    cfg.mode, source.clone());
+      pins = source.clone();
+      e = '{default: 0};
+      foreach (pred.steps[i]) begin
+        sgi_step step = pred.steps[i];
+        int      span = step.attempt_length() + step.interval;
+        int      low = wrck_low(step.divide);
+        if (i > pred.last_step) break;
+        if (!step.timed()) continue;
+        if (step.kind == SK_POLL) foreach (step.attempt_resp[a]) poll_model.push_back(step.attempt_resp[a]);
+        for (int j = 0; j < step.length(); j++) begin
+          sgi_replay::step_frame(step, j, e);
+          pins.pin_cycle(1'b1, e.wrck, e.sel, e.shift, e.capt, e.upd, e.wsi, e.wpi, e.dcmp);
+          if (step.kind == SK_ATSPEED && j == 1)
+            pins.atspeed(step.pulses, step.los, e.wsi, e.wpi, e.sel, e.dcmp);
+          if (step.kind == SK_SHIFT && step.collect && j % step.divide == low - 1) begin
+            collected.collect(step.par ? (pins.wpo & low_mask(step.width)) : {31'h0, pins.wso},
+                              step.width, j / step.divide, step.count, step.pattern);
+          end
+          if (step.kind == SK_POLL) begin
+            int t = j % span;
+            int u = t - step.divide;
+            if (t == 0) poll_seen.push_back(0);
+            if (u >= 0 && u < step.divide * step.count && u % step.divide == low - 1) begin
+              bit [31:0] value = step.par ? pins.wpo : {31'h0, pins.wso};
+              for (int lane = 0; lane < step.width; lane++) begin
+                int bit_index = (u / step.divide) * step.width + lane;
+                if (bit_index < 32) poll_seen[$][bit_index] = value[lane];
+              end
+            end
+          end
+        end
+      end
+      foreach (pred.rsp.records[i]) if (pred.rsp.records[i][31:28] == 3) data_model.push_back(pred.rsp.records[i]);
+      sgi_report::check(poll_seen == poll_model, name, $sformatf(
+                        "round %0d: POLL responses from the pins differ from the model's (%0d and %0d attempts)",
+                        round, poll_seen.size(), poll_model.size()));
+      sgi_report::check(collected.records == data_model, name, $sformatf(
+                        "round %0d: DATA records from the pins differ from the model's (%0d and %0d)",
+                        round, collected.records.size(), data_model.size()));
+      if (pred.has_poll) polls_seen++;
+      if (pred.has_collect) collects_seen++;
+      if (pred.cause == CA_POLL_TIMEOUT) timeouts_seen++;
+    end
+    result($sformatf("POLL and COLLECT loop: %0d programs with POLL, %0d with COLLECT, %0d time out",
+                     polls_seen, collects_seen, timeouts_seen));
+    require(polls_seen > 0 && collects_seen > 0, "POLL and COLLECT programs played from the pins");
+
     require(sgi_report::checks > 60, "model checks");
   endtask
 
