@@ -171,9 +171,12 @@ random_programs     Random programs: unaligned bases, programs ending in a
                     values, every mask mode, port changes, at-speed steps,
                     runs of PATTERNs behind short steps, and DCMPs with
                     random levels and capture-follow flags, before the first
-                    step and inside patterns.
+                    step and inside patterns. Some patterns are followed by
+                    a POLL of the wrapper's BIST status, and some unloads
+                    also collect.
 diagnosis           Pattern and bit modes with faulty cores: fail records in
-                    the log, FAIL_COUNT and the verdict.
+                    the log, FAIL_COUNT and the verdict. Some unloads also
+                    collect, so fail and DATA records share the log.
 illegal             Each kind of illegal instruction and programs that run
                     past PROG_LEN, with the abort at the right point.
 timed               One-shot timed start, a start time in the past, a start
@@ -349,8 +352,9 @@ collect_hold        32-lane collection at D = 2 against a stalled write
                     equals HOLD_COUNT, no collected record is lost, and the
                     scan job never holds.
 random_bist         Random programs with status POLLs, some left to time out,
-                    and unloads that also collect. Also run in the small
-                    build.
+                    and unloads that also collect, against a write channel
+                    drawn from free to mostly stalled in each round. Also
+                    run in the small build.
 =================== ==========================================================
 
 Fetch path cases

@@ -157,6 +157,10 @@ class sgi_test_jobs extends sgi_test_base;
     env.wr(A_LOG_CTRL, 32'h0000_0E01);
     env.mem.ring_base  = 40'h0100_0000;
     env.mem.ring_bytes = 16 * (1 << 14);
+    for (int c = 0; c < NCH; c++) begin
+      env.agent[c].wrapper.add_status_register($urandom() & ~32'h1, $urandom() | 32'h1,
+                                               urand(1, 4));
+    end
     for (int round = 0; round < rounds; round++) begin
       sgi_job round_jobs                [$];
       int     active = urand(2, 6);
@@ -171,6 +175,8 @@ class sgi_test_jobs extends sgi_test_base;
         cfg.wbr_access = chance(30);
         cfg.serial_scan = chance(15);
         cfg.dcmp_pct = 40;
+        cfg.poll_pct = diagnosis ? 20 : 30;
+        cfg.collect_pct = diagnosis ? 40 : 30;
         if (diagnosis) begin
           env.agent[c].wrapper.core.clear_faults();
           repeat (urand(
