@@ -571,12 +571,12 @@ class sgi_test_poll extends sgi_test_base;
     end
     for (int round = 0; round < 3; round++) begin
       sgi_job round_jobs[$];
+      int     active = urand(2, 6 < NCH ? 6 : NCH);
+      int     first = urand(0, NCH - 1);
 
       // Write channel from free to mostly stalled, so that some rounds hold
       env.mem.awready_pct = urand(5, 80);
       env.mem.wready_pct  = urand(10, 80);
-      int     active = urand(2, 6 < NCH ? 6 : NCH);
-      int     first = urand(0, NCH - 1);
       for (int i = 0; i < active; i++) begin
         int         c = (first + i * 5) % NCH;
         sgi_gen_cfg cfg = random_cfg(urand(0, 2));
