@@ -447,7 +447,7 @@ class sgi_test_aborts extends sgi_test_base;
       @(negedge env.apb_vif.clk);
       job.prog.base_offset = 0;
       job.prog_len = 0;
-      job.wrapper_at_start = env.agent[5].wrapper.clone();
+      job.wrapper_at_start = env.agent[5 % NCH].wrapper.clone();
       env.write(chan_addr(5, R_CTRL), CTRL_START, 0, last);
       job.start_cycle = last;
       sgi_report::info(

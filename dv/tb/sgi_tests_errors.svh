@@ -450,8 +450,8 @@ class sgi_test_sched extends sgi_test_base;
       sgi_job a = new_job("running", 12, end_only(), 40'h51_0000_0000, RES_CORE_MODE);
       sgi_job head = new_job("heavy_head", 13, end_only(), 40'h51_0001_0000, RES_CORE_MODE);
       sgi_job light = new_job("light", 14, end_only(), 40'h51_0002_0000, RES_CORE_MODE);
-      env.agent[12].quiesce.rise_min = 800;
-      env.agent[12].quiesce.rise_max = 800;
+      env.agent[12 % NCH].quiesce.rise_min = 800;
+      env.agent[12 % NCH].quiesce.rise_max = 800;
       a.weight = 60;
       head.weight = 50;
       head.prio = 5;
@@ -466,8 +466,8 @@ class sgi_test_sched extends sgi_test_base;
                         name, "light job admitted while the heavy head waited");
       sgi_report::check(quiesce_rise(13, head.start_cycle) > a.post_cycle - 200, name,
                         "heavy head admitted before the running job released its weight");
-      env.agent[12].quiesce.rise_min = 3;
-      env.agent[12].quiesce.rise_max = 8;
+      env.agent[12 % NCH].quiesce.rise_min = 3;
+      env.agent[12 % NCH].quiesce.rise_max = 8;
     end
 
     // Weight above BUDGET is dropped
@@ -527,8 +527,8 @@ class sgi_test_sched extends sgi_test_base;
       );
       env.wr(A_BUDGET, 100);
       env.budget_shadow = 100;
-      env.agent[4].quiesce.rise_min = 300;
-      env.agent[4].quiesce.rise_max = 300;
+      env.agent[4 % NCH].quiesce.rise_min = 300;
+      env.agent[4 % NCH].quiesce.rise_max = 300;
       a.weight = 100;
       b.weight = 100;
       a.expect_cause = CA_HOST_ABORT;
@@ -544,8 +544,8 @@ class sgi_test_sched extends sgi_test_base;
         end
       join
       finish_jobs('{a, b}, 5000);
-      env.agent[4].quiesce.rise_min = 3;
-      env.agent[4].quiesce.rise_max = 8;
+      env.agent[4 % NCH].quiesce.rise_min = 3;
+      env.agent[4 % NCH].quiesce.rise_max = 8;
     end
     env.wr(A_BUDGET, 'hFFF);
     env.budget_shadow = 'hFFF;
