@@ -211,9 +211,9 @@ Verification
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
-* The top-level testbench writes START_LEVEL = 24 by default, which the
-  small build refuses (its maximum is 4). ``make gate`` therefore runs its
-  top-level test on the full build's netlist. The netlists of the layout
+* The top-level testbench writes START_LEVEL = 24 by default, or 4 in the
+  small build, whose maximum that is. ``make gate`` runs its top-level test
+  on the full build's netlist. The netlists of the layout
   blocks are checked for their reset only, and that check runs on the
   synthesized netlists, while the routed ones are covered by the
   equivalence proofs.
@@ -260,6 +260,39 @@ These points are left open by the decompressor control of release 1.1.
 * The mutant M031 of the interpreter's direct release is waived, not killed
   or proved: it changes the design only while the committed count is below
   the line being read, which never happens while the interpreter decodes.
+
+Memory BIST dispatch
+--------------------
+
+These points are left open by the top-level checks of POLL and COLLECT.
+
+* The wrapper model's BIST status register is register-level: a start
+  command written with an UPDATE restarts a count of WRCK captures, and the
+  captured status is busy until the count reaches a set number. No memory,
+  algorithm or repair data stands behind it.
+* A collect hold repeats the outputs of the first cycle of a WRCK period.
+  When the divide gives two or more low cycles, a held cycle looks on the
+  pins like the low cycles that follow, so the replay accepts extra low
+  cycles anywhere before the rise of a sampled period, not only at k = 0.
+  It refuses a hold with WRCK high, one in a period that samples nothing,
+  and one in a job that has not collected yet.
+* HOLD_COUNT is compared with the held cycles on the pins only for jobs
+  whose schedule the replay follows to its end (DONE, ILLEGAL_INSTR,
+  LENGTH_ERROR, CAPTURE_TIMEOUT and POLL_TIMEOUT). After a host ABORT or a
+  lost isolation it is not checked.
+* The random programs take EXPECT and LIMIT of each POLL from a run of the
+  reference model, so a random POLL checks the pins, POLL_ATTEMPTS and
+  POLL_RESP against the model and not against an outcome chosen apart from
+  it. The directed tests give their attempt counts, abort cycles and record
+  orders from their own arithmetic.
+* ``top_poll_last_bit``, ``top_collect_bit_records`` and
+  ``top_collect_hold`` need 16 or 32 lanes and run in the full build only.
+  The small build runs ``poll_serial_done`` and ``random_bist``.
+* The random BIST programs collect at up to a dozen lanes, slower than the
+  write channel takes their records in most rounds, so they rarely hold.
+  ``top_collect_hold`` holds on purpose.
+* The UPDATE of a POLL attempt reaches the status register, which ignores
+  every value but the start command, so only the pins show that it ran.
 
 Implementation
 --------------
