@@ -340,6 +340,8 @@ poll_illegal        Reserved operand bits, N = 0, count bits 31:24, LIMIT = 0,
 collect_bit_records A bit-mode SHIFT of 10 cycles on 16 lanes with EXP, RSP
                     and COLLECT whose failing cycles 3, 7 and 9 close DATA
                     records: every record logged, the fail record first.
+                    Then 6 cycles on 24 lanes, whose failing last cycle
+                    closes two DATA records behind its fail record.
 collect_log_off     COLLECT with LOG_CTRL.EN clear: OVERFLOW_COUNT equal to
                     the DATA records, TRUNCATED and LOG_TRUNCATED.
 collect_cap         DATA records that reach LOG_CAP in the middle of a dump:
@@ -775,8 +777,9 @@ The class ``sgi_coverage`` samples every checked job:
 
 * how each POLL ended (a match on the first attempt, on a later attempt, or
   a timeout), from jobs whose pins matched the schedule;
-* a collect hold on the pins, and a cycle that gave a fail record and a
-  DATA record that were both logged as the model predicted.
+* a collect hold on the pins, and a cycle that gave two records or more
+  (a fail record and a DATA record, or two DATA records), all logged as the
+  model predicted.
 
 The simulator prints the coverage of each group at the end of a test.
 Verilator collects the same points with ``--coverage-user`` for the

@@ -91,7 +91,7 @@ class sgi_coverage;
     }
   endgroup
 
-  // Collect hold on the pins, and a cycle that gave a fail record and a DATA record, both logged
+  // Collect hold on the pins, and a cycle that gave two records or more, all of them logged
   covergroup cg_collect with function sample (int event_kind);
     cp_event: coverpoint event_kind {bins hold = {0}; bins two_records = {1};}
   endgroup
@@ -283,7 +283,7 @@ class sgi_coverage;
     if (job.holds_seen > 0) cg_collect.sample(0);
   endfunction
 
-  // A job whose logged records all matched the model, with a cycle that gave two of them
+  // A job whose logged records all matched the model, with a cycle that gave two or more
   function void sample_logged(sgi_job job, int first_double);
     if (first_double >= 0 && first_double + 1 < job.logged) cg_collect.sample(1);
   endfunction

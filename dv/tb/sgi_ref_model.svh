@@ -481,7 +481,7 @@ class sgi_rsp_model;
   int         data_count;
   int         data_first;
   int         data_records;
-  // Cycles that give a fail record and a DATA record, and the first such fail record
+  // Cycles that give two records or more, and the first record of the first such cycle
   int         double_records;
   int         first_double = -1;
 
@@ -650,7 +650,7 @@ class sgi_ref_model;
               result.has_collect = 1;
               result.rsp.collect(sampled, step.width, p, step.count, step.pattern);
             end
-            if (result.rsp.records.size() - records_before == 2) begin
+            if (result.rsp.records.size() - records_before >= 2) begin
               if (result.rsp.double_records++ == 0) result.rsp.first_double = records_before;
             end
             if (step.par) held_wpi = step.stim[p] & low_mask(step.width);

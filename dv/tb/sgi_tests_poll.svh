@@ -367,28 +367,53 @@ class sgi_test_poll extends sgi_test_base;
   endtask
 
   // DR-17: N = 10 in bit mode with EXP and COLLECT; failing cycles that close DATA records
-  // log the fail record first
+  // log the fail record first. At 24 lanes the last cycle closes two DATA records behind
+  // its fail record.
   task automatic test_bit_records();
-    int                c = urand(0, NCH - 1);
+    int     c = urand(0, NCH - 1);
+    int     failing_16[$] = '{3, 5, 7, 9};
+    int     failing_24[$] = '{2, 5};
+    int     widths[$] = '{16, 24};
+    int     counts[$] = '{10, 6};
+    sgi_job jobs[$];
+    sgi_job job;
+    log_on(40'h0300_0000, 8);
+    bit_records_job(c, widths[0], counts[0], failing_16, 0, job);
+    jobs.push_back(job);
+    bit_records_job(c, widths[1], counts[1], failing_24, 1, job);
+    jobs.push_back(job);
+    env.check_log(jobs, 40'h0300_0000, 8, 0, 1);
+    foreach (jobs[j]) begin
+      string kinds = expected_kinds(counts[j], widths[j], j == 0 ? failing_16 : failing_24);
+      int    fails = j == 0 ? failing_16.size() : failing_24.size();
+      job = jobs[j];
+      sgi_report::check(record_kinds(job.pred.rsp.records) == kinds, job.name, $sformatf(
+                        "model records of kinds %s, expected %s",
+                        record_kinds(job.pred.rsp.records), kinds));
+      sgi_report::check(job.logged == kinds.len() && job.overflow_count == 0, job.name,
+                        $sformatf("%0d records logged, OVERFLOW_COUNT %0d, expected %0d and 0",
+                                  job.logged, job.overflow_count, kinds.len()));
+      sgi_report::check(job.fail_count == 32'(fails) && job.verdict() == VD_FAIL, job.name,
+                        $sformatf("FAIL_COUNT %0d, expected %0d", job.fail_count, fails));
+      result($sformatf("W = %0d: records %s logged in order (2 bit, 3 DATA)", widths[j], kinds));
+    end
+  endtask
+
+  // One bit-mode SHIFT with EXP, RSP and COLLECT; expected data from the good core with one
+  // lane wrong in each failing cycle
+  task automatic bit_records_job(int c, int width, int count, int failing[$], int index,
+                                 output sgi_job job);
     sgi_wrapper_model  wrapper = env.agent[c].wrapper;
-    int                width = TB_MAX_PORT_W >= 16 ? 16 : TB_MAX_PORT_W;
-    int                failing[$] = '{3, 5, 7, 9};
-    sgi_program        prog = new_program("bit_records");
+    sgi_program        prog = new_program($sformatf("bit_records%0d", index));
     sgi_instr          shift;
     sgi_job_prediction good;
-    sgi_job            job;
-    sgi_job            jobs[$];
-    string             kinds;
-    log_on(40'h0300_0000, 8);
     load_wir(prog, wrapper, wrapper.op_intest_parallel);
-    prog.port(width, 1, 4);
-    prog.pattern(7);
-    shift = prog.shift(10, 0, 1, 0, 1, 0, 1);
+    prog.port(width, 1, 6);
+    prog.pattern(7 + index);
+    shift = prog.shift(count, 0, 1, 0, 1, 0, 1);
     foreach (shift.stim[p]) shift.stim[p] = $urandom() & low_mask(width);
     prog.end_program();
     prog.pack();
-
-    // Expected data from the good core, one lane wrong in each failing cycle
     good = sgi_ref_model::predict(prog.words, prog.length_bytes(), prog.base_offset, c,
                                   RES_BIT_MODE, wrapper.clone());
     foreach (shift.expv[p]) begin
@@ -396,22 +421,10 @@ class sgi_test_poll extends sgi_test_base;
       if (p inside {failing}) shift.expv[p] ^= 32'h1 << urand(0, width - 1);
     end
     prog.pack();
-    job = new_job("bit_records", c, prog, 40'h55_0000_0000, RES_BIT_MODE);
+    job = new_job($sformatf("bit_records_w%0d", width), c, prog,
+                  40'h55_0000_0000 + 40'(index) * 40'h10_0000, RES_BIT_MODE);
     job.cause_en = 17'h0_6001;
     run_job(job);
-    jobs.push_back(job);
-    env.check_log(jobs, 40'h0300_0000, 8, 0, 1);
-    kinds = expected_kinds(10, width, failing);
-    sgi_report::check(record_kinds(job.pred.rsp.records) == kinds, job.name, $sformatf(
-                      "model records of kinds %s, expected %s", record_kinds(job.pred.rsp.records),
-                      kinds));
-    sgi_report::check(job.logged == kinds.len() && job.overflow_count == 0, job.name, $sformatf(
-                      "%0d records logged, OVERFLOW_COUNT %0d, expected %0d and 0", job.logged,
-                      job.overflow_count, kinds.len()));
-    sgi_report::check(job.fail_count == 32'(failing.size()) && job.verdict() == VD_FAIL,
-                      job.name, $sformatf("FAIL_COUNT %0d, expected %0d", job.fail_count,
-                                          failing.size()));
-    result($sformatf("W = %0d: records %s logged in order (2 bit, 3 DATA)", width, kinds));
   endtask
 
   // A COLLECT SHIFT of the scan chains: N cycles of width lanes, RSP and mode as given
