@@ -288,6 +288,12 @@ These points are left open by the top-level checks of POLL and COLLECT.
 * ``top_poll_last_bit``, ``top_collect_bit_records`` and
   ``top_collect_hold`` need 16 or 32 lanes and run in the full build only.
   The small build runs ``poll_serial_done`` and ``random_bist``.
+* The interface gives delivery figures for the full build only. With the
+  default read latency of 100 to 300 cycles, a random BIST program of the
+  small build underran at the END behind a POLL (seed 4), because its ring
+  of eight lines could not hold enough of a pattern of 15 lines. The small
+  build's ``random_bist`` therefore reads with a latency of 20 to 60
+  cycles.
 * The random BIST programs collect at up to a dozen lanes, slower than the
   write channel takes their records in most rounds, so they rarely hold.
   ``top_collect_hold`` holds on purpose.

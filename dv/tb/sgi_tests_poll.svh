@@ -578,6 +578,13 @@ class sgi_test_poll extends sgi_test_base;
   task automatic test_random_bist();
     sgi_job jobs[$];
     log_on(40'h0600_0000, 14);
+
+    // The delivery figures hold for the full build's ring and read slots only, so the small
+    // build reads with short latency to keep its programs free of underruns
+    if (TB_RING_LINES < 64) begin
+      env.mem.lat_min = 20;
+      env.mem.lat_max = 60;
+    end
     for (int c = 0; c < NCH; c++) begin
       env.agent[c].wrapper.add_status_register($urandom() & ~32'h1, $urandom() | 32'h1,
                                                urand(1, 5));
