@@ -31,6 +31,8 @@ module tb_sgi_chanpath;
   logic                       release_pulse;
   logic                       interp_ready;
   logic    [            31:0] pc;
+  poll_param_t                poll_param;
+  logic                       poll_taken;
   logic                       run;
   logic                       start;
   logic                       isolated;
@@ -57,6 +59,9 @@ module tb_sgi_chanpath;
   logic                       port_abort;
   cause_e                     port_abort_cause;
   logic    [     COUNT_W-1:0] bwait_count;
+  logic    [   ATTEMPT_W-1:0] poll_attempts;
+  logic    [      POLL_W-1:0] poll_resp;
+  logic    [     COUNT_W-1:0] hold_count;
   logic                       occ_req;
   logic                       occ_ack;
   logic    [             1:0] occ_pulses;
@@ -88,7 +93,9 @@ module tb_sgi_chanpath;
       .op_ready_i       (op_ready),
       .pattern_release_o(release_pulse),
       .ready_o          (interp_ready),
-      .pc_o             (pc)
+      .pc_o             (pc),
+      .poll_param_o     (poll_param),
+      .poll_taken_i     (poll_taken)
   );
 
   sgi_wport u_wport (
@@ -106,6 +113,9 @@ module tb_sgi_chanpath;
       .rec_i            (rec),
       .rec_ready_o      (rec_ready),
       .pattern_release_i(release_pulse),
+      .poll_param_i     (poll_param),
+      .poll_taken_o     (poll_taken),
+      .rsp_free_i       (RSP_FREE_W'(RSP_QUEUE_DEPTH)),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -126,7 +136,10 @@ module tb_sgi_chanpath;
       .end_o            (port_end),
       .abort_o          (port_abort),
       .abort_cause_o    (port_abort_cause),
-      .bwait_count_o    (bwait_count)
+      .bwait_count_o    (bwait_count),
+      .poll_attempts_o  (poll_attempts),
+      .poll_resp_o      (poll_resp),
+      .hold_count_o     (hold_count)
   );
 
   sgi_capseq u_capseq (
