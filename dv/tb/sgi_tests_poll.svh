@@ -372,20 +372,29 @@ class sgi_test_poll extends sgi_test_base;
   task automatic test_bit_records();
     int     c = urand(0, NCH - 1);
     int     failing_16[$] = '{3, 5, 7, 9};
-    int     failing_24[$] = '{2, 5};
+    int     failing_24[$] = '{2, 5, 6, 11};
     int     widths[$] = '{16, 24};
     int     counts[$] = '{10, 6};
+    int     shifts[$] = '{1, 2};
     sgi_job jobs[$];
     sgi_job job;
     log_on(40'h0300_0000, 8);
-    bit_records_job(c, widths[0], counts[0], failing_16, 0, job);
+    bit_records_job(c, widths[0], counts[0], shifts[0], failing_16, 0, job);
     jobs.push_back(job);
-    bit_records_job(c, widths[1], counts[1], failing_24, 1, job);
+    bit_records_job(c, widths[1], counts[1], shifts[1], failing_24, 1, job);
     jobs.push_back(job);
     env.check_log(jobs, 40'h0300_0000, 8, 0, 1);
     foreach (jobs[j]) begin
-      string kinds = expected_kinds(counts[j], widths[j], j == 0 ? failing_16 : failing_24);
-      int    fails = j == 0 ? failing_16.size() : failing_24.size();
+      int    failing[$] = j == 0 ? failing_16 : failing_24;
+      string kinds = "";
+      int    fails = failing.size();
+      for (int n = 0; n < shifts[j]; n++) begin
+        int in_shift[$];
+        foreach (failing[f]) begin
+          if (failing[f] / counts[j] == n) in_shift.push_back(failing[f] % counts[j]);
+        end
+        kinds = {kinds, expected_kinds(counts[j], widths[j], in_shift)};
+      end
       job = jobs[j];
       sgi_report::check(record_kinds(job.pred.rsp.records) == kinds, job.name, $sformatf(
                         "model records of kinds %s, expected %s",
@@ -399,26 +408,30 @@ class sgi_test_poll extends sgi_test_base;
     end
   endtask
 
-  // One bit-mode SHIFT with EXP, RSP and COLLECT; expected data from the good core with one
-  // lane wrong in each failing cycle
-  task automatic bit_records_job(int c, int width, int count, int failing[$], int index,
-                                 output sgi_job job);
+  // Bit-mode SHIFTs back to back with EXP, RSP and COLLECT; expected data from the good core
+  // with one lane wrong in each failing cycle, counted over the SHIFTs
+  task automatic bit_records_job(int c, int width, int count, int shifts, int failing[$],
+                                 int index, output sgi_job job);
     sgi_wrapper_model  wrapper = env.agent[c].wrapper;
     sgi_program        prog = new_program($sformatf("bit_records%0d", index));
-    sgi_instr          shift;
+    sgi_instr          shift[$];
     sgi_job_prediction good;
     load_wir(prog, wrapper, wrapper.op_intest_parallel);
     prog.port(width, 1, 6);
     prog.pattern(7 + index);
-    shift = prog.shift(count, 0, 1, 0, 1, 0, 1);
-    foreach (shift.stim[p]) shift.stim[p] = $urandom() & low_mask(width);
+    repeat (shifts) begin
+      shift.push_back(prog.shift(count, 0, 1, 0, 1, 0, 1));
+      foreach (shift[$].stim[p]) shift[$].stim[p] = $urandom() & low_mask(width);
+    end
     prog.end_program();
     prog.pack();
     good = sgi_ref_model::predict(prog.words, prog.length_bytes(), prog.base_offset, c,
                                   RES_BIT_MODE, wrapper.clone());
-    foreach (shift.expv[p]) begin
-      shift.expv[p] = good.responses[p];
-      if (p inside {failing}) shift.expv[p] ^= 32'h1 << urand(0, width - 1);
+    foreach (shift[n]) begin
+      foreach (shift[n].expv[p]) begin
+        shift[n].expv[p] = good.responses[n*count+p];
+        if ((n * count + p) inside {failing}) shift[n].expv[p] ^= 32'h1 << urand(0, width - 1);
+      end
     end
     prog.pack();
     job = new_job($sformatf("bit_records_w%0d", width), c, prog,
@@ -443,11 +456,23 @@ class sgi_test_poll extends sgi_test_base;
     return prog;
   endfunction
 
+  // A shift count from low to high whose last cycle closes two DATA records
+  function int two_record_count(int width, int low, int high);
+    for (int tries = 0; tries < 1000; tries++) begin
+      int count = urand(low, high);
+      int rest = (count * width) % 64;
+      if (rest != 0 && rest < width) return count;
+    end
+    sgi_report::fail(name, $sformatf("no count from %0d to %0d closes two records at %0d lanes",
+                                     low, high, width));
+    return low;
+  endfunction
+
   // DR-19: LOG_CTRL.EN clear counts every DATA record and truncates
   task automatic test_log_off();
     int     c = urand(0, NCH - 1);
-    int     width = TB_MAX_PORT_W >= 8 ? 8 : TB_MAX_PORT_W;
-    int     count = urand(20, 60);
+    int     width = TB_MAX_PORT_W >= 24 ? 24 : 3;
+    int     count = two_record_count(width, 20, 60);
     int     records = 2 * ((count * width + 63) / 64);
     sgi_job job;
     sgi_job jobs[$];
