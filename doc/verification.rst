@@ -340,10 +340,13 @@ poll_illegal        Reserved operand bits, N = 0, count bits 31:24, LIMIT = 0,
 collect_bit_records A bit-mode SHIFT of 10 cycles on 16 lanes with EXP, RSP
                     and COLLECT whose failing cycles 3, 7 and 9 close DATA
                     records: every record logged, the fail record first.
-                    Then 6 cycles on 24 lanes, whose failing last cycle
-                    closes two DATA records behind its fail record.
-collect_log_off     COLLECT with LOG_CTRL.EN clear: OVERFLOW_COUNT equal to
-                    the DATA records, TRUNCATED and LOG_TRUNCATED.
+                    Then two SHIFTs of 6 cycles on 24 lanes back to back,
+                    whose failing last cycles each close two DATA records
+                    behind their fail record.
+collect_log_off     COLLECT with LOG_CTRL.EN clear, on 24 lanes (3 in the
+                    small build) so that the last cycle of each SHIFT closes
+                    two DATA records: OVERFLOW_COUNT equal to the DATA
+                    records, TRUNCATED and LOG_TRUNCATED.
 collect_cap         DATA records that reach LOG_CAP in the middle of a dump:
                     exactly LOG_CAP records logged, the rest counted.
 collect_write_error A SLVERR on the first write burst of a dump: LOG_ERROR,
