@@ -227,8 +227,14 @@ class sgi_wrapper_model;
     return value;
   endfunction
 
-  function sgi_wrapper_model clone();
+  virtual function sgi_wrapper_model clone();
     sgi_wrapper_model other = new(name, core.clone(), wir_len, 0);
+    copy_state(other);
+    return other;
+  endfunction
+
+  // Opcodes and register state, for the clone of a derived wrapper too
+  function void copy_state(sgi_wrapper_model other);
     other.op_bypass = op_bypass;
     other.op_extest = op_extest;
     other.op_intest_serial = op_intest_serial;
@@ -245,10 +251,9 @@ class sgi_wrapper_model;
     other.wpo = wpo;
     other.pin_wrck = pin_wrck;
     other.pin_upd = pin_upd;
-    return other;
   endfunction
 
-  function void wrapper_reset();
+  virtual function void wrapper_reset();
     wir = op_bypass;
     wir_shift = 0;
     if (codec != null) codec.state = 0;
@@ -274,7 +279,7 @@ class sgi_wrapper_model;
     return 0;
   endfunction
 
-  function void refresh(bit select_wir);
+  virtual function void refresh(bit select_wir);
     if (select_wir) wso = wir_shift[0];
     else
       case (serial_target())
@@ -296,7 +301,7 @@ class sgi_wrapper_model;
   endfunction
 
   // Falling WRCK: update stage, then new outputs
-  function void fall(bit updatewr, bit select_wir);
+  virtual function void fall(bit updatewr, bit select_wir);
     if (updatewr) begin
       updates++;
       if (select_wir) wir = wir_shift & low_mask(wir_len);
@@ -325,7 +330,7 @@ class sgi_wrapper_model;
   endfunction
 
   // Rising WRCK: shift or capture the selected register
-  function void rise(bit shiftwr, bit capturewr, bit select_wir, bit wsi, bit [31:0] wpi,
+  virtual function void rise(bit shiftwr, bit capturewr, bit select_wir, bit wsi, bit [31:0] wpi,
                      bit [3:0] dcmp = 0);
     if (shiftwr) begin
       shifts++;
@@ -375,6 +380,12 @@ class sgi_wrapper_model;
     end
     pin_wrck = wrstn && wrck;
     pin_upd  = wrstn && upd;
+    clock_cycles(1);
+  endfunction
+
+  // Functional clock of the core: cycles of clk_i that pass after the latest WRCK edge. A
+  // core whose registers change on that clock (a memory BIST engine) overrides it.
+  virtual function void clock_cycles(int cycles);
   endfunction
 
   // At-speed pulses from the OCC: launch shift for LOS, then captures. Every pulse is a
