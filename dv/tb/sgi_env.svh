@@ -371,7 +371,7 @@ class sgi_env;
 
   // Clear the channel's CAUSE bits so that each job's bits can be checked alone
   task automatic clear_cause(int c);
-    chan_wr(c, R_CAUSE, 32'hFFFF);
+    chan_wr(c, R_CAUSE, 32'h1_FFFF);
   endtask
 
   task automatic abort_job(sgi_job job);
@@ -503,7 +503,7 @@ class sgi_env;
     int                  exp_outcome;
     int                  exp_cause;
     int                  exp_verdict;
-    bit           [15:0] exp_bits;
+    bit           [16:0] exp_bits;
     string               who = job.name;
     sgi_rsp_model        rsp = job.pred.rsp;
     exp_cause = job.effective_cause >= 0 ? job.effective_cause : job.pred.cause;
@@ -527,7 +527,7 @@ class sgi_env;
     if (job.skip_results) return;
     sgi_report::check(job.verdict() == exp_verdict, who, $sformatf(
                       "VERDICT %0d, expected %0d", job.verdict(), exp_verdict));
-    exp_bits = 16'(1 << exp_cause);
+    exp_bits = 17'(1) << exp_cause;
     if (exp_verdict == VD_FAIL) exp_bits[CA_FAIL] = 1;
     if (job.truncated()) exp_bits[CA_LOG_TRUNCATED] = 1;
     sgi_report::check(

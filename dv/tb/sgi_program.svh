@@ -120,10 +120,11 @@ class sgi_program;
 
   // Returns the instruction so that expected data can be filled in later
   function sgi_instr shift(int count, bit stim_fill, bit exp_en, int mask_mode, bit rsp,
-                           bit [31:0] fill = 0);
+                           bit [31:0] fill = 0, bit collect = 0);
     sgi_instr instr = add(
         OPC_SHIFT,
-        24'(!stim_fill ? 0 : 1) | (24'(exp_en) << 1) | (24'(mask_mode) << 2) | (24'(rsp) << 4)
+        24'(!stim_fill ? 0 : 1) | (24'(exp_en) << 1) | (24'(mask_mode) << 2) | (24'(rsp) << 4) |
+            (24'(collect) << 5)
     );
     instr.count = count;
     instr.stim_fill = stim_fill;
@@ -155,6 +156,16 @@ class sgi_program;
     );
     instr.ext.push_back(32'(window));
     if (los) instr.ext.push_back(launch & low_mask(cur_width));
+  endfunction
+
+  function void poll(int count, int interval, int limit, bit [31:0] fill, bit [31:0] expected,
+                     bit [31:0] mask, bit update = 0);
+    sgi_instr instr = add(OPC_POLL, 24'(update));
+    instr.ext.push_back(32'(count));
+    instr.ext.push_back({16'(limit), 16'(interval)});
+    instr.ext.push_back(fill);
+    instr.ext.push_back(expected);
+    instr.ext.push_back(mask);
   endfunction
 
   function void idle(int cycles);

@@ -55,7 +55,8 @@ typedef enum int {
   CA_UNDERRUN        = 12,
   CA_FAIL            = 13,
   CA_LOG_TRUNCATED   = 14,
-  CA_LOG_ERROR       = 15
+  CA_LOG_ERROR       = 15,
+  CA_POLL_TIMEOUT    = 16
 } tb_cause_e;
 
 typedef enum int {
@@ -74,6 +75,7 @@ localparam bit [7:0] OPC_CAPTURE = 8'h11;
 localparam bit [7:0] OPC_UPDATE = 8'h12;
 localparam bit [7:0] OPC_ATSPEED = 8'h13;
 localparam bit [7:0] OPC_IDLE = 8'h14;
+localparam bit [7:0] OPC_POLL = 8'h15;
 localparam bit [7:0] OPC_PATTERN = 8'h20;
 localparam bit [7:0] OPC_MISR = 8'h30;
 localparam bit [7:0] OPC_CHECK = 8'h31;
@@ -123,6 +125,9 @@ localparam bit [7:0] R_OVERFLOW_COUNT = 8'h58;
 localparam bit [7:0] R_BWAIT_COUNT = 8'h5C;
 localparam bit [7:0] R_UNDERRUN_COUNT = 8'h60;
 localparam bit [7:0] R_MISSED_COUNT = 8'h64;
+localparam bit [7:0] R_POLL_ATTEMPTS = 8'h68;
+localparam bit [7:0] R_POLL_RESP = 8'h6C;
+localparam bit [7:0] R_HOLD_COUNT = 8'h70;
 
 localparam bit [31:0] CTRL_START = 32'h1;
 localparam bit [31:0] CTRL_ABORT = 32'h2;
@@ -169,6 +174,7 @@ function automatic string cause_name(int cause);
     CA_FAIL: return "FAIL";
     CA_LOG_TRUNCATED: return "LOG_TRUNCATED";
     CA_LOG_ERROR: return "LOG_ERROR";
+    CA_POLL_TIMEOUT: return "POLL_TIMEOUT";
     default: return $sformatf("cause%0d", cause);
   endcase
 endfunction
