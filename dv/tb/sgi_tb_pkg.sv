@@ -4,6 +4,7 @@ package sgi_tb_pkg;
 
   `include "sgi_tb_types.svh"
   `include "sgi_core_model.svh"
+  `include "sgi_bist_model.svh"
   `include "sgi_program.svh"
   `include "sgi_ref_model.svh"
   `include "sgi_scan_gen.svh"
@@ -26,5 +27,6 @@ package sgi_tb_pkg;
   `include "sgi_tests_boundary.svh"
   `include "sgi_tests_dcmp.svh"
   `include "sgi_tests_comp.svh"
+  `include "sgi_tests_bist.svh"
   `include "sgi_tests.svh"
 endpackage

@@ -50,6 +50,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_comp test = new(env, name);
       return test;
     end
+    "bist_pass", "bist_repair", "bist_unrepairable", "bist_timeout", "bist_abort_poll",
+        "bist_collect_load", "bist_beside_scan": begin
+      sgi_test_bist test = new(env, name);
+      return test;
+    end
     default: begin
       sgi_test_base test = new(env, name);
       return test;
