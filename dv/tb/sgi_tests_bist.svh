@@ -318,6 +318,7 @@ class sgi_test_bist extends sgi_test_base;
       "bist_abort_poll": test_abort_poll();
       "bist_collect_load": test_collect_load();
       "bist_beside_scan": test_beside_scan();
+      "bist_model": test_model();
       default: super.body();
     endcase
   endtask
@@ -790,6 +791,143 @@ class sgi_test_bist extends sgi_test_base;
   endtask
 
   // Tests
+
+  // Engine model against hand-worked cases
+
+  function bit [31:0] field_value(sgi_bist_engine engine, int m);
+    bit [31:0] value = 0;
+    for (int b = 0; b < 32; b++) value[b] = engine.repair[m*engine.field_bits+b];
+    return value;
+  endfunction
+
+  // WIR load through the wrapper's edges, as a program's SELECT, SHIFT and UPDATE would
+  function void drive_wir(sgi_bist_wrapper wrapper, bit [31:0] opcode);
+    for (int b = 0; b < sgi_bist_wrapper::WIR_BITS; b++) begin
+      wrapper.rise(1, 0, 1, opcode[b], 0);
+      wrapper.fall(0, 1);
+    end
+    wrapper.rise(0, 0, 1, 0, 0);
+    wrapper.fall(1, 1);
+  endfunction
+
+  task automatic test_model();
+    sgi_bist_engine engine;
+    sgi_bist_engine done;
+    sgi_bist_memory memory;
+
+    // Three faults in two rows: both spare rows, March C- reads seven failures
+    engine = make_engine(1, 4, 8, 32);
+    memory = engine.memories[0];
+    memory.add_fault(1, 3, CELL_STUCK0);
+    memory.add_fault(1, 5, CELL_STUCK1);
+    memory.add_fault(2, 6, CELL_NO_RISE);
+    sgi_report::check(engine.run_length(MARCH_C_MINUS) == 332, name, $sformatf(
+                      "March C- on 32 cells takes %0d cycles, expected 4 + 320 + 8",
+                      engine.run_length(MARCH_C_MINUS)));
+    done = engine.run_alone(MARCH_C_MINUS, 331);
+    sgi_report::check(!done.done && done.status() == 32'h0007_0103, name, $sformatf(
+                      "status %h one cycle before DONE, expected 00070103", done.status()));
+    done = engine.run_alone(MARCH_C_MINUS);
+    sgi_report::check(done.done && done.status() == 32'h0007_010E, name, $sformatf(
+                      "status %h after the run, expected 0007010E", done.status()));
+    sgi_report::check(field_value(done, 0) == 32'h0000_00AD, name, $sformatf(
+                      "repair field %h for spare rows 1 and 2, expected 000000AD",
+                      field_value(done, 0)));
+
+    // A failing column beside a failing cell: rows are tried first, so rows 0 and 1 and
+    // columns 2 and 7
+    engine = make_engine(1, 4, 8, 32);
+    memory = engine.memories[0];
+    for (int r = 0; r < 4; r++) memory.add_fault(r, 2, CELL_STUCK1);
+    memory.add_fault(3, 7, CELL_STUCK0);
+    done = engine.run_alone(MATS_PLUS);
+    sgi_report::check(field_value(done, 0) == 32'h0000_F565 && done.status()[3:0] == 4'hE, name,
+                      $sformatf(
+                      "repair field %h status %h, expected F565 and REPAIRABLE",
+                      field_value(done, 0),
+                      done.status()
+                      ));
+
+    // Five faults on distinct rows and columns need five spares
+    engine = make_engine(2, 8, 8, 32);
+    for (int i = 0; i < 5; i++) engine.memories[1].add_fault(i, (3 * i + 1) % 8, CELL_STUCK1);
+    done = engine.run_alone(MARCH_X);
+    sgi_report::check(field_value(done, 0) == 0 && field_value(done, 1) == 32'h3 &&
+                          done.status()[3:0] == 4'h6 && done.status()[15:8] == 1, name, $sformatf(
+                      "unrepairable memory: fields %h %h status %h",
+                      field_value(done, 0),
+                      field_value(done, 1),
+                      done.status()
+                      ));
+
+    // A cell that cannot fall escapes MATS+ from an all-zero start, not March C-
+    engine = make_engine(1, 4, 8, 32);
+    memory = engine.memories[0];
+    foreach (memory.cells[i]) memory.cells[i] = 0;
+    memory.add_fault(2, 2, CELL_NO_FALL);
+    sgi_report::check(engine.run_alone(MATS_PLUS).status()[1] == 0 &&
+                          engine.run_alone(MARCH_C_MINUS).status()[1] == 1, name,
+                      "MATS+ and March C- on a cell that cannot fall");
+
+    // Hang mode: still busy long after the run length
+    engine.hang = 1;
+    done = engine.run_alone(MARCH_C_MINUS, 10 * engine.run_length(MARCH_C_MINUS));
+    sgi_report::check(!done.done && done.status()[0], name, "engine in hang mode finished");
+
+    // Through the wrapper: start command, status captured and shifted every few cycles, then
+    // the repair register out of 24 lanes, bit b in cycle b / 24 on lane b mod 24
+    begin
+      sgi_bist_wrapper wrapper = wide_engine(0);
+      sgi_bist_engine  alone;
+      int              captures = 0;
+      bit              out     [$];
+      add_repairable(wrapper, 6);
+      alone = wrapper.engine.run_alone(MARCH_Y);
+      drive_wir(wrapper, wrapper.op_control);
+      for (int b = 0; b < 8; b++) begin
+        wrapper.rise(1, 0, 0, b == 0 || b == 1 || b == 2, 0);
+        wrapper.fall(0, 0);
+      end
+      wrapper.rise(0, 0, 0, 0, 0);
+      wrapper.fall(1, 0);
+      wrapper.clock_cycles(3);
+      drive_wir(wrapper, wrapper.op_status);
+      while (!wrapper.engine.done && captures < 10000) begin
+        wrapper.clock_cycles(urand(1, 9));
+        wrapper.rise(0, 1, 0, 0, 0);
+        wrapper.fall(0, 0);
+        for (int b = 0; b < 5; b++) begin
+          wrapper.rise(1, 0, 0, 1, 0);
+          wrapper.fall(0, 0);
+        end
+        captures++;
+      end
+      sgi_report::check(wrapper.engine.algorithm == MARCH_Y && wrapper.engine.done &&
+                            wrapper.engine.status() == alone.status() &&
+                            same_bits(wrapper.engine.repair, alone.repair), name, $sformatf(
+                        "engine captured %0d times: status %h, uninterrupted %h",
+                        captures,
+                        wrapper.engine.status(),
+                        alone.status()
+                        ));
+      drive_wir(wrapper, wrapper.op_repair_wide);
+      wrapper.rise(0, 1, 0, 0, 0);
+      for (int p = 0; p < 20; p++) begin
+        wrapper.fall(0, 0);
+        for (int l = 0; l < 24; l++) out.push_back(wrapper.wpo[l]);
+        wrapper.rise(1, 0, 0, 0, 0);
+      end
+      sgi_report::check(same_bits(out, alone.repair) && ones(out) > 0, name,
+                        "repair register out of 24 lanes not in register order");
+      result($sformatf(
+             "engine captured %0d times during its run of %0d cycles, status %h, %0d repair bits in register order",
+             captures,
+             alone.run_length(MARCH_Y),
+             alone.status(),
+             out.size()
+             ));
+    end
+  endtask
 
   // Fault-free engines on two channels, serial and 32-lane status, serial and 24-lane repair
   task automatic test_pass();
