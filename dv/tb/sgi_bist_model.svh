@@ -446,7 +446,7 @@ class sgi_bist_wrapper extends sgi_wrapper_model;
   bit             [31:0] status_shift;
   bit                    repair_shift       [$];
   longint                clocks;
-  int                    status_captures;
+  int                    status_reads;
   int                    busy_captures;
 
   function new(string name, sgi_bist_engine engine, int repair_lanes);
@@ -489,7 +489,7 @@ class sgi_bist_wrapper extends sgi_wrapper_model;
     other.status_shift = status_shift;
     other.repair_shift = repair_shift;
     other.clocks = clocks;
-    other.status_captures = status_captures;
+    other.status_reads = status_reads;
     other.busy_captures = busy_captures;
     return other;
   endfunction
@@ -564,7 +564,7 @@ class sgi_bist_wrapper extends sgi_wrapper_model;
         op_control: control_shift = control;
         op_status, op_status_wide: begin
           status_shift = engine.status();
-          status_captures++;
+          status_reads++;
           if (engine.running) busy_captures++;
         end
         default: repair_shift = engine.repair;

@@ -15,6 +15,12 @@ localparam int TB_MAX_PORT_W = 32;
 localparam int TB_START_LEVEL_MAX = 48;
 `endif
 
+// ID of release 1.2
+localparam bit [31:0] TB_ID_VALUE = 32'h5347_4912;
+
+// Decision gap of every POLL attempt
+localparam int TB_G_POLL = 4;
+
 // Lifecycle states as seen in STATUS.STATE
 typedef enum int {
   ST_IDLE    = 0,
@@ -58,6 +64,9 @@ typedef enum int {
   CA_LOG_ERROR       = 15,
   CA_POLL_TIMEOUT    = 16
 } tb_cause_e;
+
+localparam int TB_NUM_CAUSES = 17;
+localparam bit [31:0] ALL_CAUSES = 32'h0001_FFFF;
 
 typedef enum int {
   RES_CORE_MODE    = 0,

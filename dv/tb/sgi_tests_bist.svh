@@ -102,7 +102,7 @@ class sgi_bist_plan;
     poll_divide = divide;
     poll_expect = 32'h4;
     poll_mask = ~32'h4;
-    prog.poll(count, interval, limit, 32'h0, poll_expect, poll_mask, update);
+    void'(prog.poll(count, interval, limit, 32'h0, poll_expect, poll_mask, update));
     polled = 1;
   endfunction
 
