@@ -495,6 +495,7 @@ class sgi_test_bist extends sgi_test_base;
                       ));
     sgi_report::check(run.poll_resp_reg == run.poll_resp, who, $sformatf(
                       "POLL_RESP %h, the engine model gives %h", run.poll_resp_reg, run.poll_resp));
+    check_models(run);
     if (run.timeout) begin
       check_timeout(run);
       runs_checked++;
@@ -544,6 +545,27 @@ class sgi_test_bist extends sgi_test_base;
             "%s: status captured while the engine ran", who));
     runs_checked++;
   endtask
+
+  // The scoreboard's reference model, running the same wrapper, agrees with this prediction
+  function void check_models(sgi_bist_run run);
+    sgi_job_prediction pred = run.job.pred;
+    bit                same = pred.poll_attempts == run.attempts &&
+        pred.poll_resp == run.poll_resp && pred.rsp.records.size() == run.records.size();
+    for (int i = 0; same && i < run.records.size(); i++) begin
+      bit [127:0] care = {128{1'b1}};
+      if (run.records[i][31:28] == 2) care[127:96] = low_mask(run.record_width[i]);
+      same = (pred.rsp.records[i] & care) == (run.records[i] & care);
+    end
+    sgi_report::check(same, run.name, $sformatf(
+                      "reference model and engine model disagree: %0d and %0d attempts, POLL_RESP %h and %h, %0d and %0d records",
+                      pred.poll_attempts,
+                      run.attempts,
+                      pred.poll_resp,
+                      run.poll_resp,
+                      pred.rsp.records.size(),
+                      run.records.size()
+                      ));
+  endfunction
 
   // Capture of the first attempt and of the judge after the POLL, at the spec's cycles
   function void check_poll_pins(sgi_bist_run run);
