@@ -35,6 +35,10 @@ Wrapper model      One per channel, driven by the pins. It holds a WIR with
                    WPO. For the compressed core it also holds the
                    decompressor and the compactor, controlled by
                    ``dcmp_o``.
+BIST engine model  A memory BIST engine behind the wrapper model of a core,
+                   clocked by the core's functional clock while the WIR
+                   holds one of its instructions. See `Memory BIST engine
+                   model`_.
 Core model         Parallel chains of unequal length and a fixed capture
                    function, with optional stuck-at faults. It is a class
                    of its own, so a gate-level core can replace it.
@@ -311,6 +315,41 @@ comp_isolation    The isolate acknowledge dropped in a load shift and in a
                   the cycle after the acknowledge falls and every strobe
                   low while isolation is not acknowledged. A repeat of the
                   program must pass as in ``comp_abort``.
+bist_model        The engine model alone against hand-worked cases: run
+                  length, status one cycle before DONE and after it, the
+                  repair fields of a row, column and unrepairable case, a
+                  fault that MATS+ misses, the never-ending mode, captures
+                  every few cycles that leave the run unchanged, and the
+                  repair register's bit order on 24 lanes.
+bist_pass         Fault-free engines on two channels at once, one polled
+                  and judged on the serial port, one polled with N = 1 and
+                  I = 0 on 32 lanes and collected on 24: DONE and PASS,
+                  repair registers of zeros collected exactly.
+bist_repair       Repairable memories on three channels, with March C-,
+                  March Y and MATS+, POLL with UPD = 1 and with I = 1, and
+                  a judge in bit mode and by MISR and CHECK: PASS under the
+                  repair acceptance, and the repair data reassembled from
+                  the DATA records bit for bit.
+bist_unrepairable An unrepairable memory judged in bit mode and by MISR
+                  and CHECK: verdict FAIL, with the bit-mode fail records
+                  before the DATA records in the log.
+bist_timeout      Engines that never finish, on the serial and the 32-lane
+                  status: ABORTED with POLL_TIMEOUT, POLL_ATTEMPTS equal to
+                  LIMIT, the outputs parked in the abort cycle and WRSTN
+                  low within 64 cycles of it.
+bist_abort_poll   ABORT written in the capture, the shift, the decision gap
+                  and the interval of a POLL's second attempt: ABORTED with
+                  HOST_ABORT, WRSTN within 64 cycles, then the program again
+                  on the same channel to a PASS with exact repair data.
+bist_collect_load Four channels collect 4,096-bit repair registers at
+                  W = 32 and D = 2 together, beside a failing bit-mode scan,
+                  while the log's AW and W are ready in 15% and 20% of the
+                  cycles: no DATA record lost, HOLD_COUNT non-zero and equal
+                  to the held cycles on the pins, every repair register
+                  exact.
+bist_beside_scan  An MBIST job judged by MISR and CHECK beside a core-mode
+                  and a failing bit-mode scan job, each checked against its
+                  own model.
 ================= ============================================================
 
 Fetch path cases
@@ -447,6 +486,66 @@ Every chanpath test also asserts that the step queue never holds eight
 entries before the first timed step. ``lone_bounds``, ``lone_leading``,
 ``lone_commit`` and ``budget`` run on the small build too (names ending in
 ``_small``).
+
+Memory BIST engine model
+========================
+
+The engine model (``dv/tb/sgi_bist_model.svh``) is an independent
+implementation of a core's memory BIST, written for the testbench. Its
+memory instances share one March sequencer, which does one operation on
+every instance in each cycle of the core's functional clock. The core's
+clock control gives that clock while the WIR holds MBIST_CONTROL or
+MBIST_STATUS. Stuck-at 0 and 1 cells and cells that cannot rise or fall are
+injected per instance. After the March a redundancy analysis allocates the
+spare rows and columns of each instance by an exhaustive search that tries
+rows first. A never-ending mode keeps the sequencer looping, so DONE never
+rises.
+
+A run takes 4 + C × E + 8 functional clock cycles for C cells per instance
+and E operations per cell (10 for March C-, 5 for MATS+, 6 for March X, 8
+for March Y). The reference model clocks its own copy of the wrapper by the
+cycles of its schedule through ``clock_cycles``, and the tests predict the
+POLL attempts from the same cycle count and compare the two.
+
+==== ============== ====================================================
+WIR  Register       Access
+==== ============== ====================================================
+0x9  MBIST_CONTROL  8 bits, serial: [0] START, [2:1] algorithm (0 March
+                    C-, 1 MATS+, 2 March X, 3 March Y)
+0xA  MBIST_STATUS   32 bits, serial
+0xB  MBIST_REPAIR   serial
+0xC  MBIST_REPAIR   parallel, bit b in shift cycle b / W on lane b mod W
+0xD  MBIST_STATUS   parallel, bit b on lane b
+==== ============== ====================================================
+
+An update of MBIST_CONTROL with START set restarts the engine. A capture of
+MBIST_STATUS copies the status and leaves the run alone. MBIST_REPAIR is
+loaded from the analysis as DONE rises and by every capture.
+
+======= =========== =====================================================
+Bits    Field       Value
+======= =========== =====================================================
+0       BUSY        the sequencer runs
+1       FAIL        a read has failed since the start command
+2       DONE        the run and the analysis are complete
+3       REPAIRABLE  DONE, FAIL and every failing instance repaired
+5:4     ALGORITHM   algorithm of the run
+15:8    MEMORIES    instances with a failing cell, saturating
+31:16   READS       failing reads, saturating
+======= =========== =====================================================
+
+The repair register holds one field per instance, instance 0 at bit 0.
+A field starts with FAIL and UNREPAIRABLE bits of the instance, followed by
+a used bit and the row address of each spare row, then a used bit and the
+column address of each spare column, and is padded with zeros to its fixed
+width. The tests use fields of 32, 40 and 64 bits, for registers of 256,
+480 and 4,096 bits.
+
+The MBIST programs of the tests start the engine, POLL the status with a
+mask that compares DONE alone, judge BUSY, FAIL, DONE and REPAIRABLE
+against an acceptance value, and collect the repair register. The clean
+acceptance expects DONE alone and the repair acceptance expects FAIL, DONE
+and REPAIRABLE, so an unrepairable memory gives verdict FAIL.
 
 Gate-level scan cores
 =====================
