@@ -503,9 +503,10 @@ rises.
 
 A run takes 4 + C × E + 8 functional clock cycles for C cells per instance
 and E operations per cell (10 for March C-, 5 for MATS+, 6 for March X, 8
-for March Y). The reference model clocks its own copy of the wrapper by the
-cycles of its schedule through ``clock_cycles``, and the tests predict the
-POLL attempts from the same cycle count and compare the two.
+for March Y). The reference model must give its own copy of the wrapper the
+cycles of its schedule through ``clock_cycles``, split at each WRCK edge.
+The tests predict the POLL attempts from the same cycle count and compare
+their prediction with the reference model's.
 
 ==== ============== ====================================================
 WIR  Register       Access
