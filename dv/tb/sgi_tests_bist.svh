@@ -200,6 +200,8 @@ class sgi_bist_run;
   bit               [ 31:0] poll_resp_reg;
   bit               [ 31:0] hold_count_reg;
   bit                       repair_exact;
+  // Collected with LOG_CTRL.EN clear: every DATA record counted as dropped
+  bit                       log_off;
 
   function new(string name, sgi_job job, sgi_bist_plan plan, sgi_bist_wrapper wrapper);
     this.name = name;
@@ -281,6 +283,12 @@ class sgi_bist_run;
     return fails > 0 ? VD_FAIL : VD_PASS;
   endfunction
 
+  function int data_records();
+    int count = 0;
+    foreach (records[i]) count += records[i][31:28] == 3;
+    return count;
+  endfunction
+
   // First cycle of the POLL step on the pins
   function longint poll_first();
     return job.dispatch_cycle + 4 + plan.before_poll;
@@ -319,6 +327,7 @@ class sgi_test_bist extends sgi_test_base;
       "bist_collect_load": test_collect_load();
       "bist_beside_scan": test_beside_scan();
       "bist_model": test_model();
+      "bist_log_off": test_log_off();
       default: super.body();
     endcase
   endtask
@@ -521,12 +530,23 @@ class sgi_test_bist extends sgi_test_base;
       sgi_report::check(job.sig == run.sig, who, $sformatf(
                         "SIG %h, the engine model's status gives %h", job.sig, run.sig));
     end
-    sgi_report::check(job.overflow_count == 0 && !job.truncated() && !job.cause_reg[CA_LOG_TRUNCATED],
-                      who, $sformatf(
-                      "OVERFLOW_COUNT %0d TRUNCATED %0b: a DATA record was lost",
-                      job.overflow_count,
-                      job.truncated()
-                      ));
+    if (run.log_off) begin
+      sgi_report::check(job.overflow_count == 32'(run.data_records()) && job.truncated() &&
+                            job.cause_reg[CA_LOG_TRUNCATED], who, $sformatf(
+                        "log off: OVERFLOW_COUNT %0d TRUNCATED %0b CAUSE %h, expected the %0d DATA records counted and LOG_TRUNCATED",
+                        job.overflow_count,
+                        job.truncated(),
+                        job.cause_reg,
+                        run.data_records()
+                        ));
+    end else begin
+      sgi_report::check(job.overflow_count == 0 && !job.truncated() &&
+                            !job.cause_reg[CA_LOG_TRUNCATED], who, $sformatf(
+                        "OVERFLOW_COUNT %0d TRUNCATED %0b: a DATA record was lost",
+                        job.overflow_count,
+                        job.truncated()
+                        ));
+    end
     check_poll_pins(run);
     check_hold(run);
 
@@ -688,6 +708,7 @@ class sgi_test_bist extends sgi_test_base;
     end
     foreach (runs[i]) begin
       int c = runs[i].job.channel;
+      if (runs[i].log_off) continue;
       check_records(runs[i].name, logged[c], runs[i].records, runs[i].record_width, 0);
       if (!runs[i].timeout) check_repair(runs[i], logged[c]);
       accounted[c] += runs[i].records.size();
@@ -1235,6 +1256,38 @@ class sgi_test_bist extends sgi_test_base;
     require(runs_checked == runs.size() && repairs_exact == runs.size(),
             "every 4,096-bit repair register collected exactly");
     require(env.jobs_checked == runs.size() + others.size(), "every job checked by the environment");
+  endtask
+
+  // Repair data collected with the log disabled is counted as lost, never silently dropped
+  task automatic test_log_off();
+    sgi_bist_run runs[$];
+    bit   [31:0] wptr;
+    env.wr(A_LOG_CTRL, 32'(LOG_SIZE_LOG2) << 8);
+    env.read(A_LOG_WPTR, wptr);
+    begin
+      sgi_bist_wrapper wrapper = wide_engine(8);
+      add_repairable(wrapper, 4);
+      runs.push_back(new_run("log_off", 8, wrapper, standard_plan(
+                             "log_off", wrapper, MARCH_C_MINUS, 0, 30, 300, ACCEPT_CLEAN)));
+      runs[0].log_off = 1;
+    end
+    run_round(runs);
+    sgi_report::check(env.mem.wr_records == 0, name, $sformatf(
+                      "%0d records written with the log disabled", env.mem.wr_records));
+    sgi_report::check(runs[0].job.verdict() == VD_FAIL && runs[0].fails > 0, runs[0].name,
+                      "failing memory under the clean acceptance did not fail");
+    result($sformatf(
+           "%s: VERDICT %0d, FAIL_COUNT %0d, OVERFLOW_COUNT %0d for %0d DATA records, TRUNCATED %0b, CAUSE %h",
+           runs[0].name,
+           runs[0].job.verdict(),
+           runs[0].job.fail_count,
+           runs[0].job.overflow_count,
+           runs[0].data_records(),
+           runs[0].job.truncated(),
+           runs[0].job.cause_reg
+           ));
+    require(runs_checked == 1, "log-off run checked");
+    require(env.jobs_checked == 1, "every job checked by the environment");
   endtask
 
   // A scan core test beside an MBIST job, each checked against its own model
