@@ -347,6 +347,9 @@ bist_collect_load Four channels collect 4,096-bit repair registers at
                   cycles: no DATA record lost, HOLD_COUNT non-zero and equal
                   to the held cycles on the pins, every repair register
                   exact.
+bist_log_off      An MBIST job that collects with LOG_CTRL.EN clear: nothing
+                  written, OVERFLOW_COUNT equal to its DATA records,
+                  TRUNCATED and LOG_TRUNCATED, and the verdict of its judge.
 bist_beside_scan  An MBIST job judged by MISR and CHECK beside a core-mode
                   and a failing bit-mode scan job, each checked against its
                   own model.
