@@ -53,6 +53,8 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     "bist_pass", "bist_repair", "bist_unrepairable", "bist_timeout", "bist_abort_poll",
         "bist_collect_load", "bist_beside_scan", "bist_model", "bist_log_off": begin
       sgi_test_bist test = new(env, name);
+      return test;
+    end
     "poll_serial_done", "poll_last_bit", "poll_timeout", "poll_update", "poll_illegal",
         "collect_bit_records", "collect_log_off", "collect_cap", "collect_write_error",
         "collect_hold", "random_bist": begin
