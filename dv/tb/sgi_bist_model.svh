@@ -18,17 +18,17 @@ typedef enum int {
 
 // One memory instance: cells, injected faults, spares and the cells found failing
 class sgi_bist_memory;
-  int                     rows;
-  int                     cols;
-  int                     spare_rows;
-  int                     spare_cols;
-  bit                     cells      [];
-  tb_cell_fault_e         faults     [int];
-  bit                     failing    [int];
+  int             rows;
+  int             cols;
+  int             spare_rows;
+  int             spare_cols;
+  bit             cells        [];
+  tb_cell_fault_e faults[int];
+  bit             failing[int];
   // Spare allocation of the latest analysis, addresses in ascending order
-  int                     row_repair [$];
-  int                     col_repair [$];
-  bit                     repairable;
+  int             row_repair   [$ ];
+  int             col_repair   [$ ];
+  bit             repairable;
 
   function new(int rows, int cols, int spare_rows, int spare_cols);
     this.rows = rows;
@@ -100,8 +100,8 @@ class sgi_bist_memory;
 
   // Redundancy analysis: an exhaustive search, rows tried before columns
   function void analyse();
-    int fail_row[$];
-    int fail_col[$];
+    int fail_row [$];
+    int fail_col [$];
     int rows_used[$];
     int cols_used[$];
     foreach (failing[address]) begin
@@ -120,7 +120,7 @@ class sgi_bist_memory;
   endfunction
 
   local function bit cover_cells(int fail_row[$], int fail_col[$], ref int rows_used[$],
-                           ref int cols_used[$]);
+                                 ref int cols_used[$]);
     int open = -1;
     foreach (fail_row[i]) begin
       if (!(fail_row[i] inside {rows_used}) && !(fail_col[i] inside {cols_used})) begin
@@ -176,28 +176,28 @@ class sgi_bist_engine;
   localparam int SETUP_CYCLES = 4;
   localparam int ANALYSIS_CYCLES = 8;
 
-  sgi_bist_memory          memories      [$];
-  int                      field_bits;
+  sgi_bist_memory memories     [$];
+  int             field_bits;
   // The sequencer loops over the algorithm for ever and DONE never rises
-  bit                      hang;
+  bit             hang;
 
-  bit                      running;
-  bit                      done;
-  tb_march_e               algorithm;
-  longint                  cycle;
-  longint                  done_cycle;
-  int                      fail_reads;
-  bit                      fail;
-  int                      starts;
-  bit                      repair        [$];
+  bit             running;
+  bit             done;
+  tb_march_e      algorithm;
+  longint         cycle;
+  longint         done_cycle;
+  int             fail_reads;
+  bit             fail;
+  int             starts;
+  bit             repair       [$];
   // Sequencer position
-  local int                phase;
-  local int                countdown;
-  local int                element;
-  local int                address_step;
-  local int                operation;
-  local bit                element_down  [$];
-  local int                element_ops   [$] [$];
+  local int       phase;
+  local int       countdown;
+  local int       element;
+  local int       address_step;
+  local int       operation;
+  local bit       element_down [$];
+  local int       element_ops  [$] [$];
 
   function new(int field_bits);
     this.field_bits = field_bits;
@@ -294,7 +294,7 @@ class sgi_bist_engine;
 
   static function int operations_per_cell(tb_march_e which);
     bit down[$];
-    int ops [$] [$];
+    int ops[$][$];
     int total = 0;
     march(which, down, ops);
     foreach (ops[e]) total += ops[e].size();
@@ -444,7 +444,7 @@ class sgi_bist_wrapper extends sgi_wrapper_model;
   bit             [ 7:0] control;
   bit             [ 7:0] control_shift;
   bit             [31:0] status_shift;
-  bit                    repair_shift       [$];
+  bit                    repair_shift  [$];
   longint                clocks;
   int                    status_reads;
   int                    busy_captures;
@@ -470,7 +470,7 @@ class sgi_bist_wrapper extends sgi_wrapper_model;
   // Two short scan chains beside the engine
   static function sgi_core_base small_core();
     sgi_core_behav core = new(5);
-    int            lengths[$] = '{8, 8};
+    int            lengths       [$] = '{8, 8};
     core.set_lengths(lengths);
     return core;
   endfunction

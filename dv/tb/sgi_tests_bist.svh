@@ -4,44 +4,44 @@
 // first step. The POLL is the only step whose length depends on the engine, and nothing
 // holds or waits before the collecting SHIFT, so every offset is exact up to that SHIFT.
 class sgi_bist_plan;
-  sgi_program            prog;
-  tb_march_e             algorithm;
-  bit             [31:0] op_control;
-  bit             [31:0] op_status;
-  int                    divide            = 2;
-  int                    width             = 1;
+  sgi_program        prog;
+  tb_march_e         algorithm;
+  bit         [31:0] op_control;
+  bit         [31:0] op_status;
+  int                divide          = 2;
+  int                width           = 1;
   // Run time of the timed steps before and after the POLL
-  longint                before_poll;
-  longint                after_poll;
-  bit                    polled;
+  longint            before_poll;
+  longint            after_poll;
+  bit                polled;
   // Cycle of the start command's update edge, the engine's first clock
-  longint                engine_start      = -1;
+  longint            engine_start    = -1;
 
   // POLL
-  int                    poll_count;
-  int                    poll_interval;
-  int                    poll_limit;
-  bit                    poll_update;
-  int                    poll_width;
-  int                    poll_divide;
-  bit             [31:0] poll_expect;
-  bit             [31:0] poll_mask;
+  int                poll_count;
+  int                poll_interval;
+  int                poll_limit;
+  bit                poll_update;
+  int                poll_width;
+  int                poll_divide;
+  bit         [31:0] poll_expect;
+  bit         [31:0] poll_mask;
 
   // Status judge: acceptance value and the status bits it compares
-  bit                    judge_misr;
-  int                    judge_width;
-  int                    judge_cycles;
-  bit             [31:0] accept_value;
-  bit             [31:0] accept_care;
-  bit             [63:0] misr_taps         = 64'h0000_0000_0000_001B;
-  bit             [63:0] misr_seed         = 64'h0000_0000_0000_0001;
-  bit             [63:0] check_value;
+  bit                judge_misr;
+  int                judge_width;
+  int                judge_cycles;
+  bit         [31:0] accept_value;
+  bit         [31:0] accept_care;
+  bit         [63:0] misr_taps       = 64'h0000_0000_0000_001B;
+  bit         [63:0] misr_seed       = 64'h0000_0000_0000_0001;
+  bit         [63:0] check_value;
 
   // Collecting SHIFT, its first cycle counted after the POLL
-  int                    collect_width;
-  int                    collect_cycles;
-  int                    collect_divide;
-  longint                collect_offset    = -1;
+  int                collect_width;
+  int                collect_cycles;
+  int                collect_divide;
+  longint            collect_offset  = -1;
 
   function new(string name, sgi_bist_wrapper wrapper, tb_march_e algorithm);
     prog = new(name);
@@ -109,11 +109,11 @@ class sgi_bist_plan;
   // Status bits compared with the acceptance value, in bit mode or by MISR and CHECK
   function void judge(bit misr, int lanes, bit [31:0] value, bit [31:0] care);
     sgi_instr instr;
-    judge_misr = misr;
+    judge_misr   = misr;
     accept_value = value;
-    accept_care = care;
+    accept_care  = care;
     if (lanes != width) port(lanes, divide);
-    judge_width = lanes;
+    judge_width  = lanes;
     judge_cycles = 32 / lanes;
     if (misr) prog.misr(misr_taps, misr_seed);
     prog.capture();
@@ -180,28 +180,28 @@ endclass
 
 // An MBIST job and what the engine model predicts for it
 class sgi_bist_run;
-  string                    name;
-  sgi_job                   job;
-  sgi_bist_plan             plan;
-  sgi_bist_wrapper          wrapper;
+  string                   name;
+  sgi_job                  job;
+  sgi_bist_plan            plan;
+  sgi_bist_wrapper         wrapper;
   // Predictions from the engine as the job found it
-  int                       attempts;
-  bit                       timeout;
-  bit               [ 31:0] poll_resp;
-  bit               [ 31:0] status;
-  int                       fails;
-  bit               [ 63:0] sig;
-  bit                       repair            [$];
-  bit               [127:0] records           [$];
-  int                       record_width      [$];
+  int                      attempts;
+  bit                      timeout;
+  bit              [ 31:0] poll_resp;
+  bit              [ 31:0] status;
+  int                      fails;
+  bit              [ 63:0] sig;
+  bit                      repair            [$];
+  bit              [127:0] records           [$];
+  int                      record_width      [$];
   // Seen
-  int                       held_on_pins      = -1;
-  bit               [ 31:0] poll_attempts_reg;
-  bit               [ 31:0] poll_resp_reg;
-  bit               [ 31:0] hold_count_reg;
-  bit                       repair_exact;
+  int                      held_on_pins           = -1;
+  bit              [ 31:0] poll_attempts_reg;
+  bit              [ 31:0] poll_resp_reg;
+  bit              [ 31:0] hold_count_reg;
+  bit                      repair_exact;
   // Collected with LOG_CTRL.EN clear: every DATA record counted as dropped
-  bit                       log_off;
+  bit                      log_off;
 
   function new(string name, sgi_job job, sgi_bist_plan plan, sgi_bist_wrapper wrapper);
     this.name = name;
@@ -248,10 +248,10 @@ class sgi_bist_run;
     else begin
       for (int p = 0; p < plan.judge_cycles; p++) begin
         bit [31:0] response = (status >> (p * plan.judge_width)) & low_mask(plan.judge_width);
-        bit [31:0] expected = (plan.accept_value >> (p * plan.judge_width)) &
-            low_mask(plan.judge_width);
-        bit [31:0] care = (plan.accept_care >> (p * plan.judge_width)) &
-            low_mask(plan.judge_width);
+        bit [31:0] expected = (plan.accept_value >> (p * plan.judge_width)) & low_mask(
+            plan.judge_width
+        );
+        bit [31:0] care = (plan.accept_care >> (p * plan.judge_width)) & low_mask(plan.judge_width);
         bit [31:0] failing = (response ^ expected) & care;
         if (failing != 0) begin
           bit [127:0] rec = 0;
@@ -369,16 +369,21 @@ class sgi_test_bist extends sgi_test_base;
   function void add_repairable(sgi_bist_wrapper wrapper, int memories);
     sgi_bist_engine engine = wrapper.engine;
     int             tries = 0;
-    int             picked[$];
-    while (picked.size() < memories && tries++ < 1000) begin
+    int             picked                  [$];
+    while (picked.size() < memories &&
+    tries++
+    < 1000) begin
       int             m = urand(0, engine.memories.size() - 1);
       sgi_bist_memory memory = engine.memories[m];
       if (m inside {picked}) continue;
       picked.push_back(m);
-      case (urand(0, 2))
+      case (urand(
+          0, 2
+      ))
         0: begin
           int row = urand(0, memory.rows - 1);
-          for (int c = 0; c < memory.cols; c += urand(1, 3)) memory.add_fault(row, c, random_kind());
+          for (int c = 0; c < memory.cols; c += urand(1, 3))
+          memory.add_fault(row, c, random_kind());
         end
         1: begin
           int col = urand(0, memory.cols - 1);
@@ -387,8 +392,8 @@ class sgi_test_bist extends sgi_test_base;
         end
         default: begin
           repeat (urand(1, 4)) begin
-            memory.add_fault(urand(0, memory.rows - 1), urand(0, memory.cols - 1), random_kind());
-          end
+              memory.add_fault(urand(0, memory.rows - 1), urand(0, memory.cols - 1), random_kind());
+              end
         end
       endcase
     end
@@ -397,9 +402,9 @@ class sgi_test_bist extends sgi_test_base;
   // Five faults on distinct rows and columns, one more than two spare rows and two spare
   // columns can cover
   function void add_unrepairable(sgi_bist_wrapper wrapper);
-    sgi_bist_memory memory = wrapper.engine.memories[urand(0, wrapper.engine.memories.size() - 1)];
-    int             rows[$];
-    int             cols[$];
+    sgi_bist_memory memory = wrapper.engine.memories[urand(0, wrapper.engine.memories.size()-1)];
+    int rows[$];
+    int cols[$];
     for (int i = 0; i < memory.rows; i++) rows.push_back(i);
     for (int i = 0; i < memory.cols; i++) cols.push_back(i);
     rows.shuffle();
@@ -414,8 +419,7 @@ class sgi_test_bist extends sgi_test_base;
   // Start, POLL, judge and collect, as the engine integration describes
   function sgi_bist_plan standard_plan(string plan_name, sgi_bist_wrapper wrapper,
                                        tb_march_e algorithm, bit wide_status, int interval,
-                                       int limit, bit [31:0] accept, bit misr = 0,
-                                       bit update = 0);
+                                       int limit, bit [31:0] accept, bit misr = 0, bit update = 0);
     sgi_bist_plan plan = new(plan_name, wrapper, algorithm);
     bit           wide_repair = wrapper.repair_lanes > 1;
     plan.port(1, 2);
@@ -433,8 +437,13 @@ class sgi_test_bist extends sgi_test_base;
   function sgi_bist_run new_run(string run_name, int c, sgi_bist_wrapper wrapper,
                                 sgi_bist_plan plan);
     sgi_bist_run run;
-    sgi_job      job = new_job(run_name, c, plan.prog, 40'h60_0000_0000 + 40'(rounds) * 40'h100_0000 +
-                               40'(c) * 40'h10_0000, plan.judge_misr ? RES_CORE_MODE : RES_BIT_MODE);
+    sgi_job job = new_job(
+        run_name,
+        c,
+        plan.prog,
+        40'h60_0000_0000 + 40'(rounds) * 40'h100_0000 + 40'(c) * 40'h10_0000,
+        plan.judge_misr ? RES_CORE_MODE : RES_BIT_MODE
+    );
     job.cause_en = 16'h2001;
     env.agent[c].wrapper = wrapper;
     run = new(run_name, job, plan, wrapper);
@@ -461,7 +470,8 @@ class sgi_test_bist extends sgi_test_base;
     foreach (runs[i]) jobs.push_back(runs[i].job);
     foreach (others[i]) jobs.push_back(others[i]);
     sgi_report::info(name, $sformatf(
-                     "round %0d: %0d MBIST jobs, %0d other jobs", rounds, runs.size(), others.size()));
+                     "round %0d: %0d MBIST jobs, %0d other jobs", rounds, runs.size(), others.size()
+                     ));
     foreach (runs[i]) begin
       env.start_job(runs[i].job);
       runs[i].predict();
@@ -497,11 +507,9 @@ class sgi_test_bist extends sgi_test_base;
     sgi_job job = run.job;
     string  who = run.name;
     read_poll_registers(run);
-    sgi_report::check(run.poll_attempts_reg == 32'(run.attempts), who, $sformatf(
-                      "POLL_ATTEMPTS %0d, the engine model gives %0d",
-                      run.poll_attempts_reg,
-                      run.attempts
-                      ));
+    sgi_report::check(
+        run.poll_attempts_reg == 32'(run.attempts), who, $sformatf(
+        "POLL_ATTEMPTS %0d, the engine model gives %0d", run.poll_attempts_reg, run.attempts));
     sgi_report::check(run.poll_resp_reg == run.poll_resp, who, $sformatf(
                       "POLL_RESP %h, the engine model gives %h", run.poll_resp_reg, run.poll_resp));
     check_models(run);
@@ -510,20 +518,13 @@ class sgi_test_bist extends sgi_test_base;
       runs_checked++;
       return;
     end
-    sgi_report::check(job.outcome() == OC_DONE && job.cause() == CA_DONE, who, $sformatf(
-                      "OUTCOME %s with %s, expected DONE",
-                      outcome_name(
-                          job.outcome()
-                      ),
-                      cause_name(
-                          job.cause()
-                      )
-                      ));
-    sgi_report::check(job.verdict() == run.verdict(), who, $sformatf(
-                      "VERDICT %0d, the status judge of the engine model gives %0d",
-                      job.verdict(),
-                      run.verdict()
-                      ));
+    sgi_report::check(
+        job.outcome() == OC_DONE && job.cause() == CA_DONE, who, $sformatf(
+        "OUTCOME %s with %s, expected DONE", outcome_name(job.outcome()), cause_name(job.cause())));
+    sgi_report::check(
+        job.verdict() == run.verdict(), who, $sformatf(
+        "VERDICT %0d, the status judge of the engine model gives %0d", job.verdict(), run.verdict()
+        ));
     sgi_report::check(job.fail_count == 32'(run.fails), who, $sformatf(
                       "FAIL_COUNT %0d, expected %0d", job.fail_count, run.fails));
     if (run.plan.judge_misr) begin
@@ -531,21 +532,24 @@ class sgi_test_bist extends sgi_test_base;
                         "SIG %h, the engine model's status gives %h", job.sig, run.sig));
     end
     if (run.log_off) begin
-      sgi_report::check(job.overflow_count == 32'(run.data_records()) && job.truncated() &&
-                            job.cause_reg[CA_LOG_TRUNCATED], who, $sformatf(
-                        "log off: OVERFLOW_COUNT %0d TRUNCATED %0b CAUSE %h, expected the %0d DATA records counted and LOG_TRUNCATED",
-                        job.overflow_count,
-                        job.truncated(),
-                        job.cause_reg,
-                        run.data_records()
-                        ));
+      sgi_report::check(
+          job.overflow_count == 32'(run.data_records()) && job.truncated() &&
+                            job.cause_reg[CA_LOG_TRUNCATED],
+          who, $sformatf(
+          "log off: OVERFLOW_COUNT %0d TRUNCATED %0b CAUSE %h, expected the %0d DATA records counted and LOG_TRUNCATED",
+          job.overflow_count,
+          job.truncated(),
+          job.cause_reg,
+          run.data_records()
+          ));
     end else begin
-      sgi_report::check(job.overflow_count == 0 && !job.truncated() &&
-                            !job.cause_reg[CA_LOG_TRUNCATED], who, $sformatf(
-                        "OVERFLOW_COUNT %0d TRUNCATED %0b: a DATA record was lost",
-                        job.overflow_count,
-                        job.truncated()
-                        ));
+      sgi_report::check(
+          job.overflow_count == 0 && !job.truncated() && !job.cause_reg[CA_LOG_TRUNCATED], who,
+          $sformatf(
+          "OVERFLOW_COUNT %0d TRUNCATED %0b: a DATA record was lost",
+          job.overflow_count,
+          job.truncated()
+          ));
     end
     check_poll_pins(run);
     check_hold(run);
@@ -594,15 +598,13 @@ class sgi_test_bist extends sgi_test_base;
     tb_frame_t f = env.frame(run.job.channel, first);
     tb_frame_t g = env.frame(run.job.channel, after);
     tb_frame_t gap = env.frame(run.job.channel, after - 1);
-    sgi_report::check(f.capt === 1'b1 && f.sel === 1'b0 && env.frame(run.job.channel, first - 1).capt !== 1'b1,
+    sgi_report::check(
+        f.capt === 1'b1 && f.sel === 1'b0 && env.frame(run.job.channel, first - 1).capt !== 1'b1,
+        run.name, $sformatf(
+        "POLL capture does not begin in cycle %0d (CaptureWR %b SelectWIR %b)", first, f.capt, f.sel
+        ));
+    sgi_report::check(g.capt === 1'b1 && {gap.wrck, gap.shift, gap.capt, gap.upd} === 4'b0,
                       run.name, $sformatf(
-                      "POLL capture does not begin in cycle %0d (CaptureWR %b SelectWIR %b)",
-                      first,
-                      f.capt,
-                      f.sel
-                      ));
-    sgi_report::check(g.capt === 1'b1 && {gap.wrck, gap.shift, gap.capt, gap.upd} === 4'b0, run.name,
-                      $sformatf(
                       "judge capture not in cycle %0d after %0d attempts of %0d cycles and interval %0d (CaptureWR %b, gap WRCK %b)",
                       after,
                       run.attempts,
@@ -636,8 +638,13 @@ class sgi_test_bist extends sgi_test_base;
 
   function void check_hold(sgi_bist_run run);
     bit ok;
-    int held = held_cycles(run.job.channel, run.poll_end() + run.plan.collect_offset,
-                           run.plan.collect_cycles, run.plan.collect_divide, ok);
+    int held = held_cycles(
+        run.job.channel,
+        run.poll_end() + run.plan.collect_offset,
+        run.plan.collect_cycles,
+        run.plan.collect_divide,
+        ok
+    );
     sgi_report::check(ok, run.name, $sformatf(
                       "collecting SHIFT of %0d periods not found from cycle %0d",
                       run.plan.collect_cycles,
@@ -651,21 +658,22 @@ class sgi_test_bist extends sgi_test_base;
   endfunction
 
   function void check_timeout(sgi_bist_run run);
-    sgi_job job = run.job;
-    longint abort_at = run.poll_end();
-    int     latency = wrstn_latency(job.channel, abort_at);
+    sgi_job    job = run.job;
+    longint    abort_at = run.poll_end();
+    int        latency = wrstn_latency(job.channel, abort_at);
     tb_frame_t f = env.frame(job.channel, abort_at);
-    sgi_report::check(job.outcome() == OC_ABORTED && job.cause() == CA_POLL_TIMEOUT &&
-                          job.verdict() == VD_NONE, run.name, $sformatf(
-                      "OUTCOME %s with %s, VERDICT %0d, expected ABORTED with POLL_TIMEOUT",
-                      outcome_name(
-                          job.outcome()
-                      ),
-                      cause_name(
-                          job.cause()
-                      ),
-                      job.verdict()
-                      ));
+    sgi_report::check(
+        job.outcome() == OC_ABORTED && job.cause() == CA_POLL_TIMEOUT && job.verdict() == VD_NONE,
+        run.name, $sformatf(
+        "OUTCOME %s with %s, VERDICT %0d, expected ABORTED with POLL_TIMEOUT",
+        outcome_name(
+            job.outcome()
+        ),
+        cause_name(
+            job.cause()
+        ),
+        job.verdict()
+        ));
     sgi_report::check(job.cause_reg[CA_POLL_TIMEOUT] && job.cause_reg[CA_DONE] == 0, run.name,
                       $sformatf("CAUSE %h without POLL_TIMEOUT or with DONE", job.cause_reg));
     sgi_report::check({f.wrck, f.sel, f.shift, f.capt, f.upd, f.dcmp} === '0, run.name, $sformatf(
@@ -678,11 +686,9 @@ class sgi_test_bist extends sgi_test_base;
                       f.upd,
                       f.dcmp
                       ));
-    sgi_report::check(latency >= 0 && latency <= 64, run.name, $sformatf(
-                      "WRSTN asserted %0d cycles after the abort cycle %0d, requirement 64",
-                      latency,
-                      abort_at
-                      ));
+    sgi_report::check(
+        latency >= 0 && latency <= 64, run.name, $sformatf(
+        "WRSTN asserted %0d cycles after the abort cycle %0d, requirement 64", latency, abort_at));
     if (latency > env.worst_abort_latency) env.worst_abort_latency = latency;
     result($sformatf(
            "%s: POLL_TIMEOUT after %0d attempts, abort cycle %0d, WRSTN low %0d cycles later, POLL_RESP %h",
@@ -698,8 +704,8 @@ class sgi_test_bist extends sgi_test_base;
   // jobs' records as a prefix of the reference model's
   task automatic check_log(sgi_bist_run runs[$], sgi_job others[$], bit [31:0] wptr_before);
     bit     [ 31:0] wptr;
-    bit     [127:0] logged                                [NCH] [$];
-    int             accounted                             [NCH];
+    bit     [127:0] logged                                      [NCH] [$];
+    int             accounted                                   [NCH];
     longint         ring_records = longint'(1) << LOG_SIZE_LOG2;
     env.read(A_LOG_WPTR, wptr);
     for (bit [31:0] n = wptr_before; n != wptr; n++) begin
@@ -772,7 +778,8 @@ class sgi_test_bist extends sgi_test_base;
       for (int b = 0; b < count; b++) rebuilt.push_back(seen[i][64+b]);
       if (count < 64 && (seen[i][127:64] >> count) != 0) begin
         problems++;
-        sgi_report::fail(run.name, $sformatf("DATA record payload not zero above COUNT %0d", count));
+        sgi_report::fail(run.name, $sformatf("DATA record payload not zero above COUNT %0d", count
+                         ));
       end
     end
     run.repair_exact = problems == 0 && same_bits(rebuilt, run.repair);
@@ -854,9 +861,10 @@ class sgi_test_bist extends sgi_test_base;
   endfunction
 
   task automatic test_model();
-    sgi_bist_engine engine;
-    sgi_bist_engine done;
-    sgi_bist_memory memory;
+    sgi_bist_engine        engine;
+    sgi_bist_engine        done;
+    sgi_bist_memory        memory;
+    bit             [31:0] status;
 
     // Three faults in two rows: both spare rows, March C- reads seven failures
     engine = make_engine(1, 4, 8, 32);
@@ -866,16 +874,19 @@ class sgi_test_bist extends sgi_test_base;
     memory.add_fault(2, 6, CELL_NO_RISE);
     sgi_report::check(engine.run_length(MARCH_C_MINUS) == 332, name, $sformatf(
                       "March C- on 32 cells takes %0d cycles, expected 4 + 320 + 8",
-                      engine.run_length(MARCH_C_MINUS)));
+                      engine.run_length(
+                          MARCH_C_MINUS
+                      )
+                      ));
     done = engine.run_alone(MARCH_C_MINUS, 331);
     sgi_report::check(!done.done && done.status() == 32'h0007_0103, name, $sformatf(
                       "status %h one cycle before DONE, expected 00070103", done.status()));
     done = engine.run_alone(MARCH_C_MINUS);
     sgi_report::check(done.done && done.status() == 32'h0007_010E, name, $sformatf(
                       "status %h after the run, expected 0007010E", done.status()));
-    sgi_report::check(field_value(done, 0) == 32'h0000_00AD, name, $sformatf(
-                      "repair field %h for spare rows 1 and 2, expected 000000AD",
-                      field_value(done, 0)));
+    sgi_report::check(
+        field_value(done, 0) == 32'h0000_00AD, name, $sformatf(
+        "repair field %h for spare rows 1 and 2, expected 000000AD", field_value(done, 0)));
 
     // A failing column beside a failing cell: rows are tried first, so rows 0 and 1 and
     // columns 2 and 7
@@ -883,23 +894,30 @@ class sgi_test_bist extends sgi_test_base;
     memory = engine.memories[0];
     for (int r = 0; r < 4; r++) memory.add_fault(r, 2, CELL_STUCK1);
     memory.add_fault(3, 7, CELL_STUCK0);
-    done = engine.run_alone(MATS_PLUS);
-    sgi_report::check(field_value(done, 0) == 32'h0000_F565 && done.status()[3:0] == 4'hE, name,
-                      $sformatf(
+    done   = engine.run_alone(MATS_PLUS);
+    status = done.status();
+    sgi_report::check(field_value(done, 0) == 32'h0000_F565 && status[3:0] == 4'hE, name, $sformatf(
                       "repair field %h status %h, expected F565 and REPAIRABLE",
-                      field_value(done, 0),
+                      field_value(
+                          done, 0
+                      ),
                       done.status()
                       ));
 
     // Five faults on distinct rows and columns need five spares
     engine = make_engine(2, 8, 8, 32);
     for (int i = 0; i < 5; i++) engine.memories[1].add_fault(i, (3 * i + 1) % 8, CELL_STUCK1);
-    done = engine.run_alone(MARCH_X);
-    sgi_report::check(field_value(done, 0) == 0 && field_value(done, 1) == 32'h3 &&
-                          done.status()[3:0] == 4'h6 && done.status()[15:8] == 1, name, $sformatf(
+    done   = engine.run_alone(MARCH_X);
+    status = done.status();
+    sgi_report::check(field_value(done, 0) == 0 && field_value(done, 1
+                      ) == 32'h3 && status[3:0] == 4'h6 && status[15:8] == 1, name, $sformatf(
                       "unrepairable memory: fields %h %h status %h",
-                      field_value(done, 0),
-                      field_value(done, 1),
+                      field_value(
+                          done, 0
+                      ),
+                      field_value(
+                          done, 1
+                      ),
                       done.status()
                       ));
 
@@ -908,14 +926,15 @@ class sgi_test_bist extends sgi_test_base;
     memory = engine.memories[0];
     foreach (memory.cells[i]) memory.cells[i] = 0;
     memory.add_fault(2, 2, CELL_NO_FALL);
-    sgi_report::check(engine.run_alone(MATS_PLUS).status()[1] == 0 &&
-                          engine.run_alone(MARCH_C_MINUS).status()[1] == 1, name,
+    status = engine.run_alone(MATS_PLUS).status();
+    done   = engine.run_alone(MARCH_C_MINUS);
+    sgi_report::check(status[1] == 0 && done.fail, name,
                       "MATS+ and March C- on a cell that cannot fall");
 
     // Hang mode: still busy long after the run length
     engine.hang = 1;
     done = engine.run_alone(MARCH_C_MINUS, 10 * engine.run_length(MARCH_C_MINUS));
-    sgi_report::check(!done.done && done.status()[0], name, "engine in hang mode finished");
+    sgi_report::check(!done.done && done.running, name, "engine in hang mode finished");
 
     // Through the wrapper: start command, status captured and shifted every few cycles, then
     // the repair register out of 24 lanes, bit b in cycle b / 24 on lane b mod 24
@@ -923,7 +942,7 @@ class sgi_test_bist extends sgi_test_base;
       sgi_bist_wrapper wrapper = wide_engine(0);
       sgi_bist_engine  alone;
       int              captures = 0;
-      bit              out     [$];
+      bit              out                      [$];
       add_repairable(wrapper, 6);
       alone = wrapper.engine.run_alone(MARCH_Y);
       drive_wir(wrapper, wrapper.op_control);
@@ -945,14 +964,16 @@ class sgi_test_bist extends sgi_test_base;
         end
         captures++;
       end
-      sgi_report::check(wrapper.engine.algorithm == MARCH_Y && wrapper.engine.done &&
+      sgi_report::check(
+          wrapper.engine.algorithm == MARCH_Y && wrapper.engine.done &&
                             wrapper.engine.status() == alone.status() &&
-                            same_bits(wrapper.engine.repair, alone.repair), name, $sformatf(
-                        "engine captured %0d times: status %h, uninterrupted %h",
-                        captures,
-                        wrapper.engine.status(),
-                        alone.status()
-                        ));
+                            same_bits(
+          wrapper.engine.repair, alone.repair), name, $sformatf(
+          "engine captured %0d times: status %h, uninterrupted %h",
+          captures,
+          wrapper.engine.status(),
+          alone.status()
+          ));
       drive_wir(wrapper, wrapper.op_repair_wide);
       wrapper.rise(0, 1, 0, 0, 0);
       for (int p = 0; p < 20; p++) begin
@@ -965,7 +986,9 @@ class sgi_test_bist extends sgi_test_base;
       result($sformatf(
              "engine captured %0d times during its run of %0d cycles, status %h, %0d repair bits in register order",
              captures,
-             alone.run_length(MARCH_Y),
+             alone.run_length(
+                 MARCH_Y
+             ),
              alone.status(),
              out.size()
              ));
@@ -978,13 +1001,23 @@ class sgi_test_bist extends sgi_test_base;
     setup_log();
     begin
       sgi_bist_wrapper wrapper = serial_engine(1);
-      runs.push_back(new_run("clean_serial", 1, wrapper, standard_plan(
-                             "clean_serial", wrapper, MARCH_C_MINUS, 0, 64, 200, ACCEPT_CLEAN)));
+      runs.push_back(new_run(
+                     "clean_serial",
+                     1,
+                     wrapper,
+                     standard_plan(
+                         "clean_serial", wrapper, MARCH_C_MINUS, 0, 64, 200, ACCEPT_CLEAN)
+                     ));
     end
     begin
       sgi_bist_wrapper wrapper = wide_engine(3);
-      runs.push_back(new_run("clean_wide", 3, wrapper, standard_plan(
-                             "clean_wide", wrapper, MARCH_X, 1, 0, 400, ACCEPT_CLEAN)));
+      runs.push_back(new_run(
+                     "clean_wide",
+                     3,
+                     wrapper,
+                     standard_plan(
+                         "clean_wide", wrapper, MARCH_X, 1, 0, 400, ACCEPT_CLEAN)
+                     ));
     end
     run_round(runs);
     foreach (runs[i]) begin
@@ -1006,21 +1039,35 @@ class sgi_test_bist extends sgi_test_base;
     begin
       sgi_bist_wrapper wrapper = serial_engine(1);
       add_repairable(wrapper, 4);
-      runs.push_back(new_run("repair_serial", 1, wrapper, standard_plan(
-                             "repair_serial", wrapper, MARCH_C_MINUS, 0, 40, 200, ACCEPT_REPAIRED,
-                             0, 1)));
+      runs.push_back(new_run(
+                     "repair_serial",
+                     1,
+                     wrapper,
+                     standard_plan(
+                         "repair_serial", wrapper, MARCH_C_MINUS, 0, 40, 200, ACCEPT_REPAIRED, 0, 1)
+                     ));
     end
     begin
       sgi_bist_wrapper wrapper = wide_engine(6);
       add_repairable(wrapper, 7);
-      runs.push_back(new_run("repair_wide", 6, wrapper, standard_plan(
-                             "repair_wide", wrapper, MARCH_Y, 1, 1, 400, ACCEPT_REPAIRED)));
+      runs.push_back(new_run(
+                     "repair_wide",
+                     6,
+                     wrapper,
+                     standard_plan(
+                         "repair_wide", wrapper, MARCH_Y, 1, 1, 400, ACCEPT_REPAIRED)
+                     ));
     end
     begin
       sgi_bist_wrapper wrapper = serial_engine(11);
       add_repairable(wrapper, 2);
-      runs.push_back(new_run("repair_misr", 11, wrapper, standard_plan(
-                             "repair_misr", wrapper, MATS_PLUS, 0, 25, 200, ACCEPT_REPAIRED, 1)));
+      runs.push_back(new_run(
+                     "repair_misr",
+                     11,
+                     wrapper,
+                     standard_plan(
+                         "repair_misr", wrapper, MATS_PLUS, 0, 25, 200, ACCEPT_REPAIRED, 1)
+                     ));
     end
     run_round(runs);
     foreach (runs[i]) begin
@@ -1041,16 +1088,24 @@ class sgi_test_bist extends sgi_test_base;
       sgi_bist_wrapper wrapper = serial_engine(2);
       add_repairable(wrapper, 2);
       add_unrepairable(wrapper);
-      runs.push_back(new_run("unrepairable_bit", 2, wrapper, standard_plan(
-                             "unrepairable_bit", wrapper, MARCH_C_MINUS, 0, 50, 200,
-                             ACCEPT_REPAIRED)));
+      runs.push_back(new_run(
+                     "unrepairable_bit",
+                     2,
+                     wrapper,
+                     standard_plan(
+                         "unrepairable_bit", wrapper, MARCH_C_MINUS, 0, 50, 200, ACCEPT_REPAIRED)
+                     ));
     end
     begin
       sgi_bist_wrapper wrapper = wide_engine(7);
       add_unrepairable(wrapper);
-      runs.push_back(new_run("unrepairable_misr", 7, wrapper, standard_plan(
-                             "unrepairable_misr", wrapper, MARCH_C_MINUS, 1, 3, 400,
-                             ACCEPT_REPAIRED, 1)));
+      runs.push_back(new_run(
+                     "unrepairable_misr",
+                     7,
+                     wrapper,
+                     standard_plan(
+                         "unrepairable_misr", wrapper, MARCH_C_MINUS, 1, 3, 400, ACCEPT_REPAIRED, 1)
+                     ));
     end
     run_round(runs);
     foreach (runs[i]) begin
@@ -1072,25 +1127,32 @@ class sgi_test_bist extends sgi_test_base;
     begin
       sgi_bist_wrapper wrapper = serial_engine(4);
       wrapper.engine.hang = 1;
-      runs.push_back(new_run("hang_serial", 4, wrapper, standard_plan(
-                             "hang_serial", wrapper, MARCH_C_MINUS, 0, 20, 6, ACCEPT_CLEAN)));
+      runs.push_back(new_run(
+                     "hang_serial",
+                     4,
+                     wrapper,
+                     standard_plan(
+                         "hang_serial", wrapper, MARCH_C_MINUS, 0, 20, 6, ACCEPT_CLEAN)
+                     ));
     end
     begin
       sgi_bist_wrapper wrapper = wide_engine(10);
       wrapper.engine.hang = 1;
       add_repairable(wrapper, 3);
-      runs.push_back(new_run("hang_wide", 10, wrapper, standard_plan(
-                             "hang_wide", wrapper, MARCH_X, 1, 0, 9, ACCEPT_CLEAN)));
+      runs.push_back(new_run(
+                     "hang_wide",
+                     10,
+                     wrapper,
+                     standard_plan(
+                         "hang_wide", wrapper, MARCH_X, 1, 0, 9, ACCEPT_CLEAN)
+                     ));
     end
     run_round(runs);
     foreach (runs[i]) begin
       require(runs[i].timeout, $sformatf("%s: the engine model never finishes", runs[i].name));
-      sgi_report::check(runs[i].poll_attempts_reg == 32'(runs[i].plan.poll_limit), runs[i].name,
-                        $sformatf(
-                        "POLL_ATTEMPTS %0d, LIMIT %0d",
-                        runs[i].poll_attempts_reg,
-                        runs[i].plan.poll_limit
-                        ));
+      sgi_report::check(
+          runs[i].poll_attempts_reg == 32'(runs[i].plan.poll_limit), runs[i].name, $sformatf(
+          "POLL_ATTEMPTS %0d, LIMIT %0d", runs[i].poll_attempts_reg, runs[i].plan.poll_limit));
     end
     require(runs_checked == runs.size(), "every timeout run checked");
     require(env.jobs_checked == runs.size(), "every job checked by the environment");
@@ -1107,7 +1169,7 @@ class sgi_test_bist extends sgi_test_base;
       sgi_bist_plan    plan;
       sgi_bist_run     run;
       sgi_bist_run     again;
-      sgi_bist_run     again_runs[$];
+      sgi_bist_run     again_runs                 [$];
       longint          first;
       longint          attempt_two;
       longint          target;
@@ -1172,9 +1234,15 @@ class sgi_test_bist extends sgi_test_base;
       end
 
       // The same program on the same channel runs to the end
-      again = new_run($sformatf("again_%s", labels[k]), c, wrapper, standard_plan(
-                      $sformatf("again_%s", labels[k]), wrapper, MARCH_C_MINUS, 0, 40, 200,
-                      ACCEPT_REPAIRED));
+      again = new_run(
+          $sformatf(
+              "again_%s", labels[k]
+          ),
+          c,
+          wrapper,
+          standard_plan(
+              $sformatf("again_%s", labels[k]), wrapper, MARCH_C_MINUS, 0, 40, 200, ACCEPT_REPAIRED)
+      );
       again_runs.push_back(again);
       run_round(again_runs);
       if (again.job.verdict() == VD_PASS && again.repair_exact) again_passed++;
@@ -1199,9 +1267,9 @@ class sgi_test_bist extends sgi_test_base;
   // Four 4,096-bit repair dumps at 32 lanes and D = 2 together, beside a failing bit-mode scan,
   // with the log's AW and W channels mostly stalled
   task automatic test_collect_load();
-    sgi_bist_run runs       [$];
-    sgi_job      others     [$];
-    int          channels   [4] = '{0, 4, 8, 12};
+    sgi_bist_run runs           [$];
+    sgi_job      others         [$];
+    int          channels       [4] = '{0, 4, 8, 12};
     int          held_total = 0;
     setup_log();
     env.mem.awready_pct = 15;
@@ -1212,9 +1280,15 @@ class sgi_test_bist extends sgi_test_base;
       int              c = channels[i];
       sgi_bist_wrapper wrapper = large_engine(c);
       add_repairable(wrapper, 24);
-      runs.push_back(new_run($sformatf("dump%0d", i), c, wrapper, standard_plan(
-                             $sformatf("dump%0d", i), wrapper, MATS_PLUS, 0, 8, 100,
-                             ACCEPT_REPAIRED)));
+      runs.push_back(new_run(
+                     $sformatf(
+                         "dump%0d", i
+                     ),
+                     c,
+                     wrapper,
+                     standard_plan(
+                         $sformatf("dump%0d", i), wrapper, MATS_PLUS, 0, 8, 100, ACCEPT_REPAIRED)
+                     ));
     end
     begin
       int           c = 2;
@@ -1255,20 +1329,26 @@ class sgi_test_bist extends sgi_test_base;
     env.mem.wready_pct  = 80;
     require(runs_checked == runs.size() && repairs_exact == runs.size(),
             "every 4,096-bit repair register collected exactly");
-    require(env.jobs_checked == runs.size() + others.size(), "every job checked by the environment");
+    require(env.jobs_checked == runs.size() + others.size(),
+            "every job checked by the environment");
   endtask
 
   // Repair data collected with the log disabled is counted as lost, never silently dropped
   task automatic test_log_off();
     sgi_bist_run runs[$];
-    bit   [31:0] wptr;
+    bit [31:0] wptr;
     env.wr(A_LOG_CTRL, 32'(LOG_SIZE_LOG2) << 8);
     env.read(A_LOG_WPTR, wptr);
     begin
       sgi_bist_wrapper wrapper = wide_engine(8);
       add_repairable(wrapper, 4);
-      runs.push_back(new_run("log_off", 8, wrapper, standard_plan(
-                             "log_off", wrapper, MARCH_C_MINUS, 0, 30, 300, ACCEPT_CLEAN)));
+      runs.push_back(new_run(
+                     "log_off",
+                     8,
+                     wrapper,
+                     standard_plan(
+                         "log_off", wrapper, MARCH_C_MINUS, 0, 30, 300, ACCEPT_CLEAN)
+                     ));
       runs[0].log_off = 1;
     end
     run_round(runs);
@@ -1298,12 +1378,24 @@ class sgi_test_bist extends sgi_test_base;
     begin
       sgi_bist_wrapper wrapper = wide_engine(9);
       add_repairable(wrapper, 3);
-      runs.push_back(new_run("mbist", 9, wrapper, standard_plan(
-                             "mbist", wrapper, MARCH_C_MINUS, 0, 30, 300, ACCEPT_REPAIRED, 1)));
+      runs.push_back(new_run(
+                     "mbist",
+                     9,
+                     wrapper,
+                     standard_plan(
+                         "mbist", wrapper, MARCH_C_MINUS, 0, 30, 300, ACCEPT_REPAIRED, 1)
+                     ));
     end
     begin
-      sgi_job job = new_job("scan_core", 5, short_scan(5, RES_CORE_MODE, "scan_core", 3),
-                            40'h62_0000_0000, RES_CORE_MODE);
+      sgi_job job = new_job(
+          "scan_core",
+          5,
+          short_scan(
+              5, RES_CORE_MODE, "scan_core", 3
+          ),
+          40'h62_0000_0000,
+          RES_CORE_MODE
+      );
       job.cause_en = 16'h2001;
       others.push_back(job);
     end
@@ -1313,13 +1405,21 @@ class sgi_test_bist extends sgi_test_base;
       sgi_job       job;
       core.clear_faults();
       repeat (3) core.add_fault(urand(0, core.total_bits() - 1), urand(0, 1));
-      job = new_job("scan_bits", c, short_scan(c, RES_BIT_MODE, "scan_bits", 2), 40'h63_0000_0000,
-                    RES_BIT_MODE);
+      job = new_job(
+          "scan_bits",
+          c,
+          short_scan(
+              c, RES_BIT_MODE, "scan_bits", 2
+          ),
+          40'h63_0000_0000,
+          RES_BIT_MODE
+      );
       others.push_back(job);
     end
     run_round(runs, others);
     foreach (others[i]) begin
-      sgi_report::check(others[i].outcome() == OC_DONE, others[i].name, "scan job did not end DONE");
+      sgi_report::check(others[i].outcome() == OC_DONE, others[i].name,
+                        "scan job did not end DONE");
       result($sformatf(
              "%s: VERDICT %0d, SIG %h, FAIL_COUNT %0d beside the MBIST job",
              others[i].name,
