@@ -14,7 +14,9 @@ class sgi_bist_plan;
   longint            before_poll;
   longint            after_poll;
   bit                polled;
-  // Cycle of the start command's update edge, the engine's first clock
+  // Cycles of the update edges that load MBIST_CONTROL into the WIR and that apply the
+  // start command. The engine is clocked from the first on.
+  longint            control_loaded  = -1;
   longint            engine_start    = -1;
 
   // POLL
@@ -84,6 +86,8 @@ class sgi_bist_plan;
 
   function void start_engine();
     load_wir(op_control);
+    // Update edge of that WIR load, D cycles into its UPDATE
+    control_loaded = before_poll - divide;
     shift_value(8, 32'h1 | (32'(algorithm) << 1));
     prog.update();
     engine_start = before_poll + divide;
@@ -219,11 +223,15 @@ class sgi_bist_run;
       sgi_report::fail(name, "the job's wrapper has no BIST engine");
       return;
     end
-    engine = at_start.engine;
-    need = engine.run_length(plan.algorithm);
+    engine = at_start.engine.clone();
+    need   = engine.run_length(plan.algorithm);
+
+    // Let a run left over from an aborted job go on until the start command, because the
+    // cells it writes meet the transition faults of the new run
+    engine.advance(plan.engine_start - plan.control_loaded);
 
     // First attempt whose capture finds DONE; the engine is clocked from the start command on
-    timeout = 1;
+    timeout  = 1;
     attempts = plan.poll_limit;
     for (int a = 1; a <= plan.poll_limit; a++) begin
       if (!engine.hang && plan.capture_edge(a) - plan.engine_start >= need) begin
@@ -419,13 +427,17 @@ class sgi_test_bist extends sgi_test_base;
   // Start, POLL, judge and collect, as the engine integration describes
   function sgi_bist_plan standard_plan(string plan_name, sgi_bist_wrapper wrapper,
                                        tb_march_e algorithm, bit wide_status, int interval,
-                                       int limit, bit [31:0] accept, bit misr = 0, bit update = 0);
+                                       int limit, bit [31:0] accept, bit misr = 0, bit update = 0,
+                                       int poll_count = -1);
     sgi_bist_plan plan = new(plan_name, wrapper, algorithm);
     bit           wide_repair = wrapper.repair_lanes > 1;
     plan.port(1, 2);
     plan.start_engine();
     if (wide_status) plan.poll(wrapper.op_status_wide, 32, 1, interval, limit, update);
-    else plan.poll(wrapper.op_status, 1, urand(0, 1) ? 3 : 32, interval, limit, update);
+    else begin
+      if (poll_count < 0) poll_count = urand(0, 1) ? 3 : 32;
+      plan.poll(wrapper.op_status, 1, poll_count, interval, limit, update);
+    end
     if (wide_status) plan.judge(misr, 32, accept, JUDGE_CARE);
     else plan.judge(misr, 1, accept, JUDGE_CARE);
     plan.collect(wide_repair ? wrapper.op_repair_wide : wrapper.op_repair, wrapper.repair_lanes,
@@ -473,7 +485,8 @@ class sgi_test_bist extends sgi_test_base;
                      "round %0d: %0d MBIST jobs, %0d other jobs", rounds, runs.size(), others.size()
                      ));
     foreach (runs[i]) begin
-      env.start_job(runs[i].job);
+      if (runs[i].job.timed) env.arm_timed(runs[i].job);
+      else env.start_job(runs[i].job);
       runs[i].predict();
       sgi_report::info(runs[i].name, $sformatf(
                        "ch%0d: engine run %0d cycles, %0s after attempt %0d, status %h, %0d repair bits",
@@ -1267,10 +1280,12 @@ class sgi_test_bist extends sgi_test_base;
   // Four 4,096-bit repair dumps at 32 lanes and D = 2 together, beside a failing bit-mode scan,
   // with the log's AW and W channels mostly stalled
   task automatic test_collect_load();
-    sgi_bist_run runs           [$];
-    sgi_job      others         [$];
-    int          channels       [4] = '{0, 4, 8, 12};
+    sgi_bist_run runs                              [$];
+    sgi_job      others                            [$];
+    int          channels                          [4] = '{0, 4, 8, 12};
     int          held_total = 0;
+    int          poll_count = urand(0, 1) ? 3 : 32;
+    longint      start_time;
     setup_log();
     env.mem.awready_pct = 15;
     env.mem.wready_pct  = 20;
@@ -1287,8 +1302,26 @@ class sgi_test_bist extends sgi_test_base;
                      c,
                      wrapper,
                      standard_plan(
-                         $sformatf("dump%0d", i), wrapper, MATS_PLUS, 0, 8, 100, ACCEPT_REPAIRED)
+                         $sformatf(
+                             "dump%0d", i
+                         ),
+                         wrapper,
+                         MATS_PLUS,
+                         0,
+                         8,
+                         100,
+                         ACCEPT_REPAIRED,
+                         0,
+                         0,
+                         poll_count)
                      ));
+    end
+
+    // Dispatch the four together, so that their dumps meet on the write channel
+    start_time = timer_now() + 4000;
+    foreach (runs[i]) begin
+      runs[i].job.timed = 1;
+      runs[i].job.start_time = 64'(start_time);
     end
     begin
       int           c = 2;
