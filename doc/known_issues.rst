@@ -142,6 +142,19 @@ Verification
   complete. ``cores_bit_faults`` runs a job whose log dropped records again
   with fewer channels, so a drop that the specification does not allow is
   caught only if it also happens then.
+* The BIST engine model runs on the core's functional clock, which the
+  reference model gives its own copy of the wrapper through
+  ``clock_cycles`` from the cycles of its schedule. Boundary waits and
+  collect holds are not in that schedule. The MBIST programs of the tests
+  have no PATTERN and collect only after DONE, so an engine that runs
+  across a boundary wait or a collect hold is not covered.
+* ``top_bist_abort_poll`` checks POLL_ATTEMPTS after the ABORT only when
+  the abort cycle lies at least one cycle into the second attempt and five
+  cycles before the third, because the specification lets the strobes run
+  for up to four cycles after the abort cycle and does not say whether the
+  attempt count stops with them.
+* The MBIST tests run in the full build alone. Their repair and status
+  registers use 24 and 32 lanes, above the small build's MAX_PORT_W of 4.
 * The port engine's unit testbench treats a boundary entry as free, so its
   random jobs keep boundary entries at least one step apart. Boundary
   entries back to back reach the real port engine in
