@@ -365,11 +365,13 @@ bist_pass           Fault-free engines on two channels at once, one polled
                     and judged on the serial port, one polled with N = 1 and
                     I = 0 on 32 lanes and collected on 24: DONE and PASS,
                     repair registers of zeros collected exactly.
-bist_repair         Repairable memories on three channels, with March C-,
-                    March Y and MATS+, POLL with UPD = 1 and with I = 1, and
-                    a judge in bit mode and by MISR and CHECK: PASS under
-                    the repair acceptance, and the repair data reassembled
-                    from the DATA records bit for bit.
+bist_repair         Repairable memories on four channels, with March C-,
+                    March Y, March X and MATS+, POLL with UPD = 1 and with
+                    I = 1, and a judge in bit mode and by MISR and CHECK:
+                    PASS under the repair acceptance, and the repair data
+                    reassembled from the DATA records bit for bit. One
+                    264-bit register on 24 lanes ends with a cycle that
+                    closes two DATA records.
 bist_unrepairable   An unrepairable memory judged in bit mode and by MISR
                     and CHECK: verdict FAIL, with the bit-mode fail records
                     before the DATA records in the log.
@@ -584,8 +586,8 @@ The repair register holds one field per instance, instance 0 at bit 0.
 A field starts with FAIL and UNREPAIRABLE bits of the instance, followed by
 a used bit and the row address of each spare row, then a used bit and the
 column address of each spare column, and is padded with zeros to its fixed
-width. The tests use fields of 32, 40 and 64 bits, for registers of 256,
-480 and 4,096 bits.
+width. The tests use fields of 32, 40, 44 and 64 bits, for registers of
+256, 480, 264 and 4,096 bits.
 
 The MBIST programs of the tests start the engine, POLL the status with a
 mask that compares DONE alone, judge BUSY, FAIL, DONE and REPAIRABLE

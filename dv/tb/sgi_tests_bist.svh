@@ -357,6 +357,12 @@ class sgi_test_bist extends sgi_test_base;
     return wrapper;
   endfunction
 
+  // 264-bit repair register on 24 lanes: the last shift cycle closes two DATA records
+  function sgi_bist_wrapper split_engine(int c);
+    sgi_bist_wrapper wrapper = new($sformatf("bist%0d", c), make_engine(6, 16, 8, 44), 24);
+    return wrapper;
+  endfunction
+
   // 480-bit repair register on 24 lanes
   function sgi_bist_wrapper wide_engine(int c);
     sgi_bist_wrapper wrapper = new($sformatf("bist%0d", c), make_engine(12, 16, 8, 40), 24);
@@ -1080,6 +1086,17 @@ class sgi_test_bist extends sgi_test_base;
                      wrapper,
                      standard_plan(
                          "repair_misr", wrapper, MATS_PLUS, 0, 25, 200, ACCEPT_REPAIRED, 1)
+                     ));
+    end
+    begin
+      sgi_bist_wrapper wrapper = split_engine(13);
+      add_repairable(wrapper, 3);
+      runs.push_back(new_run(
+                     "repair_split",
+                     13,
+                     wrapper,
+                     standard_plan(
+                         "repair_split", wrapper, MARCH_X, 1, 6, 300, ACCEPT_REPAIRED)
                      ));
     end
     run_round(runs);
