@@ -573,6 +573,10 @@ class sgi_test_poll extends sgi_test_base;
       sgi_job round_jobs[$];
       int     active = urand(2, 6 < NCH ? 6 : NCH);
       int     first = urand(0, NCH - 1);
+
+      // Write channel from free to mostly stalled, so that some rounds hold
+      env.mem.awready_pct = urand(5, 80);
+      env.mem.wready_pct  = urand(10, 80);
       for (int i = 0; i < active; i++) begin
         int         c = (first + i * 5) % NCH;
         sgi_gen_cfg cfg = random_cfg(urand(0, 2));
@@ -583,7 +587,7 @@ class sgi_test_poll extends sgi_test_base;
         cfg.serial_scan = chance(15);
         cfg.poll_pct = 60;
         cfg.collect_pct = 50;
-        cfg.poll_timeout_pct = 8;
+        cfg.poll_timeout_pct = 4;
         job = new_job($sformatf("b%0d_ch%0d", round, c), c,
                       scan_program(c, cfg, $sformatf("bist%0d_%0d", round, c)),
                       40'h60_0000_0000 + 40'(round) * 40'h100_0000 + 40'(c) * 40'h10_0000,
