@@ -506,7 +506,10 @@ class sgi_test_bist extends sgi_test_base;
                        runs[i].repair.size()
                        ));
     end
-    foreach (others[i]) env.start_job(others[i]);
+    foreach (others[i]) begin
+      if (others[i].timed) env.arm_timed(others[i]);
+      else env.start_job(others[i]);
+    end
     finish_jobs(jobs, 150000);
     foreach (runs[i]) check_run(runs[i]);
     check_log(runs, others, wptr_before);
@@ -1354,6 +1357,8 @@ class sgi_test_bist extends sgi_test_base;
       job = new_job("scan_fail", c, scan_program(c, cfg, "scan_fail"), 40'h61_0000_0000,
                     RES_BIT_MODE);
       job.cause_en = 16'hE001;
+      job.timed = 1;
+      job.start_time = 64'(start_time + 200);
       others.push_back(job);
     end
     run_round(runs, others);
