@@ -27,15 +27,6 @@ other queue readiness and start leads, and in its run every program still
 cost no cycle with the line committed two or more cycles after the decode,
 so the test reports that it saw too little for a verdict.
 
-``top_bist_pass``, ``top_bist_repair``, ``top_bist_unrepairable``,
-``top_bist_abort_poll``, ``top_bist_collect_load``, ``top_bist_log_off`` and
-``top_bist_beside_scan`` fail and are listed in
-``dv/tests/known_failing.txt``. Their engines finish after a number of
-functional clock cycles, but the reference model does not yet clock its
-own copy of the wrapper through ``clock_cycles``, so it predicts
-POLL_TIMEOUT where the engine on the pins reaches DONE. With that clock
-added to the reference model all of them pass on the release 1.2 design.
-
 ``make test`` passes every other test of
 ``dv/tests/tests.list``, and ``make faults`` matches every detected fault of
 the gate-level cores.

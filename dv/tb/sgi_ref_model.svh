@@ -655,18 +655,26 @@ class sgi_ref_model;
             end
             if (step.par) held_wpi = step.stim[p] & low_mask(step.width);
             else held_wsi = step.stim[p][0];
+            wrapper.clock_cycles(wrck_low(step.divide));
             wrapper.rise(1'b1, 1'b0, step.select, held_wsi, held_wpi, step.dcmp_value());
+            wrapper.clock_cycles(step.divide - wrck_low(step.divide));
           end
           wrck_high = 1;
         end
         SK_CAPTURE: begin
+          wrapper.clock_cycles(wrck_low(step.divide));
           wrapper.rise(1'b0, 1'b1, step.select, held_wsi, held_wpi, step.dcmp_value());
+          wrapper.clock_cycles(step.divide - wrck_low(step.divide));
           wrck_high = 1;
         end
         SK_UPDATE: begin
+          wrapper.clock_cycles(wrck_low(step.divide));
           wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, step.dcmp_value());
+          wrapper.clock_cycles(step.divide - wrck_low(step.divide));
           wrapper.fall(1'b1, step.select);
+          wrapper.clock_cycles(wrck_low(step.divide));
           wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, step.dcmp_value());
+          wrapper.clock_cycles(step.divide - wrck_low(step.divide));
           wrck_high = 1;
         end
         SK_ATSPEED: begin
@@ -675,7 +683,9 @@ class sgi_ref_model;
             else held_wsi = step.launch[0];
           end
           wrapper.atspeed(step.pulses, step.los, held_wsi, held_wpi, step.select, step.dcmp_value());
+          wrapper.clock_cycles(step.count);
         end
+        SK_IDLE: wrapper.clock_cycles(step.count);
         SK_POLL: begin
           result.has_poll = 1;
           run_poll(step, wrapper, held_wsi, held_wpi);
@@ -705,7 +715,9 @@ class sgi_ref_model;
       bit [31:0] response = 0;
 
       // Capture
+      wrapper.clock_cycles(wrck_low(step.divide));
       wrapper.rise(1'b0, 1'b1, step.select, held_wsi, held_wpi, dcmp);
+      wrapper.clock_cycles(step.divide - wrck_low(step.divide));
 
       // Shift the fill, sampling each period before its rising edge
       for (int p = 0; p < step.count; p++) begin
@@ -718,24 +730,32 @@ class sgi_ref_model;
         end
         if (step.par) held_wpi = stim;
         else held_wsi = stim[0];
+        wrapper.clock_cycles(wrck_low(step.divide));
         wrapper.rise(1'b1, 1'b0, step.select, held_wsi, held_wpi, dcmp);
+        wrapper.clock_cycles(step.divide - wrck_low(step.divide));
       end
 
       // Update
       if (step.poll_update) begin
         wrapper.fall(1'b0, step.select);
+        wrapper.clock_cycles(wrck_low(step.divide));
         wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, dcmp);
+        wrapper.clock_cycles(step.divide - wrck_low(step.divide));
         wrapper.fall(1'b1, step.select);
+        wrapper.clock_cycles(wrck_low(step.divide));
         wrapper.rise(1'b0, 1'b0, step.select, held_wsi, held_wpi, dcmp);
+        wrapper.clock_cycles(step.divide - wrck_low(step.divide));
       end
 
       // Decision gap
       wrapper.fall(1'b0, step.select);
+      wrapper.clock_cycles(TB_G_POLL);
       step.attempt_resp.push_back(response);
       if (((response ^ step.poll_expect) & ~step.poll_mask) == 0) begin
         step.matched = 1;
         return;
       end
+      if (attempt < step.limit) wrapper.clock_cycles(step.interval);
     end
   endfunction
 endclass
