@@ -27,7 +27,8 @@ class sgi_lone_shape;
   // Eight runs of two with a one-cycle SHIFT after each. These wait and then underrun on the
   // design although the decode budget allows them, so lone_long runs them apart.
   function bit past_record_lead();
-    return runs.size() == 8 && runs.min() == '{2} && gap == 1 && gap_kind == 2;
+    int smallest[$] = runs.min();
+    return runs.size() == 8 && smallest[0] == 2 && gap == 1 && gap_kind == 2;
   endfunction
 
   function string runs_text();
