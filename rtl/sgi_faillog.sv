@@ -302,8 +302,16 @@ module sgi_faillog
   // Check for a free ring place
   assign ring_space = (ring_used_q & ~ring_mask_q) == '0;
 
+  // Find channels with staged records. This stays apart from the drop logic
+  // below, which depends on the grant, so the simulator sees no loop.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      has_staged[c] = staged_q[c] != '0;
+    end
+  end
+
   // Arbitrate the staged records
-  assign arb_req    = error_q ? '0 : has_staged;
+  assign arb_req = error_q ? '0 : has_staged;
 
   sgi_rr_arb #(
       .N(NUM_CHANNELS)
@@ -337,7 +345,6 @@ module sgi_faillog
   // cycle once the log has stopped
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      has_staged[c]  = staged_q[c] != '0;
       purge[c]       = no_space[c];
       error_head[c]  = has_staged[c] && error_q;
       drop_staged[c] = purge[c] ? staged_q[c] : STAGE_W'(error_head[c]);
