@@ -262,8 +262,8 @@ Offset Name             Access Reset     Fields
 0x60   UNDERRUN_COUNT   RO     0         jobs of this channel ended by UNDERRUN
 0x64   MISSED_COUNT     RW     0         periodic occurrences missed; a write clears it
 0x68   POLL_ATTEMPTS    RO     0         [15:0] attempts of the latest POLL
-0x6C   POLL_RESP        RO     0         compared response bits of the latest finished
-                                         POLL attempt, in shift-bit order
+0x6C   POLL_RESP        RO     0         response R of the latest POLL attempt whose
+                                         gap has begun, in shift-bit order
 0x70   HOLD_COUNT       RO     0         cycles held by the collect hold in the job
 ====== ================ ====== ========= =================================================
 
