@@ -3,7 +3,7 @@ Known issues
 ============
 
 This page lists every test that fails, every target that is missed and
-every feature that is not built yet, each with its reason, for release 1.1.
+every feature that is not built yet, each with its reason, for release 1.2.
 Tests listed in ``dv/tests/known_failing.txt`` are run by ``make test`` and
 reported as expected failures; one that starts to pass fails the run until
 it is taken off the list.
@@ -41,10 +41,11 @@ clock in synthesis with small margins (see Weaknesses).
 Features not built yet
 ======================
 
-* Release 1.1 adds the linear decompressor interface. The rest of the later
-  hardware work of the requirements is not built: dispatch of memory BIST
-  engines with repair data, a CRC check of each program, ECC on the
-  prefetch RAM, and a self-test of the compare datapath.
+* Release 1.1 adds the linear decompressor interface and release 1.2 the
+  dispatch of memory BIST engines with repair data collected to memory.
+  The rest of the later hardware work of the requirements is not built: a
+  CRC check of each program, ECC on the prefetch RAM, and a self-test of
+  the compare datapath.
 
 Weaknesses
 ==========
@@ -350,11 +351,6 @@ POLL and the collect hold
 These points are left open by the port engine's POLL step and collect hold
 of release 1.2.
 
-* The port engine takes the POLL register when it selects the step, two
-  cycles before the step's first cycle on the wrapper, and pulses
-  ``poll_taken_o`` then. The specification says the register is taken in
-  the first cycle of the step. Taking it earlier is safe, because the
-  interpreter writes the next POLL's parameters only after the pulse.
 * ``poll_taken_o`` is combinational from the step selection, a path from
   the step queue head through the credit compare. The interpreter must
   register it before any wide logic.
@@ -373,3 +369,20 @@ of release 1.2.
   hold can move the schedule, so the status register there holds its value
   through each period, and a POLL sample one cycle early or late is not
   caught by those jobs.
+* A fail record of a response cycle that is not collected, or of a CHECK,
+  is still dropped when the channel's staging has no free place, as in
+  release 1.1. Such a drop ends the channel's log for the job by the
+  prefix rule, so DATA records of a later collecting SHIFT in the same job
+  are then counted as lost. A bit-mode scan and a memory dump in one job
+  on a write channel that is held back can lose the dump this way, and
+  software sees it as TRUNCATED and LOG_TRUNCATED.
+* The last cycle of a collecting SHIFT can close two DATA records and fail
+  as well, three records against a staging of two. The compare unit then
+  waits for an empty staging and sends the third record a cycle later.
+  Only ``rsp_pair``, ``top_collect_bit_records`` and ``top_bist_repair``
+  reach this case.
+* The mutant M042 of the fail log's staging is waived, not killed or
+  proved. It changes a register input only in a cycle in which that
+  register is not written, and eqy proves every partition of the unit but
+  the staging register, whose proof needs the bound on the staged count.
+  With M031 of release 1.1 the table now holds the two waivers it allows.
