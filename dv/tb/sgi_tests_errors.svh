@@ -503,12 +503,28 @@ class sgi_test_sched extends sgi_test_base;
       end
       repeat (30) begin
         bit [31:0] admitted;
+        bit [31:0] rdata;
+        bit        refused;
+        longint    last;
         int        value = urand(40, 300);
+        int        old_budget = env.budget_shadow;
+        int        waves = 0;
+        foreach (wave[i]) waves += wave[i].weight;
         env.read(A_ADMITTED, admitted);
         if (value >= int'(admitted)) begin
-          env.budget_shadow = value > env.budget_shadow ? value : env.budget_shadow;
-          env.wr(A_BUDGET, 32'(value));
-          env.budget_shadow = value;
+          env.budget_shadow = value > old_budget ? value : old_budget;
+          env.apb.transfer(1'b1, A_BUDGET, 32'(value), 4'hF, rdata, refused, last);
+
+          // Accept a refusal only where a job admitted after the read can
+          // have taken ADMITTED above the value; BUDGET then keeps its value
+          if (refused) begin
+            sgi_report::check(value < int'(admitted) + waves, name, $sformatf(
+                              "BUDGET write of %0d refused with ADMITTED %0d read before it",
+                              value, admitted));
+            env.budget_shadow = old_budget;
+          end else begin
+            env.budget_shadow = value;
+          end
         end
         env.wait_cycles(urand(0, 40));
       end

@@ -521,7 +521,7 @@ package iso_tb_pkg;
         [1 : 10] :/ 3,
         [11 : 40] :/ 1
       };
-      port_cause inside {[0 : 3]};
+      port_cause dist {0 := 1, 1 := 1, 2 := 1, 3 := 3};
     }
     constraint c_drain {
       cap_busy dist {
