@@ -511,17 +511,20 @@ package iso_tb_pkg;
         ABORT_HOST := 2,
         ABORT_MISSED := 2,
         ABORT_BUS := 2,
-        ABORT_PORT := 2,
+        ABORT_PORT := 4,
         ABORT_CAPTURE := 2,
         ABORT_MULTI := 2
       };
       abort_state inside {[0 : 5]};
+
+      // The port engine raises its causes in RUN, so most port aborts go there
+      (abort_kind == ABORT_PORT) -> abort_state dist {2 := 5, [0 : 1] :/ 2, [3 : 5] :/ 3};
       abort_delay dist {
         0 := 2,
         [1 : 10] :/ 3,
         [11 : 40] :/ 1
       };
-      port_cause dist {0 := 1, 1 := 1, 2 := 1, 3 := 3};
+      port_cause inside {[0 : 3]};
     }
     constraint c_drain {
       cap_busy dist {
