@@ -151,13 +151,13 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       519,096                  ``synth``
-Cell area                                   85,086 um2, 48% in       ``synth``
+Cells                                       630,562                  ``synth``
+Cell area                                   101,524 um2, 48% in      ``synth``
                                             registers
-Flip-flops                                  129,598                  ``synth``
+Flip-flops                                  155,750                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +15.3 ps                 ``synth``
-Worst setup slack, path report              +39.4 ps                 ``synth``
+Worst setup slack, synthesis estimate       +13.9 ps                 ``synth``
+Worst setup slack, path report              +15.5 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
@@ -166,19 +166,17 @@ worst paths of the estimate, are these:
 =========== ================================ ================================== ========= =========
 Report      Start                            End                                Slack     Target
 =========== ================================ ================================== ========= =========
-Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +15.3 ps  ``synth``
-Estimate    ``u_regs.wdata_q[5]``            ``pslverr_o``                      +22.8 ps  ``synth``
-Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +39.4 ps  ``synth``
-            channel 0                        same channel
-Path report ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +84.8 ps  ``synth``
-Path report ``u_regs.period_q[0]`` of        ``u_sched.start_time_q[63]`` of    +103.0 ps ``synth``
-            channel 5                        the same channel
+Estimate    ``u_regs.wdata_q[2]``            ``pslverr_o``                      +13.9 ps  ``synth``
+Estimate    ``u_interp.cursor_q[6]`` of      ``u_interp.u_out.u_step_fifo``     +42.0 ps  ``synth``
+            channel 4                        of the same channel
+Path report ``u_interp.cursor_q[6]`` of      ``u_interp.u_out.u_step_fifo``     +15.5 ps  ``synth``
+            channel 8                        of the same channel
 =========== ================================ ================================== ========= =========
 
-The fail log's reserved count adds the record accepted in the cycle, which
-follows the write-error flag through the arbitration. The interpreter path
-is the multiply of the SHIFT length check, and the scheduler path is the
-start time advance. The margins are small, and they moved by tens of
+The register path is the refusal decision of an APB write, which reaches
+``pslverr_o`` through the output delay of the port budget. The interpreter
+paths run from the decode cursor through the instruction classification,
+the POLL decode of release 1.2 among it, into the step queue. The margins are small, and they moved by tens of
 picoseconds between runs when unrelated RTL changed, so run ``make synth``
 after every change of the RTL.
 
@@ -206,37 +204,37 @@ RTL:
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run on 6 threads, beside a
-coverage run on the same machine. It took 13 minutes in all, synthesis and
+The figures below are of one ``make pnr`` run on 4 threads, beside a
+coverage run on the same machine. It took 12.5 minutes in all, synthesis and
 equivalence checks included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       85,403       56,205       23,067       ``pnr``
-Worst setup slack after synthesis,          +144.5 ps    +3.2 ps      +125.9 ps    ``pnr``
+Cells after synthesis                       98,359       56,205       28,855       ``pnr``
+Worst setup slack after synthesis,          +25.6 ps     +3.2 ps      +37.8 ps     ``pnr``
 estimate
-Worst setup slack after synthesis, path     +226.5 ps    -11.1 ps     -106.7 ps    ``pnr``
+Worst setup slack after synthesis, path     +251.1 ps    -11.1 ps     -160.7 ps    ``pnr``
 report
-Standard cells placed (no fill)             96,601       74,152       26,581       ``pnr``
-Standard cell area                          13,765 um2   9,313 um2    3,829 um2    ``pnr``
+Standard cells placed (no fill)             110,320      74,152       33,529       ``pnr``
+Standard cell area                          15,747 um2   9,313 um2    4,815 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 Macro area                                  0            5,618 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    33,148 um2   34,928 um2   9,359 um2    ``pnr``
-Utilization                                 42.5%        43.7%        42.8%        ``pnr``
-Nets                                        94,008       74,192       26,189       ``pnr``
+Die area                                    37,970 um2   34,928 um2   11,646 um2   ``pnr``
+Utilization                                 42.4%        43.7%        43.1%        ``pnr``
+Nets                                        107,522      74,194       32,827       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +609.1 ps    +529.4 ps    +554.3 ps    ``pnr``
-Worst hold slack (WC)                       +68.1 ps     +61.5 ps     +49.2 ps     ``pnr``
-Worst setup slack (BC)                      +1321.3 ps   +1245.3 ps   +1243.3 ps   ``pnr``
-Worst hold slack (BC)                       +29.5 ps     +16.1 ps     +29.3 ps     ``pnr``
+Worst setup slack (WC)                      +595.8 ps    +529.4 ps    +566.9 ps    ``pnr``
+Worst hold slack (WC)                       +68.5 ps     +61.5 ps     +56.0 ps     ``pnr``
+Worst setup slack (BC)                      +1336.3 ps   +1245.3 ps   +1257.3 ps   ``pnr``
+Worst hold slack (BC)                       +27.5 ps     +16.1 ps     +31.1 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     325 s        182 s        127 s        ``pnr``
+Layout time, flow alone                     227 s        190 s        131 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is
@@ -278,7 +276,7 @@ Reset from unknown state, channel           Passed, 1,176 checks, as ``gate``
 (``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
                                             asserted and no request
                                             in reset
-Top-level test ``main_path`` on the full    Passed, 765 checks, no   ``gate``
+Top-level test ``main_path`` on the full    Passed, 591 checks, no   ``gate``
 build's netlist                             error
 =========================================== ======================== =========
 
@@ -291,12 +289,12 @@ Block     Control outputs
 Top       APB ready, interrupt, AXI valids and readies, wrapper clocks,
           resets, strobes and decompressor controls, OCC and PRM requests
 Fetch     Fetch status of every channel, line valids, ARVALID, RREADY
-Channel   State, drain entry, fetch control, line ready, fail record valid,
+Channel   State, drain entry, fetch control, line ready, both record valids,
           job end valid, cause pulses, job start, wrapper clock, reset,
           strobes and decompressor control, OCC and PRM requests
 ========= ====================================================================
 
 Data outputs that are read only beside a valid or a strobe may stay unknown
-after reset. The check reports how many of their bits do: 166 in the full
-build, 161 in the small top, 2,096 in the fetch path (line data and the
+after reset. The check reports how many of their bits do: 174 in the full
+build, 169 in the small top, 2,096 in the fetch path (line data and the
 read address fields) and none in the channel.

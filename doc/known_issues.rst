@@ -337,7 +337,7 @@ Implementation
   is set in the flow.
 * The synthesis path reports of two layout blocks are negative before
   layout: the fetch path by -11.1 ps (a ring's count of lines left, from
-  the channel control inputs) and the channel by -106.7 ps (the
+  the channel control inputs) and the channel by -160.7 ps (the
   interpreter's release queue, from the committed line count at the fetch
   status input, through the start rule of a PATTERN released in its decode
   cycle). Both start at an input port with 40% of the period as input
