@@ -108,20 +108,21 @@ the make target named with it.
 | Mutants killed | 32 of 35, 2 proved equivalent, 1 waived with its reason (M031); M008 left the table when its line was restructured | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 519,096 cells, 4 RAM macros; worst slack +15.3 ps in the estimate and +39.4 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 96,601 cells, 13,765 um2, 42.5% utilization, no macro; worst setup +609.1 ps (WC), worst hold +29.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner | 630,562 cells, 4 RAM macros; worst slack +13.9 ps in the estimate and +15.5 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 110,320 cells, 15,747 um2, 42.4% utilization, no macro; worst setup +595.8 ps (WC), worst hold +27.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 74,152 cells, 9,313 um2, 43.7% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +529.4 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 26,581 cells, 3,829 um2, 42.8% utilization, no macro; worst setup +554.3 ps (WC), worst hold +29.3 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 33,529 cells, 4,815 um2, 43.1% utilization, no macro; worst setup +566.9 ps (WC), worst hold +31.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its four RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 500,000 cells it is far past 40,000 cells, the size above which a
+At about 630,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 13
-minutes on 6 threads beside a coverage run, and `make gate` took 1 minute on the netlists that `make synth` and `make pnr` leave.
+are therefore laid out only at the small build's size. `make pnr` took 12.5
+minutes on 4 threads beside a coverage run, and `make gate` took 16 seconds
+on the netlists that `make synth` and `make pnr` leave.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
