@@ -15,7 +15,7 @@ Blocks
 ======
 
 ``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
-about 500,000 cells the full build is far past 40,000 cells, the size above
+about 630,000 cells the full build is far past 40,000 cells, the size above
 which a design is laid out at reduced size or unit by unit. ``make pnr``
 therefore lays out three blocks instead, the small top at reduced size and
 two units at full size, each from the same configuration and constraints.
