@@ -8,8 +8,10 @@ EQCHECK ?= eqcheck
 # Team tools that CI needs
 CI_TEAM_TOOLS = $(POPPY) $(GATESYN)
 
-# Simulation; the test runner fills in the fields in braces
-SIM_CMD = $(POPPY) sim -F {filelist} --top {top} --seed {seed} {plusargs}
+# Simulation; the test runner fills in the fields in braces. A run ends at
+# its hundredth error, so that an assertion failing in every cycle cannot
+# fill the disk before the testbench's watchdog ends it.
+SIM_CMD = $(POPPY) sim --stop-after-errors 100 -F {filelist} --top {top} --seed {seed} {plusargs}
 
 # Random start state of one module, for test list entries random_state=MODULE
 SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {module}
