@@ -167,18 +167,18 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of one ``make formal`` run of release 1.1 in
+These are the results of one ``make formal`` run of release 1.2 in
 ``.ci/run``, on 8 cores, with the four proofs run side by side and nothing
-else on the machine. Beside a coverage run the same proofs took 997, 441,
-123 and 48 s.
+else on the machine. In release 1.1 the same proofs took 997, 441, 123 and
+48 s beside a coverage run.
 
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      281 s
-order        pass      141 s
-order_timing pass      25 s
-strobe       pass      1 s
+budget       pass      313 s
+order        pass      138 s
+order_timing pass      23 s
+strobe       pass      3 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain

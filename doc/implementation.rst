@@ -175,10 +175,10 @@ Path report ``u_interp.cursor_q[6]`` of      ``u_interp.u_out.u_step_fifo``     
 
 The register path is the refusal decision of an APB write, which reaches
 ``pslverr_o`` through the output delay of the port budget. The interpreter
-paths run from the decode cursor through the instruction classification,
-the POLL decode of release 1.2 among it, into the step queue. The margins are small, and they moved by tens of
-picoseconds between runs when unrelated RTL changed, so run ``make synth``
-after every change of the RTL.
+paths run from the decode cursor through the instruction classification, the
+POLL decode of release 1.2 among it, into the step queue. The margins are
+small, and they moved by tens of picoseconds between runs when unrelated RTL
+changed, so run ``make synth`` after every change of the RTL.
 
 Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
 bits at WC. Adds that follow a late select are therefore restructured in the

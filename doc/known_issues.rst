@@ -248,8 +248,8 @@ Verification
   checks. The replay still requires zero from the cycle after the abort
   cycle.
 * The run time of the formal proofs depends on the machine's load. In
-  release 1.1 the budget proof took 281 s in ``.ci/run`` and 997 s beside a
-  coverage run, and in release 1.0 the order proof once took 17 minutes
+  release 1.2 the budget proof took 313 s in ``.ci/run``, in release 1.1
+  it took 997 s beside a coverage run, and in release 1.0 the order proof once took 17 minutes
   beside other jobs. ``make formal`` limits each proof to 2400 s, and a
   proof that runs out of time fails.
 * The channel's check that POLL responses never reach the compare unit

@@ -161,7 +161,16 @@ The first draw (seed ``sweetgum-1``) took 30 lines from the candidates of 20
 units, 15 control and 15 data, and they fell in 13 units. The second draw
 (seed ``sweetgum-2``, rows M031 to M036) took 6 of the 28 candidate lines
 that release 1.1 added to the interpreter and the port engine for the
-decompressor control and the pattern release, 3 control and 3 data.
+decompressor control and the pattern release, 3 control and 3 data. The
+third draw (seed ``sweetgum-3``, rows M037 to M044) took 8 of the 235
+candidate lines that release 1.2 added to the interpreter, the port engine,
+the compare unit and the fail log for memory BIST dispatch, 4 control and
+4 data, and names the test of each feature.
+
+Three rows of earlier draws (M014, M034 and M036) sit on a line that now
+has two copies in its file, and their line numbers were moved to the copy
+they were drawn from, because the runner follows a moved line to its
+nearest copy.
 
 M008, an add of the fail log's reserved count, left the table because its
 line is gone: the reserved count now flips bits through carries taken from
@@ -170,14 +179,24 @@ the registered count, to meet the clock.
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
-KILLED     32    by the named unit test
-EQUIVALENT 2     M006 and M022, each a default assignment that is
-                 overridden on every path where it could be seen
-waived     1     M031, a guard of the interpreter's direct release
+KILLED     38    by the named unit test
+EQUIVALENT 3     M006, M022 and M037, each a default assignment
+                 that is overridden on every path where it could
+                 be seen
+waived     2     M031, a guard of the interpreter's direct release
                  that is always true while it decodes, which the
                  assertion ``reads_committed_a`` checks; eqy cannot
-                 prove it at the unit's ports
+                 prove it at the unit's ports. M042, a default of
+                 the fail log's staging that is used only in a
+                 cycle in which the staging register is not
+                 written; eqy proves every partition but that
+                 register, whose proof needs the bound that
+                 ``staging_bound_a`` checks
 ========== ===== ================================================
+
+M044, which counts a DATA record made with the log disabled against the
+wrong channel, is caught by the fail log's own assertions in
+``faillog_data_disabled``, which end the run at its hundredth error.
 
 M034, which starts PC at all ones, first survived ``interp_random``. The
 testbench now checks PC in the cycle after the job start, and kills it.

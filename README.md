@@ -102,10 +102,11 @@ the make target named with it.
 | Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
-| Tests | 144 of the 146 tests of the list pass; `chanpath_lone_long` and `top_lone_long`, whose programs exceed the decode budget, fail and are listed in the known issues | all | `make test` |
-| RTL line and branch coverage | 100% of 1,861 lines and 99.8% of 547 branches (one else branch of the interpreter's release queue not taken) after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements and the decompressor control bins among them | 90%, every bin | `make coverage` |
+| Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
+| Tests | 187 of the 189 tests of the list pass; `chanpath_lone_long` and `top_lone_long`, whose programs exceed the decode budget, fail and are listed in the known issues | all | `make test` |
+| RTL line and branch coverage | 100% of 2,219 lines and 100% of 655 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements, the decompressor control bins and the POLL, collect hold and record pair bins among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
-| Mutants killed | 32 of 35, 2 proved equivalent, 1 waived with its reason (M031); M008 left the table when its line was restructured | all killed or proved, at most 2 waived | `make mutants` |
+| Mutants killed | 38 of 43, 3 proved equivalent, 2 waived with their reasons (M031, M042); M008 left the table when its line was restructured | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 630,562 cells, 4 RAM macros; worst slack +13.9 ps in the estimate and +15.5 ps in the path report | no negative slack | `make synth` |
