@@ -1003,15 +1003,15 @@ CHECK
 END
    Ends the program.
 
-An instruction with an unknown opcode, a reserved bit set, or a field out
-of range (a W above MAX_PORT_W, a serial port with W above 1, D below 2, a
-zero count, a count word with bits 31:24 set, a window below 4, or a POLL
-LIMIT of zero) aborts the job with ILLEGAL_INSTR. An instruction, or any of its extension or data
-words, that lies beyond PROG_LEN aborts the job with LENGTH_ERROR, and so
-does a program without END. Both take effect at the point of the schedule
-where the instruction would have run: every step before it runs in full.
-Each instruction is checked in this order, and the first check that fails
-gives the cause:
+An instruction with an unknown opcode, a reserved bit set, or a field out of
+range (a W above MAX_PORT_W, a serial port with W above 1, D below 2, a zero
+count, a count word with bits 31:24 set, a window below 4, or a POLL LIMIT
+of zero) aborts the job with ILLEGAL_INSTR. An instruction, or any of its
+extension or data words, that lies beyond PROG_LEN aborts the job with
+LENGTH_ERROR, and so does a program without END. Both take effect at the
+point of the schedule where the instruction would have run: every step
+before it runs in full. Each instruction is checked in this order, and the
+first check that fails gives the cause:
 
 #. the instruction word lies beyond PROG_LEN (LENGTH_ERROR);
 #. the opcode, a reserved operand bit or an operand field (ILLEGAL_INSTR);
@@ -1078,16 +1078,16 @@ Response compaction and diagnosis
 =================================
 
 Every response cycle (a shift cycle of a SHIFT with RSP = 1) is sent, in
-order, to the MISR and the compare logic with its expected data and mask.
-A shift cycle of a SHIFT with COLLECT = 1 is a collected cycle. Response
-and collected cycles are the sampled cycles, and they pass in order
-through the channel's response queue. MISR and CHECK are response
-operations and act in order with the sampled cycles. A program must place
-at most eight response operations (a MISR counts two, a CHECK one) between
-two sampled cycles. A job starts with
-taps and signature zero. The effective mask of a cycle is the static mask, the streamed
-mask, all ones or zero, by MASK mode, with every lane at or above W masked
-too. With m the effective mask and r the response, the MISR update is
+order, to the MISR and the compare logic with its expected data and mask. A
+shift cycle of a SHIFT with COLLECT = 1 is a collected cycle. Response and
+collected cycles are the sampled cycles, and they pass in order through the
+channel's response queue. MISR and CHECK are response operations and act in
+order with the sampled cycles. A program must place at most eight response
+operations (a MISR counts two, a CHECK one) between two sampled cycles. A
+job starts with taps and signature zero. The effective mask of a cycle is
+the static mask, the streamed mask, all ones or zero, by MASK mode, with
+every lane at or above W masked too. With m the effective mask and r the
+response, the MISR update is
 
    s ← (s << 1) ⊕ (s[63] ? taps : 0) ⊕ zero_extend(r ∧ ¬m)
 
@@ -1142,16 +1142,15 @@ Bits      Field          Value
 Collected data
 --------------
 
-A SHIFT with COLLECT = 1 numbers its response bits in lane order, then
-cycle order: the bit of lane l in shift cycle p is bit b = p × W + l of
-the SHIFT, for every lane below W, masked or not. DATA record r of the
-SHIFT (from 0) holds bits 64r to 64r + 63 in PAYLOAD bits 64 up, its
-POSITION is ⌊64r / W⌋ and its COUNT is the smaller of 64 and N × W − 64r,
-so a SHIFT makes ⌈N × W / 64⌉ DATA records. A record is closed by the
-cycle that brings its 64th bit, or by the SHIFT's last cycle, and the bits
-of one cycle can be split over two records. The last cycle of a SHIFT can
-therefore close two records when W does not divide 64. PATTERN is the SHIFT's pattern
-index.
+A SHIFT with COLLECT = 1 numbers its response bits in lane order, then cycle
+order: the bit of lane l in shift cycle p is bit b = p × W + l of the SHIFT,
+for every lane below W, masked or not. DATA record r of the SHIFT (from 0)
+holds bits 64r to 64r + 63 in PAYLOAD bits 64 up, its POSITION is ⌊64r / W⌋
+and its COUNT is the smaller of 64 and N × W − 64r, so a SHIFT makes ⌈N × W
+/ 64⌉ DATA records. A record is closed by the cycle that brings its 64th
+bit, or by the SHIFT's last cycle, and the bits of one cycle can be split
+over two records. The last cycle of a SHIFT can therefore close two records
+when W does not divide 64. PATTERN is the SHIFT's pattern index.
 
 A DATA record is not a failure. It changes neither FAIL_COUNT nor the
 verdict. The records of a channel enter the log in the order in which they
@@ -1170,12 +1169,12 @@ LOG_WPTR counts the records written and acknowledged. Software owns
 LOG_RPTR and writes it as the count of records it has read. Both counts run
 freely and wrap at 2\ :sup:`32`.
 
-Each channel has a staging register for two records. Staged records move,
-in order within a channel and round robin over the channels, into one record queue, and each one reserves
-its place in the ring as it moves. The writer sends bursts of up to 16
-records in the order the records were reserved, with up to 16 bursts
-outstanding, and advances LOG_WPTR by the records of each burst as its B
-response arrives.
+Each channel has a staging register for two records. Staged records move, in
+order within a channel and round robin over the channels, into one record
+queue, and each one reserves its place in the ring as it moves. The writer
+sends bursts of up to 16 records in the order the records were reserved,
+with up to 16 bursts outstanding, and advances LOG_WPTR by the records of
+each burst as its B response arrives.
 
 A channel's record is dropped, and counted in OVERFLOW_COUNT, when
 
@@ -1202,9 +1201,9 @@ set and LOG_TRUNCATED is posted with the outcome.
 With LOG_CTRL.EN clear no fail record is logged or counted as dropped, and
 FAIL_COUNT still counts. Every DATA record made with EN clear is counted in
 OVERFLOW_COUNT and sets TRUNCATED, so a job that collects with the log
-disabled ends with LOG_TRUNCATED. When a write takes EN from 0 to 1 while the log
-has not stopped, LOG_WPTR and the reserved count return to zero, so you
-write LOG_RPTR = 0 together with it. A write that finds EN already set
+disabled ends with LOG_TRUNCATED. When a write takes EN from 0 to 1 while
+the log has not stopped, LOG_WPTR and the reserved count return to zero, so
+you write LOG_RPTR = 0 together with it. A write that finds EN already set
 leaves them as they are.
 
 A B response with SLVERR or DECERR sets LOG_STATUS.ERROR and stops the log.
@@ -1218,9 +1217,8 @@ is outstanding, or before that count is complete, is ignored and ERROR
 stays set.
 
 LOG_CAP counts the records of the job, of both kinds, accepted into the
-staging register.
-A LOG_RPTR write frees ring places from the cycle after it takes effect. The
-writer fills in the CHANNEL field of every record.
+staging register. A LOG_RPTR write frees ring places from the cycle after it
+takes effect. The writer fills in the CHANNEL field of every record.
 
 Memory reads and reordering
 ===========================
