@@ -395,6 +395,16 @@ class port_model;
         end else if (job.releases[need-1] + 3 > ready) begin
           ready = job.releases[need-1] + 3;
         end
+
+        // A SHIFT or LOS capture behind a boundary, folded or not, also waits
+        // there until its first record is at the queue head
+        if (step.kind == STEP_SHIFT || (step.kind == STEP_ATSPEED && step.los)) begin
+          if (next_rec >= job.recs.size()) begin
+            ready = PORT_NEVER;
+          end else if (job.rec_push[next_rec] + 2 > ready) begin
+            ready = job.rec_push[next_rec] + 2;
+          end
+        end
       end
       if (pend > 0) begin
         if (job.step_push[i] + 2 > ready) begin
