@@ -94,6 +94,7 @@ module sgi_wport
   logic                          next_valid_q;
   step_t                         next_step_q;
   logic      [      NEEDS_W-1:0] next_needs_q;
+  logic                          next_record_gate_q;
   logic                          rec_valid_q;
   record_t                       rec_q;
   logic                          pop_enable;
@@ -103,12 +104,15 @@ module sgi_wport
   logic                          pop_real;
   logic      [      NEEDS_W-1:0] head_needs;
   logic                          bound_fits;
+  logic                          head_record_gate;
   logic                          settle;
 
   // Step selection
   logic                          cand_valid;
   step_t                         cand_step;
   logic      [      NEEDS_W-1:0] cand_needs;
+  logic                          cand_record_gate;
+  logic                          record_at_hand;
   logic                          take;
   logic                          go;
   logic                          go_next;
@@ -249,6 +253,13 @@ module sgi_wport
   assign head_needs = NEEDS_W'(pend_q) + NEEDS_W'(step_i.bounds);
   assign bound_fits = !head_needs[BOUND_W];
 
+  // Hold a SHIFT or LOS capture behind a boundary at the boundary until its
+  // first record is at hand. Without a boundary in front a late record
+  // underruns instead, because only a boundary may move the schedule.
+  assign head_record_gate = (pend_seen_q || (step_i.bounds != '0))
+                         && ((step_i.kind == STEP_SHIFT)
+                             || ((step_i.kind == STEP_ATSPEED) && step_i.los));
+
   // Decode the sequencer position
   assign wrck_step = (seq_q == SEQ_SHIFT) || (seq_q == SEQ_CAPTURE) || (seq_q == SEQ_UPDATE);
   assign timed_step = (seq_q == SEQ_IDLE) || (seq_q == SEQ_ATSPEED);
@@ -300,8 +311,11 @@ module sgi_wport
   assign cand_valid = next_valid_q || head_real;
   assign cand_step = next_valid_q ? next_step_q : step_i;
   assign cand_needs = next_valid_q ? next_needs_q : head_needs;
+  assign cand_record_gate = next_valid_q ? next_record_gate_q : head_record_gate;
+  assign record_at_hand = rec_valid_q || rec_valid_i;
   assign take = active_q && run_i && step_done;
-  assign go = take && cand_valid && (credit_q >= CREDIT_W'(cand_needs));
+  assign go = take && cand_valid && (credit_q >= CREDIT_W'(cand_needs))
+           && (!cand_record_gate || record_at_hand);
   assign go_next = go && next_valid_q;
   assign go_head = go && !next_valid_q;
   assign poll_taken = go && (cand_step.kind == STEP_POLL);
@@ -330,19 +344,21 @@ module sgi_wport
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q     <= '0;
-      pend_q       <= '0;
-      pend_seen_q  <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_needs_q <= '0;
-      rec_valid_q  <= 1'b0;
+      credit_q           <= '0;
+      pend_q             <= '0;
+      pend_seen_q        <= 1'b0;
+      next_valid_q       <= 1'b0;
+      next_needs_q       <= '0;
+      next_record_gate_q <= 1'b0;
+      rec_valid_q        <= 1'b0;
     end else if (job_start_i) begin
-      credit_q     <= '0;
-      pend_q       <= '0;
-      pend_seen_q  <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_needs_q <= '0;
-      rec_valid_q  <= 1'b0;
+      credit_q           <= '0;
+      pend_q             <= '0;
+      pend_seen_q        <= 1'b0;
+      next_valid_q       <= 1'b0;
+      next_needs_q       <= '0;
+      next_record_gate_q <= 1'b0;
+      rec_valid_q        <= 1'b0;
     end else begin
       credit_q <= credit_d;
 
@@ -357,8 +373,9 @@ module sgi_wport
         pend_q <= '0;
       end
       if (pop_real && !go_head) begin
-        next_valid_q <= 1'b1;
-        next_needs_q <= head_needs;
+        next_valid_q       <= 1'b1;
+        next_needs_q       <= head_needs;
+        next_record_gate_q <= head_record_gate;
       end else if (go_next) begin
         next_valid_q <= 1'b0;
       end
@@ -872,6 +889,17 @@ module sgi_wport
     end
   end
 
+  // A step behind a boundary that was held for its first record
+  logic gated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gated_q <= 1'b0;
+    end else begin
+      gated_q <= go && cand_record_gate;
+    end
+  end
+
   // A POLL has matched, in the sequencer and on the outputs
   logic poll_matched_q;
   logic poll_matched_out_q;
@@ -910,6 +938,20 @@ module sgi_wport
   `SGI_ASSERT(cand_needs_a, cand_valid |-> cand_needs >= NEEDS_W'(cand_step.bounds))
   `SGI_COVER(folded_go_c, go_head && (step_i.bounds > BOUND_W'(1)))
   `SGI_COVER(settle_c, settle)
+
+  // A step held at a boundary for its first record is a SHIFT or an LOS
+  // capture, and it begins with that record in place, so it never underruns
+  // on it
+  `SGI_ASSERT(
+      record_gate_kind_a,
+      cand_valid && cand_record_gate |-> (cand_step.kind == STEP_SHIFT) || ((cand_step.kind == STEP_ATSPEED) && cand_step.los))
+  `SGI_ASSERT(gated_step_record_a, gated_q && run_i |-> rec_valid_q && !rec_missing)
+  `SGI_ASSERT(
+      gated_step_first_a,
+      gated_q && run_i |-> first_q && ((seq_q == SEQ_SHIFT) || ((seq_q == SEQ_ATSPEED) && los_q)))
+  `SGI_COVER(
+      record_wait_c,
+      take && cand_valid && cand_record_gate && !record_at_hand && (credit_q >= CREDIT_W'(cand_needs)))
 
   // Boundary entries at the queue head
   // An entry is refused only when its count does not fit on top of a pending
