@@ -173,6 +173,8 @@ module tb_sgi_port;
   port_model   model;
   int unsigned jobs_run;
   int unsigned wrapper_errors;
+  port_cycle_t last_trace     [$];
+  int unsigned late_checks;
 
   // Step and record builders
   // Widths above the build's lanes are cut to MAX_PORT_W
@@ -566,6 +568,7 @@ module tb_sgi_port;
       wrapper_errors += bad;
       model.wrapper_checks++;
     end
+    last_trace = trace;
     jobs_run++;
   endtask
 
@@ -860,6 +863,231 @@ module tb_sgi_port;
     job.add_step(make_step(STEP_IDLE, cfg, 4));
     job.add_step(make_error(cfg, CAUSE_LENGTH_ERROR));
     run_job(job);
+  endtask
+
+  // A step behind a boundary, late for its first record or its push. The
+  // expected schedule is the in-time job's trace with the wait put in at
+  // the due cycle T, written from the boundary rule and not from the model.
+  function automatic port_job late_job(string name, int divide, bit los, int count,
+                                       int boundary, int step_late, int first_late,
+                                       int second_late, int release_at);
+    port_job   job;
+    port_cfg_t cfg;
+    record_t   record;
+    int        due;
+    int        index;
+    cfg = make_cfg(1'b1, 3, divide, 1'b1, 4'b0101, 4'b0010);
+    job = new(name);
+
+    // Lead-in: IDLE 4 and a CAPTURE, so the step is due at T = start + 7 + D
+    job.add_step(make_step(STEP_IDLE, cfg, 4));
+    job.add_step(make_step(STEP_CAPTURE, cfg));
+    due = job.start_at + 3 + 4 + divide;
+    if (boundary == 1) job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 6));
+    cfg.select_wir = 1'b0;
+    cfg.dcmp_level = 4'b1000;
+    if (los) begin
+      job.add_step(make_atspeed(cfg, 6, 1'b1, 1, 9, 6));
+      job.occ_delay.push_back(1);
+      job.occ_hold.push_back(2);
+    end else begin
+      job.add_step(make_shift(cfg, count, 1'b1, 6));
+    end
+    if (boundary == 2) job.steps[$] = fold(job.steps[$], 1);
+    index = job.steps.size() - 1;
+    job.step_push[index] = due - 2 + step_late;
+    for (int i = 0; i < (los ? 1 : count); i++) begin
+      record              = '0;
+      record.stim         = PORT_W'(3'b101 ^ i);
+      record.expect_bits  = PORT_W'(3'b011);
+      record.expect_valid = !los;
+      record.mask         = ~port_lanes(cfg.width);
+      job.add_rec(record);
+    end
+    job.rec_push[0] = due - 2 + first_late;
+    if (count > 1) job.rec_push[1] = due - 2 + divide + second_late;
+    job.add_step(make_step(STEP_CAPTURE, cfg));
+    job.add_step(make_step(STEP_END, cfg));
+    if (boundary != 0) job.releases.push_back(release_at);
+    return job;
+  endfunction
+
+  function automatic void late_fail(port_job job, string text);
+    $error("%s: %s", job.name, text);
+    model.errors++;
+  endfunction
+
+  // Run the in-time job, then the late one, and compare the late trace with
+  // the in-time trace shifted by the wait. A case that underruns is checked
+  // for its abort cycle instead.
+  task automatic run_late(port_job on_time, port_job late, int due, int wait_cycles,
+                          int underrun_at);
+    port_cycle_t reference[$];
+    port_cycle_t now;
+    port_cycle_t want;
+    int          end_at;
+    int          aborts;
+    int          last;
+    bit          at_speed;
+    at_speed = 1'b0;
+    run_job(on_time);
+    reference = last_trace;
+    run_job(late);
+    late_checks++;
+    end_at = -1;
+    foreach (reference[c]) begin
+      if (reference[c].end_pulse && end_at < 0) end_at = c;
+    end
+    if (end_at < 0 || reference[end_at-1].bwait != '0) begin
+      late_fail(on_time, "the in-time job did not end without a wait");
+      return;
+    end
+
+    // An underrun: the abort in the step's cycle, no wait counted, no end
+    if (underrun_at >= 0) begin
+      aborts = 0;
+      foreach (last_trace[c]) begin
+        if (last_trace[c].end_pulse) late_fail(late, $sformatf("end in cycle %0d", c));
+        if (last_trace[c].abort_pulse) begin
+          aborts++;
+          if (c != underrun_at || last_trace[c].abort_cause != CAUSE_UNDERRUN) begin
+            late_fail(late, $sformatf("abort cause %0d in cycle %0d, expected UNDERRUN in %0d",
+                                      last_trace[c].abort_cause, c, underrun_at));
+          end
+        end
+      end
+      if (aborts != 1) late_fail(late, $sformatf("%0d aborts, expected one", aborts));
+      if (last_trace[$].bwait != COUNT_W'(wait_cycles)) begin
+        late_fail(late, $sformatf("BWAIT %0d, expected %0d", last_trace[$].bwait, wait_cycles));
+      end
+      return;
+    end
+
+    // A wait: the same pins as the in-time job before T, a boundary wait of
+    // the given length from T, then the in-time pins shifted by the wait
+    last = end_at + wait_cycles;
+    if (last_trace.size() <= last) begin
+      late_fail(late, "the trace ends before the shifted end");
+      return;
+    end
+    for (int c = 0; c <= last; c++) begin
+      now = last_trace[c];
+      if (c < due) begin
+        want = reference[c];
+      end else if (c < due + wait_cycles) begin
+        want           = reference[due-1];
+        want.wrck      = 1'b0;
+        want.shiftwr   = 1'b0;
+        want.capturewr = 1'b0;
+        want.updatewr  = 1'b0;
+        want.dcmp      = 4'b0101;
+        want.occ_req   = 1'b0;
+      end else begin
+        want = reference[c-wait_cycles];
+      end
+      if ({now.wrck, now.selectwir, now.shiftwr, now.capturewr, now.updatewr, now.wsi, now.wpi,
+           now.dcmp, now.occ_req, now.end_pulse, now.abort_pulse}
+          !== {want.wrck, want.selectwir, want.shiftwr, want.capturewr, want.updatewr, want.wsi,
+               want.wpi, want.dcmp, want.occ_req, want.end_pulse, want.abort_pulse}) begin
+        late_fail(late, $sformatf("cycle %0d: pins differ from the in-time schedule with %0d wait cycles at %0d",
+                                  c, wait_cycles, due));
+        break;
+      end
+    end
+
+    // The first cycle of the step, the wait count and the end
+    for (int c = due; c <= last; c++) begin
+      if (last_trace[c].shiftwr) begin
+        if (c != due + wait_cycles) begin
+          late_fail(late, $sformatf("the step begins in cycle %0d, expected %0d", c,
+                                    due + wait_cycles));
+        end
+        break;
+      end
+    end
+    if (last_trace[last].bwait != COUNT_W'(wait_cycles)) begin
+      late_fail(late, $sformatf("BWAIT %0d at the end, expected %0d", last_trace[last].bwait,
+                                wait_cycles));
+    end
+    if (!last_trace[last].end_pulse) late_fail(late, $sformatf("no end in cycle %0d", last));
+
+    // An LOS capture is announced once, in the cycle before it begins
+    foreach (late.steps[i]) begin
+      if (late.steps[i].kind == STEP_ATSPEED) at_speed = 1'b1;
+    end
+    for (int c = 0; c <= last; c++) begin
+      want.cap_start = (c == due + wait_cycles - 1) && at_speed;
+      if (last_trace[c].cap_start !== want.cap_start) begin
+        late_fail(late, $sformatf("cap_start %b in cycle %0d", last_trace[c].cap_start, c));
+      end
+    end
+  endtask
+
+  task automatic test_late_first_record();
+    port_job on_time;
+    port_job late;
+    int      due;
+    int      start;
+    string   kind;
+    int      late_divides[2] = '{2, 3};
+    foreach (late_divides[d]) begin
+      for (int los = 0; los < 2; los++) begin
+        kind  = los ? "LOS capture" : "one-cycle SHIFT";
+        start = 12;
+        due   = start + 3 + 4 + late_divides[d];
+
+        // First record late by 1 to 3 behind a boundary entry and a folded one
+        for (int boundary = 1; boundary <= 2; boundary++) begin
+          for (int l = 1; l <= 3; l++) begin
+            on_time = late_job("in time", late_divides[d], los, 1, boundary, 0, 0, 0, 2);
+            late = late_job($sformatf("%s at divide %0d, first record late by %0d, %s", kind,
+                                      late_divides[d], l, boundary == 1 ? "boundary entry" :
+                                      "folded boundary"), late_divides[d], los, 1, boundary, 0,
+                            l, 0, 2);
+            run_late(on_time, late, due, l, -1);
+          end
+        end
+
+        // Late by its push, by its push and its record, and behind a late release
+        for (int l = 1; l <= 3; l++) begin
+          on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+          late = late_job($sformatf("%s at divide %0d, pushed late by %0d", kind, late_divides[d],
+                                    l), late_divides[d], los, 1, 1, l, 0, 0, 2);
+          run_late(on_time, late, due, l, -1);
+        end
+        on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, pushed late by 1, record by 3", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 1, 1, 3, 0, 2);
+        run_late(on_time, late, due, 3, -1);
+        on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, released for T + 2, record late by 3", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 1, 0, 3, 0, due - 1);
+        run_late(on_time, late, due, 3, -1);
+        on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, released for T + 4, record late by 1", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 1, 0, 1, 0, due + 1);
+        run_late(on_time, late, due, 4, -1);
+
+        // Without a boundary in front, a late record or step underruns at T
+        on_time = late_job("in time", late_divides[d], los, 1, 0, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, no boundary, record late by 1", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 0, 0, 1, 0, 2);
+        run_late(on_time, late, due, 0, due);
+        on_time = late_job("in time", late_divides[d], los, 1, 0, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, no boundary, pushed late by 1", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 0, 1, 0, 0, 2);
+        run_late(on_time, late, due, 0, due);
+      end
+
+      // A late second record underruns behind a boundary too, after the wait
+      // for a late first record or without one
+      for (int l = 0; l <= 2; l += 2) begin
+        on_time = late_job("in time", late_divides[d], 1'b0, 2, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("two-cycle SHIFT at divide %0d, first record late by %0d, second late", late_divides[d], l),
+                        late_divides[d], 1'b0, 2, 1, 0, l, l + 1, 2);
+        run_late(on_time, late, due, l, due + l + late_divides[d]);
+      end
+    end
   endtask
 
   // Host aborts at every cycle of a short job, and isolation loss
@@ -1478,6 +1706,7 @@ module tb_sgi_port;
     model          = new();
     jobs_run       = 0;
     wrapper_errors = 0;
+    late_checks    = 0;
 
     rst_n          = 1'b0;
     job_start      = 1'b0;
@@ -1521,6 +1750,11 @@ module tb_sgi_port;
       test_folds();
       $display("folds: %0d jobs so far, %0d errors", jobs_run, model.errors);
       fold_waits = model.waits_seen - waits_before;
+    end
+    if (test_name == "all" || test_name == "late_first_record") begin
+      test_late_first_record();
+      $display("late_first_record: %0d jobs so far, %0d errors, %0d late cases checked", jobs_run,
+               model.errors, late_checks);
     end
     if (test_name == "all" || test_name == "underrun") begin
       test_underrun();
@@ -1568,6 +1802,7 @@ module tb_sgi_port;
     end
     if (test_name == "all" || test_name == "underrun") covered &= model.underruns_seen >= 5;
     if (test_name == "all" || test_name == "boundaries") covered &= model.waits_seen > 0;
+    if (test_name == "all" || test_name == "late_first_record") covered &= late_checks == 60;
     if (test_name == "all" || test_name == "occ") covered &= model.timeouts_seen > 10;
     if (test_name == "all" || test_name == "aborts") covered &= model.parks_seen > 20;
     if (test_name == "all" || test_name == "wir") covered &= model.wrapper_checks >= 5;
