@@ -827,24 +827,39 @@ released in program order, at most one per cycle. A PATTERN is released in
 the first cycle in which its condition holds and the PATTERN before it has
 been released in an earlier cycle.
 
-The step behind a boundary can start four cycles after the release of its
-PATTERN, or of the last PATTERN of a run with no step between them. If that
-is no later than the cycle in which the step is due, the boundary takes no
-cycle. Otherwise the port engine waits with WRCK low until then, each cycle
-of the wait adds one to BWAIT_COUNT, and the rest of the schedule moves as a
-whole. For example, a PATTERN whose condition starts to hold in cycle t
-delays a step due in cycle t + 3 or earlier to cycle t + 4. A program that is
-committed whole before dispatch takes no boundary wait under the delivery
-figures below, and the last pattern of a program always starts.
+A step behind a boundary has at least one PATTERN between it and the step
+before. It begins in the cycle in which it is due, or in the latest of these
+cycles if one of them is later:
+
+* four cycles after the release of its PATTERN, or of the last PATTERN of a
+  run with no step between them;
+* three cycles after the step is pushed, counted as `Delivery figures`_
+  gives;
+* for a SHIFT or an LOS capture, four cycles after the issue of its first
+  record, counted the same way.
+
+If none of them is later, the boundary takes no cycle. Otherwise the port
+engine waits with WRCK low until the step begins, each cycle of the wait
+adds one to BWAIT_COUNT, and the rest of the schedule moves as a whole. For
+example, a PATTERN whose condition starts to hold in cycle t delays a step
+due in cycle t + 3 or earlier to cycle t + 4, and a SHIFT whose first
+record is issued in cycle i begins no earlier than cycle i + 4. A program
+within the decode budget of `Delivery figures`_ waits only for the first of
+these cycles, and one that is also committed whole before dispatch takes no
+boundary wait. The last pattern of a program always starts.
 
 Underrun
 --------
 
-Inside a pattern the schedule waits only in the collect hold. If a shift
-cycle is due and its stimulus or expected data has not reached the port
-engine, or the next step has not been decoded, the job is aborted with
-UNDERRUN, UNDERRUN_COUNT rises by one, and no verdict is posted. Under the delivery figures below this
-never happens.
+Inside a pattern the schedule waits only in the collect hold, so the port
+engine cannot wait there for a step or a record. A step that is late by the
+account of `Delivery figures`_ and has no PATTERN between it and the step
+before ends the job with UNDERRUN, and so does a late record, unless it is
+the first record of a SHIFT or an LOS capture behind a boundary.
+UNDERRUN_COUNT rises by one and no verdict is posted. A late step behind a
+boundary, and a late first record of such a step, make the port engine
+wait at the boundary instead (see `Pattern boundaries`_). A program within
+the decode budget never underruns.
 
 Delivery figures
 ----------------
@@ -877,20 +892,19 @@ later, or four cycles later for a SHIFT near the program end, which also
 holds the next decode until then. A step reaches the port engine in time
 when it is pushed at least three cycles before its first cycle, and a
 record when it is issued at least four cycles before its period or window
-begins. A PATTERN is released in the cycle after its decode, and the step
-behind it can begin three cycles after the release. The run starts with
-the first step that takes run time, and every instruction in front of it,
-already decoded.
+begins. A PATTERN whose start rule holds at its decode lets the step behind
+it begin four cycles after the decode. The run starts with the first step
+that takes run time, and every instruction in front of it, already decoded.
 
-The port engine never waits for a step and never runs short of a record as
-long as every step and record of the program is in time by this account,
-with all lines in hand, the start rule of every PATTERN holding at its
-decode, and room in the operation queue for MISR and CHECK. A step that is
-late makes the engine wait at a boundary when a PATTERN lies between it and
-the step before, and the job ends with UNDERRUN otherwise. A late record
-also ends the job with UNDERRUN. Because the first record of a SHIFT or an
-LOS capture is issued a cycle after its decode, such a step that is late
-underruns even behind a boundary.
+A program is within the decode budget when every step and record of it is
+in time by this account, with all lines in hand, the start rule of every
+PATTERN holding at its decode, and room in the operation queue for MISR
+and CHECK. The port engine then never waits for a step or a record. A
+program beyond the budget waits at a boundary or underruns, as `Pattern
+boundaries`_ and `Underrun`_ give. The first record of a SHIFT or an LOS
+capture is issued in the cycle after its decode, so a late SHIFT behind a
+boundary that is decoded in cycle d begins in cycle d + 5 at the earliest,
+a cycle after its step alone would allow.
 
 A POLL is decoded in two cycles, like MISR, and pushes its one step in
 the second. Its parameters go to the channel's POLL register, which the port engine takes
