@@ -247,6 +247,18 @@ arrives, so a release in cycle *r* lets a step begin in cycle *r* + 3 or
 later. Without the credits the engine waits as in IDLE, and
 ``bwait_count_o`` counts each cycle of the wait.
 
+A SHIFT or an LOS capture behind a boundary is also held at the boundary
+until its first record is at hand, in the engine's record register or at
+the head of the record queue. Such a step has a ``bounds`` count above zero
+or follows a popped boundary entry. The held step keeps this flag in a
+register of its own (``next_record_gate_q``), so the flag adds one input to
+the final AND of the selection and nothing to the credit compare. The
+record is popped in the cycle of the selection, so the step begins two
+cycles after the record reaches the queue head, four cycles after the
+interpreter issues it. Every cycle of this hold is a boundary wait. Records
+of the steps before have all been loaded by then, so the record at hand is
+always the step's own.
+
 The interpreter folds a run of PATTERN instructions into the step behind
 it, so the engine takes a whole run with the step, in the same cycle, and
 a run of credited boundaries takes no cycle whatever its length. A run
@@ -278,7 +290,9 @@ step is held and the queue head holds none, and no boundary is pending,
 begun. A shift record is due in the cycle before ``k`` = 0 of its period,
 and a record that is not held by then gives the same abort in the period's
 first cycle. A record must therefore be at the queue head two cycles before
-its period begins. An LOS capture whose launch record is not at hand when
+its period begins. The first record of a SHIFT or an LOS capture behind a
+boundary is the exception, because the selection waits for it. An LOS
+capture with no boundary in front whose launch record is not at hand when
 the step is selected sends no ``cap_start_o`` and aborts in its first cycle.
 
 Parking
@@ -337,9 +351,11 @@ only in the cycle before a POLL's first sequencer cycle, that a POLL
 decides only on settled compares, makes no capture after its match and
 sends no beat, that a hold comes only at ``k`` = 0 of a sampled SHIFT
 period and repeats its outputs, and that the committed beats never exceed
-``rsp_free_i``. Under ``FORMAL`` each unit also states the gating invariant
-as an immediate assertion: no strobe is high unless ``isolated_i`` was high
-in the cycle before.
+``rsp_free_i``. A step held for its first record must be a SHIFT or an LOS
+capture and must find that record in its register in its first cycle
+(``gated_step_record_a``), so it never underruns on it. Under ``FORMAL``
+each unit also states the gating invariant as an immediate assertion: no
+strobe is high unless ``isolated_i`` was high in the cycle before.
 
 The unit testbench ``dv/unit/chan/tb_sgi_port.sv`` drives both units from
 step and record queues and compares every output in every cycle with a
@@ -357,35 +373,41 @@ and ``rsp_free_i`` is driven from it. The cycle model lays out the hold from
 the free counts that the engine saw. Its sets are selected with
 ``+TEST=``:
 
-=============== ====================================================================
-Set             Content
-=============== ====================================================================
-``divides``     every divide from 2 to 16 with every step kind, serial and parallel
-``widths``      every width from 1 to MAX_PORT_W
-``wir``         WIR loads of 3 to 31 bits, then data shifts and updates
-``boundaries``  credited, late and missing releases, late steps after a boundary
-``folds``       runs of 2 to 255 boundaries folded into a step or queued as one
-                entry right behind one-cycle steps, the third of a folded run
-                released late, runs longer than the pending count, and late
-                steps behind a boundary entry and behind a folded run
-``underrun``    missing steps and records, one cycle either side of the due cycle
-``aborts``      a host abort at every cycle of a job, and isolation loss
-``occ``         acknowledge delays and hold times around the window edge, an
-                acknowledge left high
-``dcmp``        capture-follow and level bits over every step kind, boundary
-                waits, and every kind of abort while a follow bit is high
-``poll``        divides 2, 3 and 7 with intervals 0, 1 and 5, with and without
-                update, matching on attempt 1 or 3 or timing out after 4, one
-                period of MAX_PORT_W lanes, the fill over more than 32 shift
-                bits at widths 1 and 3, only the last shift bit compared, two
-                POLLs back to back, and a host abort in each cycle of a job
-                with a short POLL
-``hold``        the queue full when a collecting SHIFT begins, filling during
-                a long one, at divides 2, 3 and 5, and random pop stops
-``random``      constrained-random jobs (``+JOBS=``), with all the faults above
-``poll_random`` the random jobs with POLL steps, collecting SHIFTs and stopped
-                pops of the response queue added
-=============== ====================================================================
+===================== ====================================================================
+Set                   Content
+===================== ====================================================================
+``divides``           every divide from 2 to 16 with every step kind, serial and parallel
+``widths``            every width from 1 to MAX_PORT_W
+``wir``               WIR loads of 3 to 31 bits, then data shifts and updates
+``boundaries``        credited, late and missing releases, late steps after a boundary
+``folds``             runs of 2 to 255 boundaries folded into a step or queued as one
+                      entry right behind one-cycle steps, the third of a folded run
+                      released late, runs longer than the pending count, and late
+                      steps behind a boundary entry and behind a folded run
+``underrun``          missing steps and records, one cycle either side of the due cycle
+``late_first_record`` a one-cycle SHIFT and an LOS capture at divides 2 and 3 behind a
+                      boundary entry or a folded boundary, with the first record or the
+                      step one to three cycles late, both late, or late beside a late
+                      release, a late second record, and the same lateness with no
+                      boundary, which underruns. Each late trace is compared with the
+                      in-time job's trace with the wait put in at the due cycle
+``aborts``            a host abort at every cycle of a job, and isolation loss
+``occ``               acknowledge delays and hold times around the window edge, an
+                      acknowledge left high
+``dcmp``              capture-follow and level bits over every step kind, boundary
+                      waits, and every kind of abort while a follow bit is high
+``poll``              divides 2, 3 and 7 with intervals 0, 1 and 5, with and without
+                      update, matching on attempt 1 or 3 or timing out after 4, one
+                      period of MAX_PORT_W lanes, the fill over more than 32 shift
+                      bits at widths 1 and 3, only the last shift bit compared, two
+                      POLLs back to back, and a host abort in each cycle of a job
+                      with a short POLL
+``hold``              the queue full when a collecting SHIFT begins, filling during
+                      a long one, at divides 2, 3 and 5, and random pop stops
+``random``            constrained-random jobs (``+JOBS=``), with all the faults above
+``poll_random``       the random jobs with POLL steps, collecting SHIFTs and stopped
+                      pops of the response queue added
+===================== ====================================================================
 
 The joint testbench ``dv/unit/chan/tb_sgi_chanpath.sv`` runs programs
 through ``sgi_interp``, ``sgi_wport`` and ``sgi_capseq`` together. It
