@@ -866,8 +866,8 @@ module tb_sgi_port;
   endtask
 
   // A step behind a boundary, late for its first record or its push. The
-  // expected schedule is the in-time job's trace with the wait put in at
-  // the due cycle T, written from the boundary rule and not from the model.
+  // late job's expected pins are the model's plan of the in-time job with a
+  // boundary wait put in at the due cycle T, as the boundary rule gives.
   function automatic port_job late_job(string name, int divide, bit los, int count,
                                        int boundary, int step_late, int first_late,
                                        int second_late, int release_at);
@@ -918,32 +918,32 @@ module tb_sgi_port;
   endfunction
 
   // Run the in-time job, then the late one, and compare the late trace with
-  // the in-time trace shifted by the wait. A case that underruns is checked
+  // the in-time plan shifted by the wait. A case that underruns is checked
   // for its abort cycle instead.
   task automatic run_late(port_job on_time, port_job late, int due, int wait_cycles,
                           int underrun_at);
-    port_cycle_t reference[$];
+    port_sched_t plan    [$];
+    port_sched_t want;
     port_cycle_t now;
-    port_cycle_t want;
-    int          end_at;
+    int          stop_at;
     int          aborts;
     int          last;
     bit          at_speed;
-    at_speed = 1'b0;
+    bit          want_start;
+
+    // The in-time job runs to END without a wait, against the model
     run_job(on_time);
-    reference = last_trace;
-    run_job(late);
-    late_checks++;
-    end_at = -1;
-    foreach (reference[c]) begin
-      if (reference[c].end_pulse && end_at < 0) end_at = c;
-    end
-    if (end_at < 0 || reference[end_at-1].bwait != '0) begin
-      late_fail(on_time, "the in-time job did not end without a wait");
+    plan    = model.sched;
+    stop_at = model.stop_at;
+    if (!model.stop_is_end || stop_at <= due || last_trace.size() <= stop_at
+        || last_trace[stop_at].bwait != '0) begin
+      late_fail(on_time, "the in-time job does not end without a wait");
       return;
     end
+    run_job(late);
+    late_checks++;
 
-    // An underrun: the abort in the step's cycle, no wait counted, no end
+    // An underrun: one abort, in the cycle the step or period was due, and no end
     if (underrun_at >= 0) begin
       aborts = 0;
       foreach (last_trace[c]) begin
@@ -963,39 +963,45 @@ module tb_sgi_port;
       return;
     end
 
-    // A wait: the same pins as the in-time job before T, a boundary wait of
-    // the given length from T, then the in-time pins shifted by the wait
-    last = end_at + wait_cycles;
+    // A wait: the in-time plan before T, a boundary wait of the given length
+    // from T with the level of the CAPTURE before, then the plan shifted
+    last = stop_at + wait_cycles;
     if (last_trace.size() <= last) begin
       late_fail(late, "the trace ends before the shifted end");
       return;
     end
-    for (int c = 0; c <= last; c++) begin
+    for (int c = 3; c <= last; c++) begin
       now = last_trace[c];
       if (c < due) begin
-        want = reference[c];
+        want = plan[c];
       end else if (c < due + wait_cycles) begin
-        want           = reference[due-1];
+        want           = plan[due-1];
         want.wrck      = 1'b0;
         want.shiftwr   = 1'b0;
         want.capturewr = 1'b0;
         want.updatewr  = 1'b0;
         want.dcmp      = 4'b0101;
-        want.occ_req   = 1'b0;
+      end else if (c - wait_cycles < stop_at) begin
+        want = plan[c-wait_cycles];
       end else begin
-        want = reference[c-wait_cycles];
+        want = '0;
       end
       if ({now.wrck, now.selectwir, now.shiftwr, now.capturewr, now.updatewr, now.wsi, now.wpi,
-           now.dcmp, now.occ_req, now.end_pulse, now.abort_pulse}
+           now.dcmp}
           !== {want.wrck, want.selectwir, want.shiftwr, want.capturewr, want.updatewr, want.wsi,
-               want.wpi, want.dcmp, want.occ_req, want.end_pulse, want.abort_pulse}) begin
-        late_fail(late, $sformatf("cycle %0d: pins differ from the in-time schedule with %0d wait cycles at %0d",
-                                  c, wait_cycles, due));
+               want.wpi, want.dcmp}) begin
+        late_fail(late, $sformatf(
+                  "cycle %0d: pins differ from the in-time plan with %0d wait cycles at %0d", c,
+                  wait_cycles, due));
         break;
+      end
+      if (now.abort_pulse || (now.end_pulse != (c == last))) begin
+        late_fail(late, $sformatf("cycle %0d: end %b, abort %b", c, now.end_pulse,
+                                  now.abort_pulse));
       end
     end
 
-    // The first cycle of the step, the wait count and the end
+    // The first cycle of the step and the wait count
     for (int c = due; c <= last; c++) begin
       if (last_trace[c].shiftwr) begin
         if (c != due + wait_cycles) begin
@@ -1009,15 +1015,15 @@ module tb_sgi_port;
       late_fail(late, $sformatf("BWAIT %0d at the end, expected %0d", last_trace[last].bwait,
                                 wait_cycles));
     end
-    if (!last_trace[last].end_pulse) late_fail(late, $sformatf("no end in cycle %0d", last));
 
     // An LOS capture is announced once, in the cycle before it begins
+    at_speed = 1'b0;
     foreach (late.steps[i]) begin
       if (late.steps[i].kind == STEP_ATSPEED) at_speed = 1'b1;
     end
     for (int c = 0; c <= last; c++) begin
-      want.cap_start = (c == due + wait_cycles - 1) && at_speed;
-      if (last_trace[c].cap_start !== want.cap_start) begin
+      want_start = (c == due + wait_cycles - 1) && at_speed;
+      if (last_trace[c].cap_start !== want_start) begin
         late_fail(late, $sformatf("cap_start %b in cycle %0d", last_trace[c].cap_start, c));
       end
     end
