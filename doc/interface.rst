@@ -842,11 +842,10 @@ If none of them is later, the boundary takes no cycle. Otherwise the port
 engine waits with WRCK low until the step begins, each cycle of the wait
 adds one to BWAIT_COUNT, and the rest of the schedule moves as a whole. For
 example, a PATTERN whose condition starts to hold in cycle t delays a step
-due in cycle t + 3 or earlier to cycle t + 4, and a SHIFT whose first
-record is issued in cycle i begins no earlier than cycle i + 4. A program
-within the decode budget of `Delivery figures`_ waits only for the first of
-these cycles, and one that is also committed whole before dispatch takes no
-boundary wait. The last pattern of a program always starts.
+due in cycle t + 3 or earlier to cycle t + 4. A program within the decode
+budget of `Delivery figures`_ waits at a boundary only for a release, and
+one that is also committed whole before dispatch takes no boundary wait.
+The last pattern of a program always starts.
 
 Underrun
 --------
