@@ -865,8 +865,9 @@ module tb_sgi_port;
     run_job(job);
   endtask
 
-  // A step behind a boundary, late for its first record or its push. The
-  // late job's expected pins are the model's plan of the in-time job with a
+  // A SHIFT or LOS capture behind no boundary (0), a boundary entry (1) or a
+  // folded boundary (2), late for its first record or its push. The late
+  // job's expected pins are the model's plan of the in-time job with a
   // boundary wait put in at the due cycle T, as the boundary rule gives.
   function automatic port_job late_job(string name, int divide, bit los, int count,
                                        int boundary, int step_late, int first_late,
@@ -879,7 +880,7 @@ module tb_sgi_port;
     cfg = make_cfg(1'b1, 3, divide, 1'b1, 4'b0101, 4'b0010);
     job = new(name);
 
-    // Lead-in: IDLE 4 and a CAPTURE, so the step is due at T = start + 7 + D
+    // Lead in with IDLE 4 and a CAPTURE, so the step is due in T = start + 7 + D
     job.add_step(make_step(STEP_IDLE, cfg, 4));
     job.add_step(make_step(STEP_CAPTURE, cfg));
     due = job.start_at + 3 + 4 + divide;
@@ -894,6 +895,10 @@ module tb_sgi_port;
       job.add_step(make_shift(cfg, count, 1'b1, 6));
     end
     if (boundary == 2) job.steps[$] = fold(job.steps[$], 1);
+
+    // Show the step and its first record at the queue head two cycles before
+    // T when in time, as a push three cycles and an issue four cycles before
+    // T give in the channel
     index = job.steps.size() - 1;
     job.step_push[index] = due - 2 + step_late;
     for (int i = 0; i < (los ? 1 : count); i++) begin
@@ -1036,13 +1041,14 @@ module tb_sgi_port;
     int      start;
     string   kind;
     int      late_divides[2] = '{2, 3};
+    on_time = new("start");
+    start   = on_time.start_at;
     foreach (late_divides[d]) begin
       for (int los = 0; los < 2; los++) begin
-        kind  = los ? "LOS capture" : "one-cycle SHIFT";
-        start = 12;
-        due   = start + 3 + 4 + late_divides[d];
+        kind = los ? "LOS capture" : "one-cycle SHIFT";
+        due  = start + 3 + 4 + late_divides[d];
 
-        // First record late by 1 to 3 behind a boundary entry and a folded one
+        // Make the first record late by 1 to 3 behind a boundary entry and a folded one
         for (int boundary = 1; boundary <= 2; boundary++) begin
           for (int l = 1; l <= 3; l++) begin
             on_time = late_job("in time", late_divides[d], los, 1, boundary, 0, 0, 0, 2);
@@ -1054,7 +1060,7 @@ module tb_sgi_port;
           end
         end
 
-        // Late by its push, by its push and its record, and behind a late release
+        // Push the step late, push it and its record late, and release the boundary late
         for (int l = 1; l <= 3; l++) begin
           on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
           late = late_job($sformatf("%s at divide %0d, pushed late by %0d", kind, late_divides[d],
@@ -1074,7 +1080,7 @@ module tb_sgi_port;
                                   late_divides[d]), late_divides[d], los, 1, 1, 0, 1, 0, due + 1);
         run_late(on_time, late, due, 4, -1);
 
-        // Without a boundary in front, a late record or step underruns at T
+        // Drop the boundary, so that a late record or step underruns at T
         on_time = late_job("in time", late_divides[d], los, 1, 0, 0, 0, 0, 2);
         late = late_job($sformatf("%s at divide %0d, no boundary, record late by 1", kind,
                                   late_divides[d]), late_divides[d], los, 1, 0, 0, 1, 0, 2);
@@ -1085,12 +1091,13 @@ module tb_sgi_port;
         run_late(on_time, late, due, 0, due);
       end
 
-      // A late second record underruns behind a boundary too, after the wait
-      // for a late first record or without one
+      // Make the second record late, which underruns behind a boundary too,
+      // after the wait for a late first record or without one
       for (int l = 0; l <= 2; l += 2) begin
         on_time = late_job("in time", late_divides[d], 1'b0, 2, 1, 0, 0, 0, 2);
-        late = late_job($sformatf("two-cycle SHIFT at divide %0d, first record late by %0d, second late", late_divides[d], l),
-                        late_divides[d], 1'b0, 2, 1, 0, l, l + 1, 2);
+        late = late_job($sformatf("two-cycle SHIFT at divide %0d, first record late by %0d, %s",
+                                  late_divides[d], l, "second record late"), late_divides[d],
+                        1'b0, 2, 1, 0, l, l + 1, 2);
         run_late(on_time, late, due, l, due + l + late_divides[d]);
       end
     end
