@@ -314,15 +314,19 @@ module sgi_wport
   assign cand_record_gate = next_valid_q ? next_record_gate_q : head_record_gate;
   assign record_at_hand = rec_valid_q || rec_valid_i;
   assign take = active_q && run_i && step_done;
-  assign go = take && cand_valid && (credit_q >= CREDIT_W'(cand_needs))
-           && (!cand_record_gate || record_at_hand);
-  assign go_next = go && next_valid_q;
-  assign go_head = go && !next_valid_q;
+
+  // Select the held step from registers alone, so that the pops and the
+  // holding register never wait for the sum and compare of the queue head
+  assign go_next = take && next_valid_q && (credit_q >= CREDIT_W'(next_needs_q))
+                && (!next_record_gate_q || record_at_hand);
+  assign go_head = take && !next_valid_q && head_real && (credit_q >= CREDIT_W'(head_needs))
+                && (!head_record_gate || record_at_hand);
+  assign go = go_next || go_head;
   assign poll_taken = go && (cand_step.kind == STEP_POLL);
 
   // Pop boundaries at once; pop a real step when it has a place
   assign pop_bound = (pop_enable || prestart_q) && head_bound && bound_fits;
-  assign pop_real = pop_enable && head_real && (go_head || !next_valid_q || go_next);
+  assign pop_real = pop_enable && head_real && (!next_valid_q || go_next);
   assign step_ready_o = pop_bound || pop_real;
   assign rec_ready_o = pop_enable && rec_valid_i && (!rec_valid_q || load_stim);
 
@@ -373,11 +377,13 @@ module sgi_wport
         pend_q <= '0;
       end
       if (pop_real && !go_head) begin
-        next_valid_q       <= 1'b1;
-        next_needs_q       <= head_needs;
-        next_record_gate_q <= head_record_gate;
+        next_valid_q <= 1'b1;
       end else if (go_next) begin
         next_valid_q <= 1'b0;
+      end
+      if (pop_real) begin
+        next_needs_q       <= head_needs;
+        next_record_gate_q <= head_record_gate;
       end
 
       // Hold one record ahead
@@ -389,8 +395,10 @@ module sgi_wport
     end
   end
 
+  // Load the holding register on every pop of a real step. A step that
+  // begins at once leaves it unused, because next_valid_q stays clear.
   always_ff @(posedge clk_i) begin
-    if (pop_real && !go_head) begin
+    if (pop_real) begin
       next_step_q <= step_i;
     end
     if (rec_ready_o) begin
@@ -1039,9 +1047,12 @@ module sgi_wport
   `SGI_ASSERT_KNOWN(rsp_free_known_a, rsp_free_i)
   `SGI_ASSERT(hold_at_start_a,
               hold |-> (seq_q == SEQ_SHIFT) && (phase_q == '0) && sampled && !poll_q)
-  `SGI_ASSERT(held_repeats_a,
-              free_q && $past(free_q) && held_out_q |-> !wrck_o && shiftwr_o && $stable
-              ({selectwir_o, shiftwr_o, capturewr_o, updatewr_o, wsi_o, wpi_o, dcmp_o}))
+  // An abort cycle inside a hold clears dcmp_o in the next cycle, one cycle
+  // before the strobes park, so that cycle is let pass for dcmp_o alone.
+  `SGI_ASSERT(held_repeats_a, free_q && $past(free_q)
+                              && held_out_q |-> !wrck_o && shiftwr_o && $stable
+                              ({selectwir_o, shiftwr_o, capturewr_o, updatewr_o, wsi_o, wpi_o})
+                              && ($stable(dcmp_o) || ((dcmp_o == '0) && $past(job_abort_i))))
   `SGI_ASSERT(queue_no_overflow_a, run_i |-> committed_q <= rsp_free_i)
   `SGI_COVER(hold_c, held_out_q)
 
