@@ -1522,6 +1522,21 @@ module tb_sgi_port;
       job.hold_slack = 400;
       run_job(job);
     end
+
+    // Abort in each cycle of a held collecting SHIFT with a decompressor level
+    // set, so that dcmp_o falls while the strobes still repeat the hold
+    for (int at = 14; at < 30; at++) begin
+      job = new($sformatf("hold with abort at %0d", at));
+      cfg = make_cfg(1'b1, 2, 2, 1'b0, 4'b1001);
+      add_shift(job, cfg, 8, 1'b1, 0, 1'b1);
+      job.add_step(make_step(STEP_END, cfg));
+      job.queue_init = RSP_QUEUE_DEPTH;
+      job.pop_stop_from.push_back(0);
+      job.pop_stop_to.push_back(200);
+      job.abort_at   = at;
+      job.hold_slack = 400;
+      run_job(job);
+    end
   endtask
 
   // A POLL with random parameters, a few compared bits and a status that
