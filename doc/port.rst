@@ -26,7 +26,12 @@ The engine has three stages.
   the WRCK phase ``k`` within the period, the periods or cycles left, the
   period index and the step's port set-up. In the cycle that describes the
   last cycle of a step it selects the next step, from the held step or, when
-  none is held, straight from the queue head.
+  none is held, straight from the queue head. The selection of the held step
+  is formed from registers alone, and the pop of the step queue and the load
+  of the holding register depend on that selection only, so neither waits
+  for the sum and compare of the boundary count at the queue head. The
+  holding register loads on every pop of a real step and stays unused when
+  that step begins at once.
 * The output stage registers WRCK, the strobes, WSI and WPI, and a sample
   flag that captures WSO or WPO on the edge on which WRCK rises.
 
@@ -251,7 +256,7 @@ A SHIFT or an LOS capture behind a boundary is also held at the boundary
 until its first record is at hand, in the engine's record register or at
 the head of the record queue. Such a step has a ``bounds`` count above zero
 or follows a popped boundary entry. The held step keeps this flag in a
-register of its own (``next_record_gate_q``), so the flag adds one input to
+register of its own (``next_record_gate_q``), and the flag adds one input to
 the final AND of the selection and nothing to the credit compare. The
 record is popped in the cycle of the selection, so the step begins two
 cycles after the record reaches the queue head, four cycles after the
