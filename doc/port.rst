@@ -252,7 +252,7 @@ arrives, so a release in cycle *r* lets a step begin in cycle *r* + 3 or
 later. Without the credits the engine waits as in IDLE, and
 ``bwait_count_o`` counts each cycle of the wait.
 
-A SHIFT or an LOS capture behind a boundary is also held at the boundary
+A SHIFT or an LOS capture behind a boundary also waits at the boundary
 until its first record is at hand, in the engine's record register or at
 the head of the record queue. Such a step has a ``bounds`` count above zero
 or follows a popped boundary entry. The held step keeps this flag in a
@@ -260,9 +260,9 @@ register of its own (``next_record_gate_q``), and the flag adds one input to
 the final AND of the selection and nothing to the credit compare. The
 record is popped in the cycle of the selection, so the step begins two
 cycles after the record reaches the queue head, four cycles after the
-interpreter issues it. Every cycle of this hold is a boundary wait. Records
-of the steps before have all been loaded by then, so the record at hand is
-always the step's own.
+interpreter issues it. Each cycle of this wait counts in ``bwait_count_o``
+like any other boundary wait. The records of the steps before have all
+been loaded by then, so the record at hand is always the step's own.
 
 The interpreter folds a run of PATTERN instructions into the step behind
 it, so the engine takes a whole run with the step, in the same cycle, and
