@@ -1,0 +1,300 @@
+// Decode budget of the delivery figures
+
+localparam int SGI_BUDGET_EARLY = -1_000_000;
+localparam int SGI_BUDGET_NONE = -2_000_000;
+localparam int SGI_BUDGET_DEPTH = 9;
+
+typedef enum int {
+  SGI_BUDGET_UNTIMED,
+  SGI_BUDGET_PATTERN,
+  SGI_BUDGET_STEP,
+  SGI_BUDGET_SHIFT,
+  SGI_BUDGET_LOS,
+  SGI_BUDGET_POLL,
+  SGI_BUDGET_END
+} sgi_budget_kind_e;
+
+// One instruction as the budget sees it
+typedef struct {
+  sgi_budget_kind_e kind;
+  int               decode;
+  int               length;
+  int               divide;
+  int               records;
+  bit               near_end;
+  int               release_floor;
+} sgi_budget_item_t;
+
+// Walks a program through the decode account and the boundary and underrun
+// rules. Cycles count from the start pulse of the run, whose first step
+// begins three cycles later. A queue shows a step in the cycle after its
+// push and a record two cycles after its issue. No collect hold is modelled.
+class sgi_budget;
+  sgi_budget_item_t items       [$];
+
+  // Results by item; SGI_BUDGET_NONE where an item has none
+  int               push        [$];
+  int               decoded     [$];
+  int               begins      [$];
+  int               released    [$];
+  int               waits       [$];
+  int               first_record[$];
+
+  // Results by record, in job order
+  int               issue       [$];
+  int               due         [$];
+
+  // Release cycles of the PATTERNs in program order
+  int               releases    [$];
+
+  int               total_wait;
+  int               wait_count;
+  int               late;
+  bit               underrun;
+  int               underrun_at;
+  int               underrun_item;
+  int               underrun_record;
+  int               end_at;
+
+  function void clear();
+    items.delete();
+    reset_results();
+  endfunction
+
+  function void reset_results();
+    push.delete();
+    decoded.delete();
+    begins.delete();
+    released.delete();
+    waits.delete();
+    first_record.delete();
+    issue.delete();
+    due.delete();
+    releases.delete();
+    total_wait      = 0;
+    wait_count      = 0;
+    late            = 0;
+    underrun        = 1'b0;
+    underrun_at     = -1;
+    underrun_item   = -1;
+    underrun_record = -1;
+    end_at          = -1;
+  endfunction
+
+  function void add(sgi_budget_kind_e kind, int decode, int length, int divide, int records,
+                    bit near_end, int release_floor);
+    sgi_budget_item_t item;
+    item.kind          = kind;
+    item.decode        = decode;
+    item.length        = length;
+    item.divide        = divide;
+    item.records       = records;
+    item.near_end      = near_end;
+    item.release_floor = release_floor;
+    items.push_back(item);
+  endfunction
+
+  // PORT, SELECT, MASK, DCMP and CHECK take one decode cycle, MISR two
+  function void add_untimed(int cycles = 1);
+    add(SGI_BUDGET_UNTIMED, cycles, 0, 0, 0, 1'b0, SGI_BUDGET_EARLY);
+  endfunction
+
+  // A PATTERN; a floor holds its release back, for a start rule met late
+  function void add_pattern(int release_floor = SGI_BUDGET_EARLY);
+    add(SGI_BUDGET_PATTERN, 1, 0, 0, 0, 1'b0, release_floor);
+  endfunction
+
+  // CAPTURE, UPDATE, IDLE or LOC at-speed capture of the given run time
+  function void add_step(int length);
+    add(SGI_BUDGET_STEP, 1, length, 0, 0, 1'b0, SGI_BUDGET_EARLY);
+  endfunction
+
+  function void add_shift(int count, int divide, bit near_end);
+    add(SGI_BUDGET_SHIFT, 1, count * divide, divide, count, near_end, SGI_BUDGET_EARLY);
+  endfunction
+
+  function void add_los(int window);
+    add(SGI_BUDGET_LOS, 1, window, 0, 1, 1'b0, SGI_BUDGET_EARLY);
+  endfunction
+
+  // A POLL with the run time it takes, all attempts included
+  function void add_poll(int length);
+    add(SGI_BUDGET_POLL, 2, length, 0, 0, 1'b0, SGI_BUDGET_EARLY);
+  endfunction
+
+  // END, or an instruction that ends the job with a program error
+  function void add_end();
+    add(SGI_BUDGET_END, 1, 0, 0, 0, 1'b0, SGI_BUDGET_EARLY);
+  endfunction
+
+  static function int most(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function bit timed(int index);
+    return items[index].kind inside {SGI_BUDGET_STEP, SGI_BUDGET_SHIFT, SGI_BUDGET_LOS,
+                                     SGI_BUDGET_POLL};
+  endfunction
+
+  // Stop the walk at an underrun
+  function void stop(int cycle, int index, int record);
+    underrun        = 1'b1;
+    underrun_at     = cycle;
+    underrun_item   = index;
+    underrun_record = record;
+  endfunction
+
+  // Walk the items. With a start lead, what follows the first timed step is
+  // decoded no earlier than that many cycles before the step begins.
+  function void run(int start_at = 0, int start_lead = -1);
+    int step_begins[$];
+    int decode_at;
+    int free_at;
+    int last_release;
+    int poll_taken;
+    int room;
+    int d;
+    int earliest;
+    int begin_at;
+    int next_issue;
+    int period;
+    int back;
+    bit boundary;
+    bit started;
+    reset_results();
+    decode_at    = SGI_BUDGET_EARLY;
+    free_at      = start_at + 3;
+    last_release = SGI_BUDGET_EARLY;
+    poll_taken   = SGI_BUDGET_EARLY;
+    boundary     = 1'b0;
+    started      = 1'b0;
+
+    foreach (items[i]) begin
+      push.push_back(SGI_BUDGET_NONE);
+      decoded.push_back(SGI_BUDGET_NONE);
+      begins.push_back(SGI_BUDGET_NONE);
+      released.push_back(SGI_BUDGET_NONE);
+      waits.push_back(0);
+      first_record.push_back(-1);
+    end
+
+    foreach (items[i]) begin
+      // Instructions without a step
+      if (items[i].kind == SGI_BUDGET_UNTIMED) begin
+        decoded[i] = decode_at;
+        decode_at += items[i].decode;
+        continue;
+      end
+
+      // Step j is pushed no earlier than the cycle before step j - 9 begins
+      room = (step_begins.size() >= SGI_BUDGET_DEPTH) ?
+          step_begins[step_begins.size()-SGI_BUDGET_DEPTH] - 1 : SGI_BUDGET_EARLY;
+
+      // A PATTERN is released in the cycle after its decode, one per cycle
+      if (items[i].kind == SGI_BUDGET_PATTERN) begin
+        d            = most(decode_at, room);
+        decoded[i]   = d;
+        push[i]      = d;
+        last_release = most(most(d + 1, last_release + 1), items[i].release_floor);
+        released[i]  = last_release;
+        releases.push_back(last_release);
+        boundary     = 1'b1;
+        decode_at    = d + 1;
+        continue;
+      end
+
+      // Decode and push; a SHIFT is decoded without room and pushed with it
+      case (items[i].kind)
+        SGI_BUDGET_SHIFT: begin
+          d       = decode_at;
+          push[i] = most(items[i].near_end ? d + 4 : d + 1, room);
+        end
+        SGI_BUDGET_POLL: begin
+          d       = most(most(decode_at, room - 1), poll_taken + 1);
+          push[i] = d + 1;
+        end
+        default: begin
+          d       = most(decode_at, room);
+          push[i] = d;
+        end
+      endcase
+      decoded[i] = d;
+
+      // Issue times of the records that do not depend on this step
+      next_issue = d + 1;
+      if (items[i].records > 0) begin
+        first_record[i] = issue.size();
+        back            = issue.size() - SGI_BUDGET_DEPTH;
+        if (back >= 0) next_issue = most(next_issue, due[back]);
+      end
+
+      // Begin on time, wait at a boundary, or underrun
+      earliest = push[i] + 3;
+      if (items[i].records > 0 && boundary) earliest = most(earliest, next_issue + 4);
+      if (boundary) earliest = most(earliest, last_release + 3);
+      begin_at = free_at;
+      if (started && earliest > free_at) begin
+        if (late == 0) late = earliest - free_at;
+        if (!boundary) begin
+          stop(free_at, i, -1);
+          return;
+        end
+        waits[i] = earliest - free_at;
+        total_wait += waits[i];
+        wait_count++;
+        begin_at = earliest;
+      end
+      begins[i] = begin_at;
+      step_begins.push_back(begin_at);
+
+      // Issue the records, each against the one nine places before it
+      for (int p = 0; p < items[i].records; p++) begin
+        back = issue.size() - SGI_BUDGET_DEPTH;
+        if (back >= 0) next_issue = most(next_issue, due[back]);
+        period = (items[i].kind == SGI_BUDGET_SHIFT) ? begin_at + p * items[i].divide : begin_at;
+        issue.push_back(next_issue);
+        due.push_back(period);
+        if (started && next_issue + 4 > period) begin
+          if (late == 0) late = next_issue + 4 - period;
+          stop(period, i, issue.size() - 1);
+          return;
+        end
+        next_issue++;
+      end
+
+      // Next decode
+      case (items[i].kind)
+        SGI_BUDGET_SHIFT: decode_at = most(next_issue, push[i] + 1);
+        SGI_BUDGET_POLL: begin
+          decode_at  = d + 2;
+          poll_taken = begin_at - 2;
+        end
+        default: decode_at = most(next_issue, push[i] + 1);
+      endcase
+      if (!started && start_lead >= 0) decode_at = most(decode_at, begin_at - start_lead);
+
+      if (items[i].kind == SGI_BUDGET_END) begin
+        end_at = begin_at;
+        break;
+      end
+      free_at  = begin_at + items[i].length;
+      boundary = 1'b0;
+      started  = 1'b1;
+    end
+  endfunction
+
+  // Wait cycles in front of the timed step or END of an item
+  function int wait_before(int index);
+    return (index < waits.size()) ? waits[index] : 0;
+  endfunction
+
+  function void show(string name);
+    $display("%s: %0d items, %0d wait cycles at %0d boundaries, late %0d, underrun %0d at %0d",
+             name, items.size(), total_wait, wait_count, late, underrun, underrun_at);
+    foreach (items[i]) begin
+      if (i >= push.size()) break;
+      $display("  %0d %s: decoded %0d, pushed %0d, begins %0d, release %0d, wait %0d", i,
+               items[i].kind.name(), decoded[i], push[i], begins[i], released[i], waits[i]);
+    end
+  endfunction
+endclass
