@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 +incdir+.
++incdir+../../tb
 ../../../rtl/sgi_pkg.sv
 ../../../rtl/sgi_fifo.sv
 ../../../rtl/sgi_interp_extract.sv

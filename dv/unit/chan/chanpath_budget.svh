@@ -1,24 +1,11 @@
 // Decode budget behind SHIFTs
 
-localparam int BUDGET_EARLY = -1_000_000;
-localparam int BUDGET_RUN_DEPTH = 9;
-
-typedef struct {
-  int late;
-  int wait_cycles;
-  bit underrun;
-  int underrun_at;
-} budget_verdict_t;
-
 int unsigned budget_programs;
 int unsigned budget_at_limit;
 int unsigned budget_past_waits;
 int unsigned budget_past_underruns;
+int unsigned budget_record_waits;
 int unsigned budget_errors;
-
-function automatic int budget_max(int a, int b);
-  return (a > b) ? a : b;
-endfunction
 
 // A SHIFT whose data may run past PROG_LEN takes the slow length check
 function automatic bit budget_near_end(chan_program prog, chan_instr instr);
@@ -30,152 +17,140 @@ function automatic bit budget_near_end(chan_program prog, chan_instr instr);
       && int'(instr.steps[0].count) >= (prog.length_words - instr.first_word) / 4;
 endfunction
 
-// Run time of a step on the wrapper
-function automatic int budget_length(step_t step);
-  case (step.kind)
-    STEP_SHIFT: return int'(step.count) * int'(step.port.div);
-    STEP_CAPTURE: return int'(step.port.div);
-    STEP_UPDATE: return 2 * int'(step.port.div);
-    STEP_IDLE: return int'(step.count);
-    STEP_ATSPEED: return int'(step.window);
-    default: return 1;
-  endcase
-endfunction
-
-// Walk the program through the decode budget of the interface specification.
-// Decode goes one instruction a cycle (MISR two), then one record a cycle.
-// Step j is pushed no earlier than the cycle before step j - 9 begins, and
-// record k is issued no earlier than the first cycle of the period that uses
-// record k - 9. Everything up to the first timed step is taken as decoded
-// before the run starts. The times are the cycles in which the queue heads
-// show each step and record, and the cycles of the release pulses.
-function automatic budget_verdict_t budget_rule(chan_program prog, int start_at,
-                                                ref int step_seen[$], ref int rec_seen[$],
-                                                ref int pulses[$], input int start_lead = -1);
-  budget_verdict_t verdict;
-  int              decode_at;
-  int              free_at;
-  int              begins     [$];
-  int              rec_begins [$];
-  int              last_pulse;
-  bit              boundary;
-  bit              started;
-  int              d;
-  int              room;
-  int              push;
-  int              earliest;
-  int              begin_at;
-  int              issue;
-  int              period;
-  int              need;
-  logic      [7:0] opcode;
-  step_t           step;
-
-  verdict    = '{late: 0, wait_cycles: 0, underrun: 1'b0, underrun_at: -1};
-  step_seen.delete();
-  rec_seen.delete();
-  pulses.delete();
-  decode_at  = BUDGET_EARLY;
-  free_at    = start_at + 3;
-  last_pulse = BUDGET_EARLY;
-  boundary   = 1'b0;
-  started    = 1'b0;
-
+// The executed part of a program as budget items, one per instruction
+function automatic sgi_budget budget_items(chan_program prog);
+  sgi_budget  budget;
+  chan_instr  instr;
+  step_t      step;
+  logic [7:0] opcode;
+  budget = new();
   foreach (prog.instrs[i]) begin
-    opcode = prog.words[prog.instrs[i].first_word][31:24];
+    instr = prog.instrs[i];
 
-    // Instructions without a step
-    if (prog.instrs[i].steps.size() == 0) begin
-      decode_at += (opcode == 8'h30) ? 2 : 1;
+    // An instruction cut by the length ends the job where it stands
+    if (instr.first_word + instr.words > prog.length_words) begin
+      budget.add_end();
+      break;
+    end
+    opcode = prog.words[instr.first_word][31:24];
+    if (instr.steps.size() == 0) begin
+      budget.add_untimed((opcode == 8'h30) ? 2 : 1);
       continue;
     end
-
-    // Room in the step queue; a SHIFT is decoded without it and pushed with it
-    step = prog.instrs[i].steps[0];
-    room = (begins.size() >= BUDGET_RUN_DEPTH) ? begins[begins.size()-BUDGET_RUN_DEPTH] - 1
-                                               : BUDGET_EARLY;
-    d    = (step.kind == STEP_SHIFT) ? decode_at : budget_max(decode_at, room);
-
-    // Boundaries are released in the cycle after their decode
-    if (step.kind == STEP_BOUNDARY) begin
-      step_seen.push_back(d + 1);
-      last_pulse = budget_max(d + 1, last_pulse + 1);
-      pulses.push_back(last_pulse);
-      boundary  = 1'b1;
-      decode_at = d + 1;
-      continue;
-    end
-
-    // Push the step and find when it can begin
-    if (step.kind == STEP_SHIFT) begin
-      push = budget_max(budget_near_end(prog, prog.instrs[i]) ? d + 4 : d + 1, room);
-    end else begin
-      push = d;
-    end
-    step_seen.push_back(push + 1);
-    earliest = push + 3;
-    if (boundary) earliest = budget_max(earliest, last_pulse + 3);
-    begin_at = free_at;
-    if (started && earliest > free_at) begin
-      if (verdict.late == 0) verdict.late = earliest - free_at;
-      if (!boundary) begin
-        verdict.underrun    = 1'b1;
-        verdict.underrun_at = free_at;
-        return verdict;
+    step = instr.steps[0];
+    case (step.kind)
+      STEP_BOUNDARY: budget.add_pattern();
+      STEP_SHIFT:
+      budget.add_shift(int'(step.count), int'(step.port.div), budget_near_end(prog, instr));
+      STEP_CAPTURE: budget.add_step(int'(step.port.div));
+      STEP_UPDATE: budget.add_step(2 * int'(step.port.div));
+      STEP_IDLE: budget.add_step(int'(step.count));
+      STEP_ATSPEED: begin
+        if (step.los) budget.add_los(int'(step.window));
+        else budget.add_step(int'(step.window));
       end
-      verdict.wait_cycles += earliest - free_at;
-      begin_at = earliest;
-    end
-    begins.push_back(begin_at);
-
-    // Issue the records, each against the one nine places before it
-    issue = d + 1;
-    foreach (prog.instrs[i].recs[p]) begin
-      need = rec_begins.size() - BUDGET_RUN_DEPTH;
-      if (need >= 0) issue = budget_max(issue, rec_begins[need]);
-      period = (step.kind == STEP_SHIFT) ? begin_at + p * int'(step.port.div) : begin_at;
-      rec_begins.push_back(period);
-      rec_seen.push_back(issue + 2);
-      if (started && issue + 2 > period - 2) begin
-        if (verdict.late == 0) verdict.late = issue + 4 - period;
-        verdict.underrun    = 1'b1;
-        verdict.underrun_at = period;
-        return verdict;
-      end
-      issue++;
-    end
-    decode_at = budget_max(issue, push + 1);
-    if (prog.instrs[i].recs.size() == 0) decode_at = d + 1;
-
-    // With a start lead, what follows the first step is decoded no earlier
-    // than that many cycles before the step begins
-    if (!started && start_lead >= 0) decode_at = budget_max(decode_at, begin_at - start_lead);
-
-    free_at  = begin_at + budget_length(step);
-    boundary = 1'b0;
-    started  = 1'b1;
+      default: budget.add_end();
+    endcase
     if (step.kind inside {STEP_END, STEP_ERROR}) break;
   end
-  return verdict;
+  return budget;
 endfunction
 
-// Replace the job's queue times with those of the budget
+function automatic sgi_budget budget_judge(chan_program prog, int start_lead = -1,
+                                           int start_at = 0);
+  sgi_budget budget;
+  budget = budget_items(prog);
+  budget.run(start_at, start_lead);
+  return budget;
+endfunction
+
+// A program that keeps to the budget: no step or record late, no wait
+function automatic bit budget_within(sgi_budget budget);
+  return budget.late == 0 && !budget.underrun && budget.total_wait == 0;
+endfunction
+
+// Replace the job's queue times with those of the budget. A step shows at
+// the queue head the cycle after its push, a record two cycles after its issue.
 function automatic void budget_schedule(chan_program prog, port_job job);
-  int              step_seen[$];
-  int              rec_seen [$];
-  int              pulses   [$];
-  budget_verdict_t verdict;
-  verdict = budget_rule(prog, job.start_at, step_seen, rec_seen, pulses);
-  foreach (job.step_push[i]) job.step_push[i] = (i < step_seen.size()) ? step_seen[i] : PORT_NEVER;
-  foreach (job.rec_push[i]) job.rec_push[i] = (i < rec_seen.size()) ? rec_seen[i] : PORT_NEVER;
-  job.releases = pulses;
+  sgi_budget budget;
+  int        entry;
+  budget = budget_judge(prog, -1, job.start_at);
+  entry  = 0;
+  foreach (budget.items[i]) begin
+    if (budget.items[i].kind == SGI_BUDGET_UNTIMED) continue;
+    if (entry < job.step_push.size()) begin
+      job.step_push[entry] = (budget.push[i] == SGI_BUDGET_NONE) ? PORT_NEVER : budget.push[i] + 1;
+    end
+    entry++;
+  end
+  for (int e = entry; e < job.step_push.size(); e++) job.step_push[e] = PORT_NEVER;
+  foreach (job.rec_push[i]) begin
+    job.rec_push[i] = (i < budget.issue.size()) ? budget.issue[i] + 2 : PORT_NEVER;
+  end
+  job.releases = budget.releases;
 endfunction
 
-function automatic budget_verdict_t budget_judge(chan_program prog, int start_lead = -1);
-  int step_seen[$];
-  int rec_seen [$];
-  int pulses   [$];
-  return budget_rule(prog, 0, step_seen, rec_seen, pulses, start_lead);
+// Run one program and hold the port engine to the budget. A program late by
+// the budget waits at its boundary or ends in UNDERRUN where the budget says.
+task automatic budget_run(chan_program prog, string name);
+  sgi_budget   budget;
+  int unsigned waits_before;
+  int unsigned errors_before;
+  budget        = budget_judge(prog);
+  waits_before  = model.waits_seen;
+  errors_before = model.errors + stream_errors;
+  budget_plan   = 1'b1;
+  run_program(prog, 1'b0, name);
+  budget_plan = 1'b0;
+  budget_programs++;
+  if (budget.underrun) begin
+    budget_past_underruns++;
+    if (!job_underrun) begin
+      budget_errors++;
+      $error("%s: the budget gives an underrun in cycle %0d, the port engine ran on", name,
+             budget.underrun_at);
+    end
+  end else begin
+    if (budget.late == 0) budget_at_limit++;
+    else budget_past_waits++;
+    if (budget.late != 0 && budget_record_bound(budget)) budget_record_waits++;
+    if (job_underrun) begin
+      budget_errors++;
+      $error("%s: underrun, the budget gives %0d wait cycles", name, budget.total_wait);
+    end
+    if (bwait_count !== COUNT_W'(budget.total_wait)
+        || model.waits_seen - waits_before != budget.total_wait) begin
+      budget_errors++;
+      $error("%s: BWAIT %0d, schedule %0d wait cycles, the budget gives %0d", name, bwait_count,
+             model.waits_seen - waits_before, budget.total_wait);
+    end
+  end
+  if ($test$plusargs("SHOW_BUDGET") || model.errors + stream_errors != errors_before) begin
+    $display("%s: late %0d, %0d wait cycles, underrun %0d, BWAIT %0d", name, budget.late,
+             budget.total_wait, budget.underrun, bwait_count);
+    if (model.errors + stream_errors != errors_before) budget.show(name);
+  end
+endtask
+
+// A wait that the first record of a SHIFT or LOS capture sets, not its push
+function automatic bit budget_record_bound(sgi_budget budget);
+  foreach (budget.items[i]) begin
+    if (budget.waits[i] > 0 && budget.first_record[i] >= 0
+        && budget.issue[budget.first_record[i]] + 4 > budget.push[i] + 3) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Largest run that the budget allows, found by the rule alone
+function automatic int budget_limit(chan_program make_prog[$]);
+  sgi_budget budget;
+  foreach (make_prog[z]) begin
+    budget = budget_judge(make_prog[z]);
+    if (budget.late != 0) return z - 1;
+  end
+  return -2;
 endfunction
 
 // One instruction without run time: PATTERN, MASK, SELECT or DCMP, or the
@@ -197,55 +172,6 @@ function automatic void budget_step(chan_program prog, int kind);
     1: prog.capture();
     default: prog.shift(2, 1'b1, $urandom(), 1'b0, 0, 1'b0, unused, unused, unused);
   endcase
-endfunction
-
-// Run one program and hold the port engine to the budget's verdict
-task automatic budget_run(chan_program prog, string name);
-  budget_verdict_t verdict;
-  int unsigned     waits_before;
-  int unsigned     errors_before;
-  verdict       = budget_judge(prog);
-  waits_before  = model.waits_seen;
-  errors_before = model.errors + stream_errors;
-  budget_plan      = 1'b1;
-  run_program(prog, 1'b0, name);
-  budget_plan = 1'b0;
-  budget_programs++;
-  if (verdict.underrun) begin
-    budget_past_underruns++;
-    if (!job_underrun) begin
-      budget_errors++;
-      $error("%s: the budget gives an underrun in cycle %0d, the port engine ran on", name,
-             verdict.underrun_at);
-    end
-  end else begin
-    if (verdict.late == 0) budget_at_limit++;
-    else budget_past_waits++;
-    if (job_underrun) begin
-      budget_errors++;
-      $error("%s: underrun, the budget gives %0d wait cycles", name, verdict.wait_cycles);
-    end
-    if (bwait_count !== COUNT_W'(verdict.wait_cycles)
-        || model.waits_seen - waits_before != verdict.wait_cycles) begin
-      budget_errors++;
-      $error("%s: BWAIT %0d, schedule %0d wait cycles, the budget gives %0d", name, bwait_count,
-             model.waits_seen - waits_before, verdict.wait_cycles);
-    end
-  end
-  if ($test$plusargs("SHOW_BUDGET") || model.errors + stream_errors != errors_before) begin
-    $display("%s: late %0d, %0d wait cycles, underrun %0d, BWAIT %0d", name, verdict.late,
-             verdict.wait_cycles, verdict.underrun, bwait_count);
-  end
-endtask
-
-// Largest run that the budget allows, found by the rule alone
-function automatic int budget_limit(chan_program make_prog[$]);
-  budget_verdict_t verdict;
-  foreach (make_prog[z]) begin
-    verdict = budget_judge(make_prog[z]);
-    if (verdict.late != 0) return z - 1;
-  end
-  return -2;
 endfunction
 
 // Sweep one program shape from no untimed instruction to one past the limit

@@ -6,7 +6,10 @@ int unsigned lone_entries;
 int unsigned lone_unheld;
 int unsigned lone_close;
 int unsigned lone_programs;
-int unsigned lone_skipped;
+int unsigned lone_over;
+int unsigned lone_underruns;
+int unsigned lone_wait_cycles;
+int unsigned lone_waited;
 int          lone_cycle;
 int unsigned full_of_bounds;
 int unsigned ready_on_full;
@@ -30,84 +33,6 @@ always @(posedge clk) begin
     lone_last_pop <= lone_cycle;
   end
 end
-
-// Decode cycles of one instruction, from the decode rate of the interpreter
-function automatic int lone_decode(chan_program prog, int index);
-  chan_instr instr;
-  int        count;
-  int        words_left;
-  instr = prog.instrs[index];
-  if (instr.steps.size() == 0) return (prog.words[instr.first_word][31:24] == 8'h30) ? 2 : 1;
-  case (instr.steps[0].kind)
-    STEP_SHIFT: begin
-      count      = int'(instr.steps[0].count);
-      words_left = prog.length_words - instr.first_word;
-      if (instr.recs.size() > 0 && count >= words_left / 4 && count + 1 < 5) return 5;
-      return count + 1;
-    end
-    STEP_ATSPEED: return instr.steps[0].los ? 2 : 1;
-    default: return 1;
-  endcase
-endfunction
-
-// Run time of a timed instruction, zero for the others
-function automatic int lone_length(chan_program prog, int index);
-  step_t step;
-  if (prog.instrs[index].steps.size() == 0) return 0;
-  step = prog.instrs[index].steps[0];
-  case (step.kind)
-    STEP_SHIFT: return int'(step.count) * int'(step.port.div);
-    STEP_CAPTURE: return int'(step.port.div);
-    STEP_UPDATE: return 2 * int'(step.port.div);
-    STEP_IDLE: return int'(step.count);
-    STEP_ATSPEED: return int'(step.window);
-    default: return 0;
-  endcase
-endfunction
-
-// Worst spare of the decode rule over the runs of untimed instructions: the
-// run's decode cycles against the spare run time of the eight timed steps
-// before it, less the untimed instructions between them. Runs in front of the
-// first timed step are left out, because the ready rule waits for them.
-function automatic int lone_margin(chan_program prog);
-  int worst;
-  int extra;
-  int spare;
-  int timed_seen;
-  int last;
-  bit started;
-  worst      = 1 << 30;
-  started    = 1'b0;
-  last       = prog.instrs.size();
-  foreach (prog.instrs[i]) begin
-    if (prog.instrs[i].is_end) begin
-      last = i;
-      break;
-    end
-  end
-  for (int i = 0; i < last; i++) begin
-    if (lone_length(prog, i) > 0) begin
-      started = 1'b1;
-      continue;
-    end
-    if (!started) continue;
-    if (i > 0 && lone_length(prog, i - 1) == 0) continue;
-    extra = 0;
-    for (int j = i; j < last && lone_length(prog, j) == 0; j++) extra += lone_decode(prog, j);
-    spare      = 0;
-    timed_seen = 0;
-    for (int j = i - 1; j >= 0 && timed_seen < 8; j--) begin
-      if (lone_length(prog, j) > 0) begin
-        spare += lone_length(prog, j) - lone_decode(prog, j);
-        timed_seen++;
-      end else begin
-        spare -= lone_decode(prog, j);
-      end
-    end
-    if (spare - extra < worst) worst = spare - extra;
-  end
-  return worst;
-endfunction
 
 // One-cycle step: IDLE 1, CAPTURE at divide 2 or a SHIFT of one cycle
 function automatic void lone_short(chan_program prog, int kind);
@@ -144,26 +69,31 @@ function automatic void lone_drain(chan_program prog, int length);
   prog.shift(length, 1'b0, '0, 1'b0, 0, 1'b1, stim, expect_bits, mask_bits);
 endfunction
 
-// Check one program of the lone boundary sets against the decode budget
-task automatic lone_run(chan_program prog, string name, bit judge);
-  int          margin;
+// Run one program of the lone boundary sets. Within the decode budget it
+// must take no boundary wait, past it exactly the budget's waits or underrun.
+task automatic lone_run(chan_program prog, string name);
+  sgi_budget   budget;
   int unsigned waits_before;
   int unsigned entries_before;
   int unsigned unheld_before;
-  margin = lone_margin(prog);
-  if (margin < 0) begin
-    lone_skipped++;
-    return;
-  end
+  budget         = budget_judge(prog);
   waits_before   = model.waits_seen;
   entries_before = lone_entries;
   unheld_before  = lone_unheld;
-  run_program(prog, 1'b0, name);
-  if (judge) expect_no_wait(waits_before, name);
+  if (budget_within(budget)) begin
+    run_program(prog, 1'b0, name);
+    expect_no_wait(waits_before, name);
+  end else begin
+    lone_over++;
+    if (budget.underrun) lone_underruns++;
+    else lone_wait_cycles += budget.total_wait;
+    budget_run(prog, name);
+  end
   lone_programs++;
   if ($test$plusargs("SHOW_LONE") || (bwait_count !== '0)) begin
-    $display("%s: margin %0d, %0d entries alone, %0d with no step held, BWAIT %0d", name, margin,
-             lone_entries - entries_before, lone_unheld - unheld_before, bwait_count);
+    $display("%s: %0d budget wait cycles, underrun %0d, %0d entries alone, %0d with no step held, BWAIT %0d",
+             name, budget.total_wait, budget.underrun, lone_entries - entries_before,
+             lone_unheld - unheld_before, bwait_count);
   end
 endtask
 
@@ -220,14 +150,14 @@ task automatic test_lone_bounds();
               name = $sformatf(
                   "drain %0d, %0d x kind %0d, shape %0d, gap %0d x kind %0d",
                   drains[d], lead, lead_kind, s, gap, gap_kind);
-              lone_run(prog, name, 1'b1);
+              lone_run(prog, name);
             end
           end
         end
       end
     end
     $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget",
-             drains[d], lone_programs, lone_skipped);
+             drains[d], lone_programs, lone_over);
   end
 
   // Place the last PATTERN of a run right in front of an IDLE 1 that the
@@ -242,17 +172,22 @@ task automatic test_lone_bounds();
       prog.idle(1);
     end
     lone_end(prog);
-    lone_run(prog, $sformatf("SHIFT %0d, 8 runs of 2 behind IDLE 1", drain), 1'b1);
+    lone_run(prog, $sformatf("SHIFT %0d, 8 runs of 2 behind IDLE 1", drain));
   end
   full_rate = 1'b0;
   $display("lone_bounds: %0d entries alone, %0d with no step held, %0d within 4 cycles of another",
            lone_entries, lone_unheld, lone_close);
 endtask
 
-// Runs of two to four PATTERNs behind a SHIFT long enough to fund them, more
-// than the interpreter can decode while the SHIFT's last records wait
+// Runs of two to four PATTERNs behind a long SHIFT, more than the interpreter
+// can decode while the SHIFT's last records wait. The step behind a run that
+// is late by the decode budget waits at the run's boundary, so every job must
+// end DONE with the waits that the budget gives.
 task automatic test_lone_long();
   chan_program prog;
+  sgi_budget   budget;
+  string       name;
+  int unsigned ends_before;
   full_rate = 1'b1;
   for (int length = 2; length <= 4; length++) begin
     for (int runs = 4; runs <= 8; runs++) begin
@@ -266,15 +201,37 @@ task automatic test_lone_long();
             lone_short(prog, gap_kind);
           end
           lone_end(prog);
-          lone_run(prog, $sformatf(
-                   "SHIFT %0d, %0d runs of %0d, gaps of kind %0d", drain, runs, length, gap_kind),
-                   1'b1);
+          name   = $sformatf("SHIFT %0d, %0d runs of %0d, gaps of kind %0d", drain, runs, length,
+                             gap_kind);
+
+          // Every wait of the budget lies in front of a step behind a run
+          budget = budget_judge(prog);
+          if (budget.underrun) begin
+            budget_errors++;
+            $error("%s: the budget gives an underrun in cycle %0d", name, budget.underrun_at);
+          end
+          foreach (budget.items[i]) begin
+            if (budget.waits[i] > 0 && (i == 0 || budget.items[i-1].kind != SGI_BUDGET_PATTERN)) begin
+              budget_errors++;
+              $error("%s: the budget waits in front of item %0d, which no PATTERN precedes",
+                     name, i);
+            end
+          end
+
+          ends_before = model.ends_seen;
+          lone_run(prog, name);
+          if (job_underrun || model.ends_seen != ends_before + 1) begin
+            budget_errors++;
+            $error("%s: the job did not end DONE", name);
+          end
+          if (budget.total_wait > 0) lone_waited++;
         end
       end
     end
   end
   full_rate = 1'b0;
-  $display("lone_long: %0d programs run, %0d over the decode budget", lone_programs, lone_skipped);
+  $display("lone_long: %0d programs run, %0d over the decode budget with %0d wait cycles, %0d waited",
+           lone_programs, lone_over, lone_wait_cycles, lone_waited);
 endtask
 
 // Programs that open with more PATTERNs than the step queue holds folded
@@ -294,6 +251,10 @@ task automatic test_lone_leading();
       lone_short(prog, 1);
       lone_end(prog);
       name = $sformatf("%0d leading PATTERNs, %s commit", counts[c], slow ? "slow" : "full");
+      if (!budget_within(budget_judge(prog))) begin
+        budget_errors++;
+        $error("%s: over the decode budget", name);
+      end
       waits_before = model.waits_seen;
       run_program(prog, slow, name);
       if (!slow) expect_no_wait(waits_before, name);
@@ -311,7 +272,7 @@ endtask
 function automatic bit lone_covered(string test_name);
   case (test_name)
     "lone_bounds": return lone_programs > 1000 && lone_unheld > 100 && lone_close > 100;
-    "lone_long": return lone_programs > 20 && lone_unheld > 20;
+    "lone_long": return lone_programs > 20 && lone_unheld > 20 && lone_waited > 20;
     "lone_commit": begin
       for (int o = -2; o <= 2; o++) begin
         if (!commit_offsets.exists(o) || commit_offsets[o] < 20) return 1'b0;
@@ -412,7 +373,7 @@ task automatic test_lone_commit();
           need       = int'(prog.words[prog.pattern_words[target]+1][15:0]);
           if (prog.start_level < need) need = prog.start_level;
           if (prog.num_lines() - first_line < need) need = prog.num_lines() - first_line;
-          if (first_line + need <= prog.line_of(tail_word) || lone_margin(prog) < 0) begin
+          if (first_line + need <= prog.line_of(tail_word) || !budget_within(budget_judge(prog))) begin
             commit_unheld++;
             continue;
           end

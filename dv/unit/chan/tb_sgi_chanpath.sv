@@ -5,6 +5,7 @@ module tb_sgi_chanpath;
 
   `include "port_model.svh"
   `include "chan_program.svh"
+  `include "sgi_budget.svh"
 
   localparam int unsigned MAX_CYCLES = 4_000_000;
 
@@ -989,8 +990,8 @@ module tb_sgi_chanpath;
     if (test_name == "budget") test_budget();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
-        chan_program   prog;
-        budget_verdict_t verdict;
+        chan_program prog;
+        sgi_budget   budget;
 
         // Draw again until the program keeps to the decode budget, which the
         // model of this test takes as met. The run starts at least four
@@ -998,9 +999,9 @@ module tb_sgi_chanpath;
         // first step starts that early at most.
         do begin
           prog    = random_program(n, MAX_PORT_W);
-          verdict = budget_judge(prog, 4);
-          if (verdict.late != 0 || verdict.underrun) over_budget_drawn++;
-        end while (verdict.late != 0 || verdict.underrun);
+          budget = budget_judge(prog, 4);
+          if (!budget_within(budget)) over_budget_drawn++;
+        end while (!budget_within(budget));
         run_program(prog, $urandom_range(3) == 0, $sformatf("random %0d", n));
         if (n % 50 == 49) begin
           $display("random: %0d programs so far, %0d errors", jobs_run,
