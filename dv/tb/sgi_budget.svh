@@ -50,6 +50,12 @@ class sgi_budget;
   int               total_wait;
   int               wait_count;
   int               late;
+
+  // Fewest spare cycles of a step or record behind the first timed step
+  int               slack;
+
+  // Items whose decode or push waited for room in the step queue
+  int               queue_holds;
   bit               underrun;
   int               underrun_at;
   int               underrun_item;
@@ -74,6 +80,8 @@ class sgi_budget;
     total_wait      = 0;
     wait_count      = 0;
     late            = 0;
+    slack           = 1 << 30;
+    queue_holds     = 0;
     underrun        = 1'b0;
     underrun_at     = -1;
     underrun_item   = -1;
@@ -189,6 +197,7 @@ class sgi_budget;
       // Step j is pushed no earlier than the cycle before step j - 9 begins
       room = (step_begins.size() >= SGI_BUDGET_DEPTH) ?
           step_begins[step_begins.size()-SGI_BUDGET_DEPTH] - 1 : SGI_BUDGET_EARLY;
+      if (room > decode_at + ((items[i].kind == SGI_BUDGET_SHIFT) ? 1 : 0)) queue_holds++;
 
       // A PATTERN is released in the cycle after its decode, one per cycle
       if (items[i].kind == SGI_BUDGET_PATTERN) begin
@@ -244,6 +253,7 @@ class sgi_budget;
         wait_count++;
         begin_at = earliest;
       end
+      if (started && free_at - earliest < slack) slack = most(0, free_at - earliest);
       begins[i] = begin_at;
       step_begins.push_back(begin_at);
 
@@ -254,6 +264,7 @@ class sgi_budget;
         period = (items[i].kind == SGI_BUDGET_SHIFT) ? begin_at + p * items[i].divide : begin_at;
         issue.push_back(next_issue);
         due.push_back(period);
+        if (started && period - next_issue - 4 < slack) slack = most(0, period - next_issue - 4);
         if (started && next_issue + 4 > period) begin
           if (late == 0) late = next_issue + 4 - period;
           stop(period, i, issue.size() - 1);

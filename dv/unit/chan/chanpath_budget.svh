@@ -64,6 +64,22 @@ function automatic sgi_budget budget_judge(chan_program prog, int start_lead = -
   return budget;
 endfunction
 
+// The account leaves open when the instructions behind the first timed step
+// are decoded. This testbench dispatches at least two cycles after the
+// interpreter is ready, so they are taken as decoded no earlier than the
+// first cycle of that step.
+localparam int BUDGET_START_LEAD = 0;
+
+// Same waits and the same underrun, whatever the decode behind the first step
+function automatic bit budget_same(sgi_budget first, sgi_budget second);
+  if (first.underrun != second.underrun || first.underrun_at != second.underrun_at) return 1'b0;
+  if (first.total_wait != second.total_wait || first.waits.size() != second.waits.size()) begin
+    return 1'b0;
+  end
+  foreach (first.waits[i]) if (first.waits[i] != second.waits[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
 // A program that keeps to the budget: no step or record late, no wait
 function automatic bit budget_within(sgi_budget budget);
   return budget.late == 0 && !budget.underrun && budget.total_wait == 0;
@@ -312,7 +328,7 @@ task automatic test_budget();
     end
   end
   full_rate = 1'b0;
-  $display("budget: %0d programs, %0d at or inside the limit, %0d waits and %0d underruns past it, %0d errors",
-           budget_programs, budget_at_limit, budget_past_waits, budget_past_underruns,
-           budget_errors);
+  $display("budget: %0d programs, %0d at or inside the limit, %0d waits (%0d for a first record) and %0d underruns past it, %0d errors",
+           budget_programs, budget_at_limit, budget_past_waits, budget_record_waits,
+           budget_past_underruns, budget_errors);
 endtask

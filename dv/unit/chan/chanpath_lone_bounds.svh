@@ -7,6 +7,7 @@ int unsigned lone_unheld;
 int unsigned lone_close;
 int unsigned lone_programs;
 int unsigned lone_over;
+int unsigned lone_skipped;
 int unsigned lone_underruns;
 int unsigned lone_wait_cycles;
 int unsigned lone_waited;
@@ -71,23 +72,30 @@ endfunction
 
 // Run one program of the lone boundary sets. Within the decode budget it
 // must take no boundary wait, past it exactly the budget's waits or underrun.
+// A program whose waits depend on when the decode behind the first step
+// starts has no exact schedule, so it is counted and left out.
 task automatic lone_run(chan_program prog, string name);
   sgi_budget   budget;
+  sgi_budget   tight;
   int unsigned waits_before;
   int unsigned entries_before;
   int unsigned unheld_before;
   budget         = budget_judge(prog);
+  tight          = budget_judge(prog, BUDGET_START_LEAD);
   waits_before   = model.waits_seen;
   entries_before = lone_entries;
   unheld_before  = lone_unheld;
-  if (budget_within(budget)) begin
+  if (budget_within(tight)) begin
     run_program(prog, 1'b0, name);
     expect_no_wait(waits_before, name);
-  end else begin
+  end else if (budget_same(budget, tight)) begin
     lone_over++;
     if (budget.underrun) lone_underruns++;
     else lone_wait_cycles += budget.total_wait;
     budget_run(prog, name);
+  end else begin
+    lone_skipped++;
+    return;
   end
   lone_programs++;
   if ($test$plusargs("SHOW_LONE") || (bwait_count !== '0)) begin
@@ -156,8 +164,8 @@ task automatic test_lone_bounds();
         end
       end
     end
-    $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget",
-             drains[d], lone_programs, lone_over);
+    $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget, %0d left out",
+             drains[d], lone_programs, lone_over, lone_skipped);
   end
 
   // Place the last PATTERN of a run right in front of an IDLE 1 that the
@@ -342,6 +350,7 @@ task automatic test_lone_commit();
   int          decoded;
   int          first_wait;
   int unsigned waits_before;
+  sgi_budget   budget;
   full_rate    = 1'b1;
   spec_release = 1'b1;
   foreach (drains[d]) begin
@@ -373,12 +382,17 @@ task automatic test_lone_commit();
           need       = int'(prog.words[prog.pattern_words[target]+1][15:0]);
           if (prog.start_level < need) need = prog.start_level;
           if (prog.num_lines() - first_line < need) need = prog.num_lines() - first_line;
-          if (first_line + need <= prog.line_of(tail_word) || !budget_within(budget_judge(prog))) begin
+          budget = budget_judge(prog, BUDGET_START_LEAD);
+          if (first_line + need <= prog.line_of(tail_word) || !budget_within(budget)
+              || budget.queue_holds > 0) begin
             commit_unheld++;
             continue;
           end
 
-          // Find the decode cycle with the line held long, then sweep around it
+          // Find the decode cycle with the line held long, then sweep around
+          // it. The dispatch delay is set, not drawn, so that the probe and
+          // every run of the sweep decode the PATTERN in the same cycle.
+          start_delay = (lead + run + gap + gap_kind) % 4;
           hold_lines = prog.line_of(tail_word);
           hold_until = 400;
           run_program(prog, 1'b0, "probe");
@@ -415,6 +429,7 @@ task automatic test_lone_commit();
     $display("lone_commit: drain %0d done, %0d programs, %0d with the rule met early", drains[d],
              commit_programs, commit_unheld);
   end
+  start_delay  = -1;
   spec_release = 1'b0;
   full_rate    = 1'b0;
   foreach (commit_offsets[o]) begin

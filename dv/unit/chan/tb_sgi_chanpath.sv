@@ -203,6 +203,10 @@ module tb_sgi_chanpath;
   // Decode cycle of each PATTERN in the job, counted from its job_start
   int          commit_decodes   [$];
 
+  // Dispatch delay behind the interpreter's ready. When it is set, the
+  // operation queue is always ready too; when negative, both are drawn.
+  int          start_delay;
+
   // Take the queue times from the decode budget (chanpath_budget.svh)
   bit          budget_plan;
 
@@ -443,7 +447,7 @@ module tb_sgi_chanpath;
           99
       ) < line_percent);
       line_data <= prog.line(line_index, noise);
-      op_ready <= ($urandom_range(3) != 0);
+      op_ready <= (start_delay >= 0) || ($urandom_range(3) != 0);
       wso <= 1'($urandom());
       wpo <= $urandom();
       occ_ack <= ack_next;
@@ -500,7 +504,7 @@ module tb_sgi_chanpath;
 
       // Dispatch once the interpreter is ready, as the isolation controller does
       if (start_at < 0 && interp_ready && cycle >= 3) begin
-        start_at = cycle + 2 + $urandom_range(3);
+        start_at = cycle + 2 + ((start_delay >= 0) ? start_delay : $urandom_range(3));
       end
 
       // Clock controller
@@ -911,8 +915,8 @@ module tb_sgi_chanpath;
     end
     full_rate = 1'b0;
   endtask
-  `include "chanpath_lone_bounds.svh"
   `include "chanpath_budget.svh"
+  `include "chanpath_lone_bounds.svh"
 
   initial begin
     string test_name;
@@ -939,6 +943,7 @@ module tb_sgi_chanpath;
     fold_errors      = 0;
     hold_lines       = -1;
     hold_until       = -1;
+    start_delay      = -1;
     full_rate        = 1'b0;
     spec_release     = 1'b0;
     budget_plan      = 1'b0;
@@ -1031,7 +1036,7 @@ module tb_sgi_chanpath;
     if (test_name.substr(0, 4) == "lone_") covered &= lone_covered(test_name);
     if (test_name == "budget") begin
       covered &= budget_programs > 1000 && budget_at_limit > 500 && budget_past_waits > 20
-          && budget_past_underruns > 20;
+          && budget_record_waits > 20 && budget_past_underruns > 20;
     end
 
     $display(
