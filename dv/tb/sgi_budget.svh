@@ -26,29 +26,36 @@ typedef struct {
 } sgi_budget_item_t;
 
 // Walks a program through the decode account and the boundary and underrun
-// rules. Cycles count from the start pulse of the run, whose first step
-// begins three cycles later. A queue shows a step in the cycle after its
-// push and a record two cycles after its issue. No collect hold is modelled.
+// rules. Cycles count from the start given to run(), and the first timed step
+// begins three cycles after it. A queue shows a step in the cycle after its
+// push and a record two cycles after its issue. The collect hold is not
+// modelled.
 class sgi_budget;
   sgi_budget_item_t items       [$];
 
-  // Results by item; SGI_BUDGET_NONE where an item has none
+  // Cycles by item, SGI_BUDGET_NONE where an item has none
   int               push        [$];
   int               decoded     [$];
   int               begins      [$];
   int               released    [$];
+
+  // Boundary wait in front of each item, and the index of its first record
+  // (-1 for none)
   int               waits       [$];
   int               first_record[$];
 
-  // Results by record, in job order
+  // Issue cycle and first cycle of use of each record, in job order
   int               issue       [$];
   int               due         [$];
 
   // Release cycles of the PATTERNs in program order
   int               releases    [$];
 
+  // Totals
   int               total_wait;
   int               wait_count;
+
+  // Cycles by which the first late step or record misses, 0 if none is late
   int               late;
 
   // Fewest spare cycles of a step or record behind the first timed step
@@ -56,10 +63,14 @@ class sgi_budget;
 
   // Items whose decode or push waited for room in the step queue
   int               queue_holds;
+
+  // Underrun cycle, and the item and record (-1 for a step) that cause it
   bit               underrun;
   int               underrun_at;
   int               underrun_item;
   int               underrun_record;
+
+  // First cycle of END or of the step that ends the job with an error
   int               end_at;
 
   function void clear();
@@ -137,11 +148,6 @@ class sgi_budget;
 
   static function int most(int a, int b);
     return (a > b) ? a : b;
-  endfunction
-
-  function bit timed(int index);
-    return items[index].kind inside {SGI_BUDGET_STEP, SGI_BUDGET_SHIFT, SGI_BUDGET_LOS,
-                                     SGI_BUDGET_POLL};
   endfunction
 
   // Stop the walk at an underrun
@@ -273,15 +279,14 @@ class sgi_budget;
         next_issue++;
       end
 
-      // Next decode
-      case (items[i].kind)
-        SGI_BUDGET_SHIFT: decode_at = most(next_issue, push[i] + 1);
-        SGI_BUDGET_POLL: begin
-          decode_at  = d + 2;
-          poll_taken = begin_at - 2;
-        end
-        default: decode_at = most(next_issue, push[i] + 1);
-      endcase
+      // Decode on behind the last record; a POLL holds the next POLL until
+      // the port engine takes its register
+      if (items[i].kind == SGI_BUDGET_POLL) begin
+        decode_at  = d + 2;
+        poll_taken = begin_at - 2;
+      end else begin
+        decode_at = most(next_issue, push[i] + 1);
+      end
       if (!started && start_lead >= 0) decode_at = most(decode_at, begin_at - start_lead);
 
       if (items[i].kind == SGI_BUDGET_END) begin

@@ -66,9 +66,9 @@ endfunction
 
 // The account leaves open when the instructions behind the first timed step
 // are decoded. This testbench dispatches at least two cycles after the
-// interpreter is ready, so they are taken as decoded no earlier than the
-// first cycle of that step.
-localparam int BUDGET_START_LEAD = 0;
+// interpreter is ready, and that step begins three cycles after dispatch, so
+// they are taken as decoded no earlier than four cycles before it begins.
+localparam int BUDGET_START_LEAD = 4;
 
 // Same waits and the same underrun, whatever the decode behind the first step
 function automatic bit budget_same(sgi_budget first, sgi_budget second);

@@ -219,7 +219,11 @@ task automatic test_lone_long();
             $error("%s: the budget gives an underrun in cycle %0d", name, budget.underrun_at);
           end
           foreach (budget.items[i]) begin
-            if (budget.waits[i] > 0 && (i == 0 || budget.items[i-1].kind != SGI_BUDGET_PATTERN)) begin
+            int prior;
+            prior = i - 1;
+            while (prior >= 0 && budget.items[prior].kind == SGI_BUDGET_UNTIMED) prior--;
+            if (budget.waits[i] > 0 && (prior < 0
+                || budget.items[prior].kind != SGI_BUDGET_PATTERN)) begin
               budget_errors++;
               $error("%s: the budget waits in front of item %0d, which no PATTERN precedes",
                      name, i);

@@ -216,6 +216,9 @@ module tb_sgi_chanpath;
   // Random programs drawn again because they broke the decode budget
   int unsigned over_budget_drawn;
 
+  // Steps behind a boundary planned from the interpreter's times
+  int unsigned late_steps;
+
   // PATTERN decode seen in mid-cycle
   logic        rel_push_mid;
 
@@ -401,6 +404,10 @@ module tb_sgi_chanpath;
     int                 errors_before;
     int                 line_percent;
     bit                 underrun_seen;
+    int                 step_shown    [$];
+    int                 rec_shown     [$];
+    int                 step_head;
+    int                 rec_head;
 
     errors_before = model.errors + stream_errors;
     for (int i = 0; i < 8; i++) noise.push_back($urandom());
@@ -423,6 +430,8 @@ module tb_sgi_chanpath;
     ack_next     = 1'b0;
     limit        = 400000;
     underrun_seen = 1'b0;
+    step_head     = -1;
+    rec_head      = -1;
     if (prog.base_offset != 0) unaligned_starts++;
 
     prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
@@ -496,6 +505,18 @@ module tb_sgi_chanpath;
       if (line_valid && line_ready) line_index++;
       if (step_valid && step_ready) popped_steps.push_back(step);
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
+
+      // First cycle in which each entry shows at its queue head
+      if (step_valid && step_head < 0) step_head = cycle;
+      if (step_valid && step_ready) begin
+        step_shown.push_back(step_head);
+        step_head = -1;
+      end
+      if (rec_valid && rec_head < 0) rec_head = cycle;
+      if (rec_valid && rec_ready) begin
+        rec_shown.push_back(rec_head);
+        rec_head = -1;
+      end
       if (op_valid && op_ready) taken_ops.push_back(op);
       if (release_pulse) releases.push_back(cycle);
       if (port_abort && port_abort_cause == CAUSE_UNDERRUN) underrun_seen = 1'b1;
@@ -641,12 +662,43 @@ module tb_sgi_chanpath;
     if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
     else foreach (releases[i]) job.releases.push_back(releases[i]);
     if (budget_plan) budget_schedule(prog, job);
+    else if (slow_commit) late_line_times(prog, job, popped_steps, step_shown, rec_shown);
     model.plan(job);
     model.check(job, trace);
     if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
     if (model.errors + stream_errors != errors_before) job.show();
     jobs_run++;
   endtask
+
+  // With lines committed slowly, the line of the step behind a PATTERN can be
+  // committed in the very cycle in which the start rule starts to hold, and
+  // the delivery figures do not say when the step is decoded then. For such a
+  // step and its first record the plan takes the cycle in which the
+  // interpreter showed them, so the port engine is checked to wait for both.
+  function automatic void late_line_times(chan_program prog, port_job job, ref step_t popped[$],
+                                          ref int step_shown[$], ref int rec_shown[$]);
+    int entry_of[$];
+    int record;
+    foreach (popped[p]) begin
+      for (int b = 0; b < int'(popped[p].bounds); b++) entry_of.push_back(p);
+      if (popped[p].kind != STEP_BOUNDARY) entry_of.push_back(p);
+    end
+    record = 0;
+    foreach (prog.steps[i]) begin
+      if (i >= entry_of.size() || i >= job.step_push.size()) break;
+      if (i > 0 && prog.steps[i].kind != STEP_BOUNDARY
+          && prog.steps[i-1].kind == STEP_BOUNDARY) begin
+        late_steps++;
+        job.step_push[i] = step_shown[entry_of[i]];
+        if ((prog.steps[i].kind == STEP_SHIFT || (prog.steps[i].kind == STEP_ATSPEED
+            && prog.steps[i].los)) && record < rec_shown.size()) begin
+          job.rec_push[record] = rec_shown[record];
+        end
+      end
+      if (prog.steps[i].kind == STEP_SHIFT) record += int'(prog.steps[i].count);
+      if (prog.steps[i].kind == STEP_ATSPEED && prog.steps[i].los) record++;
+    end
+  endfunction
 
   // Records that straddle words and lines, at every width
   task automatic test_widths();
@@ -999,12 +1051,10 @@ module tb_sgi_chanpath;
         sgi_budget   budget;
 
         // Draw again until the program keeps to the decode budget, which the
-        // model of this test takes as met. The run starts at least four
-        // cycles after the interpreter is ready, so the decode behind the
-        // first step starts that early at most.
+        // model of this test takes as met
         do begin
-          prog    = random_program(n, MAX_PORT_W);
-          budget = budget_judge(prog, 4);
+          prog   = random_program(n, MAX_PORT_W);
+          budget = budget_judge(prog, BUDGET_START_LEAD);
           if (!budget_within(budget)) over_budget_drawn++;
         end while (!budget_within(budget));
         run_program(prog, $urandom_range(3) == 0, $sformatf("random %0d", n));
@@ -1013,7 +1063,8 @@ module tb_sgi_chanpath;
                    model.errors + stream_errors);
         end
       end
-      $display("random: %0d programs drawn again for the decode budget", over_budget_drawn);
+      $display("random: %0d programs drawn again for the decode budget, %0d steps behind a slow commit timed by the interpreter",
+               over_budget_drawn, late_steps);
     end
 
     covered = jobs_run > 0 && model.beats_checked > 0 && steps_checked > 0 && recs_checked > 0;
