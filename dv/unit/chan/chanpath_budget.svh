@@ -182,11 +182,13 @@ endfunction
 
 // The step behind the run: IDLE 1, CAPTURE, or a SHIFT of two fill cycles
 function automatic void budget_step(chan_program prog, int kind);
-  logic [PORT_W-1:0] unused[$];
+  logic [PORT_W-1:0] stim       [$];
+  logic [PORT_W-1:0] expect_bits[$];
+  logic [PORT_W-1:0] mask_bits  [$];
   case (kind)
     0: prog.idle(1);
     1: prog.capture();
-    default: prog.shift(2, 1'b1, $urandom(), 1'b0, 0, 1'b0, unused, unused, unused);
+    default: prog.shift(2, 1'b1, $urandom(), 1'b0, 0, 1'b0, stim, expect_bits, mask_bits);
   endcase
 endfunction
 

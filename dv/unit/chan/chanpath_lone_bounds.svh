@@ -16,6 +16,13 @@ int unsigned full_of_bounds;
 int unsigned ready_on_full;
 int          lone_last_pop = -100;
 
+// Sweep of lone_commit
+int unsigned commit_offsets[int];
+int unsigned commit_programs;
+int unsigned commit_unheld;
+int unsigned commit_waits;
+int unsigned commit_slack[int];
+
 // Count boundary entries that reach the port engine on their own in mid-run.
 // An entry popped while the engine holds no step is one the engine may reach
 // straight from the step it runs, which is the case under test.
@@ -334,12 +341,6 @@ endfunction
 before_first_step_a :
 assert property (@(posedge clk) disable iff (!rst_n)
     !u_interp.u_out.first_seen_q |-> u_interp.u_out.step_count != 4'(8));
-
-int unsigned commit_offsets[int];
-int unsigned commit_programs;
-int unsigned commit_unheld;
-int unsigned commit_waits;
-int unsigned commit_slack[int];
 
 // Sweep the cycle in which the last line is committed around the decode of
 // the PATTERN that needs it, and plan the schedule from the start rule
