@@ -229,12 +229,20 @@ class sgi_replay;
     bit                [31:0] wpi_care = 32'hFFFF_FFFF;
     // A collect hold can follow only collected responses
     bit                       hold_allowed = 0;
+    // Whole program in the ring: every boundary wait comes from the decode budget
+    bit                       in_ring = pred.num_lines <= TB_RING_LINES;
+    sgi_budget_top            plan;
+    int                       underrun_step = -1;
     tb_expect_t               quiet;
     quiet = '{default: 0};
     quiet.occ_care = 1;
     quiet.wsi_care = 1;
     quiet.wpi_care = 32'hFFFF_FFFF;
     if (job.abort_cycle >= 0) stop_at = job.abort_cycle;
+    if (in_ring) begin
+      plan = sgi_budget_top::of_job(job);
+      underrun_step = plan.underrun_step();
+    end
 
     // Isolation handshake: WRSTN released in the cycle after the acknowledge is seen
     // Isolation lost: an acknowledge low while its request is high, after it was seen high
@@ -310,6 +318,12 @@ class sgi_replay;
     foreach (pred.steps[i]) begin
       sgi_step step = pred.steps[i];
       if (cyc > stop_at) break;
+      if (i == underrun_step && job.expect_cause != CA_UNDERRUN) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "the decode budget gives an UNDERRUN at %s, which the test does not expect",
+                         step.describe()
+                         ));
+      end
       if (step.kind inside {SK_MISR, SK_CHECK}) continue;
       if (step.kind == SK_END || step.kind == SK_ERROR) begin
         end_point = cyc;
@@ -330,14 +344,25 @@ class sgi_replay;
           run++;
         end
         wait_cycles = run - expected_idle;
-        if (to_end && pred.num_lines <= TB_RING_LINES) wait_cycles = 0;
         if (wait_cycles < 0) wait_cycles = 0;
-        if (wait_cycles > 0 && pred.num_lines <= TB_RING_LINES) begin
-          sgi_report::fail(job.name, $sformatf(
-                           "pattern %0d waited %0d cycles although the whole program is in the ring",
-                           step.pattern,
-                           wait_cycles
-                           ));
+
+        // Hold the wait to the budget. The pins cannot tell a wait in front of END from the
+        // END itself, so that one is taken as predicted. A collect hold earlier in the job
+        // moves the schedule later against the decode, and an abort cuts the wait, so the
+        // wait can then only be shorter.
+        if (in_ring) begin
+          int predicted = plan.boundary_wait[i];
+          bit held = job.holds_seen > 0 || cyc + run > stop_at || cyc + run > env.last_cycle();
+          if (to_end) wait_cycles = predicted;
+          if (held ? wait_cycles > predicted : wait_cycles != predicted) begin
+            sgi_report::fail(job.name, $sformatf(
+                             "pattern %0d waited %0d cycles, the decode budget gives %0d%s",
+                             step.pattern,
+                             wait_cycles,
+                             predicted,
+                             held ? " or fewer after a collect hold or an abort" : ""
+                             ));
+          end
         end
         need = step.line_count;
         if (job.start_level < need) need = job.start_level;

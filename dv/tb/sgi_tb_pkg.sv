@@ -12,6 +12,8 @@ package sgi_tb_pkg;
   `include "sgi_chan_agent.svh"
   `include "sgi_apb.svh"
   `include "sgi_job.svh"
+  `include "sgi_budget.svh"
+  `include "sgi_budget_top.svh"
   `include "sgi_replay.svh"
   `include "sgi_coverage.svh"
   `include "sgi_env.svh"

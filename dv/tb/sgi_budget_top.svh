@@ -1,0 +1,131 @@
+// Decode budget of a top-level program
+
+class sgi_budget_top;
+  sgi_budget budget;
+  // Budget item of each decoded step, or -1 for a step the budget does not hold
+  int        item_of_step  [$];
+  // Wait cycles expected at each boundary step; a run of PATTERNs waits at its first one
+  int        boundary_wait [$];
+  int        total_wait;
+  int        waiting_boundaries;
+  // Waiting boundaries whose step behind has records (SHIFT or LOS capture)
+  int        record_waits;
+
+  function new();
+    budget = new();
+  endfunction
+
+  // Words of a decoded instruction, from its step
+  static function int step_words(sgi_step step);
+    case (step.kind)
+      SK_SHIFT: begin
+        int bits = step.width * ((step.stim_fill ? 0 : 1) + (step.exp_en ? 1 : 0) +
+                                 (step.mask_mode == 2 ? 1 : 0));
+        return 2 + (step.stim_fill ? 1 : 0) + int'((longint'(step.count) * bits + 31) / 32);
+      end
+      SK_ATSPEED: return step.los ? 3 : 2;
+      SK_POLL: return 6;
+      SK_BOUNDARY: return 2;
+      SK_MISR: return 5;
+      SK_CHECK: return 3;
+      default: return 1;
+    endcase
+  endfunction
+
+  // A SHIFT with streamed data whose count reaches a quarter of the words left takes the
+  // slow length check, which pushes its step four cycles after the decode
+  static function bit near_end(sgi_step step, int prog_words);
+    int streams = (step.stim_fill ? 0 : 1) + (step.exp_en ? 1 : 0) + (step.mask_mode == 2 ? 1 : 0);
+    return streams > 0 && step.count >= (prog_words - step.word_index) / 4;
+  endfunction
+
+  // Items from the decoded steps; PORT, SELECT, MASK and DCMP are read from the words between
+  // them. A POLL without attempts from the model is taken to match on its first attempt.
+  function void build(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$]);
+    int prog_words = prog_len_bytes / 4;
+    int pc = 0;
+    budget.clear();
+    item_of_step.delete();
+    foreach (steps[s]) begin
+      sgi_step step = steps[s];
+
+      // Untimed instructions in front of the step
+      while (pc < step.word_index && pc < words.size()) begin
+        bit [7:0] opcode = words[pc][31:24];
+        budget.add_untimed(1);
+        pc += opcode == OPC_MASK ? 2 : 1;
+      end
+
+      // The step itself
+      item_of_step.push_back(budget.items.size());
+      case (step.kind)
+        SK_SHIFT: budget.add_shift(step.count, step.divide, near_end(step, prog_words));
+        SK_CAPTURE, SK_UPDATE, SK_IDLE: budget.add_step(step.length());
+        SK_ATSPEED: begin
+          if (step.los) budget.add_los(step.count);
+          else budget.add_step(step.count);
+        end
+        SK_POLL: begin
+          int length = step.length();
+          budget.add_poll(length > 0 ? length : step.attempt_length());
+        end
+        SK_BOUNDARY: budget.add_pattern();
+        SK_MISR: budget.add_untimed(2);
+        SK_CHECK: budget.add_untimed(1);
+        default: budget.add_end();
+      endcase
+      if (step.kind inside {SK_END, SK_ERROR}) break;
+      pc = step.word_index + step_words(step);
+    end
+  endfunction
+
+  // Walk the budget and place each step's wait at the first boundary in front of it
+  function void predict(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$]);
+    int first_boundary = -1;
+    build(words, prog_len_bytes, steps);
+    budget.run();
+    boundary_wait.delete();
+    total_wait = 0;
+    waiting_boundaries = 0;
+    record_waits = 0;
+    foreach (steps[s]) boundary_wait.push_back(0);
+    foreach (item_of_step[s]) begin
+      int item = item_of_step[s];
+      if (steps[s].kind == SK_BOUNDARY) begin
+        if (first_boundary < 0) first_boundary = s;
+        continue;
+      end
+      if (!steps[s].timed() && !(steps[s].kind inside {SK_END, SK_ERROR})) continue;
+      if (first_boundary >= 0 && budget.wait_before(item) > 0) begin
+        boundary_wait[first_boundary] = budget.wait_before(item);
+        total_wait += budget.wait_before(item);
+        waiting_boundaries++;
+        if (budget.items[item].records > 0) record_waits++;
+      end
+      first_boundary = -1;
+    end
+  endfunction
+
+  // Budget of a job's program as the reference model decoded it
+  static function sgi_budget_top of_job(sgi_job job);
+    sgi_budget_top top = new();
+    top.predict(job.prog.words, job.prog_len, job.pred.steps);
+    return top;
+  endfunction
+
+  // Budget of a packed program before any job, from the decode alone
+  static function sgi_budget_top of_program(sgi_program prog);
+    sgi_budget_top top = new();
+    sgi_decoder    decoder = new();
+    decoder.decode(prog.words, prog.length_bytes(), prog.base_offset);
+    top.predict(prog.words, prog.length_bytes(), decoder.steps);
+    return top;
+  endfunction
+
+  // The step index of the budget's underrun, or -1
+  function int underrun_step();
+    if (!budget.underrun) return -1;
+    foreach (item_of_step[s]) if (item_of_step[s] == budget.underrun_item) return s;
+    return -1;
+  endfunction
+endclass
