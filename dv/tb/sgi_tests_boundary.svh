@@ -24,8 +24,7 @@ class sgi_lone_shape;
                       drain, lead, lead_kind, runs_text(), gap, gap_kind, offset);
   endfunction
 
-  // Eight runs of two with a one-cycle SHIFT after each. These wait and then underrun on the
-  // design although the decode budget allows them, so lone_long runs them apart.
+  // Eight runs of two with a one-cycle SHIFT after each, the shapes of lone_long
   function bit past_record_lead();
     int smallest[$] = runs.min();
     return runs.size() == 8 && smallest[0] == 2 && gap == 1 && gap_kind == 2;
@@ -307,67 +306,6 @@ class sgi_test_boundary extends sgi_test_base;
     foreach (instr.stim[i]) instr.stim[i] = $urandom() & low_mask(prog.cur_width);
   endfunction
 
-  // Worst decode margin over the runs of untimed instructions between two timed steps, from
-  // the instruction list, so that PORT and SELECT are counted too. The run behind the last
-  // timed step (CHECK and END) holds no step back and is left out.
-  function int lone_margin(sgi_program prog);
-    int decode[$];
-    int length[$];
-    int divide = 2;
-    int worst = 1 << 30;
-    int last = 0;
-    bit started = 0;
-    foreach (prog.instrs[i]) begin
-      sgi_instr instr = prog.instrs[i];
-      int       words_left = 0;
-      int       cycles = 1;
-      int       run_time = 0;
-      for (int j = i; j < prog.instrs.size(); j++) words_left += prog.instrs[j].num_words();
-      case (instr.opcode)
-        OPC_PORT: divide = int'(instr.operand[11:8]) + 1;
-        OPC_MISR: cycles = 2;
-        OPC_SHIFT: begin
-          cycles   = instr.count + 1;
-          run_time = instr.count * divide;
-
-          // A SHIFT with data near the end of the program needs five cycles to the next
-          if (instr.streamed_bits() > 0 && instr.count >= words_left / 4 && cycles < 5)
-            cycles = 5;
-        end
-        OPC_CAPTURE: run_time = divide;
-        OPC_UPDATE: run_time = 2 * divide;
-        OPC_IDLE: run_time = int'(instr.operand);
-        OPC_ATSPEED: begin
-          cycles   = instr.operand[2] ? 2 : 1;
-          run_time = int'(instr.ext[0]);
-        end
-        default: ;
-      endcase
-      decode.push_back(cycles);
-      length.push_back(run_time);
-      if (run_time > 0) last = i;
-    end
-    for (int i = 0; i < last; i++) begin
-      int extra = 0;
-      int spare = 0;
-      int timed_seen = 0;
-      if (length[i] > 0) begin
-        started = 1;
-        continue;
-      end
-      if (!started || length[i-1] == 0) continue;
-      for (int j = i; j < last && length[j] == 0; j++) extra += decode[j];
-      for (int j = i - 1; j >= 0 && timed_seen < 8; j--) begin
-        if (length[j] > 0) begin
-          spare += length[j] - decode[j];
-          timed_seen++;
-        end else spare -= decode[j];
-      end
-      if (spare - extra < worst) worst = spare - extra;
-    end
-    return worst;
-  endfunction
-
   // Parallel scan of 32 lanes at divide 2 that drains the step queue with one long step,
   // then reaches runs of one or two PATTERNs through one-cycle steps
   function sgi_program lone_program(int c, sgi_lone_shape shape, string prog_name);
@@ -400,7 +338,7 @@ class sgi_test_boundary extends sgi_test_base;
   endfunction
 
   // Run one batch of jobs, one per channel, and check the waits and the schedule of each
-  task automatic lone_batch(sgi_program programs[$], string labels[$], int batch);
+  task automatic lone_batch(sgi_program programs[$], string labels[$], int waits[$], int batch);
     sgi_job jobs[$];
     foreach (programs[i]) begin
       sgi_job job = new_job(labels[i], i, programs[i],
@@ -422,12 +360,19 @@ class sgi_test_boundary extends sgi_test_base;
                         "STATUS %h, expected DONE with PASS", job.status));
       sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
                         "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
-      sgi_report::check(job.bwait_count == 0, job.name, $sformatf(
-                        "BWAIT_COUNT %0d, expected 0", job.bwait_count));
-      sgi_report::check(job.waits_seen == 0, job.name, $sformatf(
-                        "%0d boundary wait cycles on the pins, expected none", job.waits_seen));
+      sgi_report::check(job.bwait_count == 32'(waits[i]), job.name, $sformatf(
+                        "BWAIT_COUNT %0d, the decode budget gives %0d", job.bwait_count, waits[i]));
+      sgi_report::check(job.waits_seen == waits[i], job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, the decode budget gives %0d",
+                        job.waits_seen,
+                        waits[i]
+                        ));
       sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                         "%0d cycles off the model's schedule", job.pin_mismatches));
+      if (waits[i] > 0) begin
+        sgi_report::info(job.name, $sformatf(
+                         "%0d wait cycles, BWAIT_COUNT %0d", job.waits_seen, job.bwait_count));
+      end
     end
     sgi_report::info(name, $sformatf("batch %0d: %0d jobs checked, %0d in all", batch, jobs.size(),
                                      env.jobs_checked));
@@ -448,7 +393,11 @@ class sgi_test_boundary extends sgi_test_base;
     sgi_lone_shape shape;
     sgi_program    programs[$];
     string         labels[$];
+    int            waits[$];
     int            skipped = 0;
+    int            waiting = 0;
+    int            wait_total = 0;
+    int            record_waits = 0;
     int            batches = 0;
     int            total = 0;
     int            exact = 0;
@@ -488,34 +437,68 @@ class sgi_test_boundary extends sgi_test_base;
       plan.push_back(shape);
     end
 
-    // Keep the programs past the record lead apart, for lone_long alone
-    for (int n = plan.size() - 1; n >= 0; n--) begin
-      if (plan[n].past_record_lead() != long_runs) plan.delete(n);
-    end
     sgi_report::info(name, $sformatf("%0d programs planned", plan.size()));
 
-    // Build each program for the wrapper state it starts from, then run sixteen at a time
+    // Build each program for the wrapper state it starts from and judge it by the decode
+    // budget. lone_long takes the record-lead shapes and every program that waits, lone_bounds
+    // the rest. Sixteen run at a time.
     foreach (plan[n]) begin
-      sgi_program prog = lone_program(programs.size(), plan[n], $sformatf("lone%0d", n));
-      bit         unit_shape = n >= plan.size() - 4;
-      if (lone_margin(prog) < 0) begin
-        require(!unit_shape, $sformatf("%s: within the decode budget", plan[n].label));
+      sgi_program    prog = lone_program(programs.size(), plan[n], $sformatf("lone%0d", n));
+      sgi_budget_top budget = sgi_budget_top::of_program(prog);
+      bit            unit_shape = n >= plan.size() - 4;
+      bit            waits_here = budget.total_wait > 0 || budget.budget.underrun;
+      if ((plan[n].past_record_lead() || waits_here) != long_runs) begin
+        require(!unit_shape || long_runs, $sformatf("%s: within the decode budget", plan[n].label));
         skipped++;
       end else begin
+        sgi_report::check(!budget.budget.underrun, plan[n].label, $sformatf(
+                          "the decode budget gives an UNDERRUN at item %0d", budget.budget.underrun_item
+                          ));
         programs.push_back(prog);
         labels.push_back(plan[n].label);
+        waits.push_back(budget.total_wait);
         if (unit_shape) exact++;
+        if (budget.total_wait > 0) begin
+          waiting++;
+          wait_total += budget.total_wait;
+          record_waits += budget.record_waits;
+          sgi_report::info(name, $sformatf(
+                           "%s: %0d wait cycles at %0d boundaries, %0d behind a SHIFT",
+                           plan[n].label,
+                           budget.total_wait,
+                           budget.waiting_boundaries,
+                           budget.record_waits
+                           ));
+        end
       end
       if (programs.size() == NCH || (n == plan.size() - 1 && programs.size() > 0)) begin
-        lone_batch(programs, labels, batches++);
+        lone_batch(programs, labels, waits, batches++);
         total += programs.size();
         programs.delete();
         labels.delete();
+        waits.delete();
       end
     end
-    result($sformatf(
-           "%0d programs in %0d batches, %0d over the decode budget left out, BWAIT_COUNT 0 expected",
-           total, batches, skipped));
+    if (long_runs) begin
+      result($sformatf(
+             "%0d programs in %0d batches, %0d of them wait %0d cycles in all, %0d boundaries wait for the first record of a SHIFT, %0d left to lone_bounds",
+             total,
+             batches,
+             waiting,
+             wait_total,
+             record_waits,
+             skipped
+             ));
+      require(waiting > 0 && record_waits > 0, "boundary waits for the first record of a SHIFT");
+    end else begin
+      result($sformatf(
+             "%0d programs within the decode budget in %0d batches, BWAIT_COUNT 0 expected, %0d left to lone_long",
+             total,
+             batches,
+             skipped
+             ));
+      require(waiting == 0, "no wait in the programs within the decode budget");
+    end
     require(exact == 4, "the four programs with eight runs of two behind the long SHIFT run");
     require(env.jobs_checked == total, "every program checked");
   endtask
