@@ -447,6 +447,7 @@ class sgi_test_boundary extends sgi_test_base;
       sgi_budget_top budget = sgi_budget_top::of_program(prog);
       bit            unit_shape = n >= plan.size() - 4;
       bit            waits_here = budget.total_wait > 0 || budget.budget.underrun;
+      if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(plan[n].label);
       if ((plan[n].past_record_lead() || waits_here) != long_runs) begin
         require(!unit_shape || long_runs, $sformatf("%s: within the decode budget", plan[n].label));
         skipped++;
