@@ -4,6 +4,7 @@ class sgi_budget_top;
   sgi_budget budget;
   // Budget item of each decoded step, or -1 for a step the budget does not hold
   int        item_of_step  [$];
+  sgi_step   steps         [$];
   // Wait cycles expected at each boundary step; a run of PATTERNs waits at its first one
   int        boundary_wait [$];
   int        total_wait;
@@ -82,6 +83,7 @@ class sgi_budget_top;
   // Walk the budget and place each step's wait at the first boundary in front of it
   function void predict(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$]);
     int first_boundary = -1;
+    this.steps = steps;
     build(words, prog_len_bytes, steps);
     budget.run();
     boundary_wait.delete();
@@ -120,6 +122,14 @@ class sgi_budget_top;
     decoder.decode(prog.words, prog.length_bytes(), prog.base_offset);
     top.predict(prog.words, prog.length_bytes(), decoder.steps);
     return top;
+  endfunction
+
+  // Wait expected at the first PATTERN with the given index
+  function int wait_at_pattern(int pattern);
+    foreach (steps[s]) begin
+      if (steps[s].kind == SK_BOUNDARY && steps[s].pattern == pattern) return boundary_wait[s];
+    end
+    return 0;
   endfunction
 
   // The step index of the budget's underrun, or -1

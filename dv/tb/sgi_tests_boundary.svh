@@ -44,6 +44,9 @@ class sgi_test_boundary extends sgi_test_base;
 
   // Index of the last PATTERN of each run, per job
   int run_last_index[string][$];
+  // Runs placed exactly at the decode budget's limit, and runs placed past it
+  int runs_at_limit;
+  int runs_past_limit;
 
   function new(sgi_env env, string name);
     super.new(env, name);
@@ -74,35 +77,6 @@ class sgi_test_boundary extends sgi_test_base;
     endcase
   endfunction
 
-  // Decode cycles that a step takes beyond one per instruction
-  function int decode_cycles(sgi_step step);
-    case (step.kind)
-      SK_SHIFT: return 1 + step.count;
-      SK_ATSPEED: return step.los ? 2 : 1;
-      SK_MISR: return 2;
-      default: return 1;
-    endcase
-  endfunction
-
-  // Spare decode cycles left for the run of untimed instructions that starts at step first,
-  // from the run itself and the eight timed steps before it
-  function int decode_margin(sgi_step steps[$], int first);
-    int extra = 0;
-    int spare = 0;
-    int timed_seen = 0;
-    for (int j = first; j < steps.size() && !steps[j].timed(); j++) begin
-      if (steps[j].kind inside {SK_END, SK_ERROR}) break;
-      extra += decode_cycles(steps[j]);
-    end
-    for (int j = first - 1; j >= 0 && timed_seen < 8; j--) begin
-      if (steps[j].timed()) begin
-        spare += steps[j].length() - decode_cycles(steps[j]);
-        timed_seen++;
-      end else spare -= decode_cycles(steps[j]);
-    end
-    return spare - extra;
-  endfunction
-
   // Fresh wrapper with short chains, so that the whole program fits in the ring
   function void fresh_core(int c, int chains, int length);
     sgi_core_behav    core = new(c * 5 + 3);
@@ -117,13 +91,76 @@ class sgi_test_boundary extends sgi_test_base;
     env.agent[c].wrapper = wrapper;
   endfunction
 
+  // Put count SELECT 0 words, which change nothing on the pins, in front of a run's first PATTERN
+  function void set_padding(sgi_program prog, sgi_instr first_pattern, ref sgi_instr pads[$],
+                            input int count);
+    foreach (pads[k]) begin
+      foreach (prog.instrs[i]) begin
+        if (prog.instrs[i] == pads[k]) begin
+          prog.instrs.delete(i);
+          break;
+        end
+      end
+    end
+    pads.delete();
+    repeat (count) begin
+      int       at = 0;
+      sgi_instr pad;
+      foreach (prog.instrs[i]) if (prog.instrs[i] == first_pattern) at = i;
+      prog.select(0);
+      pad = prog.instrs.pop_back();
+      prog.instrs.insert(at, pad);
+      pads.push_back(pad);
+    end
+    prog.pack();
+  endfunction
+
+  // Pad the decode of each run against the decode budget: well inside it, exactly at its
+  // limit, or a few cycles past it, so that the run waits at its boundary
+  function void pad_runs(sgi_program prog, sgi_instr firsts[$], int job_number, string prog_name);
+    foreach (firsts[r]) begin
+      sgi_instr      pads[$];
+      int            pattern = 10 * (r + 1) + 1;
+      int            target = (job_number + r) % 3;
+      int            limit = -1;
+      int            count;
+      sgi_budget_top budget;
+
+      // Find the most padding that keeps the run from waiting
+      for (int k = 0; k <= 80; k++) begin
+        set_padding(prog, firsts[r], pads, k);
+        budget = sgi_budget_top::of_program(prog);
+        if (budget.wait_at_pattern(pattern) > 0) break;
+        limit = k;
+      end
+      case (target)
+        0: count = limit - int'(urand(2, 6));
+        1: count = limit;
+        default: count = limit + int'(urand(1, 3));
+      endcase
+      if (count < 0) count = 0;
+      set_padding(prog, firsts[r], pads, count);
+      budget = sgi_budget_top::of_program(prog);
+      if (limit >= 0 && count == limit) runs_at_limit++;
+      if (count > limit) runs_past_limit++;
+      sgi_report::info(prog_name, $sformatf(
+                       "run %0d: %0d words of padding, %0d at the limit, %0d wait cycles",
+                       r,
+                       count,
+                       limit,
+                       budget.wait_at_pattern(pattern)
+                       ));
+    end
+  endfunction
+
   // Runs of 2, 3 and 8 PATTERNs, each behind three one-cycle steps of one kind
-  function sgi_program runs_program(int c, int mode, int lead, string prog_name);
+  function sgi_program runs_program(int c, int mode, int lead, int job_number, string prog_name);
     sgi_wrapper_model wrapper = env.agent[c].wrapper;
     sgi_gen_cfg       cfg = random_cfg(mode);
     sgi_scan_gen      gen;
     sgi_instr         unloads[$];
     sgi_instr         checks[$];
+    sgi_instr         firsts[$];
     sgi_program       prog;
     int               depth = wrapper.core.max_len();
     int               index = 0;
@@ -153,7 +190,10 @@ class sgi_test_boundary extends sgi_test_base;
       end
 
       // Add the run, then unload the pattern that follows it
-      for (int k = 0; k < RUN_LENGTHS[r]; k++) gen.prog.pattern(++index);
+      for (int k = 0; k < RUN_LENGTHS[r]; k++) begin
+        gen.prog.pattern(++index);
+        if (k == 0) firsts.push_back(gen.prog.instrs[$]);
+      end
       unloads.push_back(gen.add_shift(depth, 1, mode == RES_BIT_MODE, 0, 1, $urandom()));
       if (mode == RES_PATTERN_MODE) checks.push_back(gen.prog.check());
       run_last_index[prog_name].push_back(index);
@@ -170,7 +210,7 @@ class sgi_test_boundary extends sgi_test_base;
       end
     end
     foreach (checks[k]) checks[k].ext[0] ^= 32'h1 << urand(0, 31);
-    prog.pack();
+    pad_runs(prog, firsts, job_number, prog_name);
     return prog;
   endfunction
 
@@ -189,7 +229,7 @@ class sgi_test_boundary extends sgi_test_base;
         sgi_program prog;
         sgi_job     job;
         fresh_core(c, urand(3, 8), urand(6, 10));
-        prog = runs_program(c, mode, lead, job_name);
+        prog = runs_program(c, mode, lead, c, job_name);
         job = new_job(job_name, c, prog, 40'h50_0000_0000 + 40'(c) * 40'h10_0000, mode);
         job.cause_en = 16'hFFFF;
         sgi_report::info(name, $sformatf(
@@ -209,10 +249,10 @@ class sgi_test_boundary extends sgi_test_base;
 
     // Check the boundaries, waits and fail records of each job
     foreach (jobs[i]) begin
-      sgi_job job = jobs[i];
-      int     patterns = 0;
-      int     worst_margin = 1 << 30;
-      int     last_of_run[$] = run_last_index[job.name];
+      sgi_job        job = jobs[i];
+      int            patterns = 0;
+      int            last_of_run[$] = run_last_index[job.name];
+      sgi_budget_top budget = sgi_budget_top::of_job(job);
       check_start_timing(job);
       require(job.pred.num_lines <= TB_RING_LINES, $sformatf(
               "%s: whole program in the ring", job.name));
@@ -222,10 +262,6 @@ class sgi_test_boundary extends sgi_test_base;
         if (job.pred.steps[s].kind != SK_BOUNDARY) continue;
         patterns++;
         if (s > 0 && job.pred.steps[s-1].kind == SK_BOUNDARY) continue;
-        begin
-          int margin = decode_margin(job.pred.steps, s);
-          if (margin < worst_margin) worst_margin = margin;
-        end
 
         // Print the cycle each run is due in, for the wait cases
         for (int j = s; j < job.pred.steps.size() && job.pred.steps[j].kind == SK_BOUNDARY; j++)
@@ -242,14 +278,20 @@ class sgi_test_boundary extends sgi_test_base;
                            ));
         end
       end
-      require(worst_margin >= 0, $sformatf("%s: every run within the decode budget", job.name));
+      sgi_report::check(!budget.budget.underrun, job.name, "the decode budget gives an UNDERRUN");
       sgi_report::check(job.cause() == CA_DONE, job.name, "job did not end DONE");
       sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
                         "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
-      sgi_report::check(job.bwait_count == 0, job.name, $sformatf(
-                        "BWAIT_COUNT %0d, expected 0", job.bwait_count));
-      sgi_report::check(job.waits_seen == 0, job.name, $sformatf(
-                        "%0d boundary wait cycles on the pins, expected none", job.waits_seen));
+      sgi_report::check(job.bwait_count == 32'(budget.total_wait), job.name, $sformatf(
+                        "BWAIT_COUNT %0d, the decode budget gives %0d",
+                        job.bwait_count,
+                        budget.total_wait
+                        ));
+      sgi_report::check(job.waits_seen == budget.total_wait, job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, the decode budget gives %0d",
+                        job.waits_seen,
+                        budget.total_wait
+                        ));
       sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                         "%0d cycles off the model's schedule", job.pin_mismatches));
 
@@ -272,14 +314,19 @@ class sgi_test_boundary extends sgi_test_base;
                           "%0d of %0d records logged", job.logged, job.pred.rsp.records.size()));
       end
       result($sformatf(
-             "%s: %0d boundaries, decode margin %0d, BWAIT_COUNT %0d, %0d records logged",
+             "%s: %0d boundaries, %0d wait cycles at %0d of them, BWAIT_COUNT %0d, %0d records logged",
              job.name,
              patterns,
-             worst_margin,
+             job.waits_seen,
+             budget.waiting_boundaries,
              job.bwait_count,
              job.logged
              ));
     end
+    result($sformatf("%0d runs at the decode budget's limit, %0d past it", runs_at_limit,
+                     runs_past_limit));
+    require(runs_at_limit > 0, "a run exactly at the decode budget's limit");
+    require(runs_past_limit > 0, "a run past the decode budget's limit");
     require(env.jobs_checked == 9, "nine jobs checked");
   endtask
 
