@@ -38,7 +38,7 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       return test;
     end
     "dcmp_follow", "dcmp_first_step", "dcmp_boundary", "dcmp_illegal", "dcmp_abort",
-        "dcmp_isolation": begin
+        "dcmp_isolation", "dcmp_boundary_wait": begin
       sgi_test_dcmp test = new(env, name);
       return test;
     end

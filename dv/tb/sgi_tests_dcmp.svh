@@ -14,6 +14,7 @@ class sgi_test_dcmp extends sgi_test_base;
       "dcmp_illegal": test_illegal();
       "dcmp_abort": test_abort();
       "dcmp_isolation": test_isolation();
+      "dcmp_boundary_wait": test_boundary_wait();
       default: super.body();
     endcase
   endtask
@@ -342,6 +343,165 @@ class sgi_test_dcmp extends sgi_test_base;
     result($sformatf("%0d wait cycles after the first capture, %0d waits right behind a capture",
                      wait_cycles, after_capture));
     require(after_capture > 0, "a boundary wait right behind a capture");
+  endtask
+
+  // A long SHIFT, then a DCMP, a PATTERN and enough SELECT 0 words that the step behind the
+  // PATTERN is late by the given cycles. With capture_first a CAPTURE runs between the SHIFT
+  // and the DCMP and a SHIFT follows the PATTERN, otherwise a CAPTURE follows it. The SHIFT
+  // behind the PATTERN shifts a fill value, so that it never takes the length check near the
+  // program end, and the padding follows the PATTERN, so that the boundary is decoded early.
+  function sgi_program late_program(int c, int divide, bit capture_first, bit [3:0] levels[2],
+                                    bit [3:0] follows[2], int late, string prog_name);
+    sgi_scan_gen gen = new_gen(c, prog_name);
+    int          depth = gen.wrapper.core.max_len();
+    int          limit = capture_first ? 11 * divide - 7 : 10 * divide - 4;
+    gen.prog.dcmp(levels[0], follows[0]);
+    parallel_port(gen, divide);
+    gen.prog.pattern(1);
+    void'(gen.add_shift(24, 0, 0, 0, 0));
+    if (capture_first) gen.add_capture();
+
+    // Untimed decode in front of the step behind: the DCMP, the PATTERN and the padding
+    gen.prog.dcmp(levels[1], follows[1]);
+    gen.prog.pattern(2);
+    repeat (limit + late - 2) gen.prog.select(0);
+    if (capture_first) void'(gen.add_shift(depth, 1, 0, 0, 0, $urandom()));
+    else gen.add_capture();
+
+    // Give the unload time to decode behind a late CAPTURE
+    gen.add_idle(8);
+    void'(gen.add_shift(depth, 1, 0, 0, 1));
+    void'(gen.prog.check());
+    return gen.finish_program();
+  endfunction
+
+  // Boundary waits behind a DCMP placed between a step and the PATTERN: the wait keeps the
+  // LEVEL of the step before it, and the new value starts with the step behind the boundary
+  task automatic test_boundary_wait();
+    sgi_job                jobs    [$];
+    sgi_budget_top         budgets [$];
+    int                    lates   [$];
+    int                    divides [2] = '{2, 5};
+    bit            [3:0]   levels  [4][2] = '{
+        '{4'b0101, 4'b1010},
+        '{4'b0011, 4'b1100},
+        '{4'b1001, 4'b0110},
+        '{4'b0000, 4'b1111}
+    };
+    bit            [3:0]   follows [4][2] = '{
+        '{4'b0010, 4'b0101},
+        '{4'b1000, 4'b0010},
+        '{4'b0110, 4'b1001},
+        '{4'b1111, 4'b0000}
+    };
+    int                    waited = 0;
+    env.mem.lat_min = 20;
+    env.mem.lat_max = 80;
+
+    // One job per divide and shape, each late by one to four cycles
+    foreach (divides[v]) begin
+      for (int shape = 0; shape < 2; shape++) begin
+        int            n = 2 * v + shape;
+        int            c = 3 * n + 1;
+        int            late = urand(1, 4);
+        string         job_name = $sformatf("d%0d_%s", divides[v], shape ? "capture_shift" :
+                                            "shift_capture");
+        sgi_program    prog = late_program(c, divides[v], shape, levels[n], follows[n], late,
+                                           job_name);
+        sgi_budget_top budget = sgi_budget_top::of_program(prog);
+        sgi_job        job = new_job(job_name, c, prog, 40'h56_0000_0000 + 40'(n) * 40'h10_0000,
+                                     RES_CORE_MODE);
+        sgi_report::info(name, $sformatf(
+                         "%s on ch%0d: late by %0d, the decode budget gives %0d wait cycles",
+                         job_name,
+                         c,
+                         late,
+                         budget.total_wait
+                         ));
+        if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(job_name);
+        sgi_report::check(budget.total_wait == late && budget.waiting_boundaries == 1, job_name,
+                          $sformatf(
+                          "the decode budget gives %0d wait cycles at %0d boundaries, the closed form %0d at one",
+                          budget.total_wait,
+                          budget.waiting_boundaries,
+                          late
+                          ));
+        jobs.push_back(job);
+        budgets.push_back(budget);
+        lates.push_back(late);
+        env.start_job(job);
+      end
+    end
+    finish_jobs(jobs, 100000);
+
+    // Find the wait on the pins from the schedule and check dcmp_o around it
+    foreach (jobs[i]) begin
+      sgi_job    job = jobs[i];
+      bit [3:0]  earlier = levels[i][0] | (i % 2 == 1 ? follows[i][0] : 4'h0);
+      bit [3:0]  later = levels[i][1] | (i % 2 == 0 ? follows[i][1] : 4'h0);
+      longint    wait_at = job.first_step_cycle;
+      int        boundaries = 0;
+      int        seen = 0;
+      check_start_timing(job);
+      require(job.pred.num_lines <= TB_RING_LINES, $sformatf(
+              "%s: whole program in the ring", job.name));
+      sgi_report::check(job.cause() == CA_DONE && job.verdict() == VD_PASS, job.name, $sformatf(
+                        "STATUS %h, expected DONE with PASS", job.status));
+      sgi_report::check(job.bwait_count == 32'(lates[i]), job.name, $sformatf(
+                        "BWAIT_COUNT %0d, expected %0d", job.bwait_count, lates[i]));
+      sgi_report::check(job.waits_seen == lates[i], job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, expected %0d", job.waits_seen,
+                        lates[i]));
+      sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
+                        "%0d cycles off the model's schedule", job.pin_mismatches));
+
+      // The wait follows the timed steps in front of the second PATTERN
+      foreach (job.pred.steps[s]) begin
+        sgi_step step = job.pred.steps[s];
+        if (step.kind == SK_BOUNDARY && ++boundaries == 2) break;
+        if (step.timed()) wait_at += step.length();
+      end
+      sgi_report::check(env.frame(job.channel, wait_at - 1).dcmp === earlier, job.name, $sformatf(
+                        "dcmp_o %h in the last cycle %0d before the wait, expected %h",
+                        env.frame(job.channel, wait_at - 1).dcmp,
+                        wait_at - 1,
+                        earlier
+                        ));
+      for (int k = 0; k < lates[i]; k++) begin
+        tb_frame_t f = env.frame(job.channel, wait_at + k);
+        if (f.wrck === 1'b0 && f.shift === 1'b0 && f.capt === 1'b0 && f.upd === 1'b0 &&
+            f.dcmp === levels[i][0]) begin
+          seen++;
+        end
+      end
+      sgi_report::check(seen == lates[i], job.name, $sformatf(
+                        "%0d of %0d wait cycles from cycle %0d with WRCK low and dcmp_o at the level %h",
+                        seen,
+                        lates[i],
+                        wait_at,
+                        levels[i][0]
+                        ));
+      sgi_report::check(env.frame(job.channel, wait_at + lates[i]).dcmp === later, job.name,
+                        $sformatf(
+                        "dcmp_o %h in the first cycle %0d of the step behind the boundary, expected %h",
+                        env.frame(job.channel, wait_at + lates[i]).dcmp,
+                        wait_at + lates[i],
+                        later
+                        ));
+      waited += seen;
+      result($sformatf(
+             "%s: %0d wait cycles from cycle %0d, BWAIT_COUNT %0d, dcmp_o %h before it, %h in it, %h behind it",
+             job.name,
+             seen,
+             wait_at,
+             job.bwait_count,
+             earlier,
+             levels[i][0],
+             later
+             ));
+    end
+    require(waited > 0, "boundary waits behind a DCMP on the pins");
+    require(env.jobs_checked == 4, "four jobs checked");
   endtask
 
   // DCMP with a reserved operand bit: ILLEGAL_INSTR where it would have run
