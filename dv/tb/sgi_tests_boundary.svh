@@ -57,6 +57,7 @@ class sgi_test_boundary extends sgi_test_base;
       "boundary_runs": test_boundary_runs();
       "lone_bounds": test_lone_bounds(0);
       "lone_long": test_lone_bounds(1);
+      "boundary_late_pattern": test_late_pattern();
       default: super.body();
     endcase
   endtask
@@ -384,9 +385,84 @@ class sgi_test_boundary extends sgi_test_base;
     return gen.finish_program();
   endfunction
 
+  // A SHIFT of 24 fill cycles, then SELECT 0 words that put the decode of a PATTERN lead
+  // cycles before the SHIFT ends, then one step right behind the PATTERN: IDLE 1, CAPTURE or
+  // a fill SHIFT of four cycles
+  function sgi_program late_pattern_program(int c, int divide, int lead, int kind,
+                                            string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_gen_cfg       cfg = random_cfg(RES_CORE_MODE);
+    sgi_scan_gen      gen;
+    cfg.base_offset = 4 * urand(0, 3);
+    gen = new(wrapper, cfg, prog_name);
+    gen.begin_program();
+    gen.load_wir(wrapper.op_intest_parallel);
+    gen.prog.idle(8);
+    gen.set_port(wrapper.core.num_chains(), 1, divide);
+    gen.prog.pattern(1);
+    void'(gen.prog.shift(24, 1, 0, 0, 0, $urandom()));
+
+    // Behind a long SHIFT the next decode comes 10D - 1 cycles before its end
+    repeat (10 * divide - 1 - lead) gen.prog.select(0);
+    gen.prog.pattern(2);
+    case (kind)
+      0: gen.prog.idle(1);
+      1: gen.prog.capture();
+      default: void'(gen.prog.shift(4, 1, 0, 0, 1, $urandom()));
+    endcase
+    gen.prog.idle(8);
+    gen.prog.capture();
+    void'(gen.prog.check());
+    return gen.finish_program();
+  endfunction
+
+  // PATTERNs decoded from one cycle after to four cycles before the end of the step in front
+  // of them, each with a late step behind, so that every boundary waits by the decode budget
+  task automatic test_late_pattern();
+    string      kinds[3] = '{"IDLE 1", "CAPTURE", "SHIFT 4"};
+    sgi_program programs[$];
+    string      labels[$];
+    int         waits[$];
+    int         batches = 0;
+    int         total = 0;
+    int         matched = 0;
+    int         batch_matched;
+    for (int divide = 2; divide <= 3; divide++) begin
+      for (int lead = -1; lead <= 3; lead++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          string         label = $sformatf("D %0d, PATTERN decoded %0d cycles before the end, %s",
+                                           divide, lead, kinds[kind]);
+          sgi_program    prog = late_pattern_program(programs.size(), divide, lead, kind, label);
+          sgi_budget_top budget = sgi_budget_top::of_program(prog);
+          if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(label);
+          sgi_report::info(name, $sformatf(
+                           "%s: the decode budget gives %0d wait cycles", label, budget.total_wait));
+          sgi_report::check(!budget.budget.underrun && budget.waiting_boundaries == 1, label,
+                            "the decode budget gives no single boundary wait");
+          programs.push_back(prog);
+          labels.push_back(label);
+          waits.push_back(budget.total_wait);
+          if (programs.size() == NCH || (divide == 3 && lead == 3 && kind == 2)) begin
+            lone_batch(programs, labels, waits, batches++, batch_matched);
+            total += programs.size();
+            matched += batch_matched;
+            programs.delete();
+            labels.delete();
+            waits.delete();
+          end
+        end
+      end
+    end
+    result($sformatf("%0d of %0d programs ran with the boundary wait of the decode budget",
+                     matched, total));
+    require(env.jobs_checked == total && total == 30, "every program checked");
+  endtask
+
   // Run one batch of jobs, one per channel, and check the waits and the schedule of each
-  task automatic lone_batch(sgi_program programs[$], string labels[$], int waits[$], int batch);
+  task automatic lone_batch(sgi_program programs[$], string labels[$], int waits[$], int batch,
+                            output int matched);
     sgi_job jobs[$];
+    matched = 0;
     foreach (programs[i]) begin
       sgi_job job = new_job(labels[i], i, programs[i],
                             40'h60_0000_0000 + 40'(batch) * 40'h100_0000 + 40'(i) * 40'h10_0000,
@@ -420,6 +496,10 @@ class sgi_test_boundary extends sgi_test_base;
         sgi_report::info(job.name, $sformatf(
                          "%0d wait cycles, BWAIT_COUNT %0d", job.waits_seen, job.bwait_count));
       end
+      if (job.cause() == CA_DONE && job.bwait_count == 32'(waits[i]) && job.waits_seen == waits[i] &&
+          job.pin_mismatches == 0) begin
+        matched++;
+      end
     end
     sgi_report::info(name, $sformatf("batch %0d: %0d jobs checked, %0d in all", batch, jobs.size(),
                                      env.jobs_checked));
@@ -448,6 +528,7 @@ class sgi_test_boundary extends sgi_test_base;
     int            batches = 0;
     int            total = 0;
     int            exact = 0;
+    int            matched;
 
     // Sweep the long step, the run shape and the gaps, with the lead-in varied along
     foreach (drains[d]) begin
@@ -520,7 +601,7 @@ class sgi_test_boundary extends sgi_test_base;
         end
       end
       if (programs.size() == NCH || (n == plan.size() - 1 && programs.size() > 0)) begin
-        lone_batch(programs, labels, waits, batches++);
+        lone_batch(programs, labels, waits, batches++, matched);
         total += programs.size();
         programs.delete();
         labels.delete();
