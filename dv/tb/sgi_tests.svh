@@ -33,7 +33,8 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_fetch test = new(env, name);
       return test;
     end
-    "boundary_runs", "lone_bounds", "lone_long", "boundary_late_pattern": begin
+    "boundary_runs", "lone_bounds", "lone_long", "boundary_late_pattern",
+        "boundary_record_edge": begin
       sgi_test_boundary test = new(env, name);
       return test;
     end

@@ -58,6 +58,7 @@ class sgi_test_boundary extends sgi_test_base;
       "lone_bounds": test_lone_bounds(0);
       "lone_long": test_lone_bounds(1);
       "boundary_late_pattern": test_late_pattern();
+      "boundary_record_edge": test_record_edge();
       default: super.body();
     endcase
   endtask
@@ -456,6 +457,94 @@ class sgi_test_boundary extends sgi_test_base;
     result($sformatf("%0d of %0d programs ran with the boundary wait of the decode budget",
                      matched, total));
     require(env.jobs_checked == total && total == 30, "every program checked");
+  endtask
+
+  // A SHIFT of 24 fill cycles, a short step, a PATTERN, SELECT 0 words and a step behind the
+  // PATTERN: a fill SHIFT of four cycles or a CAPTURE
+  function sgi_program edge_program(int c, int divide, int lead, bit shift_behind, int pads,
+                                    string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_gen_cfg       cfg = random_cfg(RES_CORE_MODE);
+    sgi_scan_gen      gen;
+    cfg.base_offset = 4 * urand(0, 3);
+    gen = new(wrapper, cfg, prog_name);
+    gen.begin_program();
+    gen.load_wir(wrapper.op_intest_parallel);
+    gen.prog.idle(8);
+    gen.set_port(wrapper.core.num_chains(), 1, divide);
+    gen.prog.pattern(1);
+    void'(gen.prog.shift(24, 1, 0, 0, 0, $urandom()));
+    case (lead)
+      0: gen.prog.idle(1);
+      1: gen.prog.idle(2);
+      2: gen.prog.capture();
+      default: void'(gen.prog.shift(1, 1, 0, 0, 0, $urandom()));
+    endcase
+    gen.prog.pattern(2);
+    repeat (pads) gen.prog.select(0);
+    if (shift_behind) void'(gen.prog.shift(4, 1, 0, 0, 1, $urandom()));
+    else gen.prog.capture();
+    gen.prog.idle(8);
+    gen.prog.capture();
+    void'(gen.prog.check());
+    return gen.finish_program();
+  endfunction
+
+  // The step behind a PATTERN one cycle inside, at and one cycle past the decode budget's
+  // limit, behind each kind of short step
+  task automatic test_record_edge();
+    string      leads[4] = '{"IDLE 1", "IDLE 2", "CAPTURE", "SHIFT 1"};
+    sgi_program programs[$];
+    string      labels[$];
+    int         waits[$];
+    int         batches = 0;
+    int         total = 0;
+    int         matched = 0;
+    int         batch_matched;
+    for (int divide = 2; divide <= 3; divide++) begin
+      for (int lead = 0; lead < 4; lead++) begin
+        for (int behind = 0; behind < 2; behind++) begin
+          int limit = -1;
+
+          // Find the most padding without a wait
+          for (int pads = 0; pads <= 40; pads++) begin
+            sgi_program    probe = edge_program(programs.size(), divide, lead, behind, pads,
+                                                "probe");
+            sgi_budget_top budget = sgi_budget_top::of_program(probe);
+            if (budget.total_wait > 0) break;
+            limit = pads;
+          end
+          require(limit > 0, $sformatf("D %0d behind %s: a padding limit", divide,
+                                       leads[lead]));
+          for (int pads = limit - 1; pads <= limit + 1; pads++) begin
+            string         label = $sformatf("D %0d, %s, PATTERN, %0d pads (limit %0d), %s",
+                                             divide, leads[lead], pads, limit,
+                                             behind ? "SHIFT 4" : "CAPTURE");
+            sgi_program    prog = edge_program(programs.size(), divide, lead, behind, pads,
+                                               label);
+            sgi_budget_top budget = sgi_budget_top::of_program(prog);
+            if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(label);
+            sgi_report::info(name, $sformatf(
+                             "%s: the decode budget gives %0d wait cycles", label, budget.total_wait));
+            sgi_report::check(!budget.budget.underrun, label, "the decode budget gives an UNDERRUN");
+            programs.push_back(prog);
+            labels.push_back(label);
+            waits.push_back(budget.total_wait);
+            if (programs.size() == NCH) begin
+              lone_batch(programs, labels, waits, batches++, batch_matched);
+              total += programs.size();
+              matched += batch_matched;
+              programs.delete();
+              labels.delete();
+              waits.delete();
+            end
+          end
+        end
+      end
+    end
+    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget",
+                     matched, total));
+    require(env.jobs_checked == total && total == 48, "every program checked");
   endtask
 
   // Run one batch of jobs, one per channel, and check the waits and the schedule of each
