@@ -59,6 +59,7 @@ class sgi_test_boundary extends sgi_test_base;
       "lone_long": test_lone_bounds(1);
       "boundary_late_pattern": test_late_pattern();
       "boundary_record_edge": test_record_edge();
+      "boundary_run_gaps": test_run_gaps();
       default: super.body();
     endcase
   endtask
@@ -545,6 +546,69 @@ class sgi_test_boundary extends sgi_test_base;
     result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget",
                      matched, total));
     require(env.jobs_checked == total && total == 48, "every program checked");
+  endtask
+
+  // Lone programs whose last run is padded to the decode budget's limit and one word past it,
+  // with one to eight runs of two PATTERNs behind a long SHIFT and one or two one-cycle steps
+  // after each run
+  task automatic test_run_gaps();
+    int         drains[3] = '{10, 16, 24};
+    sgi_program programs[$];
+    string      labels[$];
+    int         waits[$];
+    int         batches = 0;
+    int         total = 0;
+    int         matched = 0;
+    int         batch_matched;
+    foreach (drains[d]) begin
+      for (int runs = 1; runs <= 8; runs++) begin
+        for (int gap = 1; gap <= 2; gap++) begin
+          for (int extra = 0; extra <= 1; extra++) begin
+            int            lengths[$];
+            int            last = 10 * runs;
+            int            limit = -1;
+            sgi_lone_shape shape;
+            sgi_program    prog;
+            sgi_instr      first;
+            sgi_instr      pads[$];
+            sgi_budget_top budget;
+            repeat (runs) lengths.push_back(2);
+            shape = new(drains[d], 2, 1, lengths, gap, 2, 8);
+            prog  = lone_program(programs.size(), shape, "gaps");
+            foreach (prog.instrs[i]) begin
+              if (prog.instrs[i].opcode == OPC_PATTERN && int'(prog.instrs[i].operand) == last) begin
+                first = prog.instrs[i];
+              end
+            end
+
+            // Find the most padding in front of the last run without a wait
+            for (int k = 0; k <= 60; k++) begin
+              set_padding(prog, first, pads, k);
+              budget = sgi_budget_top::of_program(prog);
+              if (budget.total_wait > 0 || budget.budget.underrun) break;
+              limit = k;
+            end
+            require(limit >= 0, $sformatf("%s: a padding limit", shape.label));
+            set_padding(prog, first, pads, limit + extra);
+            budget = sgi_budget_top::of_program(prog);
+            programs.push_back(prog);
+            labels.push_back($sformatf("%s, %0d pads, limit %0d", shape.label, limit + extra, limit));
+            waits.push_back(budget.total_wait);
+            if (programs.size() == NCH) begin
+              lone_batch(programs, labels, waits, batches++, batch_matched);
+              total += programs.size();
+              matched += batch_matched;
+              programs.delete();
+              labels.delete();
+              waits.delete();
+            end
+          end
+        end
+      end
+    end
+    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget",
+                     matched, total));
+    require(env.jobs_checked == total && total == 96, "every program checked");
   endtask
 
   // Run one batch of jobs, one per channel, and check the waits and the schedule of each
