@@ -242,6 +242,13 @@ class sgi_replay;
     if (in_ring) begin
       plan = sgi_budget_top::of_job(job);
       underrun_step = plan.underrun_step();
+      if (plan.total_wait > 0) begin
+        sgi_report::info(job.name, $sformatf(
+                         "the decode budget gives %0d wait cycles at %0d boundaries",
+                         plan.total_wait,
+                         plan.waiting_boundaries
+                         ));
+      end
     end
 
     // Isolation handshake: WRSTN released in the cycle after the acknowledge is seen
