@@ -5,6 +5,7 @@ module tb_sgi_chanpath;
 
   `include "port_model.svh"
   `include "chan_program.svh"
+  `include "sgi_budget.svh"
 
   localparam int unsigned MAX_CYCLES = 4_000_000;
 
@@ -202,6 +203,10 @@ module tb_sgi_chanpath;
   // Decode cycle of each PATTERN in the job, counted from its job_start
   int          commit_decodes   [$];
 
+  // Dispatch delay behind the interpreter's ready. When it is set, the
+  // operation queue is always ready too; when negative, both are drawn.
+  int          start_delay;
+
   // Take the queue times from the decode budget (chanpath_budget.svh)
   bit          budget_plan;
 
@@ -210,6 +215,9 @@ module tb_sgi_chanpath;
 
   // Random programs drawn again because they broke the decode budget
   int unsigned over_budget_drawn;
+
+  // Steps behind a boundary planned from the interpreter's times
+  int unsigned late_steps;
 
   // PATTERN decode seen in mid-cycle
   logic        rel_push_mid;
@@ -396,6 +404,10 @@ module tb_sgi_chanpath;
     int                 errors_before;
     int                 line_percent;
     bit                 underrun_seen;
+    int                 step_shown    [$];
+    int                 rec_shown     [$];
+    int                 step_head;
+    int                 rec_head;
 
     errors_before = model.errors + stream_errors;
     for (int i = 0; i < 8; i++) noise.push_back($urandom());
@@ -418,6 +430,8 @@ module tb_sgi_chanpath;
     ack_next     = 1'b0;
     limit        = 400000;
     underrun_seen = 1'b0;
+    step_head     = -1;
+    rec_head      = -1;
     if (prog.base_offset != 0) unaligned_starts++;
 
     prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
@@ -442,7 +456,7 @@ module tb_sgi_chanpath;
           99
       ) < line_percent);
       line_data <= prog.line(line_index, noise);
-      op_ready <= ($urandom_range(3) != 0);
+      op_ready <= (start_delay >= 0) || ($urandom_range(3) != 0);
       wso <= 1'($urandom());
       wpo <= $urandom();
       occ_ack <= ack_next;
@@ -491,6 +505,18 @@ module tb_sgi_chanpath;
       if (line_valid && line_ready) line_index++;
       if (step_valid && step_ready) popped_steps.push_back(step);
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
+
+      // First cycle in which each entry shows at its queue head
+      if (step_valid && step_head < 0) step_head = cycle;
+      if (step_valid && step_ready) begin
+        step_shown.push_back(step_head);
+        step_head = -1;
+      end
+      if (rec_valid && rec_head < 0) rec_head = cycle;
+      if (rec_valid && rec_ready) begin
+        rec_shown.push_back(rec_head);
+        rec_head = -1;
+      end
       if (op_valid && op_ready) taken_ops.push_back(op);
       if (release_pulse) releases.push_back(cycle);
       if (port_abort && port_abort_cause == CAUSE_UNDERRUN) underrun_seen = 1'b1;
@@ -499,7 +525,7 @@ module tb_sgi_chanpath;
 
       // Dispatch once the interpreter is ready, as the isolation controller does
       if (start_at < 0 && interp_ready && cycle >= 3) begin
-        start_at = cycle + 2 + $urandom_range(3);
+        start_at = cycle + 2 + ((start_delay >= 0) ? start_delay : $urandom_range(3));
       end
 
       // Clock controller
@@ -636,12 +662,43 @@ module tb_sgi_chanpath;
     if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
     else foreach (releases[i]) job.releases.push_back(releases[i]);
     if (budget_plan) budget_schedule(prog, job);
+    else if (slow_commit) late_line_times(prog, job, popped_steps, step_shown, rec_shown);
     model.plan(job);
     model.check(job, trace);
     if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
     if (model.errors + stream_errors != errors_before) job.show();
     jobs_run++;
   endtask
+
+  // With lines committed slowly, the line of the step behind a PATTERN can be
+  // committed in the very cycle in which the start rule starts to hold, and
+  // the delivery figures do not say when the step is decoded then. For such a
+  // step and its first record the plan takes the cycle in which the
+  // interpreter showed them, so the port engine is checked to wait for both.
+  function automatic void late_line_times(chan_program prog, port_job job, ref step_t popped[$],
+                                          ref int step_shown[$], ref int rec_shown[$]);
+    int entry_of[$];
+    int record;
+    foreach (popped[p]) begin
+      for (int b = 0; b < int'(popped[p].bounds); b++) entry_of.push_back(p);
+      if (popped[p].kind != STEP_BOUNDARY) entry_of.push_back(p);
+    end
+    record = 0;
+    foreach (prog.steps[i]) begin
+      if (i >= entry_of.size() || i >= job.step_push.size()) break;
+      if (i > 0 && prog.steps[i].kind != STEP_BOUNDARY
+          && prog.steps[i-1].kind == STEP_BOUNDARY) begin
+        late_steps++;
+        job.step_push[i] = step_shown[entry_of[i]];
+        if ((prog.steps[i].kind == STEP_SHIFT || (prog.steps[i].kind == STEP_ATSPEED
+            && prog.steps[i].los)) && record < rec_shown.size()) begin
+          job.rec_push[record] = rec_shown[record];
+        end
+      end
+      if (prog.steps[i].kind == STEP_SHIFT) record += int'(prog.steps[i].count);
+      if (prog.steps[i].kind == STEP_ATSPEED && prog.steps[i].los) record++;
+    end
+  endfunction
 
   // Records that straddle words and lines, at every width
   task automatic test_widths();
@@ -910,8 +967,8 @@ module tb_sgi_chanpath;
     end
     full_rate = 1'b0;
   endtask
-  `include "chanpath_lone_bounds.svh"
   `include "chanpath_budget.svh"
+  `include "chanpath_lone_bounds.svh"
 
   initial begin
     string test_name;
@@ -938,6 +995,7 @@ module tb_sgi_chanpath;
     fold_errors      = 0;
     hold_lines       = -1;
     hold_until       = -1;
+    start_delay      = -1;
     full_rate        = 1'b0;
     spec_release     = 1'b0;
     budget_plan      = 1'b0;
@@ -989,25 +1047,24 @@ module tb_sgi_chanpath;
     if (test_name == "budget") test_budget();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
-        chan_program   prog;
-        budget_verdict_t verdict;
+        chan_program prog;
+        sgi_budget   budget;
 
         // Draw again until the program keeps to the decode budget, which the
-        // model of this test takes as met. The run starts at least four
-        // cycles after the interpreter is ready, so the decode behind the
-        // first step starts that early at most.
+        // model of this test takes as met
         do begin
-          prog    = random_program(n, MAX_PORT_W);
-          verdict = budget_judge(prog, 4);
-          if (verdict.late != 0 || verdict.underrun) over_budget_drawn++;
-        end while (verdict.late != 0 || verdict.underrun);
+          prog   = random_program(n, MAX_PORT_W);
+          budget = budget_judge(prog, BUDGET_START_LEAD);
+          if (!budget_within(budget)) over_budget_drawn++;
+        end while (!budget_within(budget));
         run_program(prog, $urandom_range(3) == 0, $sformatf("random %0d", n));
         if (n % 50 == 49) begin
           $display("random: %0d programs so far, %0d errors", jobs_run,
                    model.errors + stream_errors);
         end
       end
-      $display("random: %0d programs drawn again for the decode budget", over_budget_drawn);
+      $display("random: %0d programs drawn again for the decode budget, %0d steps behind a slow commit timed by the interpreter",
+               over_budget_drawn, late_steps);
     end
 
     covered = jobs_run > 0 && model.beats_checked > 0 && steps_checked > 0 && recs_checked > 0;
@@ -1030,7 +1087,7 @@ module tb_sgi_chanpath;
     if (test_name.substr(0, 4) == "lone_") covered &= lone_covered(test_name);
     if (test_name == "budget") begin
       covered &= budget_programs > 1000 && budget_at_limit > 500 && budget_past_waits > 20
-          && budget_past_underruns > 20;
+          && budget_record_waits > 20 && budget_past_underruns > 20;
     end
 
     $display(

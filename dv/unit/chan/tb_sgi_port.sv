@@ -173,6 +173,8 @@ module tb_sgi_port;
   port_model   model;
   int unsigned jobs_run;
   int unsigned wrapper_errors;
+  port_cycle_t last_trace     [$];
+  int unsigned late_checks;
 
   // Step and record builders
   // Widths above the build's lanes are cut to MAX_PORT_W
@@ -566,6 +568,7 @@ module tb_sgi_port;
       wrapper_errors += bad;
       model.wrapper_checks++;
     end
+    last_trace = trace;
     jobs_run++;
   endtask
 
@@ -860,6 +863,244 @@ module tb_sgi_port;
     job.add_step(make_step(STEP_IDLE, cfg, 4));
     job.add_step(make_error(cfg, CAUSE_LENGTH_ERROR));
     run_job(job);
+  endtask
+
+  // A SHIFT or LOS capture behind no boundary (0), a boundary entry (1) or a
+  // folded boundary (2), late for its first record or its push. The late
+  // job's expected pins are the model's plan of the in-time job with a
+  // boundary wait put in at the due cycle T, as the boundary rule gives.
+  function automatic port_job late_job(string name, int divide, bit los, int count,
+                                       int boundary, int step_late, int first_late,
+                                       int second_late, int release_at);
+    port_job   job;
+    port_cfg_t cfg;
+    record_t   record;
+    int        due;
+    int        index;
+    cfg = make_cfg(1'b1, 3, divide, 1'b1, 4'b0101, 4'b0010);
+    job = new(name);
+
+    // Lead in with IDLE 4 and a CAPTURE, so the step is due in T = start + 7 + D
+    job.add_step(make_step(STEP_IDLE, cfg, 4));
+    job.add_step(make_step(STEP_CAPTURE, cfg));
+    due = job.start_at + 3 + 4 + divide;
+    if (boundary == 1) job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 6));
+    cfg.select_wir = 1'b0;
+    cfg.dcmp_level = 4'b1000;
+    if (los) begin
+      job.add_step(make_atspeed(cfg, 6, 1'b1, 1, 9, 6));
+      job.occ_delay.push_back(1);
+      job.occ_hold.push_back(2);
+    end else begin
+      job.add_step(make_shift(cfg, count, 1'b1, 6));
+    end
+    if (boundary == 2) job.steps[$] = fold(job.steps[$], 1);
+
+    // Show the step and its first record at the queue head two cycles before
+    // T when in time, as a push three cycles and an issue four cycles before
+    // T give in the channel
+    index = job.steps.size() - 1;
+    job.step_push[index] = due - 2 + step_late;
+    for (int i = 0; i < (los ? 1 : count); i++) begin
+      record              = '0;
+      record.stim         = PORT_W'(3'b101 ^ i);
+      record.expect_bits  = PORT_W'(3'b011);
+      record.expect_valid = !los;
+      record.mask         = ~port_lanes(cfg.width);
+      job.add_rec(record);
+    end
+    job.rec_push[0] = due - 2 + first_late;
+    if (count > 1) job.rec_push[1] = due - 2 + divide + second_late;
+    job.add_step(make_step(STEP_CAPTURE, cfg));
+    job.add_step(make_step(STEP_END, cfg));
+    if (boundary != 0) job.releases.push_back(release_at);
+    return job;
+  endfunction
+
+  function automatic void late_fail(port_job job, string text);
+    $error("%s: %s", job.name, text);
+    model.errors++;
+  endfunction
+
+  // Run the in-time job, then the late one, and compare the late trace with
+  // the in-time plan shifted by the wait. A case that underruns is checked
+  // for its abort cycle instead.
+  task automatic run_late(port_job on_time, port_job late, int due, int wait_cycles,
+                          int underrun_at);
+    port_sched_t plan    [$];
+    port_sched_t want;
+    port_cycle_t now;
+    int          stop_at;
+    int          aborts;
+    int          last;
+    bit          at_speed;
+    bit          want_start;
+
+    // The in-time job runs to END without a wait, against the model
+    run_job(on_time);
+    plan    = model.sched;
+    stop_at = model.stop_at;
+    if (!model.stop_is_end || stop_at <= due || last_trace.size() <= stop_at
+        || last_trace[stop_at].bwait != '0) begin
+      late_fail(on_time, "the in-time job does not end without a wait");
+      return;
+    end
+    run_job(late);
+    late_checks++;
+
+    // An underrun: one abort, in the cycle the step or period was due, and no end
+    if (underrun_at >= 0) begin
+      aborts = 0;
+      foreach (last_trace[c]) begin
+        if (last_trace[c].end_pulse) late_fail(late, $sformatf("end in cycle %0d", c));
+        if (last_trace[c].abort_pulse) begin
+          aborts++;
+          if (c != underrun_at || last_trace[c].abort_cause != CAUSE_UNDERRUN) begin
+            late_fail(late, $sformatf("abort cause %0d in cycle %0d, expected UNDERRUN in %0d",
+                                      last_trace[c].abort_cause, c, underrun_at));
+          end
+        end
+      end
+      if (aborts != 1) late_fail(late, $sformatf("%0d aborts, expected one", aborts));
+      if (last_trace[$].bwait != COUNT_W'(wait_cycles)) begin
+        late_fail(late, $sformatf("BWAIT %0d, expected %0d", last_trace[$].bwait, wait_cycles));
+      end
+      return;
+    end
+
+    // A wait: the in-time plan before T, a boundary wait of the given length
+    // from T with the level of the CAPTURE before, then the plan shifted
+    last = stop_at + wait_cycles;
+    if (last_trace.size() <= last) begin
+      late_fail(late, "the trace ends before the shifted end");
+      return;
+    end
+    for (int c = 3; c <= last; c++) begin
+      now = last_trace[c];
+      if (c < due) begin
+        want = plan[c];
+      end else if (c < due + wait_cycles) begin
+        want           = plan[due-1];
+        want.wrck      = 1'b0;
+        want.shiftwr   = 1'b0;
+        want.capturewr = 1'b0;
+        want.updatewr  = 1'b0;
+        want.dcmp      = 4'b0101;
+      end else if (c - wait_cycles < stop_at) begin
+        want = plan[c-wait_cycles];
+      end else begin
+        want = '0;
+      end
+      if ({now.wrck, now.selectwir, now.shiftwr, now.capturewr, now.updatewr, now.wsi, now.wpi,
+           now.dcmp}
+          !== {want.wrck, want.selectwir, want.shiftwr, want.capturewr, want.updatewr, want.wsi,
+               want.wpi, want.dcmp}) begin
+        late_fail(late, $sformatf(
+                  "cycle %0d: pins differ from the in-time plan with %0d wait cycles at %0d", c,
+                  wait_cycles, due));
+        break;
+      end
+      if (now.abort_pulse || (now.end_pulse != (c == last))) begin
+        late_fail(late, $sformatf("cycle %0d: end %b, abort %b", c, now.end_pulse,
+                                  now.abort_pulse));
+      end
+    end
+
+    // The first cycle of the step and the wait count
+    for (int c = due; c <= last; c++) begin
+      if (last_trace[c].shiftwr) begin
+        if (c != due + wait_cycles) begin
+          late_fail(late, $sformatf("the step begins in cycle %0d, expected %0d", c,
+                                    due + wait_cycles));
+        end
+        break;
+      end
+    end
+    if (last_trace[last].bwait != COUNT_W'(wait_cycles)) begin
+      late_fail(late, $sformatf("BWAIT %0d at the end, expected %0d", last_trace[last].bwait,
+                                wait_cycles));
+    end
+
+    // An LOS capture is announced once, in the cycle before it begins
+    at_speed = 1'b0;
+    foreach (late.steps[i]) begin
+      if (late.steps[i].kind == STEP_ATSPEED) at_speed = 1'b1;
+    end
+    for (int c = 0; c <= last; c++) begin
+      want_start = (c == due + wait_cycles - 1) && at_speed;
+      if (last_trace[c].cap_start !== want_start) begin
+        late_fail(late, $sformatf("cap_start %b in cycle %0d", last_trace[c].cap_start, c));
+      end
+    end
+  endtask
+
+  task automatic test_late_first_record();
+    port_job on_time;
+    port_job late;
+    int      due;
+    int      start;
+    string   kind;
+    int      late_divides[2] = '{2, 3};
+    on_time = new("start");
+    start   = on_time.start_at;
+    foreach (late_divides[d]) begin
+      for (int los = 0; los < 2; los++) begin
+        kind = los ? "LOS capture" : "one-cycle SHIFT";
+        due  = start + 3 + 4 + late_divides[d];
+
+        // Make the first record late by 1 to 3 behind a boundary entry and a folded one
+        for (int boundary = 1; boundary <= 2; boundary++) begin
+          for (int l = 1; l <= 3; l++) begin
+            on_time = late_job("in time", late_divides[d], los, 1, boundary, 0, 0, 0, 2);
+            late = late_job($sformatf("%s at divide %0d, first record late by %0d, %s", kind,
+                                      late_divides[d], l, boundary == 1 ? "boundary entry" :
+                                      "folded boundary"), late_divides[d], los, 1, boundary, 0,
+                            l, 0, 2);
+            run_late(on_time, late, due, l, -1);
+          end
+        end
+
+        // Push the step late, push it and its record late, and release the boundary late
+        for (int l = 1; l <= 3; l++) begin
+          on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+          late = late_job($sformatf("%s at divide %0d, pushed late by %0d", kind, late_divides[d],
+                                    l), late_divides[d], los, 1, 1, l, 0, 0, 2);
+          run_late(on_time, late, due, l, -1);
+        end
+        on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, pushed late by 1, record by 3", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 1, 1, 3, 0, 2);
+        run_late(on_time, late, due, 3, -1);
+        on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, released for T + 2, record late by 3", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 1, 0, 3, 0, due - 1);
+        run_late(on_time, late, due, 3, -1);
+        on_time = late_job("in time", late_divides[d], los, 1, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, released for T + 4, record late by 1", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 1, 0, 1, 0, due + 1);
+        run_late(on_time, late, due, 4, -1);
+
+        // Drop the boundary, so that a late record or step underruns at T
+        on_time = late_job("in time", late_divides[d], los, 1, 0, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, no boundary, record late by 1", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 0, 0, 1, 0, 2);
+        run_late(on_time, late, due, 0, due);
+        on_time = late_job("in time", late_divides[d], los, 1, 0, 0, 0, 0, 2);
+        late = late_job($sformatf("%s at divide %0d, no boundary, pushed late by 1", kind,
+                                  late_divides[d]), late_divides[d], los, 1, 0, 1, 0, 0, 2);
+        run_late(on_time, late, due, 0, due);
+      end
+
+      // Make the second record late, which underruns behind a boundary too,
+      // after the wait for a late first record or without one
+      for (int l = 0; l <= 2; l += 2) begin
+        on_time = late_job("in time", late_divides[d], 1'b0, 2, 1, 0, 0, 0, 2);
+        late = late_job($sformatf("two-cycle SHIFT at divide %0d, first record late by %0d, %s",
+                                  late_divides[d], l, "second record late"), late_divides[d],
+                        1'b0, 2, 1, 0, l, l + 1, 2);
+        run_late(on_time, late, due, l, due + l + late_divides[d]);
+      end
+    end
   endtask
 
   // Host aborts at every cycle of a short job, and isolation loss
@@ -1281,6 +1522,21 @@ module tb_sgi_port;
       job.hold_slack = 400;
       run_job(job);
     end
+
+    // Abort in each cycle of a held collecting SHIFT with a decompressor level
+    // set, so that dcmp_o falls while the strobes still repeat the hold
+    for (int at = 14; at < 30; at++) begin
+      job = new($sformatf("hold with abort at %0d", at));
+      cfg = make_cfg(1'b1, 2, 2, 1'b0, 4'b1001);
+      add_shift(job, cfg, 8, 1'b1, 0, 1'b1);
+      job.add_step(make_step(STEP_END, cfg));
+      job.queue_init = RSP_QUEUE_DEPTH;
+      job.pop_stop_from.push_back(0);
+      job.pop_stop_to.push_back(200);
+      job.abort_at   = at;
+      job.hold_slack = 400;
+      run_job(job);
+    end
   endtask
 
   // A POLL with random parameters, a few compared bits and a status that
@@ -1478,6 +1734,7 @@ module tb_sgi_port;
     model          = new();
     jobs_run       = 0;
     wrapper_errors = 0;
+    late_checks    = 0;
 
     rst_n          = 1'b0;
     job_start      = 1'b0;
@@ -1521,6 +1778,11 @@ module tb_sgi_port;
       test_folds();
       $display("folds: %0d jobs so far, %0d errors", jobs_run, model.errors);
       fold_waits = model.waits_seen - waits_before;
+    end
+    if (test_name == "all" || test_name == "late_first_record") begin
+      test_late_first_record();
+      $display("late_first_record: %0d jobs so far, %0d errors, %0d late cases checked", jobs_run,
+               model.errors, late_checks);
     end
     if (test_name == "all" || test_name == "underrun") begin
       test_underrun();
@@ -1568,6 +1830,7 @@ module tb_sgi_port;
     end
     if (test_name == "all" || test_name == "underrun") covered &= model.underruns_seen >= 5;
     if (test_name == "all" || test_name == "boundaries") covered &= model.waits_seen > 0;
+    if (test_name == "all" || test_name == "late_first_record") covered &= late_checks == 60;
     if (test_name == "all" || test_name == "occ") covered &= model.timeouts_seen > 10;
     if (test_name == "all" || test_name == "aborts") covered &= model.parks_seen > 20;
     if (test_name == "all" || test_name == "wir") covered &= model.wrapper_checks >= 5;
