@@ -2,7 +2,7 @@
 
 class sgi_budget_top;
   sgi_budget budget;
-  // Budget item of each decoded step, or -1 for a step the budget does not hold
+  // Budget item of each decoded step, and the steps themselves
   int        item_of_step  [$];
   sgi_step   steps         [$];
   // Wait cycles expected at each boundary step; a run of PATTERNs waits at its first one

@@ -359,15 +359,15 @@ class sgi_replay;
         // wait can then only be shorter.
         if (in_ring) begin
           int predicted = plan.boundary_wait[i];
-          bit held = job.holds_seen > 0 || cyc + run > stop_at || cyc + run > env.last_cycle();
+          bit shorter = job.holds_seen > 0 || cyc + run > stop_at || cyc + run > env.last_cycle();
           if (to_end) wait_cycles = predicted;
-          if (held ? wait_cycles > predicted : wait_cycles != predicted) begin
+          if (shorter ? wait_cycles > predicted : wait_cycles != predicted) begin
             sgi_report::fail(job.name, $sformatf(
                              "pattern %0d waited %0d cycles, the decode budget gives %0d%s",
                              step.pattern,
                              wait_cycles,
                              predicted,
-                             held ? " or fewer after a collect hold or an abort" : ""
+                             shorter ? " or fewer after a collect hold or an abort" : ""
                              ));
           end
         end
