@@ -33,12 +33,13 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_fetch test = new(env, name);
       return test;
     end
-    "boundary_runs", "lone_bounds", "lone_long": begin
+    "boundary_runs", "lone_bounds", "lone_long", "boundary_late_pattern",
+        "boundary_record_edge", "boundary_run_gaps": begin
       sgi_test_boundary test = new(env, name);
       return test;
     end
     "dcmp_follow", "dcmp_first_step", "dcmp_boundary", "dcmp_illegal", "dcmp_abort",
-        "dcmp_isolation": begin
+        "dcmp_isolation", "dcmp_boundary_wait": begin
       sgi_test_dcmp test = new(env, name);
       return test;
     end

@@ -24,8 +24,7 @@ class sgi_lone_shape;
                       drain, lead, lead_kind, runs_text(), gap, gap_kind, offset);
   endfunction
 
-  // Eight runs of two with a one-cycle SHIFT after each. These wait and then underrun on the
-  // design although the decode budget allows them, so lone_long runs them apart.
+  // Eight runs of two with a one-cycle SHIFT after each, the shapes of lone_long
   function bit past_record_lead();
     int smallest[$] = runs.min();
     return runs.size() == 8 && smallest[0] == 2 && gap == 1 && gap_kind == 2;
@@ -45,6 +44,9 @@ class sgi_test_boundary extends sgi_test_base;
 
   // Index of the last PATTERN of each run, per job
   int run_last_index[string][$];
+  // Runs placed exactly at the decode budget's limit, and runs placed past it
+  int runs_at_limit;
+  int runs_past_limit;
 
   function new(sgi_env env, string name);
     super.new(env, name);
@@ -55,6 +57,9 @@ class sgi_test_boundary extends sgi_test_base;
       "boundary_runs": test_boundary_runs();
       "lone_bounds": test_lone_bounds(0);
       "lone_long": test_lone_bounds(1);
+      "boundary_late_pattern": test_late_pattern();
+      "boundary_record_edge": test_record_edge();
+      "boundary_run_gaps": test_run_gaps();
       default: super.body();
     endcase
   endtask
@@ -75,35 +80,6 @@ class sgi_test_boundary extends sgi_test_base;
     endcase
   endfunction
 
-  // Decode cycles that a step takes beyond one per instruction
-  function int decode_cycles(sgi_step step);
-    case (step.kind)
-      SK_SHIFT: return 1 + step.count;
-      SK_ATSPEED: return step.los ? 2 : 1;
-      SK_MISR: return 2;
-      default: return 1;
-    endcase
-  endfunction
-
-  // Spare decode cycles left for the run of untimed instructions that starts at step first,
-  // from the run itself and the eight timed steps before it
-  function int decode_margin(sgi_step steps[$], int first);
-    int extra = 0;
-    int spare = 0;
-    int timed_seen = 0;
-    for (int j = first; j < steps.size() && !steps[j].timed(); j++) begin
-      if (steps[j].kind inside {SK_END, SK_ERROR}) break;
-      extra += decode_cycles(steps[j]);
-    end
-    for (int j = first - 1; j >= 0 && timed_seen < 8; j--) begin
-      if (steps[j].timed()) begin
-        spare += steps[j].length() - decode_cycles(steps[j]);
-        timed_seen++;
-      end else spare -= decode_cycles(steps[j]);
-    end
-    return spare - extra;
-  endfunction
-
   // Fresh wrapper with short chains, so that the whole program fits in the ring
   function void fresh_core(int c, int chains, int length);
     sgi_core_behav    core = new(c * 5 + 3);
@@ -118,13 +94,76 @@ class sgi_test_boundary extends sgi_test_base;
     env.agent[c].wrapper = wrapper;
   endfunction
 
+  // Put count SELECT 0 words, which change nothing on the pins, in front of a run's first PATTERN
+  function void set_padding(sgi_program prog, sgi_instr first_pattern, ref sgi_instr pads[$],
+                            input int count);
+    foreach (pads[k]) begin
+      foreach (prog.instrs[i]) begin
+        if (prog.instrs[i] == pads[k]) begin
+          prog.instrs.delete(i);
+          break;
+        end
+      end
+    end
+    pads.delete();
+    repeat (count) begin
+      int       at = 0;
+      sgi_instr pad;
+      foreach (prog.instrs[i]) if (prog.instrs[i] == first_pattern) at = i;
+      prog.select(0);
+      pad = prog.instrs.pop_back();
+      prog.instrs.insert(at, pad);
+      pads.push_back(pad);
+    end
+    prog.pack();
+  endfunction
+
+  // Pad the decode of each run against the decode budget: well inside it, exactly at its
+  // limit, or a few cycles past it, so that the run waits at its boundary
+  function void pad_runs(sgi_program prog, sgi_instr firsts[$], int job_number, string prog_name);
+    foreach (firsts[r]) begin
+      sgi_instr      pads[$];
+      int            pattern = 10 * (r + 1) + 1;
+      int            target = (job_number + r) % 3;
+      int            limit = -1;
+      int            count;
+      sgi_budget_top budget;
+
+      // Find the most padding that keeps the run from waiting
+      for (int k = 0; k <= 80; k++) begin
+        set_padding(prog, firsts[r], pads, k);
+        budget = sgi_budget_top::of_program(prog);
+        if (budget.wait_at_pattern(pattern) > 0) break;
+        limit = k;
+      end
+      case (target)
+        0: count = limit - int'(urand(2, 6));
+        1: count = limit;
+        default: count = limit + int'(urand(1, 3));
+      endcase
+      if (count < 0) count = 0;
+      set_padding(prog, firsts[r], pads, count);
+      budget = sgi_budget_top::of_program(prog);
+      if (limit >= 0 && count == limit) runs_at_limit++;
+      if (count > limit) runs_past_limit++;
+      sgi_report::info(prog_name, $sformatf(
+                       "run %0d: %0d words of padding, %0d at the limit, %0d wait cycles",
+                       r,
+                       count,
+                       limit,
+                       budget.wait_at_pattern(pattern)
+                       ));
+    end
+  endfunction
+
   // Runs of 2, 3 and 8 PATTERNs, each behind three one-cycle steps of one kind
-  function sgi_program runs_program(int c, int mode, int lead, string prog_name);
+  function sgi_program runs_program(int c, int mode, int lead, int job_number, string prog_name);
     sgi_wrapper_model wrapper = env.agent[c].wrapper;
     sgi_gen_cfg       cfg = random_cfg(mode);
     sgi_scan_gen      gen;
     sgi_instr         unloads[$];
     sgi_instr         checks[$];
+    sgi_instr         firsts[$];
     sgi_program       prog;
     int               depth = wrapper.core.max_len();
     int               index = 0;
@@ -154,7 +193,10 @@ class sgi_test_boundary extends sgi_test_base;
       end
 
       // Add the run, then unload the pattern that follows it
-      for (int k = 0; k < RUN_LENGTHS[r]; k++) gen.prog.pattern(++index);
+      for (int k = 0; k < RUN_LENGTHS[r]; k++) begin
+        gen.prog.pattern(++index);
+        if (k == 0) firsts.push_back(gen.prog.instrs[$]);
+      end
       unloads.push_back(gen.add_shift(depth, 1, mode == RES_BIT_MODE, 0, 1, $urandom()));
       if (mode == RES_PATTERN_MODE) checks.push_back(gen.prog.check());
       run_last_index[prog_name].push_back(index);
@@ -171,7 +213,7 @@ class sgi_test_boundary extends sgi_test_base;
       end
     end
     foreach (checks[k]) checks[k].ext[0] ^= 32'h1 << urand(0, 31);
-    prog.pack();
+    pad_runs(prog, firsts, job_number, prog_name);
     return prog;
   endfunction
 
@@ -190,7 +232,7 @@ class sgi_test_boundary extends sgi_test_base;
         sgi_program prog;
         sgi_job     job;
         fresh_core(c, urand(3, 8), urand(6, 10));
-        prog = runs_program(c, mode, lead, job_name);
+        prog = runs_program(c, mode, lead, c, job_name);
         job = new_job(job_name, c, prog, 40'h50_0000_0000 + 40'(c) * 40'h10_0000, mode);
         job.cause_en = 16'hFFFF;
         sgi_report::info(name, $sformatf(
@@ -210,10 +252,10 @@ class sgi_test_boundary extends sgi_test_base;
 
     // Check the boundaries, waits and fail records of each job
     foreach (jobs[i]) begin
-      sgi_job job = jobs[i];
-      int     patterns = 0;
-      int     worst_margin = 1 << 30;
-      int     last_of_run[$] = run_last_index[job.name];
+      sgi_job        job = jobs[i];
+      int            patterns = 0;
+      int            last_of_run[$] = run_last_index[job.name];
+      sgi_budget_top budget = sgi_budget_top::of_job(job);
       check_start_timing(job);
       require(job.pred.num_lines <= TB_RING_LINES, $sformatf(
               "%s: whole program in the ring", job.name));
@@ -223,10 +265,6 @@ class sgi_test_boundary extends sgi_test_base;
         if (job.pred.steps[s].kind != SK_BOUNDARY) continue;
         patterns++;
         if (s > 0 && job.pred.steps[s-1].kind == SK_BOUNDARY) continue;
-        begin
-          int margin = decode_margin(job.pred.steps, s);
-          if (margin < worst_margin) worst_margin = margin;
-        end
 
         // Print the cycle each run is due in, for the wait cases
         for (int j = s; j < job.pred.steps.size() && job.pred.steps[j].kind == SK_BOUNDARY; j++)
@@ -243,14 +281,20 @@ class sgi_test_boundary extends sgi_test_base;
                            ));
         end
       end
-      require(worst_margin >= 0, $sformatf("%s: every run within the decode budget", job.name));
+      sgi_report::check(!budget.budget.underrun, job.name, "the decode budget gives an UNDERRUN");
       sgi_report::check(job.cause() == CA_DONE, job.name, "job did not end DONE");
       sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
                         "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
-      sgi_report::check(job.bwait_count == 0, job.name, $sformatf(
-                        "BWAIT_COUNT %0d, expected 0", job.bwait_count));
-      sgi_report::check(job.waits_seen == 0, job.name, $sformatf(
-                        "%0d boundary wait cycles on the pins, expected none", job.waits_seen));
+      sgi_report::check(job.bwait_count == 32'(budget.total_wait), job.name, $sformatf(
+                        "BWAIT_COUNT %0d, the decode budget gives %0d",
+                        job.bwait_count,
+                        budget.total_wait
+                        ));
+      sgi_report::check(job.waits_seen == budget.total_wait, job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, the decode budget gives %0d",
+                        job.waits_seen,
+                        budget.total_wait
+                        ));
       sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                         "%0d cycles off the model's schedule", job.pin_mismatches));
 
@@ -273,14 +317,19 @@ class sgi_test_boundary extends sgi_test_base;
                           "%0d of %0d records logged", job.logged, job.pred.rsp.records.size()));
       end
       result($sformatf(
-             "%s: %0d boundaries, decode margin %0d, BWAIT_COUNT %0d, %0d records logged",
+             "%s: %0d boundaries, %0d wait cycles at %0d of them, BWAIT_COUNT %0d, %0d records logged",
              job.name,
              patterns,
-             worst_margin,
+             job.waits_seen,
+             budget.waiting_boundaries,
              job.bwait_count,
              job.logged
              ));
     end
+    result($sformatf("%0d runs at the decode budget's limit, %0d past it", runs_at_limit,
+                     runs_past_limit));
+    require(runs_at_limit > 0, "a run exactly at the decode budget's limit");
+    require(runs_past_limit > 0, "a run past the decode budget's limit");
     require(env.jobs_checked == 9, "nine jobs checked");
   endtask
 
@@ -305,67 +354,6 @@ class sgi_test_boundary extends sgi_test_base;
     end
     instr = prog.shift(length, 0, 0, 0, 1);
     foreach (instr.stim[i]) instr.stim[i] = $urandom() & low_mask(prog.cur_width);
-  endfunction
-
-  // Worst decode margin over the runs of untimed instructions between two timed steps, from
-  // the instruction list, so that PORT and SELECT are counted too. The run behind the last
-  // timed step (CHECK and END) holds no step back and is left out.
-  function int lone_margin(sgi_program prog);
-    int decode[$];
-    int length[$];
-    int divide = 2;
-    int worst = 1 << 30;
-    int last = 0;
-    bit started = 0;
-    foreach (prog.instrs[i]) begin
-      sgi_instr instr = prog.instrs[i];
-      int       words_left = 0;
-      int       cycles = 1;
-      int       run_time = 0;
-      for (int j = i; j < prog.instrs.size(); j++) words_left += prog.instrs[j].num_words();
-      case (instr.opcode)
-        OPC_PORT: divide = int'(instr.operand[11:8]) + 1;
-        OPC_MISR: cycles = 2;
-        OPC_SHIFT: begin
-          cycles   = instr.count + 1;
-          run_time = instr.count * divide;
-
-          // A SHIFT with data near the end of the program needs five cycles to the next
-          if (instr.streamed_bits() > 0 && instr.count >= words_left / 4 && cycles < 5)
-            cycles = 5;
-        end
-        OPC_CAPTURE: run_time = divide;
-        OPC_UPDATE: run_time = 2 * divide;
-        OPC_IDLE: run_time = int'(instr.operand);
-        OPC_ATSPEED: begin
-          cycles   = instr.operand[2] ? 2 : 1;
-          run_time = int'(instr.ext[0]);
-        end
-        default: ;
-      endcase
-      decode.push_back(cycles);
-      length.push_back(run_time);
-      if (run_time > 0) last = i;
-    end
-    for (int i = 0; i < last; i++) begin
-      int extra = 0;
-      int spare = 0;
-      int timed_seen = 0;
-      if (length[i] > 0) begin
-        started = 1;
-        continue;
-      end
-      if (!started || length[i-1] == 0) continue;
-      for (int j = i; j < last && length[j] == 0; j++) extra += decode[j];
-      for (int j = i - 1; j >= 0 && timed_seen < 8; j--) begin
-        if (length[j] > 0) begin
-          spare += length[j] - decode[j];
-          timed_seen++;
-        end else spare -= decode[j];
-      end
-      if (spare - extra < worst) worst = spare - extra;
-    end
-    return worst;
   endfunction
 
   // Parallel scan of 32 lanes at divide 2 that drains the step queue with one long step,
@@ -399,9 +387,235 @@ class sgi_test_boundary extends sgi_test_base;
     return gen.finish_program();
   endfunction
 
+  // A SHIFT of 24 fill cycles, then SELECT 0 words that put the decode of a PATTERN lead
+  // cycles before the SHIFT ends, then one step right behind the PATTERN: IDLE 1, CAPTURE or
+  // a fill SHIFT of four cycles
+  function sgi_program late_pattern_program(int c, int divide, int lead, int kind,
+                                            string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_gen_cfg       cfg = random_cfg(RES_CORE_MODE);
+    sgi_scan_gen      gen;
+    cfg.base_offset = 4 * urand(0, 3);
+    gen = new(wrapper, cfg, prog_name);
+    gen.begin_program();
+    gen.load_wir(wrapper.op_intest_parallel);
+    gen.prog.idle(8);
+    gen.set_port(wrapper.core.num_chains(), 1, divide);
+    gen.prog.pattern(1);
+    void'(gen.prog.shift(24, 1, 0, 0, 0, $urandom()));
+
+    // Behind a long SHIFT the next decode comes 10D - 1 cycles before its end
+    repeat (10 * divide - 1 - lead) gen.prog.select(0);
+    gen.prog.pattern(2);
+    case (kind)
+      0: gen.prog.idle(1);
+      1: gen.prog.capture();
+      default: void'(gen.prog.shift(4, 1, 0, 0, 1, $urandom()));
+    endcase
+    gen.prog.idle(8);
+    gen.prog.capture();
+    void'(gen.prog.check());
+    return gen.finish_program();
+  endfunction
+
+  // PATTERNs decoded from one cycle after to four cycles before the end of the step in front
+  // of them, each with a late step behind, so that every boundary waits by the decode budget
+  task automatic test_late_pattern();
+    string      kinds[3] = '{"IDLE 1", "CAPTURE", "SHIFT 4"};
+    sgi_program programs[$];
+    string      labels[$];
+    int         waits[$];
+    int         batches = 0;
+    int         total = 0;
+    int         matched = 0;
+    int         batch_matched;
+    for (int divide = 2; divide <= 3; divide++) begin
+      for (int lead = -1; lead <= 3; lead++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          string         label = $sformatf("D %0d, PATTERN decoded %0d cycles before the end, %s",
+                                           divide, lead, kinds[kind]);
+          sgi_program    prog = late_pattern_program(programs.size(), divide, lead, kind, label);
+          sgi_budget_top budget = sgi_budget_top::of_program(prog);
+          if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(label);
+          sgi_report::info(name, $sformatf(
+                           "%s: the decode budget gives %0d wait cycles", label, budget.total_wait));
+          sgi_report::check(!budget.budget.underrun && budget.waiting_boundaries == 1, label,
+                            "the decode budget gives no single boundary wait");
+          programs.push_back(prog);
+          labels.push_back(label);
+          waits.push_back(budget.total_wait);
+          if (programs.size() == NCH || (divide == 3 && lead == 3 && kind == 2)) begin
+            lone_batch(programs, labels, waits, batches++, batch_matched);
+            total += programs.size();
+            matched += batch_matched;
+            programs.delete();
+            labels.delete();
+            waits.delete();
+          end
+        end
+      end
+    end
+    result($sformatf("%0d of %0d programs ran with the boundary wait of the decode budget",
+                     matched, total));
+    require(env.jobs_checked == total && total == 30, "every program checked");
+  endtask
+
+  // A SHIFT of 24 fill cycles, a short step, a PATTERN, SELECT 0 words and a step behind the
+  // PATTERN: a fill SHIFT of four cycles or a CAPTURE
+  function sgi_program edge_program(int c, int divide, int lead, bit shift_behind, int pads,
+                                    string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_gen_cfg       cfg = random_cfg(RES_CORE_MODE);
+    sgi_scan_gen      gen;
+    cfg.base_offset = 4 * urand(0, 3);
+    gen = new(wrapper, cfg, prog_name);
+    gen.begin_program();
+    gen.load_wir(wrapper.op_intest_parallel);
+    gen.prog.idle(8);
+    gen.set_port(wrapper.core.num_chains(), 1, divide);
+    gen.prog.pattern(1);
+    void'(gen.prog.shift(24, 1, 0, 0, 0, $urandom()));
+    case (lead)
+      0: gen.prog.idle(1);
+      1: gen.prog.idle(2);
+      2: gen.prog.capture();
+      default: void'(gen.prog.shift(1, 1, 0, 0, 0, $urandom()));
+    endcase
+    gen.prog.pattern(2);
+    repeat (pads) gen.prog.select(0);
+    if (shift_behind) void'(gen.prog.shift(4, 1, 0, 0, 1, $urandom()));
+    else gen.prog.capture();
+    gen.prog.idle(8);
+    gen.prog.capture();
+    void'(gen.prog.check());
+    return gen.finish_program();
+  endfunction
+
+  // The step behind a PATTERN one cycle inside, at and one cycle past the decode budget's
+  // limit, behind each kind of short step
+  task automatic test_record_edge();
+    string      leads[4] = '{"IDLE 1", "IDLE 2", "CAPTURE", "SHIFT 1"};
+    sgi_program programs[$];
+    string      labels[$];
+    int         waits[$];
+    int         batches = 0;
+    int         total = 0;
+    int         matched = 0;
+    int         batch_matched;
+    for (int divide = 2; divide <= 3; divide++) begin
+      for (int lead = 0; lead < 4; lead++) begin
+        for (int behind = 0; behind < 2; behind++) begin
+          int limit = -1;
+
+          // Find the most padding without a wait
+          for (int pads = 0; pads <= 40; pads++) begin
+            sgi_program    probe = edge_program(programs.size(), divide, lead, behind, pads,
+                                                "probe");
+            sgi_budget_top budget = sgi_budget_top::of_program(probe);
+            if (budget.total_wait > 0) break;
+            limit = pads;
+          end
+          require(limit > 0, $sformatf("D %0d behind %s: a padding limit", divide,
+                                       leads[lead]));
+          for (int pads = limit - 1; pads <= limit + 1; pads++) begin
+            string         label = $sformatf("D %0d, %s, PATTERN, %0d pads (limit %0d), %s",
+                                             divide, leads[lead], pads, limit,
+                                             behind ? "SHIFT 4" : "CAPTURE");
+            sgi_program    prog = edge_program(programs.size(), divide, lead, behind, pads,
+                                               label);
+            sgi_budget_top budget = sgi_budget_top::of_program(prog);
+            if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(label);
+            sgi_report::info(name, $sformatf(
+                             "%s: the decode budget gives %0d wait cycles", label, budget.total_wait));
+            sgi_report::check(!budget.budget.underrun, label, "the decode budget gives an UNDERRUN");
+            programs.push_back(prog);
+            labels.push_back(label);
+            waits.push_back(budget.total_wait);
+            if (programs.size() == NCH) begin
+              lone_batch(programs, labels, waits, batches++, batch_matched);
+              total += programs.size();
+              matched += batch_matched;
+              programs.delete();
+              labels.delete();
+              waits.delete();
+            end
+          end
+        end
+      end
+    end
+    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget",
+                     matched, total));
+    require(env.jobs_checked == total && total == 48, "every program checked");
+  endtask
+
+  // Lone programs whose last run is padded to the decode budget's limit and one word past it,
+  // with one to eight runs of two PATTERNs behind a long SHIFT and one or two one-cycle steps
+  // after each run
+  task automatic test_run_gaps();
+    int         drains[3] = '{10, 16, 24};
+    sgi_program programs[$];
+    string      labels[$];
+    int         waits[$];
+    int         batches = 0;
+    int         total = 0;
+    int         matched = 0;
+    int         batch_matched;
+    foreach (drains[d]) begin
+      for (int runs = 1; runs <= 8; runs++) begin
+        for (int gap = 1; gap <= 2; gap++) begin
+          for (int extra = 0; extra <= 1; extra++) begin
+            int            lengths[$];
+            int            last = 10 * runs;
+            int            limit = -1;
+            sgi_lone_shape shape;
+            sgi_program    prog;
+            sgi_instr      first;
+            sgi_instr      pads[$];
+            sgi_budget_top budget;
+            repeat (runs) lengths.push_back(2);
+            shape = new(drains[d], 2, 1, lengths, gap, 2, 8);
+            prog  = lone_program(programs.size(), shape, "gaps");
+            foreach (prog.instrs[i]) begin
+              if (prog.instrs[i].opcode == OPC_PATTERN && int'(prog.instrs[i].operand) == last) begin
+                first = prog.instrs[i];
+              end
+            end
+
+            // Find the most padding in front of the last run without a wait
+            for (int k = 0; k <= 60; k++) begin
+              set_padding(prog, first, pads, k);
+              budget = sgi_budget_top::of_program(prog);
+              if (budget.total_wait > 0 || budget.budget.underrun) break;
+              limit = k;
+            end
+            require(limit >= 0, $sformatf("%s: a padding limit", shape.label));
+            set_padding(prog, first, pads, limit + extra);
+            budget = sgi_budget_top::of_program(prog);
+            programs.push_back(prog);
+            labels.push_back($sformatf("%s, %0d pads, limit %0d", shape.label, limit + extra, limit));
+            waits.push_back(budget.total_wait);
+            if (programs.size() == NCH) begin
+              lone_batch(programs, labels, waits, batches++, batch_matched);
+              total += programs.size();
+              matched += batch_matched;
+              programs.delete();
+              labels.delete();
+              waits.delete();
+            end
+          end
+        end
+      end
+    end
+    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget",
+                     matched, total));
+    require(env.jobs_checked == total && total == 96, "every program checked");
+  endtask
+
   // Run one batch of jobs, one per channel, and check the waits and the schedule of each
-  task automatic lone_batch(sgi_program programs[$], string labels[$], int batch);
+  task automatic lone_batch(sgi_program programs[$], string labels[$], int waits[$], int batch,
+                            output int matched);
     sgi_job jobs[$];
+    matched = 0;
     foreach (programs[i]) begin
       sgi_job job = new_job(labels[i], i, programs[i],
                             40'h60_0000_0000 + 40'(batch) * 40'h100_0000 + 40'(i) * 40'h10_0000,
@@ -422,12 +636,23 @@ class sgi_test_boundary extends sgi_test_base;
                         "STATUS %h, expected DONE with PASS", job.status));
       sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
                         "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
-      sgi_report::check(job.bwait_count == 0, job.name, $sformatf(
-                        "BWAIT_COUNT %0d, expected 0", job.bwait_count));
-      sgi_report::check(job.waits_seen == 0, job.name, $sformatf(
-                        "%0d boundary wait cycles on the pins, expected none", job.waits_seen));
+      sgi_report::check(job.bwait_count == 32'(waits[i]), job.name, $sformatf(
+                        "BWAIT_COUNT %0d, the decode budget gives %0d", job.bwait_count, waits[i]));
+      sgi_report::check(job.waits_seen == waits[i], job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, the decode budget gives %0d",
+                        job.waits_seen,
+                        waits[i]
+                        ));
       sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                         "%0d cycles off the model's schedule", job.pin_mismatches));
+      if (waits[i] > 0) begin
+        sgi_report::info(job.name, $sformatf(
+                         "%0d wait cycles, BWAIT_COUNT %0d", job.waits_seen, job.bwait_count));
+      end
+      if (job.cause() == CA_DONE && job.bwait_count == 32'(waits[i]) && job.waits_seen == waits[i] &&
+          job.pin_mismatches == 0) begin
+        matched++;
+      end
     end
     sgi_report::info(name, $sformatf("batch %0d: %0d jobs checked, %0d in all", batch, jobs.size(),
                                      env.jobs_checked));
@@ -448,10 +673,16 @@ class sgi_test_boundary extends sgi_test_base;
     sgi_lone_shape shape;
     sgi_program    programs[$];
     string         labels[$];
+    int            waits[$];
     int            skipped = 0;
+    int            waiting = 0;
+    int            wait_total = 0;
+    int            record_waits = 0;
     int            batches = 0;
     int            total = 0;
     int            exact = 0;
+    int            matched = 0;
+    int            batch_matched;
 
     // Sweep the long step, the run shape and the gaps, with the lead-in varied along
     foreach (drains[d]) begin
@@ -488,34 +719,71 @@ class sgi_test_boundary extends sgi_test_base;
       plan.push_back(shape);
     end
 
-    // Keep the programs past the record lead apart, for lone_long alone
-    for (int n = plan.size() - 1; n >= 0; n--) begin
-      if (plan[n].past_record_lead() != long_runs) plan.delete(n);
-    end
     sgi_report::info(name, $sformatf("%0d programs planned", plan.size()));
 
-    // Build each program for the wrapper state it starts from, then run sixteen at a time
+    // Build each program for the wrapper state it starts from and judge it by the decode
+    // budget. lone_long takes the record-lead shapes and every program that waits, lone_bounds
+    // the rest. Sixteen run at a time.
     foreach (plan[n]) begin
-      sgi_program prog = lone_program(programs.size(), plan[n], $sformatf("lone%0d", n));
-      bit         unit_shape = n >= plan.size() - 4;
-      if (lone_margin(prog) < 0) begin
-        require(!unit_shape, $sformatf("%s: within the decode budget", plan[n].label));
+      sgi_program    prog = lone_program(programs.size(), plan[n], $sformatf("lone%0d", n));
+      sgi_budget_top budget = sgi_budget_top::of_program(prog);
+      bit            unit_shape = n >= plan.size() - 4;
+      bit            waits_here = budget.total_wait > 0 || budget.budget.underrun;
+      if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(plan[n].label);
+      if ((plan[n].past_record_lead() || waits_here) != long_runs) begin
+        require(!unit_shape || long_runs, $sformatf("%s: within the decode budget", plan[n].label));
         skipped++;
       end else begin
+        sgi_report::check(!budget.budget.underrun, plan[n].label, $sformatf(
+                          "the decode budget gives an UNDERRUN at item %0d", budget.budget.underrun_item
+                          ));
         programs.push_back(prog);
         labels.push_back(plan[n].label);
+        waits.push_back(budget.total_wait);
         if (unit_shape) exact++;
+        if (budget.total_wait > 0) begin
+          waiting++;
+          wait_total += budget.total_wait;
+          record_waits += budget.record_waits;
+          sgi_report::info(name, $sformatf(
+                           "%s: %0d wait cycles at %0d boundaries, %0d behind a SHIFT",
+                           plan[n].label,
+                           budget.total_wait,
+                           budget.waiting_boundaries,
+                           budget.record_waits
+                           ));
+        end
       end
       if (programs.size() == NCH || (n == plan.size() - 1 && programs.size() > 0)) begin
-        lone_batch(programs, labels, batches++);
+        lone_batch(programs, labels, waits, batches++, batch_matched);
         total += programs.size();
+        matched += batch_matched;
         programs.delete();
         labels.delete();
+        waits.delete();
       end
     end
-    result($sformatf(
-           "%0d programs in %0d batches, %0d over the decode budget left out, BWAIT_COUNT 0 expected",
-           total, batches, skipped));
+    if (long_runs) begin
+      result($sformatf(
+             "%0d programs in %0d batches, %0d as the decode budget gives, %0d of them wait %0d cycles in all, %0d boundaries wait for the first record of a SHIFT, %0d left to lone_bounds",
+             total,
+             batches,
+             matched,
+             waiting,
+             wait_total,
+             record_waits,
+             skipped
+             ));
+      require(waiting > 0 && record_waits > 0, "boundary waits for the first record of a SHIFT");
+    end else begin
+      result($sformatf(
+             "%0d programs within the decode budget in %0d batches, %0d without a wait as expected, %0d left to lone_long",
+             total,
+             batches,
+             matched,
+             skipped
+             ));
+    end
     require(exact == 4, "the four programs with eight runs of two behind the long SHIFT run");
     require(env.jobs_checked == total, "every program checked");
   endtask
