@@ -17,6 +17,7 @@ class sgi_coverage;
   longint write_stalls[$];
   int     corners_seen[tb_corner_e];
   int     short_runs;
+  int     data_after_drop_jobs;
 
   covergroup cg_corner with function sample (int corner);
     cp_corner: coverpoint corner {
@@ -91,9 +92,12 @@ class sgi_coverage;
     }
   endgroup
 
-  // Collect hold on the pins, and a cycle that gave two records or more, all of them logged
+  // Collect hold on the pins, a cycle that gave two records or more, all of them logged, and
+  // a DATA record logged behind a fail record that the job left out
   covergroup cg_collect with function sample (int event_kind);
-    cp_event: coverpoint event_kind {bins hold = {0}; bins two_records = {1};}
+    cp_event: coverpoint event_kind {
+      bins hold = {0}; bins two_records = {1}; bins data_after_fail_drop = {2};
+    }
   endgroup
 
   function new();
@@ -285,7 +289,12 @@ class sgi_coverage;
 
   // A job whose logged records all matched the model, with a cycle that gave two or more
   function void sample_logged(sgi_job job, int first_double);
-    if (first_double >= 0 && first_double + 1 < job.logged) cg_collect.sample(1);
+    if (first_double >= 0 && first_double + 1 < job.log_prefix) cg_collect.sample(1);
+  endfunction
+
+  function void sample_data_after_drop(sgi_job job);
+    data_after_drop_jobs++;
+    cg_collect.sample(2);
   endfunction
 
   function void report(string name);
@@ -299,5 +308,7 @@ class sgi_coverage;
              cg_follow.get_coverage(), cg_dcmp.get_coverage());
     $display("COVER %s: POLL outcomes %0.1f%%, collect hold and record pairs %0.1f%%", name,
              cg_poll.get_coverage(), cg_collect.get_coverage());
+    $display("COVER %s: %0d jobs logged DATA records behind a fail record left out", name,
+             data_after_drop_jobs);
   endfunction
 endclass

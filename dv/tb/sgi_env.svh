@@ -38,6 +38,7 @@ class sgi_env;
   longint             last_post          [NCH];
   int                 underrun_expected  [NCH];
   int                 x_reported;
+  bit        [31:0]   log_rptr_written;
 
   function new(virtual sgi_apb_if apb_vif, virtual sgi_axi_if axi_vif);
     this.apb_vif = apb_vif;
@@ -234,6 +235,7 @@ class sgi_env;
   task reset_block(int cycles);
     @(negedge apb_vif.clk);
     rst_low = 1;
+    log_rptr_written = 0;
     reset_from_cycle = now_cycle();
     out_of_reset_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
     apb.out_of_reset_cycle = out_of_reset_cycle;
@@ -265,6 +267,7 @@ class sgi_env;
     apb.transfer(1'b1, addr, data, strb, rdata, err, last);
     sgi_report::check(err == expect_err, "apb", $sformatf(
                       "write %h = %h: PSLVERR %0b, expected %0b", addr, data, err, expect_err));
+    if (addr == A_LOG_RPTR && !err) log_rptr_written = data;
   endtask
 
   task automatic wr(bit [12:0] addr, bit [31:0] data, bit expect_err = 0);
@@ -356,6 +359,7 @@ class sgi_env;
     int c = job.channel;
     if (last_post[c] >= 0) check_quiet(c, last_post[c], now_cycle() - 1);
     job.wrapper_at_start = agent[c].wrapper.clone();
+    job.log_rptr_at_arm = log_rptr_written;
     agent[c].relaxed = 0;
   endfunction
 
@@ -620,6 +624,7 @@ class sgi_env;
   task automatic check_log(sgi_job jobs[$], bit [39:0] ring_base, int size_log2,
                            bit [31:0] wptr_before, bit enabled);
     bit     [ 31:0] wptr;
+    bit             ring_may_fill;
     bit     [127:0] per_channel                             [NCH] [$];
     int             consumed                                [NCH];
     longint         ring_records = longint'(1) << size_log2;
@@ -631,12 +636,14 @@ class sgi_env;
       if (ch < NCH) per_channel[ch].push_back(rec);
       else sgi_report::fail("log", $sformatf("record %0d names channel %0d", n, ch));
     end
+
+    ring_may_fill = ring_could_fill(jobs, wptr, size_log2);
     foreach (jobs[j]) begin
-      sgi_job job = jobs[j];
-      int     c = job.channel;
-      bit     matched = 1;
-      int     predicted = job.pred.rsp.records.size();
-      int     logged = enabled ? predicted - int'(job.overflow_count) : 0;
+      sgi_job         job = jobs[j];
+      int             c = job.channel;
+      int             predicted = job.pred.rsp.records.size();
+      int             logged = enabled ? predicted - int'(job.overflow_count) : 0;
+      bit     [127:0] seen                                           [$];
       if (!enabled) begin
         int data_records = job.pred.rsp.data_records;
         sgi_report::check(job.overflow_count == 32'(data_records), job.name, $sformatf(
@@ -660,27 +667,21 @@ class sgi_env;
                         "%0d records logged, cap %0d", logged, job.log_cap));
       sgi_report::check(job.truncated() == (job.overflow_count != 0), job.name,
                         "TRUNCATED does not match OVERFLOW_COUNT");
-      for (int i = 0; i < logged; i++) begin
-        bit [127:0] seen;
-        bit [127:0] expected = job.pred.rsp.records[i];
-        bit [127:0] care = {128{1'b1}};
-        if (consumed[c] >= per_channel[c].size()) begin
-          sgi_report::fail(job.name, $sformatf(
-                           "log holds %0d records of the channel, job needs %0d",
-                           per_channel[c].size(),
-                           consumed[c] + logged - i
-                           ));
-          break;
-        end
-        seen = per_channel[c][consumed[c]++];
-        // Response lanes at or above the port width are not specified
-        if (expected[31:28] == 2) care[127:96] = low_mask(job.pred.rsp.record_width[i]);
-        if ((seen & care) != (expected & care)) matched = 0;
-        sgi_report::check((seen & care) == (expected & care), job.name, $sformatf(
-                          "log record %0d: %h, expected %h", i, seen, expected));
+      while (seen.size() < logged && consumed[c] < per_channel[c].size()) begin
+        seen.push_back(per_channel[c][consumed[c]++]);
+      end
+      if (seen.size() < logged) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "log holds %0d records of the job, OVERFLOW_COUNT leaves %0d",
+                         seen.size(),
+                         logged
+                         ));
       end
       job.logged = logged;
-      if (matched) coverage.sample_logged(job, job.pred.rsp.first_double);
+      if (!enabled) continue;
+      if (check_records(job, seen, data_loss_allowed(job, seen.size(), ring_may_fill)) == 0) begin
+        coverage.sample_logged(job, job.pred.rsp.first_double);
+      end
     end
     foreach (per_channel[c]) begin
       sgi_report::check(consumed[c] == per_channel[c].size(), "log", $sformatf(
@@ -691,5 +692,123 @@ class sgi_env;
                         ));
     end
   endtask
+
+  // The ring can have been full in a job only if the records written by now fill it from the
+  // lowest LOG_RPTR that the jobs were armed with
+  function bit ring_could_fill(sgi_job jobs[$], bit [31:0] wptr, int size_log2);
+    bit [31:0] rptr_low = wptr;
+    foreach (jobs[j]) begin
+      if (wptr - jobs[j].log_rptr_at_arm > wptr - rptr_low) rptr_low = jobs[j].log_rptr_at_arm;
+    end
+    return longint'(wptr - rptr_low) >= (longint'(1) << size_log2);
+  endfunction
+
+  // A DATA record can be lost at the cap, at a full ring or after a write error
+  function bit data_loss_allowed(sgi_job job, int logged, bit ring_may_fill);
+    return logged >= job.log_cap || ring_may_fill || job.cause_reg[CA_LOG_ERROR];
+  endfunction
+
+  function bit same_record(sgi_job job, bit [127:0] seen, int index);
+    bit [127:0] expected = job.pred.rsp.records[index];
+    bit [127:0] care = {128{1'b1}};
+    // Response lanes at or above the port width are not specified
+    if (expected[31:28] == 2) care[127:96] = low_mask(job.pred.rsp.record_width[index]);
+    return (seen & care) == (expected & care);
+  endfunction
+
+  // The logged records of a job are its predicted records in order, without every fail record
+  // from the first one left out, and cut after the first DATA record left out. Which fail
+  // record was dropped first depends on the bus, and the log shows it: it ends the common
+  // prefix. Returns the number of records that break the rule.
+  function int check_records(sgi_job job, bit [127:0] seen[$], bit data_loss);
+    sgi_rsp_model rsp = job.pred.rsp;
+    int           predicted = rsp.records.size();
+    int           prefix = 0;
+    int           next;
+    int           errors = 0;
+    int           data_logged = 0;
+
+    // Find the common prefix
+    while (prefix < seen.size() && prefix < predicted &&
+           same_record(job, seen[prefix], prefix)) begin
+      prefix++;
+    end
+    job.log_prefix = prefix;
+    job.data_after_drop = 0;
+    if (prefix == predicted) return 0;
+
+    // Judge the first record left out
+    if (rsp.records[prefix][31:28] == 3) begin
+      if (prefix < seen.size()) begin
+        errors++;
+        sgi_report::fail(job.name, $sformatf(
+                         "log record %0d: %h, expected the DATA record %h",
+                         prefix,
+                         seen[prefix],
+                         rsp.records[prefix]
+                         ));
+      end else if (!data_loss) begin
+        errors++;
+        sgi_report::fail(job.name, $sformatf(
+                         "DATA record %0d of %0d left out below the cap, with room in the ring and no write error",
+                         prefix,
+                         predicted
+                         ));
+      end
+      return errors;
+    end
+    if (rsp.record_collected[prefix] && !data_loss) begin
+      errors++;
+      sgi_report::fail(job.name, $sformatf(
+                       "fail record %0d of a collected cycle left out first, with no cap, full ring or write error to drop it",
+                       prefix));
+    end
+
+    // Match the DATA records behind it, in order, until one is left out
+    next = prefix;
+    for (int i = prefix + 1; i < predicted && errors == 0; i++) begin
+      if (rsp.records[i][31:28] != 3) continue;
+      if (next >= seen.size()) begin
+        if (!data_loss) begin
+          errors++;
+          sgi_report::fail(job.name, $sformatf(
+                           "DATA record %0d left out behind the fail record %0d, below the cap, with room in the ring and no write error",
+                           i,
+                           prefix
+                           ));
+        end
+        break;
+      end
+      if (!same_record(job, seen[next], i)) begin
+        errors++;
+        sgi_report::fail(job.name, $sformatf(
+                         "log record %0d: %h, expected %h, or the DATA record %0d (%h) if the fail record %0d was left out",
+                         next,
+                         seen[next],
+                         rsp.records[next],
+                         i,
+                         rsp.records[i],
+                         prefix
+                         ));
+      end
+      next++;
+      data_logged++;
+    end
+    if (errors == 0 && next < seen.size()) begin
+      errors++;
+      sgi_report::fail(job.name, $sformatf(
+                       "log record %0d: %h, expected %h, or no record if the fail record %0d was left out",
+                       next,
+                       seen[next],
+                       rsp.records[next],
+                       prefix
+                       ));
+    end
+    if (errors == 0) begin
+      job.data_after_drop = data_logged;
+      if (data_logged > 0) coverage.sample_data_after_drop(job);
+    end
+    return errors;
+  endfunction
 
 endclass

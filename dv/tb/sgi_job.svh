@@ -108,6 +108,12 @@ class sgi_job;
   bit                [31:0] poll_resp;
   bit                [31:0] hold_count;
   int                       logged;
+  // Log split: records logged as a plain prefix, and DATA records logged behind the first
+  // fail record that was left out
+  int                       log_prefix;
+  int                       data_after_drop;
+  // LOG_RPTR as the testbench last wrote it before the job was armed
+  bit                [31:0] log_rptr_at_arm;
 
   function new(string name, int channel);
     this.name = name;

@@ -472,6 +472,9 @@ class sgi_rsp_model;
   int         fail_count;
   bit [127:0] records     [$];
   int         record_width[$];
+  // Fail records of collected cycles, which are never dropped for want of staging
+  bit         record_collected[$];
+  bit         collecting;
   int         beats;
   int         checks;
   // Signature before each beat, for aborted jobs
@@ -515,6 +518,7 @@ class sgi_rsp_model;
         rec[127:96] = resp & low_mask(width);
         records.push_back(rec);
         record_width.push_back(width);
+        record_collected.push_back(collecting);
       end
     end
   endfunction
@@ -540,6 +544,7 @@ class sgi_rsp_model;
                                (64'h1 << data_count) - 1);
     records.push_back(rec);
     record_width.push_back(width);
+    record_collected.push_back(1'b1);
     data_records++;
     data_bits  = 0;
     data_count = 0;
@@ -557,6 +562,7 @@ class sgi_rsp_model;
         rec[127:64] = sig;
         records.push_back(rec);
         record_width.push_back(32);
+        record_collected.push_back(1'b0);
       end
     end
     if (mode == RES_PATTERN_MODE) sig = seed;
@@ -643,6 +649,7 @@ class sgi_ref_model;
               endcase
               mask |= ~low_mask(step.width);
               result.responses.push_back(sampled);
+              result.rsp.collecting = step.collect;
               result.rsp.beat(sampled, step.expv[p], mask, step.exp_en, step.pattern, p,
                               step.width);
             end

@@ -722,9 +722,10 @@ class sgi_test_bist extends sgi_test_base;
            ));
   endfunction
 
-  // Log of a round: each MBIST channel's judge records and DATA records exactly, the other
-  // jobs' records as a prefix of the reference model's
+  // Log of a round: each MBIST channel's judge records and DATA records exactly, and the other
+  // jobs' records as the reference model's less the records that they left out
   task automatic check_log(sgi_bist_run runs[$], sgi_job others[$], bit [31:0] wptr_before);
+    bit             ring_may_fill;
     bit     [ 31:0] wptr;
     bit     [127:0] logged                                      [NCH] [$];
     int             accounted                                   [NCH];
@@ -741,12 +742,22 @@ class sgi_test_bist extends sgi_test_base;
       if (!runs[i].timeout) check_repair(runs[i], logged[c]);
       accounted[c] += runs[i].records.size();
     end
+    ring_may_fill = env.ring_could_fill(others, wptr, LOG_SIZE_LOG2);
     foreach (others[i]) begin
-      int c = others[i].channel;
-      int dropped = int'(others[i].overflow_count);
-      check_records(others[i].name, logged[c], others[i].pred.rsp.records,
-                    others[i].pred.rsp.record_width, dropped);
-      accounted[c] += others[i].pred.rsp.records.size() - dropped;
+      sgi_job         job = others[i];
+      int             c = job.channel;
+      int             kept = job.pred.rsp.records.size() - int'(job.overflow_count);
+      bit     [127:0] seen                                                          [$];
+      for (int k = 0; k < kept && k < logged[c].size(); k++) seen.push_back(logged[c][k]);
+      sgi_report::check(seen.size() == kept, job.name, $sformatf(
+                        "%0d records in the log, %0d predicted and OVERFLOW_COUNT %0d",
+                        logged[c].size(),
+                        job.pred.rsp.records.size(),
+                        job.overflow_count
+                        ));
+      void'(env.check_records(job, seen, env.data_loss_allowed(job, seen.size(), ring_may_fill)));
+      records_checked += seen.size();
+      accounted[c] += kept;
     end
     foreach (logged[c]) begin
       sgi_report::check(logged[c].size() == accounted[c], "log", $sformatf(
