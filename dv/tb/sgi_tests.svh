@@ -51,7 +51,8 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       return test;
     end
     "bist_pass", "bist_repair", "bist_unrepairable", "bist_timeout", "bist_abort_poll",
-        "bist_collect_load", "bist_beside_scan", "bist_model", "bist_log_off": begin
+        "bist_collect_load", "bist_beside_scan", "bist_model", "bist_log_off",
+        "bist_dump_after_drop": begin
       sgi_test_bist test = new(env, name);
       return test;
     end

@@ -336,6 +336,7 @@ class sgi_test_bist extends sgi_test_base;
       "bist_beside_scan": test_beside_scan();
       "bist_model": test_model();
       "bist_log_off": test_log_off();
+      "bist_dump_after_drop": test_dump_after_drop();
       default: super.body();
     endcase
   endtask
@@ -1497,5 +1498,191 @@ class sgi_test_bist extends sgi_test_base;
     result(describe(runs[0]));
     require(runs_checked == 1 && repairs_exact == 1, "MBIST run checked and its repair collected");
     require(env.jobs_checked == 3, "every job checked by the environment");
+  endtask
+  // A failing bit-mode scan and a 4,096-bit repair dump in one job, with the log's AW and W
+  // channels held back so that the scan's fail records are dropped for want of staging
+  task automatic test_dump_after_drop();
+    int                        patterns = 40;
+    int                        c = urand(0, NCH - 1);
+    sgi_bist_wrapper           wrapper = large_engine(c);
+    sgi_core_base              core = wrapper.core;
+    int                        lanes = core.num_chains();
+    int                        depth = core.max_len();
+    sgi_bist_plan              plan = new("dump_after_drop", wrapper, MATS_PLUS);
+    sgi_instr                  unloads                                           [$];
+    sgi_wrapper_model          good;
+    sgi_job_prediction         good_run;
+    sgi_bist_run               run;
+    sgi_job                    job;
+    sgi_job                    jobs                                              [$];
+    sgi_rsp_model              rsp;
+    bit                [ 31:0] wptr_before;
+    bit                [ 31:0] wptr;
+    bit                [127:0] seen                                              [$];
+    bit                [127:0] engine_data                                       [$];
+    int                        first_data = -1;
+    int                        fail_records = 0;
+    int                        fails_logged = 0;
+    int                        data_logged = 0;
+    int                        k = 0;
+    setup_log();
+    add_repairable(wrapper, 24);
+    core.clear_faults();
+    for (int j = 0; j < core.total_bits(); j++) core.add_fault(j, urand(0, 1));
+
+    // Scan the core chains, each load unloading the pattern before it
+    plan.port(1, 2);
+    plan.load_wir(wrapper.op_intest_parallel);
+    plan.port(lanes, 2);
+    for (int p = 0; p <= patterns; p++) begin
+      sgi_instr shift;
+      if (p < patterns) plan.prog.pattern(p + 1);
+      shift = plan.prog.shift(depth, 0, p > 0, 0, p > 0);
+      foreach (shift.stim[n]) shift.stim[n] = $urandom() & low_mask(lanes);
+      if (p > 0) unloads.push_back(shift);
+      if (p < patterns) plan.prog.capture();
+    end
+
+    // Start the engine, POLL, judge and collect in the same job
+    plan.start_engine();
+    plan.poll(wrapper.op_status, 1, 3, 8, 100);
+    plan.judge(0, 1, ACCEPT_REPAIRED, JUDGE_CARE);
+    plan.collect(wrapper.op_repair_wide, wrapper.repair_lanes, wrapper.engine.repair_length());
+    plan.finish();
+
+    // Take the expected scan data from the fault-free core
+    good = wrapper.clone();
+    good.core.clear_faults();
+    good_run = sgi_ref_model::predict(plan.prog.words, plan.prog.length_bytes(),
+                                      plan.prog.base_offset, c, RES_BIT_MODE, good);
+    foreach (unloads[i]) foreach (unloads[i].expv[p]) unloads[i].expv[p] = good_run.responses[k++];
+    plan.prog.pack();
+
+    // Run the job with the write channel held back
+    run = new_run("dump_after_drop", c, wrapper, plan);
+    job = run.job;
+    job.cause_en = 17'h0_6001;
+    jobs.push_back(job);
+    env.mem.awready_pct = 5;
+    env.mem.wready_pct  = 8;
+    env.mem.bdelay_min  = 20;
+    env.mem.bdelay_max  = 120;
+    env.read(A_LOG_WPTR, wptr_before);
+    sgi_report::info(name, $sformatf(
+                     "ch%0d: %0d patterns on %0d lanes, then a %0d-bit dump at %0d lanes, AW ready 5%%, W ready 8%%",
+                     c,
+                     patterns,
+                     lanes,
+                     wrapper.engine.repair_length(),
+                     wrapper.repair_lanes
+                     ));
+    env.start_job(job);
+    run.predict();
+    finish_jobs(jobs, 200000);
+    env.mem.awready_pct = 80;
+    env.mem.wready_pct  = 80;
+    env.check_log(jobs, LOG_BASE, LOG_SIZE_LOG2, wptr_before, 1);
+
+    // Count the model's records; the scan's fail records come before the dump
+    rsp = job.pred.rsp;
+    foreach (rsp.records[i]) begin
+      if (rsp.records[i][31:28] == 3) begin
+        if (first_data < 0) first_data = i;
+      end else fail_records++;
+    end
+    sgi_report::check(
+        job.outcome() == OC_DONE && job.verdict() == VD_FAIL, job.name, $sformatf(
+        "OUTCOME %s VERDICT %0d, expected DONE and FAIL", outcome_name(job.outcome()), job.verdict()
+        ));
+    sgi_report::check(rsp.data_records == run.data_records() && first_data >= 0, job.name,
+                      $sformatf(
+                      "reference model makes %0d DATA records, the engine model %0d",
+                      rsp.data_records,
+                      run.data_records()
+                      ));
+    sgi_report::check(job.pred.poll_attempts == run.attempts && !run.timeout, job.name, $sformatf(
+                      "POLL: reference model %0d attempts, engine model %0d (timeout %0b)",
+                      job.pred.poll_attempts,
+                      run.attempts,
+                      run.timeout
+                      ));
+
+    // Read the job's records from the log
+    env.read(A_LOG_WPTR, wptr);
+    for (bit [31:0] n = wptr_before; n != wptr; n++) begin
+      bit [127:0] rec = env.mem.read_line(LOG_BASE + 40'(16 * (n % (32'h1 << LOG_SIZE_LOG2))));
+      if (int'(rec[27:24]) != c) continue;
+      seen.push_back(rec);
+      if (rec[31:28] == 3) data_logged++;
+      else fails_logged++;
+    end
+    sgi_report::check(job.overflow_count != 0 && job.truncated() && job.cause_reg[CA_LOG_TRUNCATED],
+                      job.name, $sformatf(
+                      "OVERFLOW_COUNT %0d TRUNCATED %0b CAUSE %h: no fail record was dropped",
+                      job.overflow_count,
+                      job.truncated(),
+                      job.cause_reg
+                      ));
+    sgi_report::check(job.log_prefix < first_data && job.log_prefix == fails_logged, job.name,
+                      $sformatf(
+                      "first record left out is record %0d, %0d fail records logged, the dump starts at record %0d",
+                      job.log_prefix,
+                      fails_logged,
+                      first_data
+                      ));
+    sgi_report::check(int'(job.overflow_count) == fail_records - fails_logged, job.name, $sformatf(
+                      "OVERFLOW_COUNT %0d, expected the %0d fail records not logged of %0d",
+                      job.overflow_count,
+                      fail_records - fails_logged,
+                      fail_records
+                      ));
+    sgi_report::check(
+        data_logged == run.data_records() && job.data_after_drop == run.data_records(), job.name,
+        $sformatf(
+        "%0d DATA records logged, %0d behind the drop, the engine model gives %0d",
+        data_logged,
+        job.data_after_drop,
+        run.data_records()
+        ));
+
+    // Compare each DATA record with the engine model's, under the scan's last PATTERN index
+    k = 0;
+    foreach (run.records[i]) begin
+      bit [127:0] rec = run.records[i];
+      if (rec[31:28] != 3) continue;
+      rec[23:0] = 24'(patterns);
+      engine_data.push_back(rec);
+    end
+    foreach (seen[i]) begin
+      if (seen[i][31:28] != 3) continue;
+      if (k >= engine_data.size() || seen[i] != engine_data[k]) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "DATA record %0d in the log %h, the engine model gives %h",
+                         k,
+                         seen[i],
+                         k < engine_data.size() ? engine_data[k] : 128'h0
+                         ));
+      end
+      k++;
+    end
+    check_repair(run, seen);
+    sgi_report::check(run.wrapper.engine.done && same_bits(run.wrapper.engine.repair, run.repair),
+                      job.name, "engine on the pins differs from the uninterrupted run");
+
+    result($sformatf(
+           "%s: %0d fail records predicted, %0d logged, OVERFLOW_COUNT %0d; %0d DATA records logged behind the drop, repair register %s; HOLD_COUNT %0d",
+           job.name,
+           fail_records,
+           fails_logged,
+           job.overflow_count,
+           job.data_after_drop,
+           run.repair_exact ? "exact" : "NOT exact",
+           job.hold_count
+           ));
+    require(job.overflow_count != 0 && job.log_prefix < first_data,
+            "fail records dropped before the dump");
+    require(run.repair_exact && data_logged == run.data_records(),
+            "every DATA record logged after the drop");
+    require(env.jobs_checked == 1, "the job checked by the environment");
   endtask
 endclass
