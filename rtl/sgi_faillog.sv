@@ -121,6 +121,7 @@ module sgi_faillog
   logic      [        SEQ_W-1:0]                                   used_moved;
   logic      [        SEQ_W-1:0]                                   used_restart;
   logic      [        SEQ_W-1:0]                                   used_enable;
+  logic      [        SEQ_W-1:0]                                   used_enable_moved;
   logic                                                            ring_space;
 
   // Sequence pointers: reserved, in a burst, acknowledged, counted as lost
@@ -134,6 +135,7 @@ module sgi_faillog
   logic      [        SEQ_W-1:0]                                   reserved_d;
   logic      [        SEQ_W-1:0]                                   reserved_carry;
   logic      [        SEQ_W-1:0]                                   reserved_moved;
+  logic      [       DIST_W-1:0]                                   move_seq;
   logic      [        SEQ_W-1:0]                                   formed_d;
   logic      [        SEQ_W-1:0]                                   wptr_d;
   logic      [        SEQ_W-1:0]                                   walk_ptr_d;
@@ -145,12 +147,16 @@ module sgi_faillog
   logic                                                            error_q;
   logic                                                            walk_valid_q;
   logic      [       CHAN_W-1:0]                                   walk_chan_q;
+  logic                                                            walk_data_q;
   logic                                                            walk_done;
   logic                                                            restart;
 
   // Staging, two records per channel with the oldest in place 0
   logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  staged_q;
   fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  staged_rec_q;
+  logic      [ NUM_CHANNELS-1:0]                                   skip;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  arrival_valid;
+  fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  arrival_rec;
   logic      [ NUM_CHANNELS-1:0][      CAP_W-1:0]                  accepted_q;
   logic      [ NUM_CHANNELS-1:0][        CAP_W:0]                  accepted_next_q;
   logic      [ NUM_CHANNELS-1:0][        CAP_W:0]                  accepted_plus2;
@@ -171,6 +177,10 @@ module sgi_faillog
   logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  staged_d;
   fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  staged_rec_d;
   logic      [ NUM_CHANNELS-1:0]                                   drop_walk;
+  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  drop_counted;
+  logic      [ NUM_CHANNELS-1:0]                                   data_dropped;
+  logic      [ NUM_CHANNELS-1:0][            1:0]                  data_drop_if;
+  logic      [ NUM_CHANNELS-1:0]                                   staged_data;
   logic      [              1:0]                                   move_if;
   logic      [              1:0]                                   purge_if;
   logic      [ NUM_CHANNELS-1:0][            1:0][STAGE_DEPTH-1:0] drop_if;
@@ -180,6 +190,7 @@ module sgi_faillog
 
   // Per-channel results
   logic      [ NUM_CHANNELS-1:0]                                   truncated_q;
+  logic      [ NUM_CHANNELS-1:0]                                   closed_q;
   logic      [ NUM_CHANNELS-1:0]                                   error_drop_q;
   logic      [ NUM_CHANNELS-1:0][    COUNT_W-1:0]                  overflow_q;
   logic      [ NUM_CHANNELS-1:0][    COUNT_W-3:0]                  overflow_upper_inc_q;
@@ -200,6 +211,8 @@ module sgi_faillog
   fail_rec_t                                                       move_rec;
   logic      [       CHAN_W-1:0]                                   move_chan;
   logic      [       CHAN_W-1:0]                                   tag_q                [TAG_DEPTH];
+  logic                                                            tag_data_q           [TAG_DEPTH];
+  logic                                                            move_data;
 
   // Record queue
   logic                                                            rec_push_ready;
@@ -270,6 +283,7 @@ module sgi_faillog
   assign used_held = prefix_add(reserved_q, rptr_inverse, 1'b1);
   assign used_restart = prefix_add(wptr_q, rptr_inverse, 1'b1);
   assign used_enable = prefix_add('0, rptr_inverse, 1'b1);
+  assign used_enable_moved = prefix_add(SEQ_W'(1), rptr_inverse, 1'b1);
 
   // Reduce reserved, inverse and one to two words
   assign moved_sum = reserved_q ^ rptr_inverse ^ SEQ_W'(1);
@@ -281,7 +295,7 @@ module sgi_faillog
   // Select as reserved_d does
   always_comb begin
     if (enable_edge) begin
-      ring_used_d = used_enable;
+      ring_used_d = move_any ? used_enable_moved : used_enable;
     end else if (restart) begin
       ring_used_d = used_restart;
     end else if (move_any) begin
@@ -341,6 +355,8 @@ module sgi_faillog
     end
   end
 
+  assign move_data = move_rec.kind == REC_DATA;
+
   // Drop staged records: every one behind a record that finds the ring full, and one per
   // cycle once the log has stopped
   always_comb begin
@@ -350,6 +366,19 @@ module sgi_faillog
       drop_staged[c] = purge[c] ? staged_q[c] : STAGE_W'(error_head[c]);
       removed[c]     = (move[c] || error_head[c]) ? STAGE_W'(1) : drop_staged[c];
       kept[c]        = staged_q[c] - removed[c];
+    end
+  end
+
+  // Leave out a fail record that arrives after a drop in the job. A DATA record of the same
+  // cycle takes its slot and is decided as if it had arrived alone. Slot 1 only ever holds a
+  // DATA record, and the choice comes from flops, so it sits ahead of every drop decision.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      skip[c] = log_en && rec_valid_i[c][0] && (rec_i[c][0].kind != REC_DATA) && truncated_q[c];
+      arrival_valid[c][0] = skip[c] ? rec_valid_i[c][1] : rec_valid_i[c][0];
+      arrival_valid[c][1] = rec_valid_i[c][1] && !skip[c];
+      arrival_rec[c][0] = skip[c] ? rec_i[c][1] : rec_i[c][0];
+      arrival_rec[c][1] = rec_i[c][1];
     end
   end
 
@@ -367,24 +396,30 @@ module sgi_faillog
       cap_reached[c][1] = (accepted_q[c] >= chan_cfg_i[c].log_cap) ||
                           (accepted_next_q[c] == {1'b0, chan_cfg_i[c].log_cap});
       drop_walk[c] = walk_valid_q && (walk_chan_q == CHAN_W'(c));
+      staged_data[c] = ((staged_q[c] != '0) && (staged_rec_q[c][0].kind == REC_DATA)) ||
+                       ((staged_q[c] == STAGE_W'(2)) && (staged_rec_q[c][1].kind == REC_DATA));
       for (int k = 0; k < STAGE_DEPTH; k++) begin
-        arrival_data[c][k]  = rec_i[c][k].kind == REC_DATA;
-        take[c][k]          = rec_valid_i[c][k] && log_en;
-        disabled_data[c][k] = rec_valid_i[c][k] && !log_en && arrival_data[c][k];
+        arrival_data[c][k]  = arrival_rec[c][k].kind == REC_DATA;
+        take[c][k]          = arrival_valid[c][k] && log_en;
+        disabled_data[c][k] = arrival_valid[c][k] && !log_en && arrival_data[c][k];
       end
 
       for (int g = 0; g < 2; g++) begin
         for (int k = 0; k < STAGE_DEPTH; k++) begin
-          drop_if[c][g][k] = take[c][k] && (truncated_q[c] || error_q || purge_if[g] ||
+          drop_if[c][g][k] = take[c][k] && (closed_q[c] || error_q || purge_if[g] ||
                                             cap_reached[c][k] ||
                                             (32'(staged_q[c]) + 32'(k) >=
                                              STAGE_DEPTH + 32'(move_if[g])));
         end
         purged_if[c][g] = purge_if[g] ? staged_q[c] : STAGE_W'(error_head[c]);
         low_if[c][g] = {1'b0, overflow_q[c][1:0]} +
-                       3'(drop_if[c][g][0] || disabled_data[c][0]) +
-                       3'(drop_if[c][g][1] || disabled_data[c][1]) + 3'(purged_if[c][g]) +
+                       3'(skip[c] || drop_if[c][g][0] || disabled_data[c][0]) +
+                       3'(drop_if[c][g][1] || disabled_data[c][1] ||
+                          (skip[c] && drop_if[c][g][0])) + 3'(purged_if[c][g]) +
                        3'(drop_walk[c]);
+        data_drop_if[c][g] = (drop_if[c][g][0] && arrival_data[c][0]) ||
+                             (drop_if[c][g][1] && arrival_data[c][1]) ||
+                             (purge_if[g] && staged_data[c]);
       end
 
       for (int k = 0; k < STAGE_DEPTH; k++) begin
@@ -392,11 +427,19 @@ module sgi_faillog
         drop_arrival[c][k] = drop_if[c][arb_gnt[c]][k];
         stage[c][k]        = take[c][k] && !drop_arrival[c][k];
       end
-      error_loss[c] = (take[c][0] && error_q && !truncated_q[c]) || error_head[c] || drop_walk[c];
-      overflow_add[c] = COUNT_W'(drop_arrival[c][0] || disabled_data[c][0]) +
-                        COUNT_W'(drop_arrival[c][1] || disabled_data[c][1]) +
+      drop_counted[c][0] = skip[c] || drop_arrival[c][0] || disabled_data[c][0];
+      drop_counted[c][1] = drop_arrival[c][1] || disabled_data[c][1] ||
+                           (skip[c] && drop_arrival[c][0]);
+      error_loss[c] = (take[c][0] && error_q && !closed_q[c]) || error_head[c] || drop_walk[c];
+      overflow_add[c] = COUNT_W'(drop_counted[c][0]) + COUNT_W'(drop_counted[c][1]) +
                         COUNT_W'(drop_staged[c]) + COUNT_W'(drop_walk[c]);
       overflow_low[c] = low_if[c][arb_gnt[c]];
+
+      // Close the log of the job at its first dropped DATA record
+      data_dropped[c] = data_drop_if[c][arb_gnt[c]] || disabled_data[c][0] ||
+                        disabled_data[c][1] ||
+                        (error_head[c] && (staged_rec_q[c][0].kind == REC_DATA)) ||
+                        (drop_walk[c] && walk_data_q);
     end
   end
 
@@ -417,10 +460,10 @@ module sgi_faillog
         staged_rec_d[c][0] = (removed[c] != '0) ? staged_rec_q[c][1] : staged_rec_q[c][0];
       end
       if (kept[c] == '0) begin
-        staged_rec_d[c][0] = rec_i[c][0];
-        staged_rec_d[c][1] = rec_i[c][1];
+        staged_rec_d[c][0] = arrival_rec[c][0];
+        staged_rec_d[c][1] = arrival_rec[c][1];
       end else if (kept[c] == STAGE_W'(1)) begin
-        staged_rec_d[c][1] = rec_i[c][0];
+        staged_rec_d[c][1] = arrival_rec[c][0];
       end
       staged_rec_d[c][0].channel = 4'(c);
       staged_rec_d[c][1].channel = 4'(c);
@@ -442,6 +485,7 @@ module sgi_faillog
       staged_q     <= '0;
       accepted_q   <= '0;
       truncated_q  <= '0;
+      closed_q     <= '0;
       error_drop_q <= '0;
       overflow_q   <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -456,6 +500,7 @@ module sgi_faillog
           accepted_q[c]           <= '0;
           accepted_next_q[c]      <= (CAP_W + 1)'(1);
           truncated_q[c]          <= 1'b0;
+          closed_q[c]             <= 1'b0;
           error_drop_q[c]         <= 1'b0;
           overflow_q[c]           <= '0;
           overflow_upper_inc_q[c] <= (COUNT_W - 2)'(1);
@@ -470,6 +515,7 @@ module sgi_faillog
             accepted_next_q[c] <= accepted_plus2[c];
           end
           truncated_q[c] <= truncated_q[c] || (overflow_add[c] != '0);
+          closed_q[c] <= closed_q[c] || data_dropped[c];
           error_drop_q[c] <= error_drop_q[c] || error_loss[c];
           // Add 0 to 4: the late carry out of the low two bits only selects
           // the upper bits plus one, which a register holds ready, because
@@ -505,7 +551,7 @@ module sgi_faillog
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (move[c]) begin
           outstanding_q[c] <= 1'b1;
-          last_seq_q[c]    <= reserved_q[DIST_W-1:0];
+          last_seq_q[c]    <= move_seq;
         end else if (!past_last[c][DIST_W-1]) begin
           outstanding_q[c] <= 1'b0;
         end
@@ -513,10 +559,11 @@ module sgi_faillog
     end
   end
 
-  // Record the channel of each reserved place
+  // Record the channel and kind of each reserved place
   always_ff @(posedge clk_i) begin
     if (move_any) begin
-      tag_q[reserved_q[TAG_W-1:0]] <= move_chan;
+      tag_q[move_seq[TAG_W-1:0]]      <= move_chan;
+      tag_data_q[move_seq[TAG_W-1:0]] <= move_data;
     end
   end
 
@@ -645,6 +692,7 @@ module sgi_faillog
   always_ff @(posedge clk_i) begin
     if (walk_valid_d) begin
       walk_chan_q <= tag_q[walk_ptr_q[TAG_W-1:0]];
+      walk_data_q <= tag_data_q[walk_ptr_q[TAG_W-1:0]];
     end
   end
 
@@ -652,6 +700,9 @@ module sgi_faillog
   // count alone, so the late move only gates the bits that it flips.
   assign reserved_carry = increment_carries(reserved_q);
   assign reserved_moved = reserved_q ^ (reserved_carry & {SEQ_W{move_any}});
+
+  // Number a record that moves as the log is enabled as the new log's first
+  assign move_seq = reserved_q[DIST_W-1:0] & {DIST_W{!enable_edge}};
 
   always_comb begin
     reserved_d   = reserved_moved;
@@ -664,7 +715,7 @@ module sgi_faillog
 
     // Restart the pointers when the log is enabled or restarted
     if (enable_edge) begin
-      reserved_d = '0;
+      reserved_d = SEQ_W'(move_any);
       formed_d   = '0;
       wptr_d     = '0;
     end else if (restart) begin
@@ -767,12 +818,27 @@ module sgi_faillog
   // Reserve only free ring places
   `SGI_ASSERT(ring_reserve_a, move_any |-> ring_used_q < (ring_mask_q + 1'b1))
 
-  // A channel's log is a prefix: nothing is staged after its first drop
+  // The log is enabled with nothing queued or written, and a record that moves in that
+  // cycle takes the first place
+  `SGI_ASSERT(enable_quiet_a,
+              enable_edge |-> (rec_count == '0) && (bursts_out == '0) && !awvalid_q && !wvalid_q)
+  `SGI_ASSERT(enable_move_a, enable_edge && move_any |=> (reserved_q == SEQ_W'(1)))
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel_checks
-    `SGI_ASSERT(prefix_a,
-                (stage[c] != '0) |-> !truncated_q[c] && (drop_staged[c] == '0) && !drop_walk[c])
+    // Stage no fail record after a drop of the job, and nothing after a dropped DATA record
+    `SGI_ASSERT(fail_prefix_a, stage[c][0] && !arrival_data[c][0] |-> !truncated_q[c])
+    `SGI_ASSERT(closed_a,
+                (stage[c] != '0) |-> !closed_q[c] && (drop_staged[c] == '0) && !drop_walk[c])
+
+    // A DATA record is not dropped for an earlier dropped fail record
+    `SGI_ASSERT(data_kept_a,
+                take[c][0] && arrival_data[c][0] && truncated_q[c] && !closed_q[c] && !error_q &&
+                !purge[c] && !cap_reached[c][0] |-> stage[c][0])
+    `SGI_ASSERT(skip_counted_a, skip[c] |-> (overflow_add[c] != '0))
+
     `SGI_ASSERT(stage_in_order_a, stage[c][1] |-> stage[c][0])
     `SGI_ASSERT(slot_order_a, rec_valid_i[c][1] |-> rec_valid_i[c][0])
+    `SGI_ASSERT(slot1_data_a, rec_valid_i[c][1] |-> rec_i[c][1].kind == REC_DATA)
     `SGI_ASSERT(staging_bound_a, 32'(staged_q[c]) <= STAGE_DEPTH)
     `SGI_ASSERT(staging_no_overflow_a,
                 32'(kept[c]) + 32'(stage[c][0]) + 32'(stage[c][1]) <= STAGE_DEPTH)
@@ -796,7 +862,7 @@ module sgi_faillog
     // The records of a collected cycle always find a free place: a DATA record, and a
     // fail record that arrives with one
     `SGI_ASSERT(collected_place0_a,
-                take[c][0] && (arrival_data[c][0] || rec_valid_i[c][1]) && !truncated_q[c] &&
+                take[c][0] && (arrival_data[c][0] || arrival_valid[c][1]) && !closed_q[c] &&
                 !error_q && !purge[c] && !cap_reached[c][0] |-> !no_place[c][0])
     `SGI_ASSERT(collected_place1_a,
                 take[c][1] && stage[c][0] && !cap_reached[c][1] |-> !no_place[c][1])
@@ -848,10 +914,10 @@ module sgi_faillog
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (stage[c][0]) begin
-          sva_ring_q[c][sva_in_q[c]] <= rec_i[c][0];
+          sva_ring_q[c][sva_in_q[c]] <= arrival_rec[c][0];
         end
         if (stage[c][1]) begin
-          sva_ring_q[c][sva_in_q[c]+2'd1] <= rec_i[c][1];
+          sva_ring_q[c][sva_in_q[c]+2'd1] <= arrival_rec[c][1];
         end
         sva_in_q[c]  <= sva_in_q[c] + 2'(stage[c][0]) + 2'(stage[c][1]);
         sva_out_q[c] <= sva_out_q[c] + 2'(removed[c]);
