@@ -6,6 +6,20 @@ typedef enum {
   JOB_END
 } job_phase_e;
 
+// One cycle of a directed job: no record, one, or two in slot order
+typedef struct packed {
+  logic [1:0] count;
+  logic       collected;
+  fail_rec_t  first;
+  fail_rec_t  second;
+} send_t;
+
+// One cycle of directed software: LOG_CTRL.EN, and a read of every acknowledged record
+typedef struct packed {
+  logic en;
+  logic read_all;
+} software_step_t;
+
 class faillog_env;
   virtual faillog_if                  vif;
   faillog_knobs                       knobs;
@@ -23,6 +37,13 @@ class faillog_env;
   longint unsigned                    next_record        [NUM_CHANNELS];
   longint unsigned                    idle_until         [NUM_CHANNELS];
   bit                                 job_calm           [NUM_CHANNELS];
+
+  // Directed jobs and software, one entry per cycle
+  bit                                 directed;
+  bit                                 keep_data;
+  send_t                              script             [NUM_CHANNELS][$];
+  bit                                 end_request        [NUM_CHANNELS];
+  software_step_t                     software_script    [$];
 
   // Software
   bit                                 log_request;
@@ -215,6 +236,24 @@ class faillog_env;
     return 1'b1;
   endfunction
 
+  // Send one cycle of a directed job, holding collected records until they fit
+  function bit send_scripted(int c, send_t entry);
+    if (entry.collected && (int'(vif.log_status[c].staged) + int'(entry.count) > STAGE_DEPTH)) begin
+      model.hit("collected records waiting for room");
+      return 1'b0;
+    end
+    if (entry.count != 0) begin
+      vif.rec_valid[c][0] = 1'b1;
+      vif.rec[c][0]       = entry.first;
+    end
+    if (entry.count == 2) begin
+      vif.rec_valid[c][1] = 1'b1;
+      vif.rec[c][1]       = entry.second;
+      model.hit("two records in one cycle");
+    end
+    return 1'b1;
+  endfunction
+
   // Begin a job: pulse job_start and pick its length and cap
   function void begin_job(int c);
     int unsigned cap;
@@ -228,6 +267,7 @@ class faillog_env;
     job_calm[c] = knobs.calm;
     phase[c] = JOB_RUN;
     model.job_start(c, cap, knobs.calm);
+    model.jobs[c].keep_data = keep_data;
   endfunction
 
   // Drive one channel for this cycle
@@ -246,7 +286,14 @@ class faillog_env;
         end
       end
       JOB_RUN: begin
-        if ((job_left[c] == 0) || (stopping && $urandom_range(99) < 2)) begin
+        if (directed) begin
+          if (script[c].size() != 0) begin
+            if (send_scripted(c, script[c][0])) script[c].delete(0);
+          end else if (end_request[c]) begin
+            end_request[c] = 1'b0;
+            phase[c]       = JOB_END;
+          end
+        end else if ((job_left[c] == 0) || (stopping && $urandom_range(99) < 2)) begin
           phase[c] = JOB_END;
         end else if ((cycle >= next_record[c]) && send_records(c)) begin
           job_left[c]--;
@@ -275,6 +322,11 @@ class faillog_env;
   function void drive_software();
     vif.glob_cfg.log_restart = 1'b0;
     restart_pulse            = 1'b0;
+    if (software_script.size() != 0) begin
+      step_software(software_script[0]);
+      software_script.delete(0);
+      return;
+    end
     if (log_request) begin
       // The pointers restart with the log, so nothing is read in this cycle
       apply_log();
@@ -296,6 +348,24 @@ class faillog_env;
       next_restart             = cycle + $urandom_range(knobs.restart_wait_max, 1);
     end else if (!vif.error) begin
       next_restart = cycle + $urandom_range(knobs.restart_wait_max, 1);
+    end
+  endfunction
+
+  // Apply one directed software cycle. A rise of EN writes LOG_RPTR = 0 with it.
+  function void step_software(software_step_t step);
+    if (step.read_all && (vif.wptr != rptr)) read_log(vif.wptr);
+    if (step.en != model.log_en) begin
+      vif.glob_cfg.log_en = step.en;
+      model.log_en        = step.en;
+      if (step.en) begin
+        model.enable();
+        if (!model.stopped) begin
+          rptr                  = 0;
+          model.rptr            = 0;
+          vif.glob_cfg.log_rptr = '0;
+        end
+        model.hit("log enabled by a directed step");
+      end
     end
   endfunction
 

@@ -33,4 +33,7 @@ interface faillog_if (
   logic                                            bready;
   logic        [    AXI_ID_W-1:0]                  bid;
   logic        [             1:0]                  bresp;
+
+  // Cycles in which a staged record moved as the log was enabled
+  int unsigned                                     enable_moves;
 endinterface

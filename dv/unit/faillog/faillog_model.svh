@@ -21,6 +21,10 @@ class faillog_job;
   rec_bits_t       sent            [$];
   longint unsigned sent_cycle      [$];
   int unsigned     logged;
+  int unsigned     next_index;
+  int unsigned     logged_data;
+  bit              fail_cut;
+  bit              keep_data;
   bit              disabled;
   int unsigned     cap;
   bit              calm;
@@ -34,6 +38,10 @@ class faillog_job;
     sent_cycle.delete();
     this.disabled   = disabled;
     logged          = 0;
+    next_index      = 0;
+    logged_data     = 0;
+    fail_cut        = 1'b0;
+    keep_data       = 1'b0;
     this.cap        = cap;
     this.calm       = calm;
     must_error_drop = 1'b0;
@@ -270,25 +278,49 @@ class faillog_model;
     end
   endfunction
 
-  // An acknowledged record must be the next one its channel sent
+  // An acknowledged record must be the next one its channel sent that the log keeps. After
+  // the first dropped fail record only DATA records are kept, so the fail records in front
+  // of a DATA record may be left out, and that marks the cut.
   function void accept(int unsigned seq, rec_bits_t rec);
-    int c = int'(rec[27:24]);
+    int          c = int'(rec[27:24]);
+    faillog_job  job;
+    int unsigned index;
+    bit          data = (rec[31:28] == 4'(REC_DATA));
     if ((c >= NUM_CHANNELS) || !jobs[c].active) begin
       fail($sformatf("record %0d names channel %0d, which has no job", seq, c));
-    end else if (jobs[c].logged >= jobs[c].sent.size()) begin
-      fail($sformatf("record %0d of channel %0d was never sent: %h", seq, c, rec));
-    end else if (rec != jobs[c].sent[jobs[c].logged]) begin
+      return;
+    end
+    job   = jobs[c];
+    index = job.next_index;
+    while ((index < job.sent.size()) && (job.sent[index] != rec) &&
+           (job.sent[index][31:28] != 4'(REC_DATA))) begin
+      index++;
+    end
+    if (index >= job.sent.size()) begin
+      fail($sformatf("record %0d of channel %0d was never sent or is out of order: %h", seq, c,
+                     rec));
+    end else if (rec != job.sent[index]) begin
       fail($sformatf(
            "record %0d of channel %0d is %h, expected its record %0d %h",
            seq,
            c,
            rec,
-           jobs[c].logged,
-           jobs[c].sent[jobs[c].logged]
+           index,
+           job.sent[index]
            ));
+    end else if (!data && (job.fail_cut || (index != job.next_index))) begin
+      fail($sformatf("channel %0d logged fail record %h after a dropped fail record", c, rec));
     end else begin
+      if (index != job.next_index) begin
+        job.fail_cut = 1'b1;
+        hit("fail records left out before a DATA record");
+      end
+      for (int unsigned i = job.next_index; i < index; i++) record_job.delete(job.sent[i]);
+      if (data && job.fail_cut) hit("DATA record logged after a dropped fail record");
+      if (data) job.logged_data++;
       record_job.delete(rec);
-      jobs[c].logged++;
+      job.next_index = index + 1;
+      job.logged++;
       phase_logged++;
       logged_seq[seq] = rec;
       hit("record logged");
@@ -400,6 +432,23 @@ class faillog_model;
       end
     end
     if (job.disabled && (sent != 0)) hit("job with DATA records and the log disabled");
+
+    // A job that loses fail records for want of staging alone keeps every DATA record
+    if (job.keep_data) begin
+      int unsigned data_sent = 0;
+      foreach (job.sent[i]) data_sent += int'(job.sent[i][31:28] == 4'(REC_DATA));
+      if (job.logged_data != data_sent) begin
+        fail($sformatf("channel %0d logged %0d of its %0d DATA records", c, job.logged_data,
+                       data_sent));
+      end else if (!job.fail_cut || (data_sent == 0)) begin
+        fail($sformatf("channel %0d dropped no fail record in front of a DATA record", c));
+      end else begin
+        hit("every DATA record kept");
+      end
+      $display("cycle %0d: channel %0d sent %0d records, logged %0d fail and %0d DATA records, OVERFLOW_COUNT %0d",
+               cycle, c, sent, job.logged - job.logged_data, job.logged_data,
+               status.overflow_count);
+    end
     job.active = 1'b0;
     ended_error_drop[job_key(c, job.number)] = status.error_drop;
     hit("job end");

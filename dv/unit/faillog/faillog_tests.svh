@@ -525,3 +525,203 @@ class test_error_dump extends faillog_test;
     auto_run(10000);
   endtask
 endclass
+
+// A directed cycle of one record, or of two records of a collected cycle
+function automatic send_t one_record(fail_rec_t first, bit collected);
+  send_t entry;
+  entry.count     = 2'd1;
+  entry.collected = collected;
+  entry.first     = first;
+  entry.second    = '0;
+  return entry;
+endfunction
+
+function automatic send_t two_records(fail_rec_t first, fail_rec_t second);
+  send_t entry;
+  entry.count     = 2'd2;
+  entry.collected = 1'b1;
+  entry.first     = first;
+  entry.second    = second;
+  return entry;
+endfunction
+
+function automatic send_t no_record();
+  send_t entry;
+  entry = '0;
+  return entry;
+endfunction
+
+function automatic software_step_t software_step(bit en, bit read_all);
+  software_step_t step;
+  step.en       = en;
+  step.read_all = read_all;
+  return step;
+endfunction
+
+// Fail records are dropped for want of staging while W is held. Every later fail record of
+// the job is left out, and every DATA record of the job is still logged in order.
+class test_drop_data extends faillog_test;
+  function new(faillog_env env);
+    super.new(env);
+    required.push_back("fail records left out before a DATA record");
+    required.push_back("DATA record logged after a dropped fail record");
+    required.push_back("every DATA record kept");
+    required.push_back("two records in one cycle");
+    required.push_back("truncated job");
+  endfunction
+
+  virtual task body();
+    int unsigned channels = (NUM_CHANNELS < 4) ? NUM_CHANNELS : 4;
+    calm_knobs();
+    env.knobs.calm              = 1'b0;
+    env.knobs.cap_small_percent = 0;
+    env.knobs.read_permille     = 300;
+    enable_log(12);
+    env.run(4);
+    env.directed  = 1'b1;
+    env.keep_data = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      int unsigned waited = 0;
+      bit          dropped;
+
+      // Send fail records back to back while W is held, until every channel drops one
+      env.bus.hold_w = 1'b1;
+      for (int c = 0; c < channels; c++) begin
+        for (int i = 0; i < 40; i++) env.script[c].push_back(one_record(env.random_record(c), 0));
+        env.start_request[c] = 1'b1;
+      end
+      do begin
+        env.run(1);
+        waited++;
+        dropped = 1'b1;
+        for (int c = 0; c < channels; c++) begin
+          if ((env.script[c].size() != 0) || (env.vif.log_status[c].overflow_count == 0)) begin
+            dropped = 1'b0;
+          end
+        end
+      end while (!dropped && (waited < 1000));
+      if (!dropped) env.model.fail("a channel dropped no fail record with W held");
+      $display("cycle %0d: round %0d, every channel dropped fail records, W released", env.cycle,
+               round);
+      env.bus.hold_w = 1'b0;
+
+      // Then send DATA records, alone and in pairs, between more fail records
+      for (int c = 0; c < channels; c++) begin
+        for (int i = 0; i < 60; i++) begin
+          int unsigned pick = $urandom_range(99);
+          if (pick < 25) begin
+            env.script[c].push_back(one_record(env.data_record(c), 1));
+          end else if (pick < 45) begin
+            env.script[c].push_back(two_records(env.random_record(c), env.data_record(c)));
+          end else if (pick < 60) begin
+            env.script[c].push_back(two_records(env.data_record(c), env.data_record(c)));
+          end else if (pick < 85) begin
+            env.script[c].push_back(one_record(env.random_record(c), 0));
+          end else begin
+            env.script[c].push_back(no_record());
+          end
+        end
+        env.end_request[c] = 1'b1;
+      end
+      waited = 0;
+      while (!env.all_off() && (waited < 20000)) begin
+        env.run(1);
+        waited++;
+      end
+      if (!env.all_off()) env.model.fail("directed jobs did not end");
+      env.settle(20000);
+    end
+    env.directed  = 1'b0;
+    env.keep_data = 1'b0;
+  endtask
+endclass
+
+// A staged record moves into the record queue in the cycle in which LOG_CTRL.EN rises. It
+// takes the first place of the new log, and the ring counts it, so a ring that software does
+// not read takes exactly its free places afterwards.
+class test_enable_move extends faillog_test;
+  function new(faillog_env env);
+    super.new(env);
+    required.push_back("log enabled by a directed step");
+    required.push_back("staged record moved as the log was enabled");
+    required.push_back("ring fill check");
+  endfunction
+
+  // Run one directed job on channel 0 and wait for its end
+  task automatic fill_job(int unsigned records);
+    int unsigned waited = 0;
+    for (int i = 0; i < records; i++) begin
+      env.script[0].push_back(one_record(env.random_record(0), 0));
+      env.script[0].push_back(no_record());
+      env.script[0].push_back(no_record());
+    end
+    env.end_request[0]   = 1'b1;
+    env.start_request[0] = 1'b1;
+    env.run(2);
+    while (!env.all_off() && (waited < 20000)) begin
+      env.run(1);
+      waited++;
+    end
+    env.settle(20000);
+  endtask
+
+  virtual task body();
+    for (int round = 0; round < 3; round++) begin
+      int unsigned moves_before;
+      int unsigned waited = 0;
+      calm_knobs();
+      env.knobs.calm              = 1'b0;
+      env.knobs.cap_small_percent = 0;
+      enable_log(4);
+      env.run(4);
+      env.directed         = 1'b1;
+      env.knobs.hold_reads = 1'b1;
+
+      // Fill the ring of 16 records, which software leaves unread
+      env.model.phase_begin();
+      fill_job(16);
+      env.model.phase_check_fill();
+
+      // Every channel stages one record while the ring is full. EN falls for one cycle, in
+      // which software reads the ring and the first record offered is dropped, and rises
+      // again with LOG_RPTR = 0, so the next record offered moves as the log restarts.
+      for (int c = 0; c < NUM_CHANNELS; c++) env.start_request[c] = 1'b1;
+      env.run(3);
+      moves_before = env.vif.enable_moves;
+      env.software_script.push_back(software_step(1'b1, 1'b0));
+      env.software_script.push_back(software_step(1'b0, 1'b1));
+      env.software_script.push_back(software_step(1'b1, 1'b0));
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        env.script[c].push_back(one_record(env.random_record(c), 0));
+        env.end_request[c] = 1'b1;
+      end
+      while (!env.all_off() && (waited < 20000)) begin
+        env.run(1);
+        waited++;
+      end
+      env.settle(20000);
+      if (env.vif.enable_moves == moves_before) begin
+        env.model.fail("no record moved in the cycle in which EN rose");
+      end else begin
+        env.model.hit("staged record moved as the log was enabled");
+      end
+      $display("cycle %0d: round %0d, LOG_WPTR %0d after the log was enabled", env.cycle, round,
+               env.vif.wptr);
+      if (env.vif.wptr != NUM_CHANNELS - 1) begin
+        env.model.fail($sformatf("LOG_WPTR %0d after the rise, expected %0d", env.vif.wptr,
+                                 NUM_CHANNELS - 1));
+      end
+
+      // The ring must take exactly its free places, counting the record that moved
+      env.model.phase_begin();
+      fill_job(env.model.phase_free + 2);
+      env.model.phase_check_fill();
+      env.knobs.hold_reads = 1'b0;
+      env.directed         = 1'b0;
+      env.read_all         = 1'b1;
+      env.run(4);
+      env.set_log(1'b0, env.model.size_log2, env.model.base);
+      env.run(4);
+    end
+  endtask
+endclass

@@ -48,6 +48,13 @@ module tb_sgi_faillog;
     forever #5 clk = ~clk;
   end
 
+  // Count the cycles in which a record moves into the record queue as the log is enabled,
+  // so that the test knows it reached that case
+  initial vif.enable_moves = 0;
+  always @(posedge clk) begin
+    if (vif.rst_ni && dut.enable_edge && dut.move_any) vif.enable_moves++;
+  end
+
   // Step the environment at every falling edge
   always @(negedge clk) begin
     if (env != null) env.step();
@@ -73,6 +80,8 @@ module tb_sgi_faillog;
     test_data_disabled data_disabled;
     test_cap_dump      cap_dump;
     test_error_dump    error_dump;
+    test_drop_data     drop_data;
+    test_enable_move   enable_move;
     case (name)
       "calm": begin
         calm   = new(env);
@@ -113,6 +122,14 @@ module tb_sgi_faillog;
       "error_dump": begin
         error_dump = new(env);
         chosen     = error_dump;
+      end
+      "drop_data": begin
+        drop_data = new(env);
+        chosen    = drop_data;
+      end
+      "enable_move": begin
+        enable_move = new(env);
+        chosen      = enable_move;
       end
       default: chosen = null;
     endcase
