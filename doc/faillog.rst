@@ -22,7 +22,7 @@ Structure
                              | yes
                              v
                   record queue (32) ------------> W register --> W
-                  channel tag (512)   burst former --> AW register --> AW
+                  tag (512)           burst former --> AW register --> AW
                                            |
                   burst lengths (16) <-----+---------------------- B
                              |
@@ -81,9 +81,10 @@ A round-robin arbiter over the channels with a staged record offers the
 oldest record of the granted channel to the record queue, one record per
 cycle. If the ring has a free place (reserved − LOG_RPTR below
 2\ :sup:`SIZE_LOG2`) and the queue has room, the record moves, takes the
-place and writes its channel into the tag array at its sequence number. If
-the ring is full, the offered record and any record staged behind it are
-dropped at once, so a record never waits for software. If only the queue is full, the record stays staged. The
+place and writes its channel, and whether it is a DATA record, into the tag
+array at its sequence number. If the ring is full, the offered record and
+any record staged behind it are dropped at once, so a record never waits
+for software. If only the queue is full, the record stays staged. The
 free-place count is registered, so a LOG_RPTR write frees places from the
 cycle after the one in which the unit sees it.
 
@@ -125,24 +126,32 @@ Drops and counters
 
 An arriving record is handled by the first rule that matches. Two records
 of one cycle are decided in slot order, and the second sees the cap count
-and the free places as the first leaves them.
+and the free places as the first leaves them. "Truncated" is set by the
+first drop of the job, and "closed" by its first dropped DATA record.
 
 ===== ========================================= =========================================
 Order Condition                                 Result
 ===== ========================================= =========================================
 1     LOG_CTRL.EN clear, fail record            ignored, nothing counted
-2     LOG_CTRL.EN clear, DATA record            counted, truncated
-3     the channel is already truncated, or      counted
-      slot 0 of the same cycle was dropped
-4     the log is stopped after a write error    counted, truncated, error_drop
-5     LOG_CAP records were staged in the job    counted, truncated
-6     a staged record is dropped this cycle     counted, truncated
+2     LOG_CTRL.EN clear, DATA record            counted, truncated, closed
+3     fail record, the channel is truncated     counted
+4     the channel is closed                     counted
+5     the log is stopped after a write error    counted, truncated, error_drop
+6     LOG_CAP records were staged in the job    counted, truncated
+7     a staged record is dropped this cycle     counted, truncated
       because the ring is full
-7     no free place in the staging              counted, truncated
-8     otherwise                                 staged
+8     no free place in the staging              counted, truncated
+9     otherwise                                 staged
 ===== ========================================= =========================================
 
-Rule 7 never applies to a DATA record, nor to a fail record that arrives
+A fail record left out by rule 3 takes no place. It can only arrive in slot
+0, because slot 1 carries DATA records alone, and a DATA record in slot 1
+of the same cycle then takes slot 0 and is decided as if it had arrived
+alone. The choice depends only on flops and the inputs, so it is made ahead
+of every other decision. Rules 5 to 7 drop the second record of a cycle
+whenever they drop the first.
+
+Rule 8 never applies to a DATA record, nor to a fail record that arrives
 together with one, because the compare unit sends the records of a
 collected cycle only when the staging has room for them. An assertion
 checks this.
@@ -150,12 +159,16 @@ checks this.
 When the arbiter offers a staged record and the ring is full, that record
 and the one behind it are dropped together, counted, and the channel is
 marked truncated. After a write error the staged records are dropped one
-per cycle. The cap counts staged records of both kinds. After the first drop
-of a job nothing more is staged, so the records in memory are always an
-exact prefix of the channel's records. Up to four drops of one channel can
-meet in one cycle (two arrivals and two staged records, or two arrivals, a
-staged record and a record counted after a write error), and OVERFLOW_COUNT
-adds them all.
+per cycle. The cap counts staged records of both kinds. A dropped DATA
+record closes the channel, whether it arrives, is staged, or is lost after
+a write error (the walk reads its kind from the tag array). No fail record
+is staged after the first drop of a job and nothing is staged once the
+channel is closed, and staged records leave in order, so the records in
+memory are the channel's records with every fail record after the first
+drop left out, cut after the first dropped DATA record. Up to four drops of
+one channel can meet in one cycle (two arrivals and two staged records, or
+two arrivals, a staged record and a record counted after a write error),
+and OVERFLOW_COUNT adds them all.
 
 The grant of the arbiter is the latest signal of the drop decisions. Every
 decision of a channel and the low bits of its overflow count are therefore
@@ -165,9 +178,9 @@ out of the low bits only selects it. The cap count is also kept one record
 ahead, so the second record of a cycle is checked with an equality instead
 of a second comparison.
 
-``job_start_i`` clears OVERFLOW_COUNT, TRUNCATED, error_drop and the cap
-count. A record must not arrive in that cycle, which the channel lifecycle
-guarantees because DRAIN waits for pending to fall.
+``job_start_i`` clears OVERFLOW_COUNT, TRUNCATED, the closed flag,
+error_drop and the cap count. A record must not arrive in that cycle, which
+the channel lifecycle guarantees because DRAIN waits for pending to fall.
 
 Write errors
 ============
@@ -205,7 +218,18 @@ When LOG_CTRL.EN rises and the log is not stopped, the sequence pointers and
 LOG_WPTR return to zero in the next cycle. You should write LOG_RPTR to zero
 with it. When EN rises while ERROR is set, the pointers keep their values.
 The register file accepts LOG_CTRL and LOG_BASE writes only while every
-channel is IDLE, so no record is in the unit when they change.
+channel is IDLE, so no record is queued or in a burst when they change, and
+an assertion checks this.
+
+A record can still be staged when EN rises if EN was cleared while records
+were staged, which the register file does not allow but the unit does. A
+staged record that moves into the record queue in the cycle in which EN
+rises takes sequence number 0, the first place of the new log. The reserved
+count becomes 1 and the ring count 1 − LOG_RPTR in the next cycle, so the
+ring neither counts a place as free while that record holds it nor keeps a
+place that no record holds. A record that finds the old ring full in that
+cycle is dropped as in any other cycle, because the free-place count of the
+new log takes effect in the next cycle.
 
 Timing
 ======
@@ -242,8 +266,14 @@ The module checks these properties with the project's assertion macros:
   holds more than 288 records.
 * A record is reserved only when the ring has a free place.
 * No burst is formed while the log is stopped.
-* Per channel, nothing is staged after a drop in the same job, every drop
-  marks the channel truncated, and no record arrives with ``job_start_i``.
+* Per channel, no fail record is staged after a drop in the same job,
+  nothing is staged after a dropped DATA record or in a cycle that drops a
+  staged record, a DATA record is never dropped only because an earlier
+  fail record was, a fail record left out is counted, every drop marks the
+  channel truncated, and no record arrives with ``job_start_i``.
+* Slot 1 carries DATA records only.
+* The record queue is empty and no burst is outstanding when EN rises, and
+  a record that moves in that cycle leaves the reserved count at 1.
 * The staging never holds more than two records, slot 1 arrives only with
   slot 0, and a record that moves to the queue is the oldest one the
   channel staged.
@@ -262,13 +292,16 @@ W and B delays, long stalls and random SLVERR and DECERR responses, and a
 software model that reads the ring and moves LOG_RPTR at random. The
 reference model is written from the interface document. It checks every AW
 (address of the next record, 4 KB and ring limits, no write over an unread
-record), that each acknowledged record is the next unlogged record of its
-channel, LOG_WPTR and ERROR in every cycle, pending in every cycle against
-the records that are neither acknowledged nor counted, the contents of
-memory whenever software reads, and at the end of each job OVERFLOW_COUNT,
+record), that each acknowledged record is the next record of its channel
+that the log keeps, LOG_WPTR and ERROR in every cycle, pending in every
+cycle against the records that are neither acknowledged nor counted, the
+contents of memory whenever software reads, and at the end of each job OVERFLOW_COUNT,
 TRUNCATED, the cap and error_drop. Where no drop other than the cap can
 happen, it checks that each job logs exactly the smaller of its record count
-and LOG_CAP. A test passes only if every check it lists has run.
+and LOG_CAP. The model cannot tell when a drop for a full ring or a full
+staging happens, so it accepts fail records left out in front of a logged
+DATA record, and from then on it refuses any logged fail record of the job.
+A test passes only if every check it lists has run.
 
 ============== ===============================================================
 Test           What it does
@@ -294,6 +327,17 @@ cap_dump       dense DATA dumps with pairs and small caps, so that the cap
                every job is predicted exactly
 error_dump     write errors during DATA dumps, restarts, then a phase that is
                predicted exactly
+drop_data      fail records sent back to back while W is held, so that every
+               channel drops some for want of staging, then DATA records,
+               pairs and more fail records: each job logs a prefix of its
+               fail records and every one of its DATA records, in order, and
+               OVERFLOW_COUNT counts the rest
+enable_move    every channel stages a record while the ring is full, EN falls
+               for one cycle and rises with LOG_RPTR = 0, and a staged record
+               moves into the record queue in the cycle of the rise (the
+               testbench counts these cycles); LOG_WPTR must then be one less
+               than the channel count, and a ring that software does not read
+               must take exactly its free places
 ============== ===============================================================
 
 The tests run with ``make test TESTS=faillog``. At the load of 16 records

@@ -1181,30 +1181,39 @@ A channel's record is dropped, and counted in OVERFLOW_COUNT, when
 * the job has already logged LOG_CAP records,
 * the record is a fail record of a response cycle that is not collected,
   or of a CHECK, and the channel's staging has no free place,
-* the ring has no free place (reserved − LOG_RPTR = 2\ :sup:`SIZE_LOG2`), or
-* the log has stopped after a write error.
+* the ring has no free place (reserved − LOG_RPTR = 2\ :sup:`SIZE_LOG2`),
+* the log has stopped after a write error,
+* the record is a fail record (KIND 1 or 2) and an earlier record of the
+  job was dropped, or
+* an earlier DATA record of the job was dropped.
 
-After its first dropped record a channel logs nothing more in that job, sets
-TRUNCATED, and counts every later record in OVERFLOW_COUNT. A channel's log
-is therefore always an exact prefix of its sequence of records, whatever
-the bus timing. A scan test never waits for the log and an accepted record
-never waits for software.
+The first drop of a job sets TRUNCATED. From then on the channel logs no
+fail record in that job, so the fail records in memory are always an exact
+prefix of the job's fail records, whatever the bus timing. DATA records
+are still logged under the first four rules, and the first dropped DATA
+record ends the channel's log for the job. A channel's log is therefore
+its sequence of records, in order, with every fail record after the first
+dropped record left out, cut after the first dropped DATA record. Every
+record that is not logged is counted in OVERFLOW_COUNT. A scan test never
+waits for the log and an accepted record never waits for software.
 
 The records of a collected cycle (its DATA records and its fail record) are
 never dropped for want of staging. The cycle's response waits in the
 response queue until the staging has room for them, and the port engine
 holds as `Collect hold`_ gives. So repair data is lost only at the cap, at
 a full ring, after a write error, with the log disabled or behind an
-earlier dropped record, and in each case the loss is counted, TRUNCATED is
-set and LOG_TRUNCATED is posted with the outcome.
+earlier dropped DATA record, and in each case the loss is counted,
+TRUNCATED is set and LOG_TRUNCATED is posted with the outcome. A dropped
+fail record does not stop the DATA records of the job.
 
 With LOG_CTRL.EN clear no fail record is logged or counted as dropped, and
 FAIL_COUNT still counts. Every DATA record made with EN clear is counted in
 OVERFLOW_COUNT and sets TRUNCATED, so a job that collects with the log
 disabled ends with LOG_TRUNCATED. When a write takes EN from 0 to 1 while
 the log has not stopped, LOG_WPTR and the reserved count return to zero, so
-you write LOG_RPTR = 0 together with it. A write that finds EN already set
-leaves them as they are.
+you write LOG_RPTR = 0 together with it. No record is on its way into the
+log then, because the write is refused unless every channel is IDLE. A
+write that finds EN already set leaves them as they are.
 
 A B response with SLVERR or DECERR sets LOG_STATUS.ERROR and stops the log.
 LOG_WPTR does not move for that response or any later one, no further AW is

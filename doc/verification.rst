@@ -916,6 +916,21 @@ What is not covered yet
 * Faults on the scan path of the gate-level cores and the other fault
   sites of `Sites that are not modelled`_.
 
+No top-level test can move a staged fail-log record into the record queue
+in the cycle in which LOG_CTRL.EN rises, because LOG_CTRL is written only
+while every channel is IDLE. ``faillog_enable_move`` reaches that cycle in
+the unit testbench, and a deliberate test bug, applied to a copy of
+``rtl/sgi_faillog.sv`` and never to the product, shows that it is checked:
+the reserved count ignores the record that moves (old text
+``reserved_d = SEQ_W'(move_any);``, new text ``reserved_d = '0;``). On that
+copy the record is never written, its channel ends with one record neither
+logged nor counted, and ``enable_move_a`` and ``ring_used_form_a`` fail. If
+the ring count alone ignores the record (``ring_used_d = move_any ?
+used_enable_moved : used_enable;`` made ``ring_used_d = used_enable;``),
+only ``ring_used_form_a`` fails, because the ring count is taken from the
+reserved count again one cycle later and the one place it misses cannot
+fill a ring of 16 or more.
+
 Status
 ======
 
