@@ -177,7 +177,6 @@ module sgi_faillog
   logic      [ NUM_CHANNELS-1:0][    STAGE_W-1:0]                  staged_d;
   fail_rec_t [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  staged_rec_d;
   logic      [ NUM_CHANNELS-1:0]                                   drop_walk;
-  logic      [ NUM_CHANNELS-1:0][STAGE_DEPTH-1:0]                  drop_counted;
   logic      [ NUM_CHANNELS-1:0]                                   data_dropped;
   logic      [ NUM_CHANNELS-1:0][            1:0]                  data_drop_if;
   logic      [ NUM_CHANNELS-1:0]                                   staged_data;
@@ -427,12 +426,11 @@ module sgi_faillog
         drop_arrival[c][k] = drop_if[c][arb_gnt[c]][k];
         stage[c][k]        = take[c][k] && !drop_arrival[c][k];
       end
-      drop_counted[c][0] = skip[c] || drop_arrival[c][0] || disabled_data[c][0];
-      drop_counted[c][1] = drop_arrival[c][1] || disabled_data[c][1] ||
-                           (skip[c] && drop_arrival[c][0]);
       error_loss[c] = (take[c][0] && error_q && !closed_q[c]) || error_head[c] || drop_walk[c];
-      overflow_add[c] = COUNT_W'(drop_counted[c][0]) + COUNT_W'(drop_counted[c][1]) +
-                        COUNT_W'(drop_staged[c]) + COUNT_W'(drop_walk[c]);
+      overflow_add[c] = COUNT_W'(drop_arrival[c][0] || disabled_data[c][0] || skip[c]) +
+                        COUNT_W'(drop_arrival[c][1] || disabled_data[c][1]) +
+                        COUNT_W'(skip[c] && drop_arrival[c][0]) + COUNT_W'(drop_staged[c]) +
+                        COUNT_W'(drop_walk[c]);
       overflow_low[c] = low_if[c][arb_gnt[c]];
 
       // Close the log of the job at its first dropped DATA record
