@@ -346,6 +346,6 @@ cycles, the writer carried 0.940 records per cycle with no drop
 (``make test TESTS=faillog_backpressure``, seed 1).
 
 The testbench also builds with Verilator (``--binary --timing --assert``),
-and every test of the table passes with it on seed 1. The two-record
-staging and the DATA records have been run in this unit testbench only.
-They have not been run at the top level or in a formal proof yet.
+and every test of the table passes with it on seed 1. DATA records also
+reach the unit at the top level, in the ``top_collect_`` and ``top_bist_``
+tests. No formal proof covers the unit.

@@ -36,4 +36,7 @@ interface faillog_if (
 
   // Cycles in which a staged record moved as the log was enabled
   int unsigned                                     enable_moves;
+
+  // Cycles in which a fail record was left out and a DATA record of the same cycle took its slot
+  int unsigned                                     skipped_pairs;
 endinterface

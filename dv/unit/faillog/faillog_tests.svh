@@ -566,6 +566,7 @@ class test_drop_data extends faillog_test;
     required.push_back("fail records left out before a DATA record");
     required.push_back("DATA record logged after a dropped fail record");
     required.push_back("every DATA record kept");
+    required.push_back("DATA record behind a fail record left out");
     required.push_back("two records in one cycle");
     required.push_back("truncated job");
   endfunction
@@ -633,6 +634,9 @@ class test_drop_data extends faillog_test;
     end
     env.directed  = 1'b0;
     env.keep_data = 1'b0;
+    $display("cycle %0d: %0d cycles left out a fail record in front of a DATA record",
+             env.cycle, env.vif.skipped_pairs);
+    if (env.vif.skipped_pairs != 0) env.model.hit("DATA record behind a fail record left out");
   endtask
 endclass
 

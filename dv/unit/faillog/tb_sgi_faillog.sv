@@ -55,6 +55,14 @@ module tb_sgi_faillog;
     if (vif.rst_ni && dut.enable_edge && dut.move_any) vif.enable_moves++;
   end
 
+  // Count the cycles that leave out a fail record in front of a DATA record of the same cycle
+  initial vif.skipped_pairs = 0;
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (vif.rst_ni && dut.skip[c] && vif.rec_valid[c][1]) vif.skipped_pairs++;
+    end
+  end
+
   // Step the environment at every falling edge
   always @(negedge clk) begin
     if (env != null) env.step();
