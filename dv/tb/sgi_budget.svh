@@ -4,6 +4,10 @@ localparam int SGI_BUDGET_EARLY = -1_000_000;
 localparam int SGI_BUDGET_NONE = -2_000_000;
 localparam int SGI_BUDGET_DEPTH = 9;
 
+// Start lead of the decode behind the first timed step when it starts in the
+// dispatch cycle, T_START cycles before that step begins
+localparam int SGI_BUDGET_LATEST_LEAD = 4;
+
 typedef enum int {
   SGI_BUDGET_UNTIMED,
   SGI_BUDGET_PATTERN,
@@ -29,7 +33,9 @@ typedef struct {
 // rules. Cycles count from the start given to run(), and the first timed step
 // begins three cycles after it. A queue shows a step in the cycle after its
 // push and a record two cycles after its issue. The collect hold is not
-// modelled.
+// modelled. The first PATTERN of a run is an entry of the step queue, so it
+// must be pushed in time like a step, or the job underruns in the cycle the
+// step behind it is due.
 class sgi_budget;
   sgi_budget_item_t items       [$];
 
@@ -64,6 +70,10 @@ class sgi_budget;
   // Items whose decode or push waited for room in the step queue
   int               queue_holds;
 
+  // Steps behind a run whose first PATTERN was pushed late, the cause of an
+  // underrun if one is
+  int               late_boundaries;
+
   // Underrun cycle, and the item and record (-1 for a step) that cause it
   bit               underrun;
   int               underrun_at;
@@ -72,6 +82,16 @@ class sgi_budget;
 
   // First cycle of END or of the step that ends the job with an error
   int               end_at;
+
+  // Results of the earliest start kept by run_range(), and whether they
+  // differ from those of the latest start
+  int               early_waits [$];
+  int               early_total_wait;
+  int               early_late;
+  bit               early_underrun;
+  int               early_underrun_at;
+  int               early_underrun_item;
+  bit               start_bound;
 
   function void clear();
     items.delete();
@@ -93,6 +113,7 @@ class sgi_budget;
     late            = 0;
     slack           = 1 << 30;
     queue_holds     = 0;
+    late_boundaries = 0;
     underrun        = 1'b0;
     underrun_at     = -1;
     underrun_item   = -1;
@@ -173,6 +194,7 @@ class sgi_budget;
     int next_issue;
     int period;
     int back;
+    int run_push;
     bit boundary;
     bit started;
     reset_results();
@@ -181,6 +203,7 @@ class sgi_budget;
     last_release = SGI_BUDGET_EARLY;
     poll_taken   = SGI_BUDGET_EARLY;
     boundary     = 1'b0;
+    run_push     = SGI_BUDGET_NONE;
     started      = 1'b0;
 
     foreach (items[i]) begin
@@ -213,6 +236,7 @@ class sgi_budget;
         last_release = most(most(d + 1, last_release + 1), items[i].release_floor);
         released[i]  = last_release;
         releases.push_back(last_release);
+        if (!boundary) run_push = d;
         boundary     = 1'b1;
         decode_at    = d + 1;
         continue;
@@ -242,6 +266,15 @@ class sgi_budget;
         back            = issue.size() - SGI_BUDGET_DEPTH;
         if (back >= 0) next_issue = most(next_issue, due[back]);
       end
+
+      // Underrun where the run in front has no entry queued in time
+      if (started && boundary && run_push + 3 > free_at) begin
+        late_boundaries++;
+        if (late == 0) late = run_push + 3 - free_at;
+        stop(free_at, i, -1);
+        return;
+      end
+      if (started && boundary && free_at - run_push - 3 < slack) slack = free_at - run_push - 3;
 
       // Begin on time, wait at a boundary, or underrun
       earliest = push[i] + 3;
@@ -295,8 +328,39 @@ class sgi_budget;
       end
       free_at  = begin_at + items[i].length;
       boundary = 1'b0;
+      run_push = SGI_BUDGET_NONE;
       started  = 1'b1;
     end
+  endfunction
+
+  // Walk with the decode behind the first timed step starting at the dispatch
+  // cycle, the start that decides whether a program is within the budget
+  function void run_latest(int start_at = 0);
+    run(start_at, SGI_BUDGET_LATEST_LEAD);
+  endfunction
+
+  // Walk with the earliest start (a lead, or -1 for decode as early as the
+  // queues allow) and then with the latest. The results of the latest stay in
+  // place, those of the earliest go to the early fields. Returns whether the
+  // waits or the underrun depend on the start.
+  function bit run_range(int start_at = 0, int earliest_lead = -1);
+    run(start_at, earliest_lead);
+    early_waits         = waits;
+    early_total_wait    = total_wait;
+    early_late          = late;
+    early_underrun      = underrun;
+    early_underrun_at   = underrun_at;
+    early_underrun_item = underrun_item;
+    run(start_at, SGI_BUDGET_LATEST_LEAD);
+    start_bound = early_underrun != underrun || early_underrun_at != underrun_at
+        || early_total_wait != total_wait || early_waits.size() != waits.size();
+    foreach (waits[i]) if (!start_bound && early_waits[i] != waits[i]) start_bound = 1'b1;
+    return start_bound;
+  endfunction
+
+  // No step or record late and no wait, by the results in place
+  function bit in_budget();
+    return late == 0 && !underrun && total_wait == 0;
   endfunction
 
   // Wait cycles in front of the timed step or END of an item
@@ -305,8 +369,9 @@ class sgi_budget;
   endfunction
 
   function void show(string name);
-    $display("%s: %0d items, %0d wait cycles at %0d boundaries, late %0d, underrun %0d at %0d",
-             name, items.size(), total_wait, wait_count, late, underrun, underrun_at);
+    $display("%s: %0d items, %0d wait cycles at %0d boundaries, late %0d, underrun %0d at %0d, %0d late boundaries",
+             name, items.size(), total_wait, wait_count, late, underrun, underrun_at,
+             late_boundaries);
     foreach (items[i]) begin
       if (i >= push.size()) break;
       $display("  %0d %s: decoded %0d, pushed %0d, begins %0d, release %0d, wait %0d", i,
