@@ -6,6 +6,12 @@ int unsigned budget_past_waits;
 int unsigned budget_past_underruns;
 int unsigned budget_record_waits;
 int unsigned budget_errors;
+int unsigned budget_start_bound;
+
+// Late PATTERN runs by spare cycles of their first push, and the underruns
+// among them
+int unsigned late_pattern_runs     [int];
+int unsigned late_pattern_underruns[int];
 
 // A SHIFT whose data may run past PROG_LEN takes the slow length check
 function automatic bit budget_near_end(chan_program prog, chan_instr instr);
@@ -64,22 +70,6 @@ function automatic sgi_budget budget_judge(chan_program prog, int start_lead = -
   return budget;
 endfunction
 
-// The account leaves open when the instructions behind the first timed step
-// are decoded. This testbench dispatches at least two cycles after the
-// interpreter is ready, and that step begins three cycles after dispatch, so
-// they are taken as decoded no earlier than four cycles before it begins.
-localparam int BUDGET_START_LEAD = 4;
-
-// Same waits and the same underrun, whatever the decode behind the first step
-function automatic bit budget_same(sgi_budget first, sgi_budget second);
-  if (first.underrun != second.underrun || first.underrun_at != second.underrun_at) return 1'b0;
-  if (first.total_wait != second.total_wait || first.waits.size() != second.waits.size()) begin
-    return 1'b0;
-  end
-  foreach (first.waits[i]) if (first.waits[i] != second.waits[i]) return 1'b0;
-  return 1'b1;
-endfunction
-
 // A program that keeps to the budget: no step or record late, no wait
 function automatic bit budget_within(sgi_budget budget);
   return budget.late == 0 && !budget.underrun && budget.total_wait == 0;
@@ -90,12 +80,26 @@ endfunction
 function automatic void budget_schedule(chan_program prog, port_job job);
   sgi_budget budget;
   int        entry;
-  budget = budget_judge(prog, -1, job.start_at);
-  entry  = 0;
+  int        run_first;
+  budget    = budget_judge(prog, -1, job.start_at);
+  entry     = 0;
+  run_first = -1;
   foreach (budget.items[i]) begin
     if (budget.items[i].kind == SGI_BUDGET_UNTIMED) continue;
     if (entry < job.step_push.size()) begin
       job.step_push[entry] = (budget.push[i] == SGI_BUDGET_NONE) ? PORT_NEVER : budget.push[i] + 1;
+    end
+
+    // Drop the boundary marks of a run pushed too late to be waited at, so
+    // that the port model underruns at the step behind it
+    if (budget.items[i].kind == SGI_BUDGET_PATTERN) begin
+      if (run_first < 0) run_first = entry;
+    end else begin
+      if (run_first >= 0 && budget.underrun && budget.underrun_item == i
+          && budget.late_boundaries > 0) begin
+        for (int e = run_first; e < entry && e < job.steps.size(); e++) job.steps[e].bounds = '0;
+      end
+      run_first = -1;
     end
     entry++;
   end
@@ -112,7 +116,15 @@ task automatic budget_run(chan_program prog, string name);
   sgi_budget   budget;
   int unsigned waits_before;
   int unsigned errors_before;
-  budget        = budget_judge(prog);
+
+  // Leave out a program whose waits depend on when the decode behind the
+  // first timed step starts, which this testbench does not set
+  budget = budget_items(prog);
+  if (budget.run_range()) begin
+    budget_start_bound++;
+    if ($test$plusargs("SHOW_BUDGET")) $display("%s: left out, waits depend on the start", name);
+    return;
+  end
   waits_before  = model.waits_seen;
   errors_before = model.errors + stream_errors;
   budget_plan   = 1'b1;
@@ -163,7 +175,7 @@ endfunction
 function automatic int budget_limit(chan_program make_prog[$]);
   sgi_budget budget;
   foreach (make_prog[z]) begin
-    budget = budget_judge(make_prog[z]);
+    budget = budget_judge(make_prog[z], SGI_BUDGET_LATEST_LEAD);
     if (budget.late != 0) return z - 1;
   end
   return -2;
@@ -333,4 +345,91 @@ task automatic test_budget();
   $display("budget: %0d programs, %0d at or inside the limit, %0d waits (%0d for a first record) and %0d underruns past it, %0d errors",
            budget_programs, budget_at_limit, budget_past_waits, budget_record_waits,
            budget_past_underruns, budget_errors);
+  $display("budget: %0d programs left out, their waits depend on the start of decode",
+           budget_start_bound);
+endtask
+
+// Spare cycles of the first PATTERN of the run in front of item index: the
+// cycle in which the step is due less the push, or a large number if no run
+// is in front
+function automatic int budget_run_margin(sgi_budget budget, int index);
+  int first;
+  int due;
+  first = -1;
+  for (int i = index - 1; i >= 0; i--) begin
+    if (budget.items[i].kind == SGI_BUDGET_PATTERN) first = i;
+    else if (budget.items[i].kind != SGI_BUDGET_UNTIMED) break;
+  end
+  if (first < 0 || index >= budget.begins.size()) return 1 << 30;
+  due = (budget.underrun && budget.underrun_item == index) ?
+      budget.underrun_at : budget.begins[index] - budget.waits[index];
+  return due - budget.push[first];
+endfunction
+
+// One PATTERN behind a long SHIFT, moved by untimed instructions in front of
+// it until it is pushed after the step behind it is due
+task automatic test_late_pattern();
+  int          divides   [2] = '{2, 3};
+  string       step_names[3] = '{"IDLE 1", "CAPTURE", "SHIFT 2"};
+  chan_program prog;
+  sgi_budget   budget;
+  string       name;
+  int          step_item;
+  int          margin;
+  full_rate = 1'b1;
+  foreach (divides[v]) begin
+    for (int after = 0; after < 3; after++) begin
+      for (int drain = 24; drain <= 32; drain += 8) begin
+        for (int z = 10 * divides[v] - 7; z <= 10 * divides[v]; z++) begin
+          prog = budget_begin(divides[v]);
+          lone_drain(prog, drain);
+          for (int k = 0; k < z; k++) budget_untimed(prog, 1 + k % 3, k);
+          prog.pattern_mark(500);
+          budget_step(prog, after);
+          lone_end(prog);
+
+          // Find the step behind the PATTERN and its spare cycles
+          budget = budget_judge(prog, SGI_BUDGET_LATEST_LEAD);
+          step_item = -1;
+          foreach (budget.items[i]) if (budget.items[i].kind == SGI_BUDGET_PATTERN) step_item = i + 1;
+          margin = budget_run_margin(budget, step_item);
+          name = $sformatf("SHIFT %0d at divide %0d, %0d untimed, PATTERN, %s", drain,
+                           divides[v], z, step_names[after]);
+          if (margin < -1 || margin > 6) begin
+            budget_errors++;
+            $error("%s: PATTERN pushed %0d cycles before its step is due, out of the sweep", name,
+                   margin);
+            continue;
+          end
+
+          // Pushed three cycles ahead the step waits one cycle, later it underruns
+          if (margin >= 3 && budget.underrun) begin
+            budget_errors++;
+            $error("%s: the budget underruns with the PATTERN pushed %0d cycles ahead", name,
+                   margin);
+          end
+          if (margin == 3 && budget.wait_before(step_item) < 1) begin
+            budget_errors++;
+            $error("%s: the budget gives no wait behind a PATTERN pushed 3 cycles ahead", name);
+          end
+          if (margin < 3 && !(budget.underrun && budget.underrun_item == step_item)) begin
+            budget_errors++;
+            $error("%s: the budget gives no underrun with the PATTERN pushed %0d cycles ahead",
+                   name, margin);
+          end
+          late_pattern_runs[margin]++;
+          budget_run(prog, name);
+          if (job_underrun) late_pattern_underruns[margin]++;
+        end
+      end
+    end
+  end
+  full_rate = 1'b0;
+  foreach (late_pattern_runs[m]) begin
+    $display("late_pattern: PATTERN pushed %0d cycles before its step is due in %0d programs, %0d underruns",
+             m, late_pattern_runs[m],
+             late_pattern_underruns.exists(m) ? late_pattern_underruns[m] : 0);
+  end
+  $display("late_pattern: %0d programs, %0d left out, %0d errors", budget_programs,
+           budget_start_bound, budget_errors);
 endtask

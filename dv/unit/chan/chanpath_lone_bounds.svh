@@ -21,6 +21,10 @@ int unsigned commit_offsets[int];
 int unsigned commit_programs;
 int unsigned commit_unheld;
 int unsigned commit_waits;
+int unsigned commit_queue_held;
+
+// Programs of queue_bounds whose decode waits for room in the step queue
+int unsigned queue_held_programs;
 int unsigned commit_slack[int];
 
 // Count boundary entries that reach the port engine on their own in mid-run.
@@ -77,25 +81,25 @@ function automatic void lone_drain(chan_program prog, int length);
   prog.shift(length, 1'b0, '0, 1'b0, 0, 1'b1, stim, expect_bits, mask_bits);
 endfunction
 
-// Run one program of the lone boundary sets. Within the decode budget it
-// must take no boundary wait, past it exactly the budget's waits or underrun.
-// A program whose waits depend on when the decode behind the first step
-// starts has no exact schedule, so it is counted and left out.
+// Run one program of the lone boundary sets. Within the decode budget with
+// the latest start of the decode behind the first step, it must take no
+// boundary wait. Past it, it must take exactly the budget's waits or underrun.
+// A program whose waits depend on that start has no exact schedule here, so
+// it is counted and left out.
 task automatic lone_run(chan_program prog, string name);
   sgi_budget   budget;
-  sgi_budget   tight;
   int unsigned waits_before;
   int unsigned entries_before;
   int unsigned unheld_before;
-  budget         = budget_judge(prog);
-  tight          = budget_judge(prog, BUDGET_START_LEAD);
+  budget = budget_items(prog);
+  void'(budget.run_range());
   waits_before   = model.waits_seen;
   entries_before = lone_entries;
   unheld_before  = lone_unheld;
-  if (budget_within(tight)) begin
+  if (budget.in_budget()) begin
     run_program(prog, 1'b0, name);
     expect_no_wait(waits_before, name);
-  end else if (budget_same(budget, tight)) begin
+  end else if (!budget.start_bound) begin
     lone_over++;
     if (budget.underrun) lone_underruns++;
     else lone_wait_cycles += budget.total_wait;
@@ -270,7 +274,7 @@ task automatic test_lone_leading();
       lone_short(prog, 1);
       lone_end(prog);
       name = $sformatf("%0d leading PATTERNs, %s commit", counts[c], slow ? "slow" : "full");
-      if (!budget_within(budget_judge(prog))) begin
+      if (!budget_within(budget_judge(prog, SGI_BUDGET_LATEST_LEAD))) begin
         budget_errors++;
         $error("%s: over the decode budget", name);
       end
@@ -287,6 +291,69 @@ task automatic test_lone_leading();
            full_of_bounds, ready_on_full);
 endtask
 
+// Runs of two PATTERNs behind IDLE 60, each with a one-cycle step, the whole
+// program committed. The step queue fills during the IDLE, and the budget
+// leaves the boundaries out of its count.
+task automatic test_queue_bounds();
+  string       kind_names[4] = '{"IDLE 1", "CAPTURE", "SHIFT 1", "mixed"};
+  chan_program progs[$];
+  chan_program prog;
+  sgi_budget   budget;
+  int          limit;
+  int unsigned waits_before;
+  string       name;
+  full_rate = 1'b1;
+  for (int kind = 0; kind < 4; kind++) begin
+    progs.delete();
+    for (int runs = 0; runs <= 40; runs++) begin
+      prog = lone_begin(4 * (kind % 4));
+      prog.pattern_mark(1);
+      prog.idle(60);
+      for (int r = 0; r < runs; r++) begin
+        prog.pattern_mark(10 + 2 * r);
+        prog.pattern_mark(11 + 2 * r);
+        lone_short(prog, (kind == 3) ? r % 3 : kind);
+      end
+      lone_end(prog);
+      progs.push_back(prog);
+    end
+
+    // Every run count up to the limit takes no wait, past it the budget's
+    limit = budget_limit(progs);
+    if (limit < 0) begin
+      budget_errors++;
+      $error("%s: no limit within %0d runs", kind_names[kind], progs.size() - 1);
+      continue;
+    end
+    for (int runs = 10; runs <= limit + 1 || runs <= 14; runs++) begin
+      name   = $sformatf("IDLE 60, %0d runs of 2, %s", runs, kind_names[kind]);
+      budget = budget_items(progs[runs]);
+      if (budget.run_range()) begin
+        budget_errors++;
+        $error("%s: waits depend on the start of decode", name);
+        continue;
+      end
+      if (budget.queue_holds > 0) queue_held_programs++;
+      if (runs <= limit) begin
+        waits_before = model.waits_seen;
+        run_program(progs[runs], 1'b0, name);
+        expect_no_wait(waits_before, name);
+        lone_programs++;
+      end else begin
+        lone_over++;
+        budget_run(progs[runs], name);
+        if (budget.underrun) lone_underruns++;
+        else lone_wait_cycles += budget.total_wait;
+      end
+      $display("%s: %0d budget wait cycles, underrun %0d, %0d decodes held for room, BWAIT %0d",
+               name, budget.total_wait, budget.underrun, budget.queue_holds, bwait_count);
+    end
+    $display("queue_bounds: %s done, limit %0d runs, %0d programs within, %0d past",
+             kind_names[kind], limit, lone_programs, lone_over);
+  end
+  full_rate = 1'b0;
+endtask
+
 // Enough of the case seen for a verdict
 function automatic bit lone_covered(string test_name);
   case (test_name)
@@ -299,6 +366,7 @@ function automatic bit lone_covered(string test_name);
       return commit_programs > 200 && commit_waits > 0
           && (commit_slack.exists(0) || commit_slack.exists(1));
     end
+    "queue_bounds": return lone_programs >= 20 && lone_over >= 4 && queue_held_programs >= 20;
     default: return lone_programs == 8 && model.ends_seen == 8;
   endcase
 endfunction
@@ -387,12 +455,12 @@ task automatic test_lone_commit();
           need       = int'(prog.words[prog.pattern_words[target]+1][15:0]);
           if (prog.start_level < need) need = prog.start_level;
           if (prog.num_lines() - first_line < need) need = prog.num_lines() - first_line;
-          budget = budget_judge(prog, BUDGET_START_LEAD);
-          if (first_line + need <= prog.line_of(tail_word) || !budget_within(budget)
-              || budget.queue_holds > 0) begin
+          budget = budget_judge(prog, SGI_BUDGET_LATEST_LEAD);
+          if (first_line + need <= prog.line_of(tail_word) || !budget_within(budget)) begin
             commit_unheld++;
             continue;
           end
+          if (budget.queue_holds > 0) commit_queue_held++;
 
           // Find the decode cycle with the line held long, then sweep around
           // it. The dispatch delay is set, not drawn, so that the probe and
@@ -431,8 +499,8 @@ task automatic test_lone_commit();
       end
     end
     end
-    $display("lone_commit: drain %0d done, %0d programs, %0d with the rule met early", drains[d],
-             commit_programs, commit_unheld);
+    $display("lone_commit: drain %0d done, %0d programs, %0d left out with the rule met early or over the budget, %0d with decode held for room in the step queue",
+             drains[d], commit_programs, commit_unheld, commit_queue_held);
   end
   start_delay  = -1;
   spec_release = 1'b0;

@@ -1045,6 +1045,8 @@ module tb_sgi_chanpath;
     if (test_name == "lone_leading") test_lone_leading();
     if (test_name == "lone_commit") test_lone_commit();
     if (test_name == "budget") test_budget();
+    if (test_name == "queue_bounds") test_queue_bounds();
+    if (test_name == "late_pattern") test_late_pattern();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         chan_program prog;
@@ -1054,7 +1056,7 @@ module tb_sgi_chanpath;
         // model of this test takes as met
         do begin
           prog   = random_program(n, MAX_PORT_W);
-          budget = budget_judge(prog, BUDGET_START_LEAD);
+          budget = budget_judge(prog, SGI_BUDGET_LATEST_LEAD);
           if (!budget_within(budget)) over_budget_drawn++;
         end while (!budget_within(budget));
         run_program(prog, $urandom_range(3) == 0, $sformatf("random %0d", n));
@@ -1084,7 +1086,13 @@ module tb_sgi_chanpath;
     if (test_name == "all" || test_name == "folds") begin
       covered &= folds_seen > 10 && largest_fold == (1 << BOUND_W) - 1 && model.waits_seen > 0;
     end
-    if (test_name.substr(0, 4) == "lone_") covered &= lone_covered(test_name);
+    if (test_name.substr(0, 4) == "lone_" || test_name == "queue_bounds") begin
+      covered &= lone_covered(test_name);
+    end
+    if (test_name == "late_pattern") begin
+      for (int m = 1; m <= 3; m++) covered &= late_pattern_runs.exists(m) && late_pattern_runs[m] >= 6;
+      covered &= budget_start_bound == 0;
+    end
     if (test_name == "budget") begin
       covered &= budget_programs > 1000 && budget_at_limit > 500 && budget_past_waits > 20
           && budget_record_waits > 20 && budget_past_underruns > 20;
