@@ -840,7 +840,10 @@ cycles if one of them is later:
 
 If none of them is later, the boundary takes no cycle. Otherwise the port
 engine waits with WRCK low until the step begins, each cycle of the wait
-adds one to BWAIT_COUNT, and the rest of the schedule moves as a whole. For
+adds one to BWAIT_COUNT, and the rest of the schedule moves as a whole.
+The port engine can wait at a boundary only once the boundary has reached
+it, so these rules hold only when the first PATTERN of the run is in time
+as `Delivery figures`_ gives. For
 example, a PATTERN whose condition starts to hold in cycle t delays a step
 due in cycle t + 3 or earlier to cycle t + 4. A program within the decode
 budget of `Delivery figures`_ waits at a boundary only for a release, and
@@ -857,8 +860,11 @@ before ends the job with UNDERRUN, and so does a late record, unless it is
 the first record of a SHIFT or an LOS capture behind a boundary.
 UNDERRUN_COUNT rises by one and no verdict is posted. A late step behind a
 boundary, and a late first record of such a step, make the port engine
-wait at the boundary instead (see `Pattern boundaries`_). A program within
-the decode budget never underruns.
+wait at the boundary instead (see `Pattern boundaries`_). A run of PATTERNs
+whose first PATTERN is late leaves the port engine without a boundary in
+the cycle in which the step behind the run is due, and the job ends with
+UNDERRUN as for a late step with no boundary in front. A program within the decode
+budget never underruns.
 
 Delivery figures
 ----------------
@@ -888,12 +894,29 @@ the job in order:
 
 A step is pushed in its decode cycle, and the step of a SHIFT one cycle
 later, or four cycles later for a SHIFT near the program end, which also
-holds the next decode until then. A step reaches the port engine in time
-when it is pushed at least three cycles before its first cycle, and a
-record when it is issued at least four cycles before its period or window
-begins. A PATTERN whose start rule holds at its decode lets the step behind
-it begin four cycles after the decode. The run starts with the first step
-that takes run time, and every instruction in front of it, already decoded.
+holds the next decode until then. A PATTERN is pushed in its decode cycle,
+because a boundary is an entry of the step queue like a step. A step
+reaches the port engine in time when it is pushed at least three cycles
+before its first cycle, and a record when it is issued at least four cycles
+before its period or window begins. The first PATTERN of a run is in time
+when it is pushed at least three cycles before the cycle in which the step
+behind the run is due, that is, the cycle after the step in front of the
+run ends. A PATTERN whose start rule holds at its decode lets the step
+behind it begin four cycles after the decode.
+
+The run starts with the first step that takes run time, and every
+instruction in front of it, already decoded. The budget counts the rest of
+the decode from the dispatch cycle, T_START cycles before the first step
+begins. The instructions behind the first step are decoded, and the records
+of that step beyond those it needs to start are issued, no earlier than the
+dispatch cycle, and otherwise as the account gives. A SHIFT needs its first
+two records to start (one for a SHIFT of one cycle), and an LOS capture its
+one record. This is the latest start. In the channel, decode goes on behind
+the first step without waiting for dispatch, and how far it has gone at
+dispatch depends on when the PRM handshakes and the first fill end. It may
+therefore have started earlier, by up to the cycles the job spent after the
+first step was queued. The earliest start is the account without the floor
+at the dispatch cycle.
 
 A program is within the decode budget when every step and record of it is
 in time by this account, with all lines in hand, the start rule of every
@@ -904,6 +927,18 @@ boundaries`_ and `Underrun`_ give. The first record of a SHIFT or an LOS
 capture is issued in the cycle after its decode, so a late SHIFT behind a
 boundary that is decoded in cycle d begins in cycle d + 5 at the earliest,
 a cycle after its step alone would allow.
+
+Every time in the account is a lower bound that moves no later when the
+start moves earlier, so an earlier start can only remove waits. A program
+is within the decode budget when it is within it with the latest start,
+and it then runs the same schedule with any earlier start. For a program
+beyond the budget that underruns with neither start, every step begins no
+earlier than the account gives with the earliest start and no later than
+with the latest, so BWAIT_COUNT lies between the two totals. A wait for a
+release can grow with an earlier start, because the step in front of it
+then ends earlier, so only the totals and the first cycles of the steps
+are bounded in this way, not the wait at each boundary. A program that
+underruns with one start and not with the other can end either way.
 
 A POLL is decoded in two cycles, like MISR, and pushes its one step in
 the second. Its parameters go to the channel's POLL register, which the port engine takes
