@@ -86,6 +86,7 @@ class sgi_budget;
   // Results of the earliest start kept by run_range(), and whether they
   // differ from those of the latest start
   int               early_waits [$];
+  int               early_begins[$];
   int               early_total_wait;
   int               early_late;
   bit               early_underrun;
@@ -180,7 +181,9 @@ class sgi_budget;
   endfunction
 
   // Walk the items. With a start lead, what follows the first timed step is
-  // decoded no earlier than that many cycles before the step begins.
+  // decoded, and the records of that step beyond those it needs to begin are
+  // issued, no earlier than that many cycles before the step begins. Without
+  // one, the walk takes the earliest start.
   function void run(int start_at = 0, int start_lead = -1);
     int step_begins[$];
     int decode_at;
@@ -296,10 +299,15 @@ class sgi_budget;
       begins[i] = begin_at;
       step_begins.push_back(begin_at);
 
-      // Issue the records, each against the one nine places before it
+      // Issue the records, each against the one nine places before it. With
+      // a start lead, the first step's records beyond those it needs to begin
+      // wait for the start too.
       for (int p = 0; p < items[i].records; p++) begin
         back = issue.size() - SGI_BUDGET_DEPTH;
         if (back >= 0) next_issue = most(next_issue, due[back]);
+        if (!started && start_lead >= 0 && p >= ((items[i].records == 1) ? 1 : 2)) begin
+          next_issue = most(next_issue, begin_at - start_lead);
+        end
         period = (items[i].kind == SGI_BUDGET_SHIFT) ? begin_at + p * items[i].divide : begin_at;
         issue.push_back(next_issue);
         due.push_back(period);
@@ -346,6 +354,7 @@ class sgi_budget;
   function bit run_range(int start_at = 0, int earliest_lead = -1);
     run(start_at, earliest_lead);
     early_waits         = waits;
+    early_begins        = begins;
     early_total_wait    = total_wait;
     early_late          = late;
     early_underrun      = underrun;

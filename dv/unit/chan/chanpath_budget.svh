@@ -6,7 +6,7 @@ int unsigned budget_past_waits;
 int unsigned budget_past_underruns;
 int unsigned budget_record_waits;
 int unsigned budget_errors;
-int unsigned budget_start_bound;
+int unsigned budget_directed;
 
 // Late PATTERN runs by spare cycles of their first push, and the underruns
 // among them
@@ -116,20 +116,25 @@ task automatic budget_run(chan_program prog, string name);
   sgi_budget   budget;
   int unsigned waits_before;
   int unsigned errors_before;
+  int          delay_before;
+  bit          directed;
 
-  // Leave out a program whose waits depend on when the decode behind the
-  // first timed step starts, which this testbench does not set
-  budget = budget_items(prog);
-  if (budget.run_range()) begin
-    budget_start_bound++;
-    if ($test$plusargs("SHOW_BUDGET")) $display("%s: left out, waits depend on the start", name);
-    return;
+  // Where the waits depend on when the decode behind the first timed step
+  // starts, dispatch late enough for the earliest start and expect its waits
+  budget       = budget_items(prog);
+  directed     = budget.run_range();
+  delay_before = start_delay;
+  if (directed) begin
+    budget.run();
+    start_delay = budget_settle(budget);
+    budget_directed++;
   end
   waits_before  = model.waits_seen;
   errors_before = model.errors + stream_errors;
   budget_plan   = 1'b1;
   run_program(prog, 1'b0, name);
   budget_plan = 1'b0;
+  start_delay = delay_before;
   budget_programs++;
   if (budget.underrun) begin
     budget_past_underruns++;
@@ -160,6 +165,15 @@ task automatic budget_run(chan_program prog, string name);
   end
 endtask
 
+// Cycles from the first step's push to dispatch that let decode behind it go
+// as far as the queues allow, an upper bound from every decode and issue
+function automatic int budget_settle(sgi_budget budget);
+  int cycles;
+  cycles = 20;
+  foreach (budget.items[i]) cycles += budget.items[i].decode + budget.items[i].records + 4;
+  return cycles;
+endfunction
+
 // A wait that the first record of a SHIFT or LOS capture sets, not its push
 function automatic bit budget_record_bound(sgi_budget budget);
   foreach (budget.items[i]) begin
@@ -171,11 +185,13 @@ function automatic bit budget_record_bound(sgi_budget budget);
   return 1'b0;
 endfunction
 
-// Largest run that the budget allows, found by the rule alone
-function automatic int budget_limit(chan_program make_prog[$]);
+// Largest run that the budget allows with the given start lead, found by
+// the rule alone
+function automatic int budget_limit(chan_program make_prog[$],
+                                    int start_lead = SGI_BUDGET_LATEST_LEAD);
   sgi_budget budget;
   foreach (make_prog[z]) begin
-    budget = budget_judge(make_prog[z], SGI_BUDGET_LATEST_LEAD);
+    budget = budget_judge(make_prog[z], start_lead);
     if (budget.late != 0) return z - 1;
   end
   return -2;
@@ -204,23 +220,29 @@ function automatic void budget_step(chan_program prog, int kind);
   endcase
 endfunction
 
-// Sweep one program shape from no untimed instruction to one past the limit
+// Sweep one program shape from no untimed instruction to one past the limit.
+// The closed form holds where the SHIFT's records run nine ahead, which they
+// do with the earliest start.
 task automatic budget_sweep(string shape, int closed_form, ref chan_program progs[$]);
   int limit;
-  limit = budget_limit(progs);
-  if (limit < -1) begin
+  int early_limit;
+  limit       = budget_limit(progs);
+  early_limit = budget_limit(progs, -1);
+  if (limit < -1 || early_limit < -1) begin
     budget_errors++;
     $error("%s: no limit within %0d instructions", shape, progs.size() - 1);
     return;
   end
-  if (closed_form >= 0 && limit != closed_form) begin
+  if (closed_form >= 0 && early_limit != closed_form) begin
     budget_errors++;
-    $error("%s: the rule allows %0d, the closed form %0d", shape, limit, closed_form);
+    $error("%s: the rule allows %0d, the closed form %0d", shape, early_limit, closed_form);
   end
-  for (int z = 0; z <= limit + 1; z++) begin
+  for (int z = 0; z <= limit + 1 || z <= early_limit + 1; z++) begin
     budget_run(progs[z], $sformatf("%s, %0d untimed", shape, z));
   end
-  if ($test$plusargs("SHOW_BUDGET")) $display("%s: limit %0d", shape, limit);
+  if ($test$plusargs("SHOW_BUDGET") || limit != early_limit) begin
+    $display("%s: limit %0d, %0d with the earliest start", shape, limit, early_limit);
+  end
 endtask
 
 // Start a program with a wide port at the given divide
@@ -345,8 +367,8 @@ task automatic test_budget();
   $display("budget: %0d programs, %0d at or inside the limit, %0d waits (%0d for a first record) and %0d underruns past it, %0d errors",
            budget_programs, budget_at_limit, budget_past_waits, budget_record_waits,
            budget_past_underruns, budget_errors);
-  $display("budget: %0d programs left out, their waits depend on the start of decode",
-           budget_start_bound);
+  $display("budget: %0d programs run with the earliest start, their waits depend on it",
+           budget_directed);
 endtask
 
 // Spare cycles of the first PATTERN of the run in front of item index: the
@@ -430,6 +452,6 @@ task automatic test_late_pattern();
              m, late_pattern_runs[m],
              late_pattern_underruns.exists(m) ? late_pattern_underruns[m] : 0);
   end
-  $display("late_pattern: %0d programs, %0d left out, %0d errors", budget_programs,
-           budget_start_bound, budget_errors);
+  $display("late_pattern: %0d programs, %0d with the start directed, %0d errors", budget_programs,
+           budget_directed, budget_errors);
 endtask

@@ -7,7 +7,7 @@ int unsigned lone_unheld;
 int unsigned lone_close;
 int unsigned lone_programs;
 int unsigned lone_over;
-int unsigned lone_skipped;
+int unsigned lone_directed;
 int unsigned lone_underruns;
 int unsigned lone_wait_cycles;
 int unsigned lone_waited;
@@ -83,9 +83,8 @@ endfunction
 
 // Run one program of the lone boundary sets. Within the decode budget with
 // the latest start of the decode behind the first step, it must take no
-// boundary wait. Past it, it must take exactly the budget's waits or underrun.
-// A program whose waits depend on that start has no exact schedule here, so
-// it is counted and left out.
+// boundary wait. Past it, it must take exactly the budget's waits or underrun,
+// with the start directed where they depend on it.
 task automatic lone_run(chan_program prog, string name);
   sgi_budget   budget;
   int unsigned waits_before;
@@ -99,14 +98,12 @@ task automatic lone_run(chan_program prog, string name);
   if (budget.in_budget()) begin
     run_program(prog, 1'b0, name);
     expect_no_wait(waits_before, name);
-  end else if (!budget.start_bound) begin
+  end else begin
     lone_over++;
+    if (budget.start_bound) lone_directed++;
     if (budget.underrun) lone_underruns++;
     else lone_wait_cycles += budget.total_wait;
     budget_run(prog, name);
-  end else begin
-    lone_skipped++;
-    return;
   end
   lone_programs++;
   if ($test$plusargs("SHOW_LONE") || (bwait_count !== '0)) begin
@@ -175,8 +172,8 @@ task automatic test_lone_bounds();
         end
       end
     end
-    $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget, %0d left out",
-             drains[d], lone_programs, lone_over, lone_skipped);
+    $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget, %0d of them with the start directed",
+             drains[d], lone_programs, lone_over, lone_directed);
   end
 
   // Place the last PATTERN of a run right in front of an IDLE 1 that the

@@ -1091,7 +1091,7 @@ module tb_sgi_chanpath;
     end
     if (test_name == "late_pattern") begin
       for (int m = 1; m <= 3; m++) covered &= late_pattern_runs.exists(m) && late_pattern_runs[m] >= 6;
-      covered &= budget_start_bound == 0;
+      covered &= budget_directed == 0;
     end
     if (test_name == "budget") begin
       covered &= budget_programs > 1000 && budget_at_limit > 500 && budget_past_waits > 20
