@@ -905,18 +905,22 @@ run ends. A PATTERN whose start rule holds at its decode lets the step
 behind it begin four cycles after the decode.
 
 The run starts with the first step that takes run time, and every
-instruction in front of it, already decoded. The budget counts the rest of
-the decode from the dispatch cycle, T_START cycles before the first step
-begins. The instructions behind the first step are decoded, and the records
-of that step beyond those it needs to start are issued, no earlier than the
-dispatch cycle, and otherwise as the account gives. A SHIFT needs its first
-two records to start (one for a SHIFT of one cycle), and an LOS capture its
-one record. This is the latest start. In the channel, decode goes on behind
-the first step without waiting for dispatch, and how far it has gone at
-dispatch depends on when the PRM handshakes and the first fill end. It may
-therefore have started earlier, by up to the cycles the job spent after the
-first step was queued. The earliest start is the account without the floor
-at the dispatch cycle.
+instruction in front of it, already decoded. How far the decode behind that
+step has gone depends on when the PRM handshakes and the first fill end,
+because the interpreter does not wait for dispatch. The channel dispatches
+no earlier than three cycles after the push of the first step, and four
+cycles after the issue of the last record that the step needs to start (the
+second record of a SHIFT of two or more cycles, the only record of a SHIFT
+of one cycle or of an LOS capture). The budget takes the latest start, in
+which the first step is decoded in the last cycle that these two rules
+allow for the dispatch cycle, T_START cycles before the step begins, and
+the rest of the decode follows by the account. For example, a first IDLE
+is pushed seven cycles before it begins and the instruction behind it is
+decoded six cycles before, and a first SHIFT of two or more cycles is
+decoded ten cycles before it begins. Decode may have started earlier, by up to the
+cycles the job spent after the first step was queued. The earliest start
+is the account with every instruction in front of the first step decoded
+as early as the queues allow.
 
 A program is within the decode budget when every step and record of it is
 in time by this account, with all lines in hand, the start rule of every
