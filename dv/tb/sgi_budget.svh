@@ -4,8 +4,8 @@ localparam int SGI_BUDGET_EARLY = -1_000_000;
 localparam int SGI_BUDGET_NONE = -2_000_000;
 localparam int SGI_BUDGET_DEPTH = 9;
 
-// Start lead of the decode behind the first timed step when it starts in the
-// dispatch cycle, T_START cycles before that step begins
+// Start lead of the latest start: dispatch T_START cycles before the first
+// timed step begins
 localparam int SGI_BUDGET_LATEST_LEAD = 4;
 
 typedef enum int {
@@ -180,10 +180,29 @@ class sgi_budget;
     underrun_record = record;
   endfunction
 
-  // Walk the items. With a start lead, what follows the first timed step is
-  // decoded, and the records of that step beyond those it needs to begin are
-  // issued, no earlier than that many cycles before the step begins. Without
-  // one, the walk takes the earliest start.
+  // Fewest cycles from the decode of a first timed step to its dispatch. The
+  // channel dispatches three cycles after the push of the first step at the
+  // earliest, and four after the issue of the last record it needs to begin.
+  static function int dispatch_offset(sgi_budget_item_t item);
+    int push_after;
+    int needed;
+    case (item.kind)
+      SGI_BUDGET_SHIFT: push_after = item.near_end ? 4 : 1;
+      SGI_BUDGET_POLL: push_after = 1;
+      default: push_after = 0;
+    endcase
+    case (item.kind)
+      SGI_BUDGET_SHIFT: needed = (item.records >= 2) ? 2 : item.records;
+      SGI_BUDGET_LOS: needed = 1;
+      default: needed = 0;
+    endcase
+    return most(push_after + 3, (needed > 0) ? needed + 4 : 0);
+  endfunction
+
+  // Walk the items. With a start lead, the first timed step is decoded in the
+  // last cycle that lets the channel dispatch that many cycles before the step
+  // begins, and the rest follows by the account. Without one, the walk takes
+  // the earliest start, with decode as early as the queues allow.
   function void run(int start_at = 0, int start_lead = -1);
     int step_begins[$];
     int decode_at;
@@ -245,6 +264,12 @@ class sgi_budget;
         continue;
       end
 
+      // Decode the first timed step as late as a dispatch start_lead cycles
+      // before it begins allows
+      if (!started && start_lead >= 0) begin
+        decode_at = most(decode_at, free_at - start_lead - dispatch_offset(items[i]));
+      end
+
       // Decode and push; a SHIFT is decoded without room and pushed with it
       case (items[i].kind)
         SGI_BUDGET_SHIFT: begin
@@ -299,15 +324,10 @@ class sgi_budget;
       begins[i] = begin_at;
       step_begins.push_back(begin_at);
 
-      // Issue the records, each against the one nine places before it. With
-      // a start lead, the first step's records beyond those it needs to begin
-      // wait for the start too.
+      // Issue the records, each against the one nine places before it
       for (int p = 0; p < items[i].records; p++) begin
         back = issue.size() - SGI_BUDGET_DEPTH;
         if (back >= 0) next_issue = most(next_issue, due[back]);
-        if (!started && start_lead >= 0 && p >= ((items[i].records == 1) ? 1 : 2)) begin
-          next_issue = most(next_issue, begin_at - start_lead);
-        end
         period = (items[i].kind == SGI_BUDGET_SHIFT) ? begin_at + p * items[i].divide : begin_at;
         issue.push_back(next_issue);
         due.push_back(period);
@@ -328,7 +348,6 @@ class sgi_budget;
       end else begin
         decode_at = most(next_issue, push[i] + 1);
       end
-      if (!started && start_lead >= 0) decode_at = most(decode_at, begin_at - start_lead);
 
       if (items[i].kind == SGI_BUDGET_END) begin
         end_at = begin_at;
@@ -341,8 +360,8 @@ class sgi_budget;
     end
   endfunction
 
-  // Walk with the decode behind the first timed step starting at the dispatch
-  // cycle, the start that decides whether a program is within the budget
+  // Walk with the latest start, which decides whether a program is within the
+  // budget
   function void run_latest(int start_at = 0);
     run(start_at, SGI_BUDGET_LATEST_LEAD);
   endfunction

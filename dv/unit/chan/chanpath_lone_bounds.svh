@@ -288,9 +288,9 @@ task automatic test_lone_leading();
            full_of_bounds, ready_on_full);
 endtask
 
-// Runs of two PATTERNs behind IDLE 60, each with a one-cycle step, the whole
-// program committed. The step queue fills during the IDLE, and the budget
-// leaves the boundaries out of its count.
+// Runs of two PATTERNs behind IDLE 60, each followed by IDLE 1, CAPTURE or
+// SHIFT 1, the whole program committed. The step queue fills during the IDLE,
+// and the budget leaves the boundaries out of its count.
 task automatic test_queue_bounds();
   string       kind_names[4] = '{"IDLE 1", "CAPTURE", "SHIFT 1", "mixed"};
   chan_program progs[$];
