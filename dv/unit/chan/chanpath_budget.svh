@@ -8,6 +8,9 @@ int unsigned budget_record_waits;
 int unsigned budget_errors;
 int unsigned budget_directed;
 
+// Start lead of the budget that plans the schedule, -1 for the earliest start
+int          budget_lead = -1;
+
 // Late PATTERN runs by spare cycles of their first push, and the underruns
 // among them
 int unsigned late_pattern_runs     [int];
@@ -81,7 +84,7 @@ function automatic void budget_schedule(chan_program prog, port_job job);
   sgi_budget budget;
   int        entry;
   int        run_first;
-  budget    = budget_judge(prog, -1, job.start_at);
+  budget    = budget_judge(prog, budget_lead, job.start_at);
   entry     = 0;
   run_first = -1;
   foreach (budget.items[i]) begin
@@ -112,29 +115,39 @@ endfunction
 
 // Run one program and hold the port engine to the budget. A program late by
 // the budget waits at its boundary or ends in UNDERRUN where the budget says.
+// Where the waits depend on the start of the decode behind the first timed
+// step, run it twice: dispatched as early as the interpreter allows, for the
+// latest start, and late enough for the earliest start.
 task automatic budget_run(chan_program prog, string name);
-  sgi_budget   budget;
+  sgi_budget budget;
+  sgi_budget early;
+  int        delay_before;
+  budget = budget_items(prog);
+  if (!budget.run_range()) begin
+    budget_check(prog, name, budget, -1);
+    return;
+  end
+  budget_directed++;
+  delay_before = start_delay;
+  start_delay  = 0;
+  budget_check(prog, {name, ", latest start"}, budget, SGI_BUDGET_LATEST_LEAD);
+  early = budget_items(prog);
+  early.run();
+  start_delay = budget_settle(early);
+  budget_check(prog, {name, ", earliest start"}, early, -1);
+  start_delay = delay_before;
+endtask
+
+task automatic budget_check(chan_program prog, string name, sgi_budget budget, int lead);
   int unsigned waits_before;
   int unsigned errors_before;
-  int          delay_before;
-  bit          directed;
-
-  // Where the waits depend on when the decode behind the first timed step
-  // starts, dispatch late enough for the earliest start and expect its waits
-  budget       = budget_items(prog);
-  directed     = budget.run_range();
-  delay_before = start_delay;
-  if (directed) begin
-    budget.run();
-    start_delay = budget_settle(budget);
-    budget_directed++;
-  end
   waits_before  = model.waits_seen;
   errors_before = model.errors + stream_errors;
   budget_plan   = 1'b1;
+  budget_lead   = lead;
   run_program(prog, 1'b0, name);
   budget_plan = 1'b0;
-  start_delay = delay_before;
+  budget_lead = -1;
   budget_programs++;
   if (budget.underrun) begin
     budget_past_underruns++;
@@ -367,7 +380,7 @@ task automatic test_budget();
   $display("budget: %0d programs, %0d at or inside the limit, %0d waits (%0d for a first record) and %0d underruns past it, %0d errors",
            budget_programs, budget_at_limit, budget_past_waits, budget_record_waits,
            budget_past_underruns, budget_errors);
-  $display("budget: %0d programs run with the earliest start, their waits depend on it",
+  $display("budget: %0d programs run at both starts, their waits depend on it",
            budget_directed);
 endtask
 
@@ -452,6 +465,6 @@ task automatic test_late_pattern();
              m, late_pattern_runs[m],
              late_pattern_underruns.exists(m) ? late_pattern_underruns[m] : 0);
   end
-  $display("late_pattern: %0d programs, %0d with the start directed, %0d errors", budget_programs,
+  $display("late_pattern: %0d programs, %0d run at both starts, %0d errors", budget_programs,
            budget_directed, budget_errors);
 endtask

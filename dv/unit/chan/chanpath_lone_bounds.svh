@@ -84,7 +84,7 @@ endfunction
 // Run one program of the lone boundary sets. Within the decode budget with
 // the latest start of the decode behind the first step, it must take no
 // boundary wait. Past it, it must take exactly the budget's waits or underrun,
-// with the start directed where they depend on it.
+// at both starts where they depend on the start.
 task automatic lone_run(chan_program prog, string name);
   sgi_budget   budget;
   int unsigned waits_before;
@@ -172,7 +172,7 @@ task automatic test_lone_bounds();
         end
       end
     end
-    $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget, %0d of them with the start directed",
+    $display("lone_bounds: drain %0d done, %0d programs run, %0d over the decode budget, %0d of them run at both starts",
              drains[d], lone_programs, lone_over, lone_directed);
   end
 
