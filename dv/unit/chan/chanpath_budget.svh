@@ -138,6 +138,7 @@ task automatic budget_run(chan_program prog, string name);
   start_delay = delay_before;
 endtask
 
+// Run one program against the waits of the given walk of the budget
 task automatic budget_check(chan_program prog, string name, sgi_budget budget, int lead);
   int unsigned waits_before;
   int unsigned errors_before;
