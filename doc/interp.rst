@@ -26,7 +26,7 @@ Pipeline
 
 ::
 
-   lines --> line buffer --> cursor --+--> decode ----------+--> step queue (8)
+   lines --> line buffer --> cursor --+--> decode ----------+--> step queue (9)
              (3 lines)                |                     +--> op queue (4)
                                       |                     +--> start queue (8)
                                       |                     +--> POLL register
@@ -115,8 +115,8 @@ of the interface specification is built from these costs and limits. Note
 that a run of PATTERN instructions runs in zero cycles when their start
 rules already hold, because the run is folded into the step behind it.
 
-The decoder stops when a queue it needs is full: the step queue for a step,
-the operation queue for MISR and CHECK, the start queue for PATTERN, and the
+The decoder stops when a queue it needs is full: the step queue for a step
+or a PATTERN when it holds eight steps, the operation queue for MISR and CHECK, the start queue for PATTERN, and the
 record queue for records. It also stops at a POLL while the POLL register
 still waits for the port engine to take an earlier POLL (see `POLL
 register`_).
@@ -127,7 +127,7 @@ Queues
 ================= ===== =====================================================
 Queue             Depth Entry
 ================= ===== =====================================================
-steps             8     ``step_t``
+steps             9     ``step_t``, eight steps and one boundary entry
 records           8     ``record_t``
 response ops      4     ``rsp_op_t``
 pattern starts    8     P + L_p and P + START_LEVEL of one PATTERN
@@ -138,21 +138,29 @@ when it was decoded, and in ``bounds`` the number of PATTERN instructions
 decoded directly in front of it. A STEP_BOUNDARY entry carries the set-up
 and index of the last PATTERN of its run. Unused fields of a step are zero.
 
+Room in the step queue is counted on the steps alone. The ninth place is
+for the one STEP_BOUNDARY entry that the queue can hold, so the queue keeps
+eight steps whatever boundary entries it holds, as the decode budget of the
+interface specification counts them. Only a run of more than 255 PATTERN
+instructions can queue a second STEP_BOUNDARY entry and take a place from
+the steps.
+
 Boundary folding
 ----------------
 
 The decoder pushes one STEP_BOUNDARY for each PATTERN, and the step queue
-folds runs of them. A boundary pushed while two or more entries are queued
-is held back in a run count. The next step that is not a STEP_BOUNDARY takes
-the count in its ``bounds`` field and clears it. If fewer than two entries
-are queued, the boundary goes into the queue as a STEP_BOUNDARY entry with
-``bounds`` set to the held count plus one. A run held back from earlier is
-pushed the same way in the first cycle in which fewer than two entries are
-queued and nothing else is pushed, and a run that reaches 255 is pushed as
-an entry of its own. The queue is therefore never empty while a boundary is
-held back, and every entry reaches the head no later than it would with one
-entry per boundary, so the port engine never takes a boundary wait for an
-underrun.
+folds runs of them. A boundary pushed while two or more entries are queued,
+or while a STEP_BOUNDARY entry of the same run is queued, is held back in a
+run count. The next step that is not a STEP_BOUNDARY takes the count in its
+``bounds`` field and clears it. Otherwise the boundary goes into the queue
+as a STEP_BOUNDARY entry with ``bounds`` set to the held count plus one. A
+run held back from earlier is pushed the same way in the first cycle in
+which fewer than two entries are queued, none of them a STEP_BOUNDARY, and
+nothing else is pushed, and a run that reaches 255 is pushed as an entry of
+its own. The queue is empty while a boundary is held back only in the cycle
+after the port engine pops a STEP_BOUNDARY entry of the same run, and every
+entry reaches the head no later than it would with one entry per boundary,
+so the port engine never takes a boundary wait for an underrun.
 
 A record of a SHIFT has stim set to the streamed stimulus or to the fill
 value, expect_bits to the streamed expected data (zero with EXP = 0), and
@@ -249,12 +257,12 @@ Ready
 ``ready_o`` rises when the first step that is not a STEP_BOUNDARY has been
 pushed, every PATTERN decoded before it has been released, and the records
 of that step are queued: min(N, 2) for a SHIFT, one for an LOS at-speed
-capture. A STEP_END or STEP_ERROR counts as such a first step. Leading
-PATTERN instructions are queued as entries of their own until two entries
-wait, and the rest are folded into the first step. A step queue full of
-released STEP_BOUNDARY entries also raises ``ready_o``, so that a program
-that begins with more PATTERN instructions than the queue holds (1,533 or
-more when nothing is popped) cannot hold the channel in PREP. ``ready_o``
+capture. A STEP_END or STEP_ERROR counts as such a first step. The first
+leading PATTERN is queued as an entry of its own, and the rest are folded
+into the first step. A step queue full of released STEP_BOUNDARY entries
+also raises ``ready_o``, so that a program that begins with more PATTERN
+instructions than the queue holds (2,042 or more when nothing is popped)
+cannot hold the channel in PREP. ``ready_o``
 then stays high until the next ``job_start_i`` or ``flush_i``.
 
 Errors
@@ -316,7 +324,10 @@ It checks:
 Directed jobs cover the worked example of the interface specification, every
 width from 1 to MAX_PORT_W with every field mix and mask mode, every kind of
 illegal instruction, one program cut after each of its words, a program that
-begins with eleven PATTERN instructions, rates, and a slow compare side.
+begins with eleven PATTERN instructions, runs of one to three PATTERN
+instructions pushed as an entry of their own behind one step with eight
+steps queued behind them while no step is taken, rates, and a slow compare
+side.
 Further directed jobs end PROG_LEN inside the extension words of every
 multi-word instruction (at every base offset), at every word of the data of a
 SHIFT and just after it, for three field mixes, and exactly at END or one word
@@ -349,3 +360,5 @@ These figures are printed by the unit test (``make test``, tests
 ``interp_poll`` and ``interp_poll_small`` run the POLL jobs on their own,
 followed by random programs in which POLL is frequent, and
 ``interp_collect`` runs the COLLECT job followed by random programs.
+``interp_boundary_places`` runs the jobs with a boundary entry beside eight
+steps and the eleven leading PATTERN instructions on their own.

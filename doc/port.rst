@@ -268,8 +268,8 @@ The interpreter folds a run of PATTERN instructions into the step behind
 it, so the engine takes a whole run with the step, in the same cycle, and
 a run of credited boundaries takes no cycle whatever its length. A run
 reaches the engine as a boundary entry of its own only when fewer than
-two entries are queued ahead of it, or when it holds more than 255
-boundaries. Such an entry is popped at once, like a step that takes no
+two entries, none of them a boundary entry, are queued ahead of it, or
+when it holds more than 255 boundaries. Such an entry is popped at once, like a step that takes no
 time, and at job start it costs nothing, because boundaries are popped
 before the run starts.
 
@@ -283,8 +283,9 @@ When the step after a boundary entry is not yet in the queue the engine
 waits there, since a boundary is the one place where the schedule may
 move. A real step that is late with its boundaries folded in, and no
 boundary entry popped ahead of it, is an underrun. The interpreter never
-produces that case, because it only holds a run back while two entries are
-queued ahead of it.
+produces that case, because it holds a run back only while two entries are
+queued ahead of it or a boundary entry of the same run is queued, and the
+engine pops that entry ahead of the step.
 
 Underrun
 --------

@@ -40,8 +40,23 @@ module sgi_fifo #(
   assign pop_valid_o  = (count_q != '0);
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
-  assign pop_data_o   = storage_q[read_ptr_q];
   assign count_o      = count_q;
+
+  // Read the head. A depth that is not a power of two reads the last place
+  // for the pointer values past it, which never occur, so that no read falls
+  // outside the storage.
+  if (DEPTH == (1 << PTR_W)) begin : gen_read_whole
+    assign pop_data_o = storage_q[read_ptr_q];
+  end else begin : gen_read_part
+    always_comb begin
+      pop_data_o = storage_q[DEPTH-1];
+      for (int place = 0; place < DEPTH - 1; place++) begin
+        if (read_ptr_q == PTR_W'(place)) begin
+          pop_data_o = storage_q[place];
+        end
+      end
+    end
+  end
 
   // Store pushed words
   always_ff @(posedge clk_i) begin

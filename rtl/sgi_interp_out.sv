@@ -50,7 +50,8 @@ module sgi_interp_out
     output logic    ready_o
 );
 
-  localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1);
+  localparam int unsigned STEP_PLACES = STEP_DEPTH + 1;
+  localparam int unsigned STEP_COUNT_W = $clog2(STEP_PLACES + 1);
   localparam int unsigned REC_COUNT_W = $clog2(REC_DEPTH + 1);
   localparam int unsigned OP_COUNT_W = $clog2(OP_DEPTH + 1);
   localparam int unsigned REL_COUNT_W = $clog2(REL_DEPTH + 1);
@@ -63,6 +64,9 @@ module sgi_interp_out
   logic                     step_fifo_valid;
   logic                     step_pop;
   logic  [STEP_COUNT_W-1:0] step_count;
+  logic  [STEP_COUNT_W-1:0] real_count_q;
+  logic                     real_pop;
+  logic                     bound_queued;
   logic                     step_fifo_push;
   step_t                    step_fifo_data;
 
@@ -122,17 +126,22 @@ module sgi_interp_out
     end
   end
 
-  assign busy_o    = drain_q;
+  assign busy_o = drain_q;
 
   // Fold boundaries into the step behind them
-  // A run of PATTERN marks is held back only while two or more entries wait
-  // ahead of it, and is pushed on its own once fewer do. The port engine
-  // therefore never finds the queue empty while a boundary is held here.
+  // A run of PATTERN marks is held back while two or more entries wait ahead
+  // of it, and is pushed on its own once fewer do. It is also held while a
+  // boundary entry of the same run is queued, so that the queue never holds
+  // two such entries. The port engine therefore never finds the queue empty
+  // while a boundary is held here, except in the cycle after it has popped
+  // one of the same run.
   assign mark_push = step_push_i && step_is_boundary;
   assign real_push = step_push_i && !step_is_boundary;
-  assign run_full  = (run_q == '1);
-  assign run_hold  = mark_push && !run_full && (step_count >= STEP_COUNT_W'(2));
-  assign run_flush = !step_push_i && (run_q != '0) && (step_count < STEP_COUNT_W'(2));
+  assign bound_queued = (step_count != real_count_q);
+  assign run_full = (run_q == '1);
+  assign run_hold = mark_push && !run_full && ((step_count >= STEP_COUNT_W'(2)) || bound_queued);
+  assign run_flush    = !step_push_i && (run_q != '0) && (step_count < STEP_COUNT_W'(2))
+                        && !bound_queued;
 
   always_comb begin
     step_fifo_data = step_i;
@@ -173,13 +182,29 @@ module sgi_interp_out
   end
 
   // Step queue
+  // The queue has one place more than STEP_DEPTH for the one boundary entry
+  // it can hold, and room is judged on the steps alone, so a boundary entry
+  // never takes the place of a step. Only a run of more than 255 PATTERNs
+  // can queue a second boundary entry.
   assign step_pop     = step_fifo_valid && (drain_q || step_ready_i);
   assign step_valid_o = step_fifo_valid && !drain_q;
-  assign step_room_o  = step_fifo_ready;
+  assign step_room_o  = step_fifo_ready && (real_count_q < STEP_COUNT_W'(STEP_DEPTH));
+  assign real_pop     = step_pop && (step_o.kind != STEP_BOUNDARY);
+
+  // Count the steps queued, boundary entries left out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      real_count_q <= '0;
+    end else if (real_push && !real_pop) begin
+      real_count_q <= real_count_q + 1'b1;
+    end else if (real_pop && !real_push) begin
+      real_count_q <= real_count_q - 1'b1;
+    end
+  end
 
   sgi_fifo #(
       .WIDTH($bits(step_t)),
-      .DEPTH(STEP_DEPTH)
+      .DEPTH(STEP_PLACES)
   ) u_step_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -330,7 +355,7 @@ module sgi_interp_out
   // that opens with more boundaries than the queue holds cannot hang.
   assign ready_now = !drain_q && (held_boundaries_q == '0)
                      && ((first_seen_q && (rec_seen_q >= first_need_q))
-                         || (!first_seen_q && (step_count == STEP_COUNT_W'(STEP_DEPTH))));
+                         || (!first_seen_q && !step_fifo_ready));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,7 +392,8 @@ module sgi_interp_out
 
   // Boundary folding
   `SGI_ASSERT(fold_push_room_a, step_fifo_push |-> step_fifo_ready)
-  `SGI_ASSERT(fold_visible_a, (run_q != '0) |-> (step_count != '0))
+  `SGI_ASSERT(fold_visible_a, (run_q != '0) && (step_count == '0) |-> $past
+                              (step_pop && (step_o.kind == STEP_BOUNDARY)))
   `SGI_ASSERT(
       fold_count_a,
       step_fifo_push && (step_fifo_data.kind == STEP_BOUNDARY) |-> step_fifo_data.bounds != '0)
@@ -379,5 +405,29 @@ module sgi_interp_out
   `SGI_ASSERT(op_hold_a, op_valid_o && !op_ready_i && !flush_i |=> op_valid_o && $stable(op_o))
   `SGI_ASSERT(op_tag_order_a, op_push_i && op_fifo_valid |-> op_i.tag >= op_o.tag)
   `SGI_ASSERT(drain_ends_a, drain_q |-> ##[0:15] !drain_q)
+
+  // Places for steps
+`ifdef SGI_ASSERTIONS_ON
+  logic long_run_q;
+
+  // Note a run of more than 255 PATTERNs in the job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_run_q <= 1'b0;
+    end else if (job_start_i) begin
+      long_run_q <= 1'b0;
+    end else if (mark_push && run_full) begin
+      long_run_q <= 1'b1;
+    end
+  end
+`endif
+
+  `SGI_ASSERT(real_count_a, (real_count_q <= step_count) && (32'(real_count_q) <= STEP_DEPTH))
+  `SGI_ASSERT(real_count_step_a, 1'b1 |=> real_count_q == $past(real_count_q) + $past(real_push)
+                                 - $past(real_pop))
+  `SGI_ASSERT(one_bound_entry_a, !long_run_q && !drain_q |-> 32'(step_count - real_count_q) <= 1)
+  `SGI_ASSERT(step_places_a,
+              !long_run_q && !drain_q && (32'(real_count_q) < STEP_DEPTH) |-> step_room_o)
+  `SGI_ASSERT(step_room_rule_a, step_room_o |-> (32'(real_count_q) < STEP_DEPTH))
 
 endmodule

@@ -786,6 +786,8 @@ module tb_sgi_interp;
   bit                               job_on;
   bit                               armed;
   bit                               quiet;
+  bit                               hold_steps;
+  int                               steps_pushed;
   int                               line_percent;
   int                               commit_percent;
   int                               step_percent;
@@ -1121,9 +1123,9 @@ module tb_sgi_interp;
     if (releases < need) begin
       fail($sformatf("ready with %0d of %0d leading boundaries released", releases, need));
     end
-    // The first two leading boundaries are queued on their own, and the rest
-    // are folded into the first step
-    burst_steps = ((model.lead_boundaries < 2) ? model.lead_boundaries : 2) + 1;
+    // The first leading boundary is queued on its own, and the rest are
+    // folded into the first step
+    burst_steps = ((model.lead_boundaries < 1) ? model.lead_boundaries : 1) + 1;
     burst_recs = model.first_need;
     armed = 1'b1;
   endfunction
@@ -1132,6 +1134,9 @@ module tb_sgi_interp;
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
+      if (job_on && dut.u_out.step_push_i && (dut.u_out.step_i.kind != STEP_BOUNDARY)) begin
+        steps_pushed++;
+      end
       if (line_valid && line_ready) begin
         taken++;
       end
@@ -1231,7 +1236,7 @@ module tb_sgi_interp;
           line_data  <= {4{$urandom()}};
         end
       end
-      step_ready <= job_on && armed && (boundaries_got <= releases)
+      step_ready <= job_on && armed && !hold_steps && (boundaries_got <= releases)
                     && ((burst_steps > 0) || ($urandom_range(
           99
       ) < step_percent));
@@ -1294,6 +1299,7 @@ module tb_sgi_interp;
     ops_got                 = 0;
     releases                = 0;
     boundaries_got          = 0;
+    steps_pushed            = 0;
     burst_steps             = 0;
     burst_recs              = 0;
     due_cycles              = 0;
@@ -1936,6 +1942,51 @@ module tb_sgi_interp;
     run_job(prog, 0, prog.words.size(), 2);
   endtask
 
+  // Queue eight steps beside a run pushed as an entry of its own. The run
+  // follows one step, so it is pushed on its own, and no step is taken until
+  // the interpreter stops for room.
+  task automatic boundary_places();
+    sgi_prog_builder prog;
+    $display("directed: eight steps queued beside a boundary entry");
+    for (int run = 1; run <= 3; run++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        prog = new(MAX_PORT_W);
+        case (kind)
+          0: prog.capture();
+          1: prog.idle(5);
+          default: prog.shift(1, 1'b0, 0, 1'b0, 0, 1'b0);
+        endcase
+        for (int k = 0; k < run; k++) begin
+          prog.pattern(k + 1);
+        end
+        for (int k = 0; k < QUEUE_STEPS + 2; k++) begin
+          prog.capture();
+        end
+        prog.finish();
+        prog.set_line_counts(0, 0);
+        set_traffic(100, 100, 100, 100, 100);
+        hold_steps = 1'b1;
+        fork
+          run_job(prog, 0, prog.words.size(), 24);
+          begin
+            repeat (80) @(negedge clk);
+            $display("  run of %0d behind step kind %0d: %0d steps queued", run, kind,
+                     steps_pushed);
+            if (steps_pushed != QUEUE_STEPS) begin
+              fail($sformatf("%0d steps queued beside a run of %0d, expected %0d", steps_pushed,
+                             run, QUEUE_STEPS));
+            end
+            if (int'(dut.u_out.step_count) != steps_pushed + 1) begin
+              fail($sformatf("%0d entries queued for %0d steps, expected a boundary entry beside them",
+                             dut.u_out.step_count, steps_pushed));
+            end
+            hold_steps = 1'b0;
+          end
+        join
+      end
+    end
+  endtask
+
   // Throughput with every queue drained at once
   task automatic rate_checks();
     sgi_prog_builder prog;
@@ -2123,6 +2174,10 @@ module tb_sgi_interp;
         random_jobs(random_count);
         if (total_polls == 0) fail("no POLL was taken");
       end
+      "places": begin
+        boundary_places();
+        leading_boundaries();
+      end
       "collect": begin
         collect_tags();
         illegal_sweep();
@@ -2136,6 +2191,7 @@ module tb_sgi_interp;
         length_sweep();
         length_edges();
         leading_boundaries();
+        boundary_places();
         rate_checks();
         op_pressure();
         poll_fields();
