@@ -840,15 +840,15 @@ cycles if one of them is later:
 
 If none of them is later, the boundary takes no cycle. Otherwise the port
 engine waits with WRCK low until the step begins, each cycle of the wait
-adds one to BWAIT_COUNT, and the rest of the schedule moves as a whole.
-The port engine can wait at a boundary only once the boundary has reached
-it, so these rules hold only when the first PATTERN of the run is in time
-as `Delivery figures`_ gives. For
+adds one to BWAIT_COUNT, and the rest of the schedule moves as a whole. For
 example, a PATTERN whose condition starts to hold in cycle t delays a step
-due in cycle t + 3 or earlier to cycle t + 4. A program within the decode
-budget of `Delivery figures`_ waits at a boundary only for a release, and
-one that is also committed whole before dispatch takes no boundary wait.
-The last pattern of a program always starts.
+due in cycle t + 3 or earlier to cycle t + 4. The port engine can wait at a
+boundary only once the boundary has reached it, so these rules hold only
+when the first PATTERN of the run is in time as `Delivery figures`_ gives.
+A program within the decode budget of `Delivery figures`_ waits at a
+boundary only for a release, and one that is also committed whole before
+dispatch takes no boundary wait. The last pattern of a program always
+starts.
 
 Underrun
 --------
@@ -863,8 +863,8 @@ boundary, and a late first record of such a step, make the port engine
 wait at the boundary instead (see `Pattern boundaries`_). A run of PATTERNs
 whose first PATTERN is late leaves the port engine without a boundary in
 the cycle in which the step behind the run is due, and the job ends with
-UNDERRUN as for a late step with no boundary in front. A program within the decode
-budget never underruns.
+UNDERRUN as for a late step with no boundary in front. A program within
+the decode budget never underruns.
 
 Delivery figures
 ----------------
