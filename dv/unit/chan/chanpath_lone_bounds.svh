@@ -22,10 +22,10 @@ int unsigned commit_programs;
 int unsigned commit_unheld;
 int unsigned commit_waits;
 int unsigned commit_queue_held;
+int unsigned commit_slack[int];
 
 // Programs of queue_bounds whose decode waits for room in the step queue
 int unsigned queue_held_programs;
-int unsigned commit_slack[int];
 
 // Count boundary entries that reach the port engine on their own in mid-run.
 // An entry popped while the engine holds no step is one the engine may reach
@@ -360,7 +360,7 @@ function automatic bit lone_covered(string test_name);
       for (int o = -2; o <= 2; o++) begin
         if (!commit_offsets.exists(o) || commit_offsets[o] < 20) return 1'b0;
       end
-      return commit_programs > 200 && commit_waits > 0
+      return commit_programs > 200 && commit_waits > 0 && commit_queue_held > 100
           && (commit_slack.exists(0) || commit_slack.exists(1));
     end
     "queue_bounds": return lone_programs >= 20 && lone_over >= 4 && queue_held_programs >= 20;
