@@ -1,5 +1,9 @@
 // Decode budget of a top-level program
 
+// Cycles from dispatch to the first step. The decode behind the first timed step is counted
+// from the dispatch cycle at the latest.
+localparam int SGI_TOP_START_LEAD = 4;
+
 class sgi_budget_top;
   sgi_budget budget;
   // Budget item of each decoded step, and the steps themselves
@@ -11,6 +15,18 @@ class sgi_budget_top;
   int        waiting_boundaries;
   // Waiting boundaries whose step behind has records (SHIFT or LOS capture)
   int        record_waits;
+  // Step index of the underrun, or -1
+  int        underrun_at_step;
+  // Cycles of the underrun and of END from the first step, or -1
+  int        underrun_offset;
+
+  // The same with the earliest start of the decode behind the first timed step. The account
+  // above takes the latest start, and an earlier start can only remove waits.
+  int        early_lead;
+  int        early_wait    [$];
+  int        early_total;
+  int        early_underrun_step;
+  int        early_underrun_offset;
 
   function new();
     budget = new();
@@ -81,11 +97,12 @@ class sgi_budget_top;
   endfunction
 
   // Walk the budget and place each step's wait at the first boundary in front of it
-  function void predict(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$]);
+  function void predict(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$],
+                        int start_lead = SGI_TOP_START_LEAD);
     int first_boundary = -1;
     this.steps = steps;
     build(words, prog_len_bytes, steps);
-    budget.run();
+    budget.run(0, start_lead);
     boundary_wait.delete();
     total_wait = 0;
     waiting_boundaries = 0;
@@ -106,12 +123,59 @@ class sgi_budget_top;
       end
       first_boundary = -1;
     end
+    underrun_at_step = find_underrun_step();
+    underrun_offset  = budget.underrun ? budget.underrun_at - 3 : -1;
   endfunction
 
-  // Budget of a job's program as the reference model decoded it
-  static function sgi_budget_top of_job(sgi_job job);
+  // Predict with the latest start, then with the earliest, and keep both
+  function void predict_range(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$],
+                              int earliest_lead);
+    early_lead = earliest_lead;
+    predict(words, prog_len_bytes, steps, earliest_lead);
+    early_wait            = boundary_wait;
+    early_total           = total_wait;
+    early_underrun_step   = underrun_at_step;
+    early_underrun_offset = underrun_offset;
+    predict(words, prog_len_bytes, steps, SGI_TOP_START_LEAD);
+  endfunction
+
+  // The two starts give different waits or a different underrun
+  function bit open();
+    if (early_total != total_wait || early_underrun_step != underrun_at_step) return 1;
+    if (early_underrun_offset != underrun_offset) return 1;
+    foreach (boundary_wait[s]) if (early_wait[s] != boundary_wait[s]) return 1;
+    return 0;
+  endfunction
+
+  // Fewest and most wait cycles allowed at boundary step s
+  function int least_wait(int s);
+    return early_wait[s] < boundary_wait[s] ? early_wait[s] : boundary_wait[s];
+  endfunction
+
+  function int most_wait(int s);
+    return early_wait[s] > boundary_wait[s] ? early_wait[s] : boundary_wait[s];
+  endfunction
+
+  // Wait cycles allowed at the boundaries up to step s, whose bounds are the two starts'
+  // sums because each step begins no later with the earlier start
+  function int early_sum(int s);
+    int sum = 0;
+    for (int k = 0; k <= s && k < early_wait.size(); k++) sum += early_wait[k];
+    return sum;
+  endfunction
+
+  function int late_sum(int s);
+    int sum = 0;
+    for (int k = 0; k <= s && k < boundary_wait.size(); k++) sum += boundary_wait[k];
+    return sum;
+  endfunction
+
+  // Budget of a job's program as the reference model decoded it, for decode behind the first
+  // timed step from earliest_lead cycles before the step begins (-1: as early as the queues
+  // allow) to the dispatch cycle
+  static function sgi_budget_top of_job(sgi_job job, int earliest_lead = -1);
     sgi_budget_top top = new();
-    top.predict(job.prog.words, job.prog_len, job.pred.steps);
+    top.predict_range(job.prog.words, job.prog_len, job.pred.steps, earliest_lead);
     return top;
   endfunction
 
@@ -120,7 +184,7 @@ class sgi_budget_top;
     sgi_budget_top top = new();
     sgi_decoder    decoder = new();
     decoder.decode(prog.words, prog.length_bytes(), prog.base_offset);
-    top.predict(prog.words, prog.length_bytes(), decoder.steps);
+    top.predict_range(prog.words, prog.length_bytes(), decoder.steps, -1);
     return top;
   endfunction
 
@@ -134,6 +198,10 @@ class sgi_budget_top;
 
   // The step index of the budget's underrun, or -1
   function int underrun_step();
+    return underrun_at_step;
+  endfunction
+
+  local function int find_underrun_step();
     if (!budget.underrun) return -1;
     foreach (item_of_step[s]) if (item_of_step[s] == budget.underrun_item) return s;
     return -1;

@@ -3,13 +3,23 @@
 typedef class sgi_env;
 
 class sgi_replay;
-  sgi_env env;
+  sgi_env        env;
+  // Decode budget of each replayed job, by job_key()
+  sgi_budget_top plans[string];
 
   function new(sgi_env env);
     this.env = env;
   endfunction
 
+  static function string job_key(sgi_job job);
+    return $sformatf("%0d@%0d", job.channel, job.start_cycle);
+  endfunction
 
+  // Decode budget the replay held the job to, or null
+  function sgi_budget_top plan_of(sgi_job job);
+    string key = job_key(job);
+    return plans.exists(key) ? plans[key] : null;
+  endfunction
 
   local function bit frame_matches(tb_frame_t f, tb_expect_t e);
     if (f.wrck !== e.wrck || f.shift !== e.shift || f.capt !== e.capt || f.upd !== e.upd) return 0;
@@ -233,23 +243,18 @@ class sgi_replay;
     bit                       in_ring = pred.num_lines <= TB_RING_LINES;
     sgi_budget_top            plan;
     int                       underrun_step = -1;
+    // First step of the underrun: the late step, or the boundary in front of it
+    int                       underrun_from = -1;
+    bit                       underrun_end = 0;
+    // Boundary wait cycles so far, held to both starts' sums while nothing else moved them
+    int                       wait_sum = 0;
+    bit                       sums_hold = 1;
     tb_expect_t               quiet;
     quiet = '{default: 0};
     quiet.occ_care = 1;
     quiet.wsi_care = 1;
     quiet.wpi_care = 32'hFFFF_FFFF;
     if (job.abort_cycle >= 0) stop_at = job.abort_cycle;
-    if (in_ring) begin
-      plan = sgi_budget_top::of_job(job);
-      underrun_step = plan.underrun_step();
-      if (plan.total_wait > 0) begin
-        sgi_report::info(job.name, $sformatf(
-                         "the decode budget gives %0d wait cycles at %0d boundaries",
-                         plan.total_wait,
-                         plan.waiting_boundaries
-                         ));
-      end
-    end
 
     // Isolation handshake: WRSTN released in the cycle after the acknowledge is seen
     // Isolation lost: an acknowledge low while its request is high, after it was seen high
@@ -307,6 +312,47 @@ class sgi_replay;
     end
     job.first_step_cycle = cyc;
 
+    // Hold the boundary waits to the decode budget. The decode behind the first timed step
+    // starts in the dispatch cycle at the latest, and no earlier than the arrival of the
+    // lines up to that step, because the step cannot be queued before them.
+    if (in_ring) begin
+      int     earliest_lead = -1;
+      longint ready = -1;
+      foreach (pred.steps[i]) begin
+        if (!pred.steps[i].timed()) continue;
+        ready = data_ready_cycle(job, (job.prog.base_offset / 4 + pred.steps[i].word_index) / 4);
+        break;
+      end
+      if (ready < job.start_cycle) ready = job.start_cycle;
+      earliest_lead = int'(cyc - ready);
+      if (earliest_lead < SGI_TOP_START_LEAD) earliest_lead = SGI_TOP_START_LEAD;
+      plan = sgi_budget_top::of_job(job, earliest_lead);
+      plans[job_key(job)] = plan;
+      underrun_step = plan.underrun_step();
+      if (plan.total_wait > 0 || plan.open()) begin
+        sgi_report::info(job.name, $sformatf(
+                         "the decode budget gives %0d wait cycles at %0d boundaries, %0d with the decode behind the first step from START_STAMP - %0d",
+                         plan.total_wait,
+                         plan.waiting_boundaries,
+                         plan.early_total,
+                         earliest_lead - SGI_TOP_START_LEAD
+                         ));
+      end
+      if (job.expect_cause == CA_UNDERRUN) begin
+        if (underrun_step < 0) begin
+          sgi_report::fail(job.name, "UNDERRUN expected, the decode budget gives none");
+        end else if (plan.early_underrun_step != underrun_step ||
+                     plan.early_underrun_offset != plan.underrun_offset) begin
+          sgi_report::fail(job.name, "the decode budget leaves the UNDERRUN open between the two starts");
+        end
+        underrun_from = underrun_step;
+        while (underrun_from > 0 && pred.steps[underrun_from-1].kind inside {SK_BOUNDARY, SK_MISR,
+                                                                             SK_CHECK}) begin
+          underrun_from--;
+        end
+      end
+    end
+
     // Nothing moves before the first step
     for (longint cycle = job.start_cycle + 1; cycle < cyc && cycle <= stop_at; cycle++) begin
       tb_frame_t f = env.frame(c, cycle);
@@ -330,6 +376,14 @@ class sgi_replay;
                          "the decode budget gives an UNDERRUN at %s, which the test does not expect",
                          step.describe()
                          ));
+      end
+
+      // The underrun takes the cycle in which the late step is due, with no boundary wait
+      if (i == underrun_from) begin
+        end_point    = cyc;
+        end_kind     = SK_ERROR;
+        underrun_end = 1;
+        break;
       end
       if (step.kind inside {SK_MISR, SK_CHECK}) continue;
       if (step.kind == SK_END || step.kind == SK_ERROR) begin
@@ -357,17 +411,38 @@ class sgi_replay;
         // END itself, so that one is taken as predicted. A collect hold earlier in the job
         // moves the schedule later against the decode, and an abort cuts the wait, so the
         // wait can then only be shorter.
+        // Where the two starts of the decode behind the first step give different waits,
+        // any wait between them is taken, and the sum so far must lie between their sums.
         if (in_ring) begin
-          int predicted = plan.boundary_wait[i];
+          int least = plan.least_wait(i);
+          int most = plan.most_wait(i);
           bit shorter = job.holds_seen > 0 || cyc + run > stop_at || cyc + run > env.last_cycle();
-          if (to_end) wait_cycles = predicted;
-          if (shorter ? wait_cycles > predicted : wait_cycles != predicted) begin
+          if (shorter) sums_hold = 0;
+          if (to_end) begin
+            wait_cycles = int'(job.bwait_count) - job.waits_seen;
+            if (wait_cycles < least || wait_cycles > most) wait_cycles = plan.boundary_wait[i];
+          end
+          if (wait_cycles > most || (!shorter && wait_cycles < least)) begin
+            sums_hold = 0;
             sgi_report::fail(job.name, $sformatf(
-                             "pattern %0d waited %0d cycles, the decode budget gives %0d%s",
+                             "pattern %0d waited %0d cycles, the decode budget gives %0d%s%s",
                              step.pattern,
                              wait_cycles,
-                             predicted,
+                             most,
+                             least != most ? $sformatf(" with the latest start and %0d with the earliest",
+                                                       least) : "",
                              shorter ? " or fewer after a collect hold or an abort" : ""
+                             ));
+          end
+          wait_sum += wait_cycles;
+          if (sums_hold && (wait_sum < plan.early_sum(i) || wait_sum > plan.late_sum(i))) begin
+            sums_hold = 0;
+            sgi_report::fail(job.name, $sformatf(
+                             "%0d wait cycles up to pattern %0d, the decode budget gives %0d to %0d",
+                             wait_sum,
+                             step.pattern,
+                             plan.early_sum(i),
+                             plan.late_sum(i)
                              ));
           end
         end
@@ -555,10 +630,11 @@ class sgi_replay;
         if (end_kind == SK_END && cycle == end_point && (strobes | f.occ_req) !== 1'b0) begin
           sgi_report::fail(job.name, $sformatf("strobes not low in the END cycle %0d", cycle));
         end
-        if (end_kind == SK_POLL && cycle == end_point && ((strobes | f.occ_req) !== 1'b0 ||
-                                                          f.dcmp !== 4'h0)) begin
+        if ((end_kind == SK_POLL || underrun_end) && cycle == end_point &&
+            ((strobes | f.occ_req) !== 1'b0 || f.dcmp !== 4'h0)) begin
           sgi_report::fail(job.name, $sformatf(
-                           "strobes or dcmp_o not parked in the POLL_TIMEOUT abort cycle %0d (wrck %b sel %b shift %b capt %b upd %b dcmp %h)",
+                           "strobes or dcmp_o not parked in the %s abort cycle %0d (wrck %b sel %b shift %b capt %b upd %b dcmp %h)",
+                           underrun_end ? "UNDERRUN" : "POLL_TIMEOUT",
                            cycle,
                            f.wrck,
                            f.sel,
@@ -602,7 +678,7 @@ class sgi_replay;
     begin
       longint   limit = job.post_cycle >= 0 ? job.post_cycle - 1 : env.last_cycle();
       longint   zero_from = end_kind == SK_END ? end_point + 4 :
-          end_kind == SK_POLL ? end_point : end_point + 1;
+          end_kind == SK_POLL || underrun_end ? end_point : end_point + 1;
       longint   from = end_kind == SK_ERROR && end_point == stop_at ? end_point + 1 : end_point;
       bit [3:0] allowed = end_kind == SK_ATSPEED ? last_dcmp | next_dcmp : last_dcmp;
       for (longint cycle = from; cycle <= limit; cycle++) begin

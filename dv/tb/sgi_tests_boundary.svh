@@ -47,6 +47,10 @@ class sgi_test_boundary extends sgi_test_base;
   // Runs placed exactly at the decode budget's limit, and runs placed past it
   int runs_at_limit;
   int runs_past_limit;
+  // Jobs whose waits depend on when the decode behind the first timed step started, and the
+  // jobs among them whose waits differed from those of the latest start
+  int open_jobs;
+  int early_jobs;
 
   function new(sgi_env env, string name);
     super.new(env, name);
@@ -255,8 +259,18 @@ class sgi_test_boundary extends sgi_test_base;
       sgi_job        job = jobs[i];
       int            patterns = 0;
       int            last_of_run[$] = run_last_index[job.name];
-      sgi_budget_top budget = sgi_budget_top::of_job(job);
+      sgi_budget_top budget = env.replayer.plan_of(job);
+      int            least;
+      int            most;
       check_start_timing(job);
+      require(budget != null, $sformatf("%s: held to the decode budget", job.name));
+      if (budget == null) continue;
+      least = budget.early_total < budget.total_wait ? budget.early_total : budget.total_wait;
+      most  = budget.early_total > budget.total_wait ? budget.early_total : budget.total_wait;
+      if (budget.open()) begin
+        open_jobs++;
+        if (job.waits_seen != budget.total_wait) early_jobs++;
+      end
       require(job.pred.num_lines <= TB_RING_LINES, $sformatf(
               "%s: whole program in the ring", job.name));
       require(job.pin_cycles_checked > 0, $sformatf("%s: pins compared", job.name));
@@ -285,15 +299,14 @@ class sgi_test_boundary extends sgi_test_base;
       sgi_report::check(job.cause() == CA_DONE, job.name, "job did not end DONE");
       sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
                         "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
-      sgi_report::check(job.bwait_count == 32'(budget.total_wait), job.name, $sformatf(
-                        "BWAIT_COUNT %0d, the decode budget gives %0d",
-                        job.bwait_count,
-                        budget.total_wait
-                        ));
-      sgi_report::check(job.waits_seen == budget.total_wait, job.name, $sformatf(
-                        "%0d boundary wait cycles on the pins, the decode budget gives %0d",
+      sgi_report::check(job.bwait_count >= 32'(least) && job.bwait_count <= 32'(most), job.name,
+                        $sformatf("BWAIT_COUNT %0d, the decode budget gives %0d to %0d",
+                                  job.bwait_count, least, most));
+      sgi_report::check(job.waits_seen >= least && job.waits_seen <= most, job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, the decode budget gives %0d to %0d",
                         job.waits_seen,
-                        budget.total_wait
+                        least,
+                        most
                         ));
       sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                         "%0d cycles off the model's schedule", job.pin_mismatches));
@@ -326,8 +339,8 @@ class sgi_test_boundary extends sgi_test_base;
              job.logged
              ));
     end
-    result($sformatf("%0d runs at the decode budget's limit, %0d past it", runs_at_limit,
-                     runs_past_limit));
+    result($sformatf("%0d runs at the decode budget's limit, %0d past it; %s", runs_at_limit,
+                     runs_past_limit, open_text()));
     require(runs_at_limit > 0, "a run exactly at the decode budget's limit");
     require(runs_past_limit > 0, "a run past the decode budget's limit");
     require(env.jobs_checked == 9, "nine jobs checked");
@@ -418,8 +431,9 @@ class sgi_test_boundary extends sgi_test_base;
     return gen.finish_program();
   endfunction
 
-  // PATTERNs decoded from one cycle after to four cycles before the end of the step in front
-  // of them, each with a late step behind, so that every boundary waits by the decode budget
+  // PATTERNs decoded from one cycle after to three cycles before the end of the step in front
+  // of them, each with a late step behind. A PATTERN pushed three or more cycles before the
+  // step behind it is due waits at its boundary, and one pushed later ends the job in UNDERRUN.
   task automatic test_late_pattern();
     string      kinds[3] = '{"IDLE 1", "CAPTURE", "SHIFT 4"};
     sgi_program programs[$];
@@ -428,6 +442,7 @@ class sgi_test_boundary extends sgi_test_base;
     int         batches = 0;
     int         total = 0;
     int         matched = 0;
+    int         underruns = 0;
     int         batch_matched;
     for (int divide = 2; divide <= 3; divide++) begin
       for (int lead = -1; lead <= 3; lead++) begin
@@ -436,11 +451,32 @@ class sgi_test_boundary extends sgi_test_base;
                                            divide, lead, kinds[kind]);
           sgi_program    prog = late_pattern_program(programs.size(), divide, lead, kind, label);
           sgi_budget_top budget = sgi_budget_top::of_program(prog);
+          bit            in_time = lead >= 3;
           if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(label);
-          sgi_report::info(name, $sformatf(
-                           "%s: the decode budget gives %0d wait cycles", label, budget.total_wait));
-          sgi_report::check(!budget.budget.underrun && budget.waiting_boundaries == 1, label,
-                            "the decode budget gives no single boundary wait");
+          if (budget.budget.underrun) begin
+            underruns++;
+            sgi_report::info(name, $sformatf(
+                             "%s: the decode budget gives an UNDERRUN in cycle %0d of the run",
+                             label, budget.underrun_offset));
+          end else begin
+            sgi_report::info(name, $sformatf(
+                             "%s: the decode budget gives %0d wait cycles", label, budget.total_wait));
+          end
+
+          // Check the budget against the three-cycle rule for the push of a PATTERN
+          sgi_report::check(budget.budget.underrun == !in_time, label, $sformatf(
+                            "the decode budget gives %s, the PATTERN is pushed %0d cycles before the step behind it is due",
+                            budget.budget.underrun ? "an UNDERRUN" : "no UNDERRUN",
+                            lead
+                            ));
+          if (in_time) begin
+            sgi_report::check(budget.waiting_boundaries == 1 && budget.early_total == budget.total_wait,
+                              label, "the decode budget gives no single boundary wait");
+          end else begin
+            sgi_report::check(budget.total_wait == 0 && budget.underrun_step() >= 0 &&
+                              budget.steps[budget.underrun_step()].kind != SK_END, label,
+                              "the decode budget gives an UNDERRUN after a wait or at END");
+          end
           programs.push_back(prog);
           labels.push_back(label);
           waits.push_back(budget.total_wait);
@@ -455,8 +491,14 @@ class sgi_test_boundary extends sgi_test_base;
         end
       end
     end
-    result($sformatf("%0d of %0d programs ran with the boundary wait of the decode budget",
-                     matched, total));
+    result($sformatf(
+           "%0d of %0d programs ran as the decode budget gives, %0d of them ending in UNDERRUN; %s",
+           matched,
+           total,
+           underruns,
+           open_text()
+           ));
+    require(underruns == 24, "UNDERRUN for the 24 programs whose PATTERN is pushed late");
     require(env.jobs_checked == total && total == 30, "every program checked");
   endtask
 
@@ -543,8 +585,8 @@ class sgi_test_boundary extends sgi_test_base;
         end
       end
     end
-    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget",
-                     matched, total));
+    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget; %s",
+                     matched, total, open_text()));
     require(env.jobs_checked == total && total == 48, "every program checked");
   endtask
 
@@ -606,57 +648,123 @@ class sgi_test_boundary extends sgi_test_base;
         end
       end
     end
-    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget",
-                     matched, total));
+    result($sformatf("%0d of %0d programs ran with the boundary waits of the decode budget; %s",
+                     matched, total, open_text()));
     require(env.jobs_checked == total && total == 96, "every program checked");
   endtask
 
-  // Run one batch of jobs, one per channel, and check the waits and the schedule of each
+  // Run one batch of jobs, one per channel, and check the waits and the schedule of each. A
+  // program that the decode budget ends in UNDERRUN is expected to end so, without a verdict.
   task automatic lone_batch(sgi_program programs[$], string labels[$], int waits[$], int batch,
                             output int matched);
     sgi_job jobs[$];
     matched = 0;
     foreach (programs[i]) begin
-      sgi_job job = new_job(labels[i], i, programs[i],
-                            40'h60_0000_0000 + 40'(batch) * 40'h100_0000 + 40'(i) * 40'h10_0000,
-                            RES_CORE_MODE);
+      sgi_job        job = new_job(labels[i], i, programs[i],
+                                   40'h60_0000_0000 + 40'(batch) * 40'h100_0000 + 40'(i) * 40'h10_0000,
+                                   RES_CORE_MODE);
+      sgi_budget_top budget = sgi_budget_top::of_program(programs[i]);
+      if (budget.budget.underrun) begin
+        job.expect_cause = CA_UNDERRUN;
+        env.underrun_expected[i]++;
+      end
       jobs.push_back(job);
     end
     foreach (jobs[i]) env.start_job(jobs[i]);
     finish_jobs(jobs, 20000);
     foreach (jobs[i]) begin
-      sgi_job job = jobs[i];
-      int     patterns = 0;
-      foreach (job.pred.steps[s]) if (job.pred.steps[s].kind == SK_BOUNDARY) patterns++;
+      sgi_job        job = jobs[i];
+      sgi_budget_top plan = env.replayer.plan_of(job);
+      bit            underrun = job.expect_cause == CA_UNDERRUN;
+      int            patterns = 0;
+      int            least;
+      int            most;
+      bit            ok;
       check_start_timing(job);
       require(job.pred.num_lines <= TB_RING_LINES, $sformatf(
               "%s: whole program in the ring", job.name));
       require(job.pin_cycles_checked > 0, $sformatf("%s: pins compared", job.name));
-      sgi_report::check(job.cause() == CA_DONE && job.verdict() == VD_PASS, job.name, $sformatf(
-                        "STATUS %h, expected DONE with PASS", job.status));
-      sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
-                        "%0d boundaries replayed, program has %0d", job.boundary_count, patterns));
-      sgi_report::check(job.bwait_count == 32'(waits[i]), job.name, $sformatf(
-                        "BWAIT_COUNT %0d, the decode budget gives %0d", job.bwait_count, waits[i]));
-      sgi_report::check(job.waits_seen == waits[i], job.name, $sformatf(
-                        "%0d boundary wait cycles on the pins, the decode budget gives %0d",
-                        job.waits_seen,
+      require(plan != null, $sformatf("%s: held to the decode budget", job.name));
+      if (plan == null) continue;
+
+      // Count the boundaries the schedule reaches
+      foreach (job.pred.steps[s]) begin
+        if (underrun && s >= plan.underrun_step()) break;
+        if (job.pred.steps[s].kind == SK_BOUNDARY) patterns++;
+      end
+      if (underrun) begin
+        for (int s = plan.underrun_step() - 1;
+             s >= 0 && job.pred.steps[s].kind inside {SK_BOUNDARY, SK_MISR, SK_CHECK}; s--) begin
+          if (job.pred.steps[s].kind == SK_BOUNDARY) patterns--;
+        end
+      end
+
+      // Waits between those of the earliest and the latest start of the decode behind the
+      // first timed step; the latest is the one the program was chosen by
+      least = plan.early_total < plan.total_wait ? plan.early_total : plan.total_wait;
+      most  = plan.early_total > plan.total_wait ? plan.early_total : plan.total_wait;
+      sgi_report::check(plan.total_wait == waits[i], job.name, $sformatf(
+                        "the decode budget gives %0d wait cycles for the job, %0d for the program",
+                        plan.total_wait,
                         waits[i]
+                        ));
+      if (plan.open()) begin
+        open_jobs++;
+        if (job.waits_seen != plan.total_wait) early_jobs++;
+        sgi_report::info(job.name, $sformatf(
+                         "the decode budget gives %0d wait cycles with the latest start and %0d with the earliest, %0d seen",
+                         plan.total_wait,
+                         plan.early_total,
+                         job.waits_seen
+                         ));
+      end
+      if (underrun) begin
+        sgi_report::check(job.cause() == CA_UNDERRUN && job.verdict() == VD_NONE, job.name,
+                          $sformatf("STATUS %h, expected ABORTED by UNDERRUN without a verdict",
+                                    job.status));
+        sgi_report::check(job.end_cycle - job.first_step_cycle == plan.underrun_offset, job.name,
+                          $sformatf(
+                          "UNDERRUN in cycle %0d of the run, the decode budget gives %0d",
+                          job.end_cycle - job.first_step_cycle,
+                          plan.underrun_offset
+                          ));
+      end else begin
+        sgi_report::check(job.cause() == CA_DONE && job.verdict() == VD_PASS, job.name, $sformatf(
+                          "STATUS %h, expected DONE with PASS", job.status));
+      end
+      sgi_report::check(job.boundary_count == patterns, job.name, $sformatf(
+                        "%0d boundaries replayed, the schedule reaches %0d", job.boundary_count,
+                        patterns));
+      sgi_report::check(job.bwait_count >= 32'(least) && job.bwait_count <= 32'(most), job.name,
+                        $sformatf("BWAIT_COUNT %0d, the decode budget gives %0d to %0d",
+                                  job.bwait_count, least, most));
+      sgi_report::check(job.waits_seen >= least && job.waits_seen <= most, job.name, $sformatf(
+                        "%0d boundary wait cycles on the pins, the decode budget gives %0d to %0d",
+                        job.waits_seen,
+                        least,
+                        most
                         ));
       sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                         "%0d cycles off the model's schedule", job.pin_mismatches));
-      if (waits[i] > 0) begin
+      if (most > 0) begin
         sgi_report::info(job.name, $sformatf(
                          "%0d wait cycles, BWAIT_COUNT %0d", job.waits_seen, job.bwait_count));
       end
-      if (job.cause() == CA_DONE && job.bwait_count == 32'(waits[i]) && job.waits_seen == waits[i] &&
-          job.pin_mismatches == 0) begin
-        matched++;
-      end
+      ok = job.cause() == (underrun ? CA_UNDERRUN : CA_DONE) && job.bwait_count == 32'(job.waits_seen) &&
+          job.waits_seen >= least && job.waits_seen <= most && job.pin_mismatches == 0 &&
+          job.boundary_count == patterns;
+      if (underrun) ok &= job.end_cycle - job.first_step_cycle == plan.underrun_offset;
+      if (ok) matched++;
     end
     sgi_report::info(name, $sformatf("batch %0d: %0d jobs checked, %0d in all", batch, jobs.size(),
                                      env.jobs_checked));
   endtask
+
+  // Jobs whose waits depend on the start of the decode behind the first timed step
+  function string open_text();
+    return $sformatf("%0d jobs with waits that depend on the start of the decode behind the first step, %0d of them below the latest start's",
+                     open_jobs, early_jobs);
+  endfunction
 
   task automatic test_lone_bounds(bit long_runs);
     int            drains[12] = '{0, 2, 4, 8, 12, 16, 24, 32, 40, 48, -20, -60};
@@ -765,23 +873,25 @@ class sgi_test_boundary extends sgi_test_base;
     end
     if (long_runs) begin
       result($sformatf(
-             "%0d programs in %0d batches, %0d as the decode budget gives, %0d of them wait %0d cycles in all, %0d boundaries wait for the first record of a SHIFT, %0d left to lone_bounds",
+             "%0d programs in %0d batches, %0d as the decode budget gives, %0d of them wait %0d cycles in all, %0d boundaries wait for the first record of a SHIFT, %0d left to lone_bounds; %s",
              total,
              batches,
              matched,
              waiting,
              wait_total,
              record_waits,
-             skipped
+             skipped,
+             open_text()
              ));
       require(waiting > 0 && record_waits > 0, "boundary waits for the first record of a SHIFT");
     end else begin
       result($sformatf(
-             "%0d programs within the decode budget in %0d batches, %0d without a wait as expected, %0d left to lone_long",
+             "%0d programs within the decode budget in %0d batches, %0d without a wait as expected, %0d left to lone_long; %s",
              total,
              batches,
              matched,
-             skipped
+             skipped,
+             open_text()
              ));
     end
     require(exact == 4, "the four programs with eight runs of two behind the long SHIFT run");

@@ -419,11 +419,12 @@ class sgi_test_dcmp extends sgi_test_base;
                          budget.total_wait
                          ));
         if ($test$plusargs("SHOW_BUDGET")) budget.budget.show(job_name);
-        sgi_report::check(budget.total_wait == late && budget.waiting_boundaries == 1, job_name,
-                          $sformatf(
-                          "the decode budget gives %0d wait cycles at %0d boundaries, the closed form %0d at one",
+        sgi_report::check(budget.total_wait == late && budget.waiting_boundaries == 1 &&
+                          !budget.open(), job_name, $sformatf(
+                          "the decode budget gives %0d wait cycles at %0d boundaries (%0d with the earliest start), the closed form %0d at one",
                           budget.total_wait,
                           budget.waiting_boundaries,
+                          budget.early_total,
                           late
                           ));
         jobs.push_back(job);
