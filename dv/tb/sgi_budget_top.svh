@@ -1,9 +1,5 @@
 // Decode budget of a top-level program
 
-// Cycles from dispatch to the first step. The decode behind the first timed step is counted
-// from the dispatch cycle at the latest.
-localparam int SGI_TOP_START_LEAD = 4;
-
 class sgi_budget_top;
   sgi_budget budget;
   // Budget item of each decoded step, and the steps themselves
@@ -17,12 +13,11 @@ class sgi_budget_top;
   int        record_waits;
   // Step index of the underrun, or -1
   int        underrun_at_step;
-  // Cycles of the underrun and of END from the first step, or -1
+  // Cycle of the underrun counted from the first step, or -1
   int        underrun_offset;
 
-  // The same with the earliest start of the decode behind the first timed step. The account
-  // above takes the latest start, and an earlier start can only remove waits.
-  int        early_lead;
+  // The same with the earliest start of the decode behind the first timed step. The fields
+  // above hold the latest start's, which decides whether a program is within the budget.
   int        early_wait    [$];
   int        early_total;
   int        early_underrun_step;
@@ -96,47 +91,43 @@ class sgi_budget_top;
     end
   endfunction
 
-  // Walk the budget and place each step's wait at the first boundary in front of it
-  function void predict(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$],
-                        int start_lead = SGI_TOP_START_LEAD);
-    int first_boundary = -1;
+  // Walk the budget with the earliest and the latest start of the decode behind the first
+  // timed step, and place each step's wait at the first boundary in front of it
+  function void predict(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$]);
     this.steps = steps;
     build(words, prog_len_bytes, steps);
-    budget.run(0, start_lead);
-    boundary_wait.delete();
-    total_wait = 0;
+    void'(budget.run_range());
+    place(budget.early_waits, early_wait, early_total);
+    early_underrun_step   = step_of_item(budget.early_underrun, budget.early_underrun_item);
+    early_underrun_offset = budget.early_underrun ? budget.early_underrun_at - 3 : -1;
+    place(budget.waits, boundary_wait, total_wait);
+    underrun_at_step = step_of_item(budget.underrun, budget.underrun_item);
+    underrun_offset  = budget.underrun ? budget.underrun_at - 3 : -1;
+  endfunction
+
+  local function void place(int item_waits[$], ref int step_waits[$], ref int total);
+    int first_boundary = -1;
+    step_waits.delete();
+    total = 0;
     waiting_boundaries = 0;
     record_waits = 0;
-    foreach (steps[s]) boundary_wait.push_back(0);
+    foreach (steps[s]) step_waits.push_back(0);
     foreach (item_of_step[s]) begin
       int item = item_of_step[s];
+      int wait_here = item < item_waits.size() ? item_waits[item] : 0;
       if (steps[s].kind == SK_BOUNDARY) begin
         if (first_boundary < 0) first_boundary = s;
         continue;
       end
       if (!steps[s].timed() && !(steps[s].kind inside {SK_END, SK_ERROR})) continue;
-      if (first_boundary >= 0 && budget.wait_before(item) > 0) begin
-        boundary_wait[first_boundary] = budget.wait_before(item);
-        total_wait += budget.wait_before(item);
+      if (first_boundary >= 0 && wait_here > 0) begin
+        step_waits[first_boundary] = wait_here;
+        total += wait_here;
         waiting_boundaries++;
         if (budget.items[item].records > 0) record_waits++;
       end
       first_boundary = -1;
     end
-    underrun_at_step = find_underrun_step();
-    underrun_offset  = budget.underrun ? budget.underrun_at - 3 : -1;
-  endfunction
-
-  // Predict with the latest start, then with the earliest, and keep both
-  function void predict_range(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$],
-                              int earliest_lead);
-    early_lead = earliest_lead;
-    predict(words, prog_len_bytes, steps, earliest_lead);
-    early_wait            = boundary_wait;
-    early_total           = total_wait;
-    early_underrun_step   = underrun_at_step;
-    early_underrun_offset = underrun_offset;
-    predict(words, prog_len_bytes, steps, SGI_TOP_START_LEAD);
   endfunction
 
   // The two starts give different waits or a different underrun
@@ -147,17 +138,8 @@ class sgi_budget_top;
     return 0;
   endfunction
 
-  // Fewest and most wait cycles allowed at boundary step s
-  function int least_wait(int s);
-    return early_wait[s] < boundary_wait[s] ? early_wait[s] : boundary_wait[s];
-  endfunction
-
-  function int most_wait(int s);
-    return early_wait[s] > boundary_wait[s] ? early_wait[s] : boundary_wait[s];
-  endfunction
-
-  // Wait cycles allowed at the boundaries up to step s, whose bounds are the two starts'
-  // sums because each step begins no later with the earlier start
+  // Wait cycles at the boundaries up to step s with each start. Every step begins between
+  // the two, but a single wait need not lie between the two starts' waits.
   function int early_sum(int s);
     int sum = 0;
     for (int k = 0; k <= s && k < early_wait.size(); k++) sum += early_wait[k];
@@ -170,12 +152,19 @@ class sgi_budget_top;
     return sum;
   endfunction
 
-  // Budget of a job's program as the reference model decoded it, for decode behind the first
-  // timed step from earliest_lead cycles before the step begins (-1: as early as the queues
-  // allow) to the dispatch cycle
-  static function sgi_budget_top of_job(sgi_job job, int earliest_lead = -1);
+  // Fewest and most wait cycles of the whole job
+  function int least_total();
+    return early_total < total_wait ? early_total : total_wait;
+  endfunction
+
+  function int most_total();
+    return early_total > total_wait ? early_total : total_wait;
+  endfunction
+
+  // Budget of a job's program as the reference model decoded it
+  static function sgi_budget_top of_job(sgi_job job);
     sgi_budget_top top = new();
-    top.predict_range(job.prog.words, job.prog_len, job.pred.steps, earliest_lead);
+    top.predict(job.prog.words, job.prog_len, job.pred.steps);
     return top;
   endfunction
 
@@ -184,7 +173,7 @@ class sgi_budget_top;
     sgi_budget_top top = new();
     sgi_decoder    decoder = new();
     decoder.decode(prog.words, prog.length_bytes(), prog.base_offset);
-    top.predict_range(prog.words, prog.length_bytes(), decoder.steps, -1);
+    top.predict(prog.words, prog.length_bytes(), decoder.steps);
     return top;
   endfunction
 
@@ -201,9 +190,9 @@ class sgi_budget_top;
     return underrun_at_step;
   endfunction
 
-  local function int find_underrun_step();
-    if (!budget.underrun) return -1;
-    foreach (item_of_step[s]) if (item_of_step[s] == budget.underrun_item) return s;
+  local function int step_of_item(bit underrun, int item);
+    if (!underrun) return -1;
+    foreach (item_of_step[s]) if (item_of_step[s] == item) return s;
     return -1;
   endfunction
 endclass

@@ -312,30 +312,18 @@ class sgi_replay;
     end
     job.first_step_cycle = cyc;
 
-    // Hold the boundary waits to the decode budget. The decode behind the first timed step
-    // starts in the dispatch cycle at the latest, and no earlier than the arrival of the
-    // lines up to that step, because the step cannot be queued before them.
+    // Hold the boundary waits to the decode budget, with the earliest and the latest start of
+    // the decode behind the first timed step
     if (in_ring) begin
-      int     earliest_lead = -1;
-      longint ready = -1;
-      foreach (pred.steps[i]) begin
-        if (!pred.steps[i].timed()) continue;
-        ready = data_ready_cycle(job, (job.prog.base_offset / 4 + pred.steps[i].word_index) / 4);
-        break;
-      end
-      if (ready < job.start_cycle) ready = job.start_cycle;
-      earliest_lead = int'(cyc - ready);
-      if (earliest_lead < SGI_TOP_START_LEAD) earliest_lead = SGI_TOP_START_LEAD;
-      plan = sgi_budget_top::of_job(job, earliest_lead);
+      plan = sgi_budget_top::of_job(job);
       plans[job_key(job)] = plan;
       underrun_step = plan.underrun_step();
       if (plan.total_wait > 0 || plan.open()) begin
         sgi_report::info(job.name, $sformatf(
-                         "the decode budget gives %0d wait cycles at %0d boundaries, %0d with the decode behind the first step from START_STAMP - %0d",
+                         "the decode budget gives %0d wait cycles at %0d boundaries, %0d with the earliest start",
                          plan.total_wait,
                          plan.waiting_boundaries,
-                         plan.early_total,
-                         earliest_lead - SGI_TOP_START_LEAD
+                         plan.early_total
                          ));
       end
       if (job.expect_cause == CA_UNDERRUN) begin
@@ -411,38 +399,43 @@ class sgi_replay;
         // END itself, so that one is taken as predicted. A collect hold earlier in the job
         // moves the schedule later against the decode, and an abort cuts the wait, so the
         // wait can then only be shorter.
-        // Where the two starts of the decode behind the first step give different waits,
-        // any wait between them is taken, and the sum so far must lie between their sums.
+        // Where the two starts give different waits, the waits so far must lie between their
+        // sums, because each step begins between the two. A collect hold earlier in the job
+        // moves the schedule later against the decode, and an abort cuts the wait, so the wait
+        // can then only be shorter. The pins cannot tell a wait in front of END from the END
+        // itself, so that one is taken from BWAIT_COUNT.
         if (in_ring) begin
-          int least = plan.least_wait(i);
-          int most = plan.most_wait(i);
+          int predicted = plan.boundary_wait[i];
+          int least = plan.early_sum(i) < plan.late_sum(i) ? plan.early_sum(i) : plan.late_sum(i);
+          int most = plan.early_sum(i) > plan.late_sum(i) ? plan.early_sum(i) : plan.late_sum(i);
           bit shorter = job.holds_seen > 0 || cyc + run > stop_at || cyc + run > env.last_cycle();
-          if (shorter) sums_hold = 0;
           if (to_end) begin
             wait_cycles = int'(job.bwait_count) - job.waits_seen;
-            if (wait_cycles < least || wait_cycles > most) wait_cycles = plan.boundary_wait[i];
+            if (wait_cycles + wait_sum < least || wait_cycles + wait_sum > most) begin
+              wait_cycles = predicted;
+            end
           end
-          if (wait_cycles > most || (!shorter && wait_cycles < least)) begin
-            sums_hold = 0;
+          if (shorter) sums_hold = 0;
+          if (sums_hold) begin
+            wait_sum += wait_cycles;
+            if (wait_sum < least || wait_sum > most) begin
+              sums_hold = 0;
+              sgi_report::fail(job.name, $sformatf(
+                               "pattern %0d waited %0d cycles, %0d up to it, the decode budget gives %0d in all%s",
+                               step.pattern,
+                               wait_cycles,
+                               wait_sum,
+                               plan.late_sum(i),
+                               least != most ? $sformatf(" with the latest start and %0d with the earliest",
+                                                         plan.early_sum(i)) : ""
+                               ));
+            end
+          end else if (shorter && wait_cycles > predicted && !plan.open()) begin
             sgi_report::fail(job.name, $sformatf(
-                             "pattern %0d waited %0d cycles, the decode budget gives %0d%s%s",
+                             "pattern %0d waited %0d cycles, the decode budget gives %0d or fewer after a collect hold or an abort",
                              step.pattern,
                              wait_cycles,
-                             most,
-                             least != most ? $sformatf(" with the latest start and %0d with the earliest",
-                                                       least) : "",
-                             shorter ? " or fewer after a collect hold or an abort" : ""
-                             ));
-          end
-          wait_sum += wait_cycles;
-          if (sums_hold && (wait_sum < plan.early_sum(i) || wait_sum > plan.late_sum(i))) begin
-            sums_hold = 0;
-            sgi_report::fail(job.name, $sformatf(
-                             "%0d wait cycles up to pattern %0d, the decode budget gives %0d to %0d",
-                             wait_sum,
-                             step.pattern,
-                             plan.early_sum(i),
-                             plan.late_sum(i)
+                             predicted
                              ));
           end
         end

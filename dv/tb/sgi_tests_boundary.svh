@@ -265,8 +265,8 @@ class sgi_test_boundary extends sgi_test_base;
       check_start_timing(job);
       require(budget != null, $sformatf("%s: held to the decode budget", job.name));
       if (budget == null) continue;
-      least = budget.early_total < budget.total_wait ? budget.early_total : budget.total_wait;
-      most  = budget.early_total > budget.total_wait ? budget.early_total : budget.total_wait;
+      least = budget.least_total();
+      most  = budget.most_total();
       if (budget.open()) begin
         open_jobs++;
         if (job.waits_seen != budget.total_wait) early_jobs++;
@@ -701,8 +701,8 @@ class sgi_test_boundary extends sgi_test_base;
 
       // Waits between those of the earliest and the latest start of the decode behind the
       // first timed step; the latest is the one the program was chosen by
-      least = plan.early_total < plan.total_wait ? plan.early_total : plan.total_wait;
-      most  = plan.early_total > plan.total_wait ? plan.early_total : plan.total_wait;
+      least = plan.least_total();
+      most  = plan.most_total();
       sgi_report::check(plan.total_wait == waits[i], job.name, $sformatf(
                         "the decode budget gives %0d wait cycles for the job, %0d for the program",
                         plan.total_wait,
