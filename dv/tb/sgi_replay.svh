@@ -395,10 +395,6 @@ class sgi_replay;
         wait_cycles = run - expected_idle;
         if (wait_cycles < 0) wait_cycles = 0;
 
-        // Hold the wait to the budget. The pins cannot tell a wait in front of END from the
-        // END itself, so that one is taken as predicted. A collect hold earlier in the job
-        // moves the schedule later against the decode, and an abort cuts the wait, so the
-        // wait can then only be shorter.
         // Where the two starts give different waits, the waits so far must lie between their
         // sums, because each step begins between the two. A collect hold earlier in the job
         // moves the schedule later against the decode, and an abort cuts the wait, so the wait
@@ -430,12 +426,12 @@ class sgi_replay;
                                                          plan.early_sum(i)) : ""
                                ));
             end
-          end else if (shorter && wait_cycles > predicted && !plan.open()) begin
+          end else if (shorter && wait_cycles > predicted && wait_cycles > plan.early_wait[i]) begin
             sgi_report::fail(job.name, $sformatf(
                              "pattern %0d waited %0d cycles, the decode budget gives %0d or fewer after a collect hold or an abort",
                              step.pattern,
                              wait_cycles,
-                             predicted
+                             predicted > plan.early_wait[i] ? predicted : plan.early_wait[i]
                              ));
           end
         end
