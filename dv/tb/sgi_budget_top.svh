@@ -11,6 +11,17 @@ class sgi_budget_top;
   int        waiting_boundaries;
   // Waiting boundaries whose step behind has records (SHIFT or LOS capture)
   int        record_waits;
+  // Step index of the underrun, or -1
+  int        underrun_at_step;
+  // Cycle of the underrun counted from the first step, or -1
+  int        underrun_offset;
+
+  // The same with the earliest start of the decode behind the first timed step. The fields
+  // above hold the latest start's, which decides whether a program is within the budget.
+  int        early_wait    [$];
+  int        early_total;
+  int        early_underrun_step;
+  int        early_underrun_offset;
 
   function new();
     budget = new();
@@ -80,32 +91,74 @@ class sgi_budget_top;
     end
   endfunction
 
-  // Walk the budget and place each step's wait at the first boundary in front of it
+  // Walk the budget with the earliest and the latest start of the decode behind the first
+  // timed step, and place each step's wait at the first boundary in front of it
   function void predict(bit [31:0] words[$], int prog_len_bytes, sgi_step steps[$]);
-    int first_boundary = -1;
     this.steps = steps;
     build(words, prog_len_bytes, steps);
-    budget.run();
-    boundary_wait.delete();
-    total_wait = 0;
+    void'(budget.run_range());
+    place(budget.early_waits, early_wait, early_total);
+    early_underrun_step   = step_of_item(budget.early_underrun, budget.early_underrun_item);
+    early_underrun_offset = budget.early_underrun ? budget.early_underrun_at - 3 : -1;
+    place(budget.waits, boundary_wait, total_wait);
+    underrun_at_step = step_of_item(budget.underrun, budget.underrun_item);
+    underrun_offset  = budget.underrun ? budget.underrun_at - 3 : -1;
+  endfunction
+
+  local function void place(int item_waits[$], ref int step_waits[$], ref int total);
+    int first_boundary = -1;
+    step_waits.delete();
+    total = 0;
     waiting_boundaries = 0;
     record_waits = 0;
-    foreach (steps[s]) boundary_wait.push_back(0);
+    foreach (steps[s]) step_waits.push_back(0);
     foreach (item_of_step[s]) begin
       int item = item_of_step[s];
+      int wait_here = item < item_waits.size() ? item_waits[item] : 0;
       if (steps[s].kind == SK_BOUNDARY) begin
         if (first_boundary < 0) first_boundary = s;
         continue;
       end
       if (!steps[s].timed() && !(steps[s].kind inside {SK_END, SK_ERROR})) continue;
-      if (first_boundary >= 0 && budget.wait_before(item) > 0) begin
-        boundary_wait[first_boundary] = budget.wait_before(item);
-        total_wait += budget.wait_before(item);
+      if (first_boundary >= 0 && wait_here > 0) begin
+        step_waits[first_boundary] = wait_here;
+        total += wait_here;
         waiting_boundaries++;
         if (budget.items[item].records > 0) record_waits++;
       end
       first_boundary = -1;
     end
+  endfunction
+
+  // The two starts give different waits or a different underrun
+  function bit open();
+    if (early_total != total_wait || early_underrun_step != underrun_at_step) return 1;
+    if (early_underrun_offset != underrun_offset) return 1;
+    foreach (boundary_wait[s]) if (early_wait[s] != boundary_wait[s]) return 1;
+    return 0;
+  endfunction
+
+  // Wait cycles at the boundaries up to step s with each start. Every step begins between
+  // the two, but a single wait need not lie between the two starts' waits.
+  function int early_sum(int s);
+    int sum = 0;
+    for (int k = 0; k <= s && k < early_wait.size(); k++) sum += early_wait[k];
+    return sum;
+  endfunction
+
+  function int late_sum(int s);
+    int sum = 0;
+    for (int k = 0; k <= s && k < boundary_wait.size(); k++) sum += boundary_wait[k];
+    return sum;
+  endfunction
+
+  // Fewest and most wait cycles of the whole job
+  function int least_total();
+    return early_total < total_wait ? early_total : total_wait;
+  endfunction
+
+  function int most_total();
+    return early_total > total_wait ? early_total : total_wait;
   endfunction
 
   // Budget of a job's program as the reference model decoded it
@@ -134,8 +187,12 @@ class sgi_budget_top;
 
   // The step index of the budget's underrun, or -1
   function int underrun_step();
-    if (!budget.underrun) return -1;
-    foreach (item_of_step[s]) if (item_of_step[s] == budget.underrun_item) return s;
+    return underrun_at_step;
+  endfunction
+
+  local function int step_of_item(bit underrun, int item);
+    if (!underrun) return -1;
+    foreach (item_of_step[s]) if (item_of_step[s] == item) return s;
     return -1;
   endfunction
 endclass
