@@ -216,6 +216,12 @@ module tb_sgi_chanpath;
   // Random programs drawn again because they broke the decode budget
   int unsigned over_budget_drawn;
 
+  // Random programs built past the decode budget, and the boundary wait
+  // cycles they took
+  int unsigned past_built;
+  int unsigned past_waits;
+  int unsigned past_waiting;
+
   // Steps behind a boundary planned from the interpreter's times
   int unsigned late_steps;
 
@@ -970,6 +976,137 @@ module tb_sgi_chanpath;
   `include "chanpath_budget.svh"
   `include "chanpath_lone_bounds.svh"
 
+  // Shape of a random program that waits at a boundary behind a long SHIFT
+  class past_shape;
+    int offset;
+    int level;
+    int width;
+    int divide;
+    bit misr;
+    int lead_step;
+    int count;
+    bit fill;
+    bit expect_data;
+    int mask_mode;
+    bit respond;
+    int untimed[$];
+    int after;
+    int after_count;
+    int tail[$];
+    bit check;
+  endclass
+
+  // Draw a shape for a port of up to the given width
+  function automatic past_shape past_draw(int widest);
+    past_shape shape;
+    shape             = new();
+    shape.offset      = 4 * $urandom_range(3);
+    shape.level       = $urandom_range(START_LEVEL_MAX, 1);
+    shape.width       = $urandom_range(widest, 1);
+    shape.divide      = $urandom_range(5, 2);
+    if (shape.divide < (3 * shape.width + 15) / 16) shape.divide = (3 * shape.width + 15) / 16;
+    shape.misr        = $urandom_range(1);
+    shape.lead_step   = $urandom_range(2);
+    shape.count       = $urandom_range(40, 10);
+    shape.fill        = ($urandom_range(4) == 0);
+    shape.expect_data = $urandom_range(1);
+    shape.mask_mode   = $urandom_range(3);
+    shape.respond     = $urandom_range(3) != 0;
+    for (int k = 0; k < 10 * shape.divide + 20; k++) shape.untimed.push_back($urandom_range(2));
+    shape.after       = $urandom_range(5);
+    shape.after_count = $urandom_range(6, 1);
+    for (int k = $urandom_range(3, 1); k > 0; k--) shape.tail.push_back($urandom_range(2));
+    shape.check       = $urandom_range(1);
+    return shape;
+  endfunction
+
+  // A SHIFT of the shape's data modes; only its data is drawn afresh
+  function automatic void past_shift(chan_program prog, past_shape shape, int count);
+    logic [PORT_W-1:0] stim       [$];
+    logic [PORT_W-1:0] expect_bits[$];
+    logic [PORT_W-1:0] mask_bits  [$];
+    for (int n = 0; n < count; n++) begin
+      stim.push_back($urandom());
+      expect_bits.push_back($urandom());
+      mask_bits.push_back($urandom());
+    end
+    prog.shift(count, shape.fill, $urandom(), shape.expect_data, shape.mask_mode, shape.respond,
+               stim, expect_bits, mask_bits);
+  endfunction
+
+  // Build the shape with the given number of untimed instructions between the
+  // long SHIFT and the PATTERN behind it
+  function automatic chan_program past_build(past_shape shape, int index, int untimed);
+    chan_program prog;
+    prog = new(shape.offset, shape.level);
+    prog.port(1'b1, shape.width, shape.divide);
+    if (shape.misr) prog.misr({$urandom(), $urandom()}, {$urandom(), $urandom()});
+    prog.pattern_mark(100 * index + 1);
+    case (shape.lead_step)
+      0: prog.capture();
+      1: prog.idle(4);
+      default: ;
+    endcase
+    past_shift(prog, shape, shape.count);
+
+    // Untimed instructions hold back the decode of the PATTERN
+    for (int k = 0; k < untimed; k++) begin
+      case (shape.untimed[k])
+        0: prog.mask($urandom());
+        1: prog.select_wir($urandom_range(1));
+        default: prog.dcmp(DCMP_W'($urandom()), DCMP_W'($urandom()));
+      endcase
+    end
+    prog.pattern_mark(100 * index + 2);
+
+    // Step behind the boundary
+    case (shape.after)
+      0: prog.idle(shape.after_count);
+      1: prog.capture();
+      2: prog.update();
+      3: past_shift(prog, shape, shape.after_count);
+      4: prog.atspeed(1, 1'b1, 3, 8, $urandom(), 2, 2);
+      default: prog.atspeed(2, 1'b0, 5, 10, $urandom(), 2, 2);
+    endcase
+
+    // Steps to the end
+    foreach (shape.tail[k]) begin
+      case (shape.tail[k])
+        0: prog.idle(4);
+        1: prog.capture();
+        default: prog.update();
+      endcase
+    end
+    if (shape.check) prog.check({$urandom(), $urandom()});
+    prog.finish();
+    prog.seal(prog.words.size());
+    return prog;
+  endfunction
+
+  // Add untimed instructions in front of the PATTERN until the budget with
+  // the latest start gives an underrun, and take one of the programs that
+  // waited on the way. Each one moves the PATTERN's decode a cycle later, so
+  // the waits come before the underruns.
+  function automatic chan_program past_program(int index, int widest);
+    past_shape   shape;
+    chan_program prog;
+    chan_program waiting[$];
+    sgi_budget   budget;
+    shape = past_draw(widest);
+    foreach (shape.untimed[z]) begin
+      prog   = past_build(shape, index, z);
+      budget = budget_judge(prog, SGI_BUDGET_LATEST_LEAD);
+      if (budget.underrun) break;
+      if (budget.total_wait > 0) waiting.push_back(prog);
+    end
+    if (waiting.size() > 0) return waiting[$urandom_range(waiting.size() - 1)];
+    budget_errors++;
+    $error("random %0d: no boundary wait behind SHIFT %0d at divide %0d, step kind %0d, with %0d untimed instructions",
+           index, shape.count, shape.divide, shape.after, shape.untimed.size());
+    budget.show($sformatf("random %0d", index));
+    return null;
+  endfunction
+
   initial begin
     string test_name;
     int    programs;
@@ -1051,15 +1188,31 @@ module tb_sgi_chanpath;
       for (int n = 0; n < programs; n++) begin
         chan_program prog;
         sgi_budget   budget;
+        int unsigned waits_before;
 
-        // Draw again until the program keeps to the decode budget, which the
-        // model of this test takes as met
-        do begin
-          prog   = random_program(n, MAX_PORT_W);
-          budget = budget_judge(prog, SGI_BUDGET_LATEST_LEAD);
-          if (!budget_within(budget)) over_budget_drawn++;
-        end while (!budget_within(budget));
-        run_program(prog, $urandom_range(3) == 0, $sformatf("random %0d", n));
+        // Build every fourth program past the budget so that every seed sees
+        // boundary waits, and hold it to the budget's waits at full line rate
+        if (n % 4 == 3) begin
+          prog = past_program(n, MAX_PORT_W);
+          if (prog != null) begin
+            waits_before = model.waits_seen;
+            full_rate    = 1'b1;
+            budget_run(prog, $sformatf("random %0d, past the budget", n));
+            full_rate = 1'b0;
+            past_built++;
+            past_waits += model.waits_seen - waits_before;
+            if (model.waits_seen != waits_before) past_waiting++;
+          end
+        end else begin
+          // Draw again until the program keeps to the decode budget, which the
+          // model of this test takes as met
+          do begin
+            prog   = random_program(n, MAX_PORT_W);
+            budget = budget_judge(prog, SGI_BUDGET_LATEST_LEAD);
+            if (!budget_within(budget)) over_budget_drawn++;
+          end while (!budget_within(budget));
+          run_program(prog, $urandom_range(3) == 0, $sformatf("random %0d", n));
+        end
         if (n % 50 == 49) begin
           $display("random: %0d programs so far, %0d errors", jobs_run,
                    model.errors + stream_errors);
@@ -1067,6 +1220,8 @@ module tb_sgi_chanpath;
       end
       $display("random: %0d programs drawn again for the decode budget, %0d steps behind a slow commit timed by the interpreter",
                over_budget_drawn, late_steps);
+      $display("random: %0d programs built past the budget, %0d of them waited, %0d wait cycles",
+               past_built, past_waiting, past_waits);
     end
 
     covered = jobs_run > 0 && model.beats_checked > 0 && steps_checked > 0 && recs_checked > 0;
@@ -1076,6 +1231,7 @@ module tb_sgi_chanpath;
     if (test_name == "all" || test_name == "random") begin
       covered &= ops_checked > 50 && releases_checked > 50 && model.ends_seen > 20
           && unaligned_starts > 10 && model.waits_seen > 0;
+      covered &= past_built == programs / 4 && past_waiting == past_built;
     end
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
     if (test_name == "all" || test_name == "random") covered &= model.dcmp_cycles > 100;
