@@ -257,7 +257,7 @@ Offset Name             Access Reset     Fields
 0x4C   SIG_LO           RO     0         MISR signature, low half
 0x50   SIG_HI           RO     0         high half
 0x54   FAIL_COUNT       RO     0         failures found in the job
-0x58   OVERFLOW_COUNT   RO     0         fail records of the job that were not logged
+0x58   OVERFLOW_COUNT   RO     0         records of the job that were not logged
 0x5C   BWAIT_COUNT      RO     0         cycles waited at pattern boundaries in the job
 0x60   UNDERRUN_COUNT   RO     0         jobs of this channel ended by UNDERRUN
 0x64   MISSED_COUNT     RW     0         periodic occurrences missed; a write clears it
@@ -894,15 +894,17 @@ the job in order:
 
 A step is pushed in its decode cycle, and the step of a SHIFT one cycle
 later, or four cycles later for a SHIFT near the program end, which also
-holds the next decode until then. A PATTERN is pushed in its decode cycle,
-because a boundary is an entry of the step queue like a step. A step
-reaches the port engine in time when it is pushed at least three cycles
-before its first cycle, and a record when it is issued at least four cycles
-before its period or window begins. The first PATTERN of a run is in time
-when it is pushed at least three cycles before the cycle in which the step
-behind the run is due, that is, the cycle after the step in front of the
-run ends. A PATTERN whose start rule holds at its decode lets the step
-behind it begin four cycles after the decode.
+holds the next decode until then. A SHIFT is near the program end when it
+streams at least one field and its count N is at least ⌊L / 4⌋, with L the
+words from its instruction word to the end of PROG_LEN. A PATTERN is pushed
+in its decode cycle, because a boundary is an entry of the step queue like
+a step. A step reaches the port engine in time when it is pushed at least
+three cycles before its first cycle, and a record when it is issued at
+least four cycles before its period or window begins. The first PATTERN of
+a run is in time when it is pushed at least three cycles before the cycle
+in which the step behind the run is due, that is, the cycle after the step
+in front of the run ends. A PATTERN whose start rule holds at its decode
+lets the step behind it begin four cycles after the decode.
 
 The run starts with the first step that takes run time, and every
 instruction in front of it, already decoded. How far the decode behind that
