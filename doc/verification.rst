@@ -266,10 +266,27 @@ comp_no_update      The compressed core's core-resolution program with and
                     FAIL_COUNT, while the program with DCMP passes.
 boundary_runs       Runs of 2, 3 and 8 PATTERNs with no step between them,
                     behind three IDLE 1, CAPTURE at divide 2 or one-cycle
-                    SHIFT steps, in each resolution: no boundary wait and
-                    BWAIT_COUNT 0 with the whole program in the ring, every
-                    pin and OCC request on the model's cycle, and fail records
-                    that carry the index of the last PATTERN of each run.
+                    SHIFT steps, in each resolution. Each run is padded with
+                    SELECT words to inside, exactly at, or one to three words
+                    past the decode budget's limit. With the whole program in
+                    the ring, the waits on the pins and BWAIT_COUNT must be
+                    the budget's, every pin and OCC request on the model's
+                    cycle, and fail records must carry the index of the last
+                    PATTERN of each run.
+boundary_late_      One PATTERN behind a SHIFT, pushed from six cycles before
+pattern             the step behind it is due to one cycle after: a wait of
+                    the budget's length where the PATTERN is pushed three or
+                    more cycles ahead, and UNDERRUN in the due cycle, with no
+                    verdict, where it is pushed later (24 of 30 programs).
+boundary_record_    The step behind a PATTERN one cycle inside, at and past
+edge                the decode budget's limit behind each kind of short step,
+                    with the budget's waits.
+boundary_run_gaps   Lone programs whose last run is padded to the decode
+                    budget's limit and one word past it, among them five or
+                    more runs of two PATTERNs each followed by SHIFT 1 and
+                    IDLE 1: no wait inside the limit, the budget's waits past
+                    it. The interpreter of the first round of this release
+                    waited a cycle more in 24 of its 96 programs.
 lone_bounds         Runs of one and two PATTERNs behind a step queue drained
                     by a long step, on sixteen channels at a time. A SHIFT of
                     2 to 56 cycles at 32 lanes and divide 2, or an IDLE of 20
@@ -277,16 +294,19 @@ lone_bounds         Runs of one and two PATTERNs behind a step queue drained
                     four or eight runs, each followed by one or two steps of
                     IDLE 1, CAPTURE at divide 2 or a one-cycle SHIFT. The
                     programs of ``chanpath_lone_bounds`` with eight runs of
-                    two right behind IDLE 1 are among them. Programs over the
-                    decode budget, read as in ``chanpath_lone_bounds``, are
-                    left out. Every program is in the ring before dispatch,
-                    and each job must end DONE with PASS, BWAIT_COUNT 0, no
-                    wait on the pins and every pin on the model's cycle. The
-                    test fails on the release 1.0 RTL, where 15 of its 341
-                    programs wait one cycle at their first run.
-lone_long           The programs of the ``lone_bounds`` sweep with eight runs
-                    of two, each run followed by a one-cycle SHIFT, with the
-                    same checks. It fails (see Known issues).
+                    two right behind IDLE 1 are among them. Every program is
+                    within the decode budget and in the ring before
+                    dispatch, and each job must end DONE with PASS,
+                    BWAIT_COUNT 0, no wait on the pins and every pin on the
+                    model's cycle. The test fails on the release 1.0 RTL,
+                    where 15 of its 341 programs then waited one cycle at
+                    their first run.
+lone_long           The programs of the same sweep that are past the decode
+                    budget, among them eight runs of two, each followed by a
+                    one-cycle SHIFT. Each job must end DONE with no UNDERRUN,
+                    every wait at a boundary and of the budget's length, and
+                    BWAIT_COUNT equal to the waits. On the release 1.2 RTL 24
+                    of its 32 programs underran on the one-cycle SHIFT.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
@@ -298,6 +318,12 @@ dcmp_first_step     A DCMP ahead of the first step, with a CAPTURE and with
 dcmp_boundary       Captures followed by boundary waits on slow memory: the
                     follow bits fall in the first cycle of the wait and the
                     level holds through it.
+dcmp_boundary_wait  A DCMP placed between a SHIFT (or a CAPTURE with
+                    capture-follow) and a PATTERN whose step waits, at
+                    divides 2 and 5: BWAIT_COUNT as the budget and a closed
+                    form give, ``dcmp_o`` at the LEVEL of the step before
+                    through the wait, and the new value from the first cycle
+                    of the step behind the boundary.
 dcmp_illegal        DCMPs with a reserved operand bit, ahead of every step,
                     in front of a capture and right behind one: ILLEGAL_INSTR
                     where the DCMP would have run, PC at the DCMP, and
@@ -406,6 +432,14 @@ bist_log_off        An MBIST job that collects with LOG_CTRL.EN clear:
 bist_beside_scan    An MBIST job judged by MISR and CHECK beside a core-mode
                     and a failing bit-mode scan job, each checked against
                     its own model.
+bist_dump_after_    One job runs 40 failing bit-mode patterns with the log's
+drop                AW and W ready in 5% and 8% of the cycles, so that fail
+                    records are dropped for want of staging, and then
+                    collects a 4,096-bit repair register at 32 lanes: the
+                    logged fail records an exact prefix, OVERFLOW_COUNT equal
+                    to the fail records left out, and all 64 DATA records
+                    logged and equal to the engine model's. On the release
+                    1.2 RTL no DATA record was logged.
 =================== ==========================================================
 
 Fetch path cases
@@ -469,14 +503,14 @@ The channel path testbench (``dv/unit/chan/tb_sgi_chanpath.sv``) runs the
 cases below besides its ``widths``, ``errors``, ``folds`` and ``random``
 sets. Each program is committed whole, so every start rule holds from the
 first cycle, and the wrapper outputs are compared with the port engine's
-cycle model in every cycle. A program of the ``lone_`` sets is run only when
-every run of untimed instructions in it is covered by the spare run time of
-the eight timed steps before it, read as in ``top_boundary_runs``. Runs
-before the first timed step are left out of that check, because the ready
-rule waits for them. This reading credits a SHIFT with all of its spare run
-time, which is more than the decode budget of the interface specification
-allows behind a long SHIFT, so ``lone_long`` runs programs over the budget.
-The ``budget`` set checks the budget itself.
+cycle model in every cycle. Each program of the ``lone_`` sets is walked
+through the decode budget model that both testbenches share
+(``dv/tb/sgi_budget.svh``). Within the budget it must take no boundary wait,
+and past it the port engine must wait or end in UNDERRUN exactly where the
+budget says. A program whose waits depend on how far decode has gone at
+dispatch is run twice, dispatched early and late, and checked against the
+budget's latest and earliest start. The ``budget`` set checks the budget
+itself.
 
 .. code-block:: console
 
@@ -499,9 +533,11 @@ lone_bounds       Runs of one and two PATTERNs that reach the port engine as
                   popped within four cycles of another, and fails if any of
                   these counts is too low.
 lone_long         Runs of two to four PATTERNs, four to eight of them, behind
-                  a SHIFT of 24 to 48 cycles at divide 2, with the same
-                  checks. Some of its programs exceed the decode budget, so
-                  it fails (see Known issues).
+                  a SHIFT of 24 to 48 cycles at divide 2. Its programs are
+                  past the decode budget: every job must end DONE with the
+                  budget's waits, each at a boundary, and BWAIT_COUNT equal
+                  to them. On the release 1.2 RTL 28 of its 180 programs
+                  ended in UNDERRUN on a one-cycle SHIFT behind a run.
 lone_commit       The last line of a program, which the last PATTERN needs,
                   is held back and committed in each cycle from 4 before to
                   30 after that PATTERN's decode, behind a SHIFT of 24 to 48
@@ -511,7 +547,19 @@ lone_commit       The last line of a program, which the last PATTERN needs,
                   document, computed from the committed count in every
                   cycle, not from the design's release pulses. The test
                   needs a commit that costs no cycle one cycle or less after
-                  the decode, and some that cost cycles.
+                  the decode, and some that cost cycles. The dispatch delay
+                  and the operation queue are set, not drawn, so that the
+                  coverage build reaches the same cases.
+queue_bounds      IDLE 60, then runs of two PATTERNs each followed by IDLE 1,
+                  CAPTURE, SHIFT 1 or a mix of them, committed whole: no wait
+                  up to the budget's limit and the budget's waits past it.
+                  On the interpreter of the first round of this release,
+                  whose lone boundary entries took a place of the step
+                  queue, programs inside the limit waited 1 to 4 cycles.
+late_pattern      One PATTERN behind a SHIFT of 24 or 32 cycles at divides 2
+                  and 3, pushed from six cycles before the step behind it is
+                  due to one cycle after: a wait or no wait three or more
+                  cycles ahead, UNDERRUN two or fewer.
 lone_leading      Programs that open with 1,532, 1,533, 1,600 and 2,100
                   PATTERNs, committed whole and line by line. Each must end
                   with its schedule on the model's cycles, and with
@@ -539,9 +587,9 @@ budget            Runs of untimed instructions (PATTERN, MASK, SELECT, DCMP,
 ================= ============================================================
 
 Every chanpath test also asserts that the step queue never holds eight
-entries before the first timed step. ``lone_bounds``, ``lone_leading``,
-``lone_commit`` and ``budget`` run on the small build too (names ending in
-``_small``).
+entries before the first timed step. ``lone_bounds``, ``lone_long``,
+``lone_leading``, ``lone_commit``, ``queue_bounds``, ``late_pattern`` and
+``budget`` run on the small build too (names ending in ``_small``).
 
 Memory BIST engine model
 ========================
@@ -912,7 +960,6 @@ What is not covered yet
   has collected. A hold in a later cycle of a period with WRCK still low
   looks the same on the pins and is accepted too.
 * Records of a burst that got a write error during a dump are not compared.
-* A DCMP right in front of a PATTERN whose boundary waits.
 * Faults on the scan path of the gate-level cores and the other fault
   sites of `Sites that are not modelled`_.
 
@@ -934,9 +981,7 @@ fill a ring of 16 or more.
 Status
 ======
 
-Every top-level test passes (``make test TESTS='^top_'``) except
-``top_lone_long``, whose programs exceed the decode budget (see the known
-issues).
+Every top-level test passes (``make test TESTS='^top_'``).
 
 ==================== =========================================== ============
 Figure               Measured (``make test TESTS='^top_'``)      Target
