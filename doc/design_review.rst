@@ -229,3 +229,78 @@ and covered as follows.
        TRUNCATED, and LOG_TRUNCATED is posted. Fail records keep the
        released rule.
      - top_collect_log_off, top_bist_log_off, faillog_data_disabled
+
+Maintenance of release 1.2
+==========================
+
+Release 1.2 left open two behaviours that a user would take for faults,
+and the stricter boundary checks written to close them found three more
+points where the design, the decode budget and the specification
+disagreed. They are fixed as follows (R3 rows). For R3-1 and R3-2 the
+release 1.2 design was run with the new tests, and they fail on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 36 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R3-1
+     - high
+     - A SHIFT or LOS capture late behind a PATTERN boundary ended the job
+       in UNDERRUN, because the port engine took the step before its
+       first record was there, although a boundary is a legal stall point.
+     - A SHIFT or LOS capture behind a boundary is not taken until its
+       first record is in hand. It waits at the boundary, counted in
+       BWAIT_COUNT, and begins four cycles after that record's issue.
+     - port_late_first_record, chanpath_lone_long, top_lone_long,
+       chanpath_budget. On the release 1.2 design 34 of the 60 cases of
+       port_late_first_record, 28 of the 180 programs of
+       chanpath_lone_long and 24 of the 32 of top_lone_long end in
+       UNDERRUN.
+   * - R3-2
+     - high
+     - A fail record dropped for want of staging ended the channel's log
+       for the job, so the repair dump that the same job collected later
+       was lost and only counted.
+     - After a dropped fail record the job logs no further fail records,
+       which stay an exact prefix, but its DATA records are still logged
+       under their own rules. The first dropped DATA record ends the log.
+     - faillog_drop_data, top_bist_dump_after_drop. On the release 1.2
+       design neither test finds a DATA record behind the drop.
+   * - R3-3
+     - medium
+     - A run of PATTERNs pushed on its own took one of the eight places of
+       the step queue, so a program within the decode budget waited up to
+       four cycles at a boundary.
+     - The step queue has a ninth place, its room counts steps only, and
+       at most one boundary entry is queued.
+     - interp_boundary_places, chanpath_queue_bounds,
+       chanpath_lone_commit, top_boundary_run_gaps, top_lone_bounds
+   * - R3-4
+     - medium
+     - A PATTERN pushed fewer than three cycles before the step behind it
+       is due ended the job in UNDERRUN, where the boundary rule gave a
+       wait.
+     - The specification states that a boundary is a step-queue entry that
+       must be pushed in time like a step, and that a late one underruns.
+     - top_boundary_late_pattern, chanpath_late_pattern
+   * - R3-5
+     - medium
+     - The decode behind the first timed step at dispatch depends on when
+       the handshakes and the first fill end, so whether a program waited
+       could not be told from the specification.
+     - The specification bounds that decode by an earliest and a latest
+       start, and a program is within the budget with the latest.
+     - top_lone_long in both simulators, chanpath_lone_bounds
+   * - R3-6
+     - low
+     - A fail-log record that moved into the record queue in the cycle in
+       which LOG_CTRL.EN rose got no place in the ring, so later records
+       were written one place off. The register file refuses LOG_CTRL
+       writes while a channel is busy, so the top level cannot reach it.
+     - That record takes the first place of the new log.
+     - faillog_enable_move
