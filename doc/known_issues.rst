@@ -11,25 +11,10 @@ it is taken off the list.
 Failing tests
 =============
 
-``chanpath_lone_long`` and ``top_lone_long`` fail and are listed in
-``dv/tests/known_failing.txt``. Their programs exceed the decode budget of
-the interface specification behind a long SHIFT, so the port engine waits
-at a boundary or underruns there as the interpreter was built, while the
-tests expect no wait (see Weaknesses). The top-level reference model does
-not model the decode budget.
-
-``chanpath_lone_commit_small`` passes in ``make test`` but fails in the
-coverage build, and ``dv/tests/known_failing_coverage.txt`` lists it for
-``make coverage`` alone. Its sweep must reach the tightest case, a program
-in which the last commit of the held line that costs no cycle comes at most
-one cycle after the PATTERN's decode. The coverage build's simulator draws
-other queue readiness and start leads, and in its run every program still
-cost no cycle with the line committed two or more cycles after the decode,
-so the test reports that it saw too little for a verdict.
-
-``make test`` passes every other test of
-``dv/tests/tests.list``, and ``make faults`` matches every detected fault of
-the gate-level cores.
+None. ``dv/tests/known_failing.txt`` and
+``dv/tests/known_failing_coverage.txt`` list no test, ``make test`` passes
+every test of ``dv/tests/tests.list``, and ``make coverage`` runs them all
+to their end in the coverage build.
 
 Missed targets
 ==============
@@ -67,24 +52,38 @@ Design
   behind a long SHIFT it can decode what follows only in the last part of
   the SHIFT's run, whatever its length. The decode budget of the interface
   specification states this limit exactly, and ``chanpath_budget`` checks it
-  to the cycle and one past it. A program generator must hold programs to
-  it: the reading that credits a SHIFT with all of its spare run time lets
-  through programs that wait at a boundary or end in UNDERRUN.
-* A SHIFT or LOS capture that reaches the port engine late behind a
-  boundary ends the job with UNDERRUN instead of a boundary wait. The
-  engine selects the step as soon as it is queued, and its first record
-  follows a cycle later. ``chanpath_budget`` shows this one past the limit
-  in front of a two-cycle SHIFT, and in the ``lone_long`` programs with
-  one-cycle SHIFTs between the runs. Programs within the budget never reach
-  it.
-* At the top level, ``top_lone_long`` runs eight runs of two PATTERNs
-  behind a SHIFT of 20 to 56 cycles at divide 2, each run followed by a
-  one-cycle SHIFT. These programs are over the decode budget. They wait
-  one cycle at the last run and then end in UNDERRUN on that SHIFT. The
-  same programs with IDLE 1 or CAPTURE in place of the one-cycle SHIFTs
-  pass. The top-level test picks its programs by the reading that credits
-  a SHIFT with its whole spare run time, and so does ``top_boundary_runs``,
-  which passes but is not checked against the exact budget.
+  to the cycle and one past it. The testbench's program generators hold
+  their programs to it, or expect its waits, through one model
+  (``dv/tb/sgi_budget.svh``).
+* A run of PATTERNs whose first PATTERN is pushed fewer than three cycles
+  before the step behind the run is due ends the job with UNDERRUN, not
+  with a boundary wait, because the port engine learns of a boundary only
+  from its entry in the step queue. The interface specification states this
+  in its delivery figures, and ``top_boundary_late_pattern`` and
+  ``chanpath_late_pattern`` check it. A program that puts many untimed
+  instructions between a long step and a PATTERN can therefore underrun
+  where a wait would serve.
+* The interface specification bounds the decode behind the first timed step
+  at dispatch by an earliest and a latest start, because how far it has gone
+  depends on when the PRM handshakes and the first fill end. Begin cycles
+  and BWAIT_COUNT are monotone in that start, but the wait at a single
+  boundary is not: a release wait can grow with an earlier start, because
+  the step in front of it ends earlier. The specification therefore bounds
+  the sum of the waits up to each boundary, and so does the top-level
+  replay.
+* A run of more than 255 PATTERNs with no step between them is split into
+  entries of 255, and such a run can queue a second boundary entry in the
+  step queue, which then holds fewer than the eight steps that the decode
+  budget counts. Such a program can wait at a boundary where the budget
+  gives no wait. No test covers this case.
+* When lines are committed slowly, the line of the step behind a PATTERN
+  can be committed in the cycle in which the PATTERN's start rule starts to
+  hold, and the specification does not say in which cycle that step is then
+  decoded. An illegal instruction there ends the job a cycle after the
+  boundary rule's cycle, as in release 1.2, and a SHIFT waits a cycle for its
+  first record. ``chanpath_random`` plans such steps and their first records
+  from the cycles in which the interpreter showed them, so it checks the
+  port engine's wait there, not the decode time.
 * The full build meets 3125 ps in synthesis by +15.3 ps in the estimate and
   +39.4 ps in the path report (``make synth``), both on fail-log paths in
   the estimate. Slacks move by tens of picoseconds between runs when
@@ -139,8 +138,10 @@ Verification
 * The specification does not give the rate at which staged fail records
   enter the record queue, nor the queue's depth, so the reference model
   cannot predict which job drops records when many channels fail in the
-  same cycles. The log is checked as an exact prefix and the counts as
-  complete. ``cores_bit_faults`` runs a job whose log dropped records again
+  same cycles. The top-level check finds the first fail record left out
+  where the logged records stop matching the model's, and then requires
+  every later DATA record in order, with OVERFLOW_COUNT equal to the
+  records left out. ``cores_bit_faults`` runs a job whose log dropped records again
   with fewer channels, so a drop that the specification does not allow is
   caught only if it also happens then.
 * The BIST engine model runs on the core's functional clock, which the
@@ -178,24 +179,47 @@ Verification
   on reasoning: a release lags the decode by at most START_LEVEL lines,
   fewer PATTERNs than one entry holds. No proof was run, and a program built
   to break that bound was not tried.
-* ``top_boundary_runs`` and the ``chanpath_lone_`` sets still choose their
-  programs by the spare run time of the eight timed steps before each run,
-  which is more than the decode budget allows behind a long SHIFT.
-  ``top_boundary_runs`` passes, so its programs are taken to stay within the
-  budget, but it does not check them against it.
-* The random programs of the channel path testbench are not held to the
-  decode budget, and its model takes each step as queued in time. With
-  seed 1 and one more process in the testbench, so that the random stream
-  moved, ``chanpath_random`` met a program that opens with IDLE 4, four
-  PATTERNs and a SHIFT of 32 cycles, where the port engine waited a cycle
-  at the boundary for the SHIFT and the model expected none. The wait is
-  outside the delivery figures, but the model cannot predict it, so such a
-  seed fails the test.
-* No test moves a staged record into the log's queue in the cycle in which
-  LOG_CTRL.EN rises. A planted fault in the ring count of that case passed
-  every fail-log test and ``top_log_overflow``, and only an equivalence
-  check of the fail log against its earlier form, run by hand and not part
-  of ``make``, found it.
+* At the top level the replay walks the decode budget with the earliest
+  and the latest start of the decode behind the first timed step. Where
+  the two differ it accepts boundary waits whose running sum lies between
+  the two starts' sums, and the boundary tests count such jobs. After a
+  collect hold or an abort it holds each boundary wait to the larger of the
+  two starts' waits at that boundary, a bound that the interface
+  specification does not state, and no boundary test has a collect hold.
+  The pins cannot show a boundary wait in front of END, so the replay
+  takes that wait from BWAIT_COUNT when the running sum stays within the
+  budget.
+* ``top_boundary_late_pattern`` pins the UNDERRUN cycle of a late PATTERN
+  run through the strobes of the CAPTURE or SHIFT behind it. Behind an
+  IDLE 1 an underrun one cycle late looks the same on the pins, and only
+  the four-cycle limit on WRSTN bounds it. ``chanpath_late_pattern`` drops
+  the boundary marks of such a late run from the port engine's cycle
+  model, which does not know the rule.
+* Only the unit test ``faillog_enable_move`` moves a staged record into the
+  fail log's record queue in the cycle in which LOG_CTRL.EN rises, because
+  the register file takes LOG_CTRL writes only while every channel is
+  IDLE. A deliberate test bug in the reserved count of that case, applied
+  to a copy of the fail log, fails it (see the verification document). A
+  ring count that misses that record is caught only by the assertion
+  ``ring_used_form_a``, because the count is taken from the reserved count
+  again one cycle later and the missing place cannot fill a ring of 16 or
+  more.
+* The fail log's unit model cannot tell when a drop for a full ring or a
+  full staging happens, so it accepts any fail records left out in front of
+  a logged DATA record. Only ``faillog_drop_data`` checks that every DATA
+  record of a job is kept.
+* The top-level log check accepts a lost DATA record only at the cap, after
+  a write error posted as LOG_ERROR, or when the ring can have been full. It
+  takes the ring as possibly full when LOG_WPTR after the jobs is a whole
+  ring ahead of the lowest LOG_RPTR that the testbench had written when the
+  jobs were armed, so a test that advances LOG_RPTR while its jobs run is
+  checked more loosely.
+* ``top_bist_dump_after_drop`` drops fail records for want of staging only.
+  DATA records logged behind a fail record that a full ring or the cap
+  dropped are not run at the top level. Whether the log check catches a
+  fail record logged after the first one left out was worked out from the
+  check's code but not run, because no copy of the design that does so was
+  tried.
 * The testbench's clock controller spaces pulses in units of 1/64 of a clock
   cycle, a choice of the testbench, so real pulse timing is not verified.
   Its window check reads the pins only and is skipped after a host ABORT.
@@ -233,9 +257,9 @@ Verification
   equivalence proofs.
 * A boundary wait holds the ``dcmp_o`` LEVEL of the step before it, so a
   DCMP placed between that step and the PATTERN takes effect only after
-  the wait. The top-level generator never places a DCMP there. The random
-  programs of the channel path testbench do, but no test directs a
-  boundary wait behind such a DCMP.
+  the wait. ``top_dcmp_boundary_wait`` directs this case at divides 2 and 5.
+  Its padding follows the PATTERN, because untimed instructions in front of
+  a PATTERN make it late (see Design).
 * The specification names no abort cycle for ILLEGAL_INSTR, LENGTH_ERROR
   and CAPTURE_TIMEOUT. The replay takes the cycle in which the instruction
   would have run, or the first cycle after the at-speed window, and expects
@@ -371,11 +395,8 @@ of release 1.2.
   caught by those jobs.
 * A fail record of a response cycle that is not collected, or of a CHECK,
   is still dropped when the channel's staging has no free place, as in
-  release 1.1. Such a drop ends the channel's log for the job by the
-  prefix rule, so DATA records of a later collecting SHIFT in the same job
-  are then counted as lost. A bit-mode scan and a memory dump in one job
-  on a write channel that is held back can lose the dump this way, and
-  software sees it as TRUNCATED and LOG_TRUNCATED.
+  release 1.1. The job then logs none of its later fail records, but its
+  DATA records are still logged.
 * The last cycle of a collecting SHIFT can close two DATA records and fail
   as well, three records against a staging of two. The compare unit then
   waits for an empty staging and sends the third record a cycle later.
