@@ -17,6 +17,18 @@ BIST engines through the same wrappers: a program starts an engine, waits
 for it with POLL, judges its status and collects its repair data to the
 log in memory.
 
+This maintenance of release 1.2 keeps the ID and changes four behaviours.
+A SHIFT or LOS capture that is late behind a pattern boundary now waits at
+the boundary, counted in BWAIT_COUNT, where it used to end the job in
+UNDERRUN. A run of PATTERNs queued on its own no longer takes the place of a
+step in the interpreter's step queue, so a program within the decode budget
+never waits for anything but a release. A fail record dropped for rate no
+longer stops the job's DATA records, so repair data survives a bit-mode scan
+on a busy write channel. A record that moves into the log as LOG_CTRL.EN
+rises takes the first place of the new log. The specification now also
+states when a PATTERN itself is late, what the decode budget assumes about
+the decode at dispatch, and when a SHIFT is near the program end.
+
 ```
               APB4                                   AXI4 (128-bit)
                |                                  AR/R |     | AW/W/B
@@ -52,13 +64,15 @@ log in memory.
   reordered into program order, with every job's reads discarded on exit.
 - One interpreter and port engine per channel: serial WSI/WSO or up to 32
   parallel lanes, WRCK divides 2 to 16, WIR opcodes from the program, and
-  pattern boundaries as the only legal wait points.
+  pattern boundaries as the only legal wait points, where a late step waits
+  instead of underrunning.
 - At-speed capture through a four-phase OCC handshake, launch-off-shift or
   launch-off-capture, one to four pulses.
 - 64-bit MISR per channel with programmable taps and per-bit X masking, and
   core, pattern and bit resolution.
-- Fail log written over AXI4 to a memory ring, capped per channel, always an
-  exact prefix of the failures.
+- Fail log written over AXI4 to a memory ring, capped per channel. Its fail
+  records are always an exact prefix of the failures, and DATA records are
+  still logged after a dropped fail record.
 - Quiesce and isolate handshakes with the power and reset manager, timeouts
   on every wait, and aborts that assert wrapper reset within a few cycles.
 - Decompressor control for compressed cores: four `dcmp_o` bits per channel,
