@@ -989,8 +989,8 @@ Figure               Measured (``make test TESTS='^top_'``)      Target
 Sustained delivery   100% of the programmed shift cycles over    95%
                      20,000 cycles, no boundary wait
                      (``top_delivery``)
-Start timing         first strobe at START_STAMP + 4 in all 669  + 4
-                     jobs measured
+Start timing         first strobe at START_STAMP + 4 in all      + 4
+                     1,123 jobs measured
 Abort latency        WRSTN low 1 cycle after an ABORT write or    64 cycles
                      an isolation loss, worst case seen
 Worst bank run       16 writes to one bank in a row, 128 such     no pause
