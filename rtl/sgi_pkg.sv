@@ -74,7 +74,7 @@ package sgi_pkg;
   // Block identity and release
   localparam logic [23:0] ID_BLOCK = 24'h53_4749;
   localparam logic [3:0] ID_MAJOR = 4'd1;
-  localparam logic [3:0] ID_MINOR = 4'd2;
+  localparam logic [3:0] ID_MINOR = 4'd3;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // Channel lifecycle, as seen in STATUS.STATE
@@ -85,7 +85,8 @@ package sgi_pkg;
     CH_ARMED   = 3'd3,
     CH_RUN     = 3'd4,
     CH_DRAIN   = 3'd5,
-    CH_RELEASE = 3'd6
+    CH_RELEASE = 3'd6,
+    CH_VERIFY  = 3'd7
   } chan_state_e;
 
   // Outcome of the last job, STATUS.OUTCOME
@@ -126,10 +127,11 @@ package sgi_pkg;
     CAUSE_FAIL            = 5'd13,
     CAUSE_LOG_TRUNCATED   = 5'd14,
     CAUSE_LOG_ERROR       = 5'd15,
-    CAUSE_POLL_TIMEOUT    = 5'd16
+    CAUSE_POLL_TIMEOUT    = 5'd16,
+    CAUSE_CRC_ERROR       = 5'd17
   } cause_e;
 
-  localparam int unsigned NUM_CAUSES = 17;
+  localparam int unsigned NUM_CAUSES = 18;
   typedef logic [NUM_CAUSES-1:0] cause_vec_t;
 
   // Program opcodes
@@ -278,6 +280,9 @@ package sgi_pkg;
     logic [31:0]           period;
     logic [LEVEL_W-1:0]    start_level;
     logic [15:0]           log_cap;
+    logic                  crc_en;
+    logic [31:0]           prog_crc;
+    logic [31:0]           verify_lead;
   } chan_cfg_t;
 
   // Global set-up from the register file
@@ -301,6 +306,7 @@ package sgi_pkg;
     logic [ATTEMPT_W-1:0] poll_attempts;
     logic [POLL_W-1:0]    poll_resp;
     logic [COUNT_W-1:0]   hold_count;
+    logic [31:0]          crc_result;
   } chan_result_t;
 
   // Job end report from the channel to the register file
@@ -317,6 +323,7 @@ package sgi_pkg;
     logic flush;  // job exit: discard slots, reset ring
     logic run;    // channel is in RUN (read priority)
     logic fill;   // channel is in PREP or ARMED
+    logic verify; // channel is in VERIFY
   } fetch_ctl_t;
 
   // Fetch progress for one channel
