@@ -22,6 +22,14 @@ module sgi_sched
     input chan_state_e [NUM_CHANNELS-1:0] iso_state_i,
     input logic        [NUM_CHANNELS-1:0] drain_enter_i,
 
+    // Program check
+    input  logic [NUM_CHANNELS-1:0] crc_done_i,
+    input  logic [NUM_CHANNELS-1:0] crc_match_i,
+    input  logic [NUM_CHANNELS-1:0] pass_error_i,
+    output logic [NUM_CHANNELS-1:0] in_verify_o,
+    output logic [NUM_CHANNELS-1:0] verify_start_o,
+    output logic [NUM_CHANNELS-1:0] verify_exit_o,
+
     output logic       [     TIMER_W-1:0]              timer_o,
     output logic       [    BUDGET_W-1:0]              admitted_o,
     output logic       [NUM_CHANNELS-1:0]              admit_o,
@@ -42,6 +50,7 @@ module sgi_sched
   logic [            31:0] timer_lo_q;
   logic [            31:0] timer_hi_q;
   logic [            32:0] timer_hi_inc_q;
+  logic [            33:0] timer_hi_inc2_q;
   logic [            31:0] next_lo_q;
   logic                    lo_wrap_q;
   logic [            31:0] next_hi;
@@ -61,11 +70,26 @@ module sgi_sched
   logic [NUM_CHANNELS-1:0] fits;
   logic [NUM_CHANNELS-1:0] over;
 
+  // Program check
+  logic [NUM_CHANNELS-1:0] in_verify_q;
+  logic [NUM_CHANNELS-1:0] verified_q;
+  logic [NUM_CHANNELS-1:0] mismatch_q;
+  logic [NUM_CHANNELS-1:0] verify_start_q;
+  logic [NUM_CHANNELS-1:0] enter_verify;
+  logic [NUM_CHANNELS-1:0] enter_wait;
+  logic [NUM_CHANNELS-1:0] match;
+  logic [NUM_CHANNELS-1:0] abort_verify;
+  logic [NUM_CHANNELS-1:0] miss_verify;
+  logic [NUM_CHANNELS-1:0] error_verify;
+  logic [NUM_CHANNELS-1:0] crc_error;
+  logic [NUM_CHANNELS-1:0] fail_verify;
+  logic [NUM_CHANNELS-1:0] pass_verify;
+
   // Power accounting
   logic [    BUDGET_W-1:0] admitted_q;
   logic [    BUDGET_W-1:0] admitted_d;
   logic [NUM_CHANNELS-1:0] held_q;
-  logic [    WEIGHT_W-1:0] held_weight_q  [NUM_CHANNELS];
+  logic [    WEIGHT_W-1:0] held_weight_q   [NUM_CHANNELS];
   logic [    WEIGHT_W-1:0] admit_weight;
   logic [    BUDGET_W-1:0] release_sum;
 
@@ -75,6 +99,8 @@ module sgi_sched
   logic [NUM_CHANNELS-1:0] entry;
   logic [NUM_CHANNELS-1:0] own_due;
   logic [NUM_CHANNELS-1:0] busy_missed;
+  logic [NUM_CHANNELS-1:0] owned;
+  logic [NUM_CHANNELS-1:0] lead_reached;
 
   // Index of pair (i, j), i < j, in the order vector
   function automatic int unsigned pair_index(int unsigned i, int unsigned j);
@@ -84,18 +110,20 @@ module sgi_sched
   // Run the timer with short carry chains
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timer_lo_q     <= '0;
-      timer_hi_q     <= '0;
-      timer_hi_inc_q <= 33'd1;
-      next_lo_q      <= 32'd1;
-      lo_wrap_q      <= 1'b0;
+      timer_lo_q      <= '0;
+      timer_hi_q      <= '0;
+      timer_hi_inc_q  <= 33'd1;
+      timer_hi_inc2_q <= 34'd2;
+      next_lo_q       <= 32'd1;
+      lo_wrap_q       <= 1'b0;
     end else begin
       timer_lo_q <= next_lo_q;
       next_lo_q  <= next_lo_q + 32'd1;
       lo_wrap_q  <= (next_lo_q == '1);
       if (lo_wrap_q) begin
-        timer_hi_q     <= timer_hi_inc_q[31:0];
-        timer_hi_inc_q <= timer_hi_inc_q + 33'd1;
+        timer_hi_q      <= timer_hi_inc_q[31:0];
+        timer_hi_inc_q  <= timer_hi_inc_q + 33'd1;
+        timer_hi_inc2_q <= timer_hi_inc2_q + 34'd1;
       end
     end
   end
@@ -105,8 +133,8 @@ module sgi_sched
 
   // Per-channel start times
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_time
-    assign idle[c]        = !in_wait_q[c] && (iso_state_i[c] == CH_IDLE);
-    assign release_occ[c] = leave[c] || drain_enter_i[c];
+    assign idle[c] = !in_wait_q[c] && !in_verify_q[c] && (iso_state_i[c] == CH_IDLE);
+    assign release_occ[c] = leave[c] || fail_verify[c] || drain_enter_i[c];
 
     sgi_sched_time u_time (
         .clk_i             (clk_i),
@@ -114,9 +142,12 @@ module sgi_sched
         .timer_lo_i        (timer_lo_q),
         .timer_hi_i        (timer_hi_q),
         .timer_hi_inc_i    (timer_hi_inc_q),
+        .timer_hi_inc2_i   (timer_hi_inc2_q),
         .next_lo_i         (next_lo_q),
         .next_hi_i         (next_hi),
         .prep_lead_i       (glob_cfg_i.prep_lead),
+        .crc_en_i          (chan_cfg_i[c].crc_en),
+        .verify_lead_i     (chan_cfg_i[c].verify_lead),
         .timed_en_i        (chan_cfg_i[c].timed_en),
         .periodic_i        (chan_cfg_i[c].periodic),
         .period_i          (chan_cfg_i[c].period),
@@ -129,6 +160,8 @@ module sgi_sched
         .release_i         (release_occ[c]),
         .entry_o           (entry[c]),
         .own_due_o         (own_due[c]),
+        .owned_o           (owned[c]),
+        .lead_reached_o    (lead_reached[c]),
         .dispatch_o        (dispatch_o[c]),
         .missed_o          (missed_o[c]),
         .busy_missed_o     (busy_missed[c]),
@@ -178,16 +211,34 @@ module sgi_sched
     end
   end
 
-  assign in_wait_d = (in_wait_q & ~leave & ~admit) | enter;
+  // Resolve the program check: every exit wins over a match
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      abort_verify[c] = in_verify_q[c] && abort_i[c];
+      miss_verify[c] = in_verify_q[c] && own_due[c];
+      error_verify[c] = in_verify_q[c] && pass_error_i[c];
+      crc_error[c] = in_verify_q[c] && mismatch_q[c];
+      fail_verify[c] = abort_verify[c] || miss_verify[c] || error_verify[c] || crc_error[c];
+
+      match[c] = in_verify_q[c] && crc_done_i[c] && crc_match_i[c];
+      pass_verify[c]  = (match[c] || verified_q[c]) && !fail_verify[c] &&
+                        (!owned[c] || lead_reached[c]);
+
+      enter_verify[c] = enter[c] && chan_cfg_i[c].crc_en;
+      enter_wait[c] = (enter[c] && !chan_cfg_i[c].crc_en) || pass_verify[c];
+    end
+  end
+
+  assign in_wait_d = (in_wait_q & ~leave & ~admit) | enter_wait;
 
   // Age new entries behind the set, same-cycle entries by channel number
   always_comb begin
     order_d = order_q;
     for (int unsigned i = 0; i < NUM_CHANNELS; i++) begin
       for (int unsigned j = i + 1; j < NUM_CHANNELS; j++) begin
-        if (enter[j]) begin
+        if (enter_wait[j]) begin
           order_d[pair_index(i, j)] = 1'b1;
-        end else if (enter[i]) begin
+        end else if (enter_wait[i]) begin
           order_d[pair_index(i, j)] = 1'b0;
         end
       end
@@ -222,6 +273,22 @@ module sgi_sched
     end
   end
 
+  // Hold a checked job until its own lead, and post a mismatch a cycle after
+  // the result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_verify_q    <= '0;
+      verified_q     <= '0;
+      mismatch_q     <= '0;
+      verify_start_q <= '0;
+    end else begin
+      in_verify_q    <= (in_verify_q & ~fail_verify & ~pass_verify) | enter_verify;
+      verified_q     <= (verified_q | match) & in_verify_q & ~fail_verify & ~pass_verify;
+      mismatch_q     <= in_verify_q & crc_done_i & ~crc_match_i & ~fail_verify;
+      verify_start_q <= enter_verify;
+    end
+  end
+
   // Keep each admitted weight for its release
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,14 +308,20 @@ module sgi_sched
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       end_o[c]         = '0;
-      end_o[c].valid   = leave[c];
+      end_o[c].valid   = leave[c] || fail_verify[c];
       end_o[c].verdict = VERDICT_NONE;
-      if (abort_wait[c]) begin
+      if (abort_wait[c] || abort_verify[c]) begin
         end_o[c].outcome = OUT_ABORTED;
         end_o[c].cause   = CAUSE_HOST_ABORT;
-      end else if (miss_wait[c]) begin
+      end else if (miss_wait[c] || miss_verify[c]) begin
         end_o[c].outcome = OUT_MISSED;
         end_o[c].cause   = CAUSE_START_MISSED;
+      end else if (error_verify[c]) begin
+        end_o[c].outcome = OUT_ABORTED;
+        end_o[c].cause   = CAUSE_BUS_ERROR;
+      end else if (crc_error[c]) begin
+        end_o[c].outcome = OUT_ABORTED;
+        end_o[c].cause   = CAUSE_CRC_ERROR;
       end else if (drop[c]) begin
         end_o[c].outcome = OUT_ABORTED;
         end_o[c].cause   = CAUSE_WEIGHT_ERROR;
@@ -264,6 +337,10 @@ module sgi_sched
   assign admitted_o = admitted_q;
   assign admit_o    = admit;
   assign in_wait_o  = in_wait_q;
+
+  assign in_verify_o    = in_verify_q;
+  assign verify_start_o = verify_start_q;
+  assign verify_exit_o  = in_verify_q & (fail_verify | pass_verify);
 
   // Checks
   `SGI_ASSERT(admitted_in_budget_a, admitted_q <= glob_cfg_i.budget)
@@ -285,7 +362,16 @@ module sgi_sched
     `SGI_ASSERT(held_active_a,
                 held_q[c] |-> (iso_state_i[c] == CH_PREP) || (iso_state_i[c] == CH_ARMED) ||
                               (iso_state_i[c] == CH_RUN) || (iso_state_i[c] == CH_DRAIN))
-    `SGI_ASSERT(end_from_wait_a, end_o[c].valid |-> in_wait_q[c])
+    `SGI_ASSERT(end_from_wait_a, end_o[c].valid |-> in_wait_q[c] || in_verify_q[c])
+
+    // A checked job holds no weight and meets no admission
+    `SGI_ASSERT(verify_not_waiting_a, !(in_verify_q[c] && in_wait_q[c]))
+    `SGI_ASSERT(verify_iso_idle_a, in_verify_q[c] |-> iso_state_i[c] == CH_IDLE)
+    `SGI_ASSERT(verify_no_weight_a, in_verify_q[c] |-> !held_q[c])
+    `SGI_ASSERT(verify_no_admit_a, in_verify_q[c] |-> !admit[c] && !head[c])
+    `SGI_ASSERT(verify_start_first_a,
+                verify_start_o[c] |-> in_verify_q[c] && $past(!in_verify_q[c]))
+    `SGI_ASSERT(verified_in_verify_a, (verified_q[c] || mismatch_q[c]) |-> in_verify_q[c])
   end
 
   // Sum of held weights, for the proof

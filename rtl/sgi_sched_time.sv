@@ -12,11 +12,14 @@ module sgi_sched_time
     input logic [31:0] timer_lo_i,
     input logic [31:0] timer_hi_i,
     input logic [32:0] timer_hi_inc_i,
+    input logic [33:0] timer_hi_inc2_i,
     input logic [31:0] next_lo_i,
     input logic [31:0] next_hi_i,
 
     // Set-up
     input logic [       31:0] prep_lead_i,
+    input logic               crc_en_i,
+    input logic [       31:0] verify_lead_i,
     input logic               timed_en_i,
     input logic               periodic_i,
     input logic [       31:0] period_i,
@@ -33,6 +36,8 @@ module sgi_sched_time
     // Events of this cycle
     output logic entry_o,
     output logic own_due_o,
+    output logic owned_o,
+    output logic lead_reached_o,
     output logic dispatch_o,
     output logic missed_o,
     output logic busy_missed_o,
@@ -79,6 +84,13 @@ module sgi_sched_time
   logic [        1:0] lead_carry;
   logic               reached;
   logic               lead_reached;
+  logic [       31:0] verify_sum_bits;
+  logic [       31:0] verify_carry_bits;
+  logic [       31:0] verify_sum;
+  logic [       31:0] verify_carry;
+  logic [        1:0] verify_high;
+  logic               verify_reached;
+  logic               entry_reached;
 
   logic               periodic;
   logic               periodic_on;
@@ -121,6 +133,32 @@ module sgi_sched_time
     endcase
   end
 
+  // Compare timer + PREP_LEAD + VERIFY_LEAD >= START_TIME
+  // The low sum with VERIFY_LEAD as a fourth term has bits 33:32 from 0 to 3,
+  // so the high half needs timer_hi >= start_hi + 1 - carry with the carry up
+  // to 2. A second carry-save stage keeps the one add a prefix tree, and the
+  // timer keeps timer_hi + 2 in a register beside timer_hi + 1.
+  assign verify_sum_bits = lead_sum_bits ^ verify_lead_i ^ {lead_carry_bits[30:0], 1'b1};
+  assign verify_carry_bits = (lead_sum_bits & verify_lead_i)
+                             | (lead_sum_bits & {lead_carry_bits[30:0], 1'b1})
+                             | (verify_lead_i & {lead_carry_bits[30:0], 1'b1});
+  assign verify_sum = verify_sum_bits;
+  assign verify_carry = {verify_carry_bits[30:0], 1'b0};
+  assign verify_high = 2'(prefix_add(
+      TIMER_W'(verify_sum), TIMER_W'(verify_carry), 1'b0
+  ) >> 32) + 2'(lead_carry_bits[31]) + 2'(verify_carry_bits[31]);
+
+  always_comb begin
+    unique case (verify_high)
+      2'd0:    verify_reached = hi_gt;
+      2'd1:    verify_reached = hi_gt || hi_eq;
+      2'd2:    verify_reached = hi_ge_dec;
+      default: verify_reached = timer_hi_inc2_i >= {2'b0, start_time[63:32]};
+    endcase
+  end
+
+  assign entry_reached = crc_en_i ? verify_reached : lead_reached;
+
   // Classify the occurrence
   assign periodic = periodic_i && (period_i != '0);
   assign periodic_on = timed_en_i && periodic;
@@ -134,7 +172,7 @@ module sgi_sched_time
   assign skip = catchup_q && reached && periodic_on;
   assign busy = !idle_i && !owned_q && !catchup_q && timed_en_i && reached;
 
-  assign entry_o = idle_i && timed_en_i && lead_reached && !skip && !abort_i && !start_i;
+  assign entry_o = idle_i && timed_en_i && entry_reached && !skip && !abort_i && !start_i;
   assign busy_missed_o = busy;
   assign timed_clear_o = (entry_o || busy) && !periodic;
 
@@ -185,6 +223,8 @@ module sgi_sched_time
     end
   end
 
+  assign owned_o        = owned_q;
+  assign lead_reached_o = lead_reached;
   assign start_time_o   = start_time_q;
   assign missed_count_o = missed_count_q;
 
@@ -199,6 +239,9 @@ module sgi_sched_time
   `SGI_ASSERT(
       lead_carry_a,
       lead_carry == 2'((34'(timer_lo_i) + 34'(prep_lead_i) + 34'(start_lo_inv) + 34'd1) >> 32))
+  `SGI_ASSERT(
+      verify_high_a,
+      verify_high == 2'((34'(timer_lo_i) + 34'(prep_lead_i) + 34'(verify_lead_i) + 34'(start_lo_inv) + 34'd1) >> 32))
   `SGI_ASSERT(advance_sum_a, advance |=> start_time_q == $past(start_time) + TIMER_W'($past
                              (period_i)))
   `SGI_ASSERT(
