@@ -18,7 +18,12 @@ module budget_harness
     input logic [NUM_CHANNELS-1:0] armed_i,
     input logic [NUM_CHANNELS-1:0] exit_i,
     input logic [NUM_CHANNELS-1:0] drained_i,
-    input logic [NUM_CHANNELS-1:0] released_i
+    input logic [NUM_CHANNELS-1:0] released_i,
+
+    // Free results of the program check
+    input logic [NUM_CHANNELS-1:0] crc_done_i,
+    input logic [NUM_CHANNELS-1:0] crc_match_i,
+    input logic [NUM_CHANNELS-1:0] pass_error_i
 );
 
   glob_cfg_t                                   glob_cfg;
@@ -33,6 +38,9 @@ module budget_harness
   logic        [NUM_CHANNELS-1:0]              dispatch;
   logic        [NUM_CHANNELS-1:0]              missed;
   logic        [NUM_CHANNELS-1:0]              in_wait;
+  logic        [NUM_CHANNELS-1:0]              in_verify;
+  logic        [NUM_CHANNELS-1:0]              verify_start;
+  logic        [NUM_CHANNELS-1:0]              verify_exit;
   logic        [NUM_CHANNELS-1:0]              timed_clear;
   logic        [NUM_CHANNELS-1:0][TIMER_W-1:0] start_time_live;
   logic        [NUM_CHANNELS-1:0][COUNT_W-1:0] missed_count;
@@ -104,7 +112,13 @@ module budget_harness
       .start_time_o      (start_time_live),
       .missed_count_o    (missed_count),
       .end_o             (sched_end),
-      .cause_set_o       (sched_cause)
+      .cause_set_o       (sched_cause),
+      .crc_done_i        (crc_done_i),
+      .crc_match_i       (crc_match_i),
+      .pass_error_i      (pass_error_i),
+      .in_verify_o       (in_verify),
+      .verify_start_o    (verify_start),
+      .verify_exit_o     (verify_exit)
   );
 
   // Channel lifecycle as the isolation controller contract gives it, at free times
@@ -149,7 +163,7 @@ module budget_harness
     // Weight goes back in the first cycle of DRAIN
     assign iso_state[c]   = state_q;
     assign drain_enter[c] = (state_q == CH_DRAIN) && !drain_q;
-    assign chan_state[c]  = in_wait[c] ? CH_WAIT : state_q;
+    assign chan_state[c]  = in_wait[c] ? CH_WAIT : in_verify[c] ? CH_VERIFY : state_q;
   end
 
   // Start from reset

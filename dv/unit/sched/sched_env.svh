@@ -22,6 +22,13 @@ class sched_profile;
   int unsigned priority_max;
   bit          wide_lead;  // PREP_LEAD near 2^32, start times above 2^32
   bit          reset_at_end;
+  int unsigned crc_percent;  // share of set-ups with CRC_EN
+  int unsigned verify_lead_max;
+  bit          wide_verify_lead;  // VERIFY_LEAD near 2^32 on some set-ups
+  bit [31:0]   wide_lead_value;  // PREP_LEAD at the start of a wide phase
+  int unsigned pass_percent;  // chance per cycle that a pass in VERIFY ends
+  int unsigned match_percent;
+  int unsigned pass_error_percent;
 endclass
 
 // Channel lifecycle outside the scheduler, as the isolation controller runs it
@@ -131,6 +138,7 @@ class host_env;
   bit           [ TIMER_W-1:0] start_time_value  [NUM_CHANNELS];
   bit                          budget_pending;
   bit           [BUDGET_W-1:0] budget_value;
+  bit                          pass_over         [NUM_CHANNELS];
 
   function new();
     reset();
@@ -149,6 +157,7 @@ class host_env;
       abort_next[c]         = 0;
       start_time_pending[c] = 0;
       start_time_value[c]   = '0;
+      pass_over[c]          = 0;
     end
   endfunction
 
@@ -184,6 +193,29 @@ class host_env;
 
     h = model.head(in);
 
+    // End the pass of a channel in VERIFY, now and then against its missed start
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      bit due;
+      in.crc_done[c]   = 0;
+      in.crc_match[c]  = 0;
+      in.pass_error[c] = 0;
+      if (!model.verifying[c]) begin
+        pass_over[c] = 0;
+        continue;
+      end
+      if (pass_over[c]) continue;
+      due = model.timed_job[c] && model.reached(in, c) && ($urandom_range(3) == 0);
+      if (due || $urandom_range(99) < profile.pass_percent) begin
+        pass_over[c] = 1;
+        if ($urandom_range(99) < profile.pass_error_percent) begin
+          in.pass_error[c] = 1;
+        end else begin
+          in.crc_done[c]  = 1;
+          in.crc_match[c] = ($urandom_range(99) < profile.match_percent);
+        end
+      end
+    end
+
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       bit idle;
       bit entry_due;
@@ -197,6 +229,9 @@ class host_env;
         end else if (entry_due && $urandom_range(7) == 0) begin
           in.abort[c] = 1;
         end else if (c == h && model.head_fits(in, c) && $urandom_range(15) == 0) begin
+          in.abort[c] = 1;
+        end else if (model.verifying[c] && (model.mismatch[c] || in.crc_done[c] ||
+                                             in.pass_error[c]) && $urandom_range(7) == 0) begin
           in.abort[c] = 1;
         end
       end
@@ -252,6 +287,11 @@ class host_env;
       // Set up an idle channel; the write lands at the end of this cycle
       if (idle[c] && !in.start[c] && $urandom_range(99) < 3) begin
         cfg[c].weight         = WEIGHT_W'(pick(0, profile.weight_max));
+        cfg[c].crc_en         = ($urandom_range(99) < profile.crc_percent);
+        cfg[c].verify_lead    = pick(0, profile.verify_lead_max);
+        if (profile.wide_verify_lead && $urandom_range(1) == 0) begin
+          cfg[c].verify_lead = 32'hFFFF_FFFF - pick(0, profile.verify_lead_max);
+        end
         cfg[c].priority_level = PRIO_W'(pick(0, profile.priority_max));
         if ($urandom_range(
                 99
@@ -266,6 +306,9 @@ class host_env;
             start_time_value[c] = timer - TIMER_W'(pick(0, 4 * profile.period_max));
           end
           if (profile.wide_lead && $urandom_range(1) == 0) begin
+            start_time_value[c] += 64'h1_0000_0000;
+          end
+          if (profile.wide_verify_lead && $urandom_range(1) == 0) begin
             start_time_value[c] += 64'h1_0000_0000;
           end
           cfg[c].periodic = ($urandom_range(99) < profile.periodic_percent);

@@ -15,6 +15,9 @@ class sched_expect;
   outcome_e                      end_outcome [NUM_CHANNELS];
   cause_e                        end_cause   [NUM_CHANNELS];
   cause_vec_t                    cause_set   [NUM_CHANNELS];
+  bit         [NUM_CHANNELS-1:0] in_verify;
+  bit         [NUM_CHANNELS-1:0] verify_start;
+  bit         [NUM_CHANNELS-1:0] verify_exit;
 endclass
 
 // Inputs of one cycle, as the register file and channels present them
@@ -27,6 +30,9 @@ class sched_inputs;
   bit          [NUM_CHANNELS-1:0] abort;
   chan_state_e                    iso_state        [NUM_CHANNELS];
   bit          [NUM_CHANNELS-1:0] drain_enter;
+  bit          [NUM_CHANNELS-1:0] crc_done;
+  bit          [NUM_CHANNELS-1:0] crc_match;
+  bit          [NUM_CHANNELS-1:0] pass_error;
 endclass
 
 // Waiting set, start times and power admission, one call per cycle
@@ -41,6 +47,10 @@ class sched_model;
   bit                timed_job   [NUM_CHANNELS];
   bit                advanced    [NUM_CHANNELS];
   bit [ COUNT_W-1:0] missed_count[NUM_CHANNELS];
+  bit                verifying   [NUM_CHANNELS];
+  bit                verified    [NUM_CHANNELS];
+  bit                mismatch    [NUM_CHANNELS];
+  bit                first_check [NUM_CHANNELS];
 
   function new();
     reset();
@@ -58,6 +68,10 @@ class sched_model;
       timed_job[c]    = 0;
       advanced[c]     = 0;
       missed_count[c] = '0;
+      verifying[c]    = 0;
+      verified[c]     = 0;
+      mismatch[c]     = 0;
+      first_check[c]  = 0;
     end
   endfunction
 
@@ -77,12 +91,20 @@ class sched_model;
     return sum >= (TIMER_W + 2)'(time_of(in, c));
   endfunction
 
+  // Entry of a timed job, VERIFY_LEAD ahead of PREP_LEAD when checked
+  function bit entry_reached(sched_inputs in, int c);
+    bit [TIMER_W+1:0] sum;
+    sum = (TIMER_W + 2)'(timer) + (TIMER_W + 2)'(in.glob.prep_lead);
+    if (in.cfg[c].crc_en) sum += (TIMER_W + 2)'(in.cfg[c].verify_lead);
+    return sum >= (TIMER_W + 2)'(time_of(in, c));
+  endfunction
+
   function bit periodic(sched_inputs in, int c);
     return in.cfg[c].periodic && (in.cfg[c].period != 0);
   endfunction
 
   function bit is_idle(sched_inputs in, int c);
-    return !waiting[c] && (in.iso_state[c] == CH_IDLE);
+    return !waiting[c] && !verifying[c] && (in.iso_state[c] == CH_IDLE);
   endfunction
 
   // Priority first, then entry cycle, then channel number
@@ -114,7 +136,7 @@ class sched_model;
 
   // Would the timed occurrence enter WAIT this cycle, apart from START and ABORT
   function bit timed_entry_due(sched_inputs in, int c);
-    return is_idle(in, c) && in.cfg[c].timed_en && lead_reached(in, c) && !catching_up(in, c);
+    return is_idle(in, c) && in.cfg[c].timed_en && entry_reached(in, c) && !catching_up(in, c);
   endfunction
 
   // Would the head be admitted this cycle if nothing intervened
@@ -126,6 +148,9 @@ class sched_model;
     bit leaving       [NUM_CHANNELS];
     bit admitting     [NUM_CHANNELS];
     bit entering      [NUM_CHANNELS];
+    bit checking      [NUM_CHANNELS];
+    bit failing       [NUM_CHANNELS];
+    bit passing       [NUM_CHANNELS];
     int h;
     int release_total;
 
@@ -144,9 +169,41 @@ class sched_model;
       exp.dispatch[c]     = 0;
       exp.missed[c]       = 0;
       exp.timed_clear[c]  = 0;
+      exp.in_verify[c]    = verifying[c];
+      exp.verify_start[c] = first_check[c];
+      exp.verify_exit[c]  = 0;
       leaving[c]          = 0;
       admitting[c]        = 0;
       entering[c]         = 0;
+      checking[c]         = 0;
+      failing[c]          = 0;
+      passing[c]          = 0;
+    end
+
+    // Jobs in VERIFY: the exit of lowest cause code wins, and any exit wins over a match
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (!verifying[c]) continue;
+      failing[c] = 1;
+      if (in.abort[c]) begin
+        exp.end_outcome[c] = OUT_ABORTED;
+        exp.end_cause[c]   = CAUSE_HOST_ABORT;
+      end else if (timed_job[c] && reached(in, c)) begin
+        exp.end_outcome[c] = OUT_MISSED;
+        exp.end_cause[c]   = CAUSE_START_MISSED;
+      end else if (in.pass_error[c]) begin
+        exp.end_outcome[c] = OUT_ABORTED;
+        exp.end_cause[c]   = CAUSE_BUS_ERROR;
+      end else if (mismatch[c]) begin
+        exp.end_outcome[c] = OUT_ABORTED;
+        exp.end_cause[c]   = CAUSE_CRC_ERROR;
+      end else begin
+        failing[c] = 0;
+      end
+      if (!failing[c] && (verified[c] || (in.crc_done[c] && in.crc_match[c]))) begin
+        verified[c] = 1;
+        passing[c]  = !timed_job[c] || lead_reached(in, c);
+      end
+      exp.verify_exit[c] = failing[c] || passing[c];
     end
 
     // Jobs that leave WAIT by abort or by their own missed start
@@ -198,7 +255,7 @@ class sched_model;
 
       now = time_of(in, c);
       job_done = timed_job[c] && (exp.dispatch[c] || exp.missed[c] || leaving[c] ||
-                                  in.drain_enter[c]);
+                                  failing[c] || in.drain_enter[c]);
       skip = catching_up(in, c);
       busy = !is_idle(in, c) && !timed_job[c] && !advanced[c] && in.cfg[c].timed_en &&
           reached(in, c);
@@ -240,11 +297,26 @@ class sched_model;
     end
     admitted = admitted - BUDGET_W'(release_total);
 
-    // Waiting set
+    // Program check and waiting set
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (leaving[c]) begin
+      checking[c] = entering[c] && in.cfg[c].crc_en;
+      if (checking[c]) entering[c] = 0;
+      entering[c] = entering[c] || passing[c];
+
+      if (leaving[c] || failing[c]) begin
         exp.end_valid[c] = 1;
       end
+      mismatch[c] = verifying[c] && !failing[c] && in.crc_done[c] && !in.crc_match[c];
+      if (failing[c] || passing[c]) begin
+        verifying[c] = 0;
+        verified[c]  = 0;
+      end
+      first_check[c] = checking[c];
+      if (checking[c]) begin
+        verifying[c] = 1;
+        verified[c]  = 0;
+      end
+
       if (leaving[c] || admitting[c]) begin
         waiting[c] = 0;
       end

@@ -25,6 +25,12 @@ interface sched_if (
   logic        [NUM_CHANNELS-1:0][COUNT_W-1:0] missed_count;
   job_end_t    [NUM_CHANNELS-1:0]              end_info;
   cause_vec_t  [NUM_CHANNELS-1:0]              cause_set;
+  logic        [NUM_CHANNELS-1:0]              crc_done;
+  logic        [NUM_CHANNELS-1:0]              crc_match;
+  logic        [NUM_CHANNELS-1:0]              pass_error;
+  logic        [NUM_CHANNELS-1:0]              in_verify;
+  logic        [NUM_CHANNELS-1:0]              verify_start;
+  logic        [NUM_CHANNELS-1:0]              verify_exit;
 endinterface
 
 package sched_tb_pkg;
@@ -89,6 +95,9 @@ package sched_tb_pkg;
         vif.host_abort[c]       = in.abort[c];
         vif.iso_state[c]        = in.iso_state[c];
         vif.drain_enter[c]      = in.drain_enter[c];
+        vif.crc_done[c]         = in.crc_done[c];
+        vif.crc_match[c]        = in.crc_match[c];
+        vif.pass_error[c]       = in.pass_error[c];
       end
     endfunction
 
@@ -100,6 +109,9 @@ package sched_tb_pkg;
       seen.missed   = vif.missed;
       seen.in_wait  = vif.in_wait;
       seen.timed_clear = vif.timed_clear;
+      seen.in_verify    = vif.in_verify;
+      seen.verify_start = vif.verify_start;
+      seen.verify_exit  = vif.verify_exit;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         seen.start_time[c]   = vif.start_time[c];
         seen.missed_count[c] = vif.missed_count[c];
@@ -131,6 +143,9 @@ package sched_tb_pkg;
       compare_vec("in_wait", seen.in_wait, expected.in_wait);
       compare_vec("timed_clear", seen.timed_clear, expected.timed_clear);
       compare_vec("end valid", seen.end_valid, expected.end_valid);
+      compare_vec("in_verify", seen.in_verify, expected.in_verify);
+      compare_vec("verify_start", seen.verify_start, expected.verify_start);
+      compare_vec("verify_exit", seen.verify_exit, expected.verify_exit);
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         checks += 3;
         if (seen.start_time[c] !== expected.start_time[c]) begin
@@ -228,8 +243,44 @@ package sched_tb_pkg;
         if (c == 0 && model.timer[31:0] == '0 && model.timer[63:32] != '0)
           hits["timer_low_carry"]++;
         if (model.catching_up(in, c)) hits["catch_up_step"]++;
+        if (model.verifying[c]) begin
+          int exits;
+          exits = int'(in.abort[c]) + int'(model.timed_job[c] && model.reached(in, c)) +
+              int'(in.pass_error[c]) + int'(model.mismatch[c]);
+          if (exits >= 2) hits["verify_exits_together"]++;
+          if (exits >= 1 && in.crc_done[c] && in.crc_match[c]) hits["verify_exit_meets_match"]++;
+          if (in.crc_done[c] && in.crc_match[c] && exits == 0) begin
+            if (!model.timed_job[c]) hits["verify_match_queued"]++;
+            else if (model.lead_reached(in, c)) hits["verify_match_timed_at_lead"]++;
+            else hits["verify_match_timed_early"]++;
+          end
+          if (model.verified[c] && model.timed_job[c] && exits == 0 &&
+              !model.lead_reached(in, c)) begin
+            hits["verify_timed_stay"]++;
+          end
+          if (model.verified[c] && model.timed_job[c] && exits == 0 &&
+              model.lead_reached(in, c)) begin
+            hits["verify_timed_stay_ends"]++;
+          end
+        end
+        if (model.timed_entry_due(in, c) && in.cfg[c].crc_en && !in.abort[c] && !in.start[c]) begin
+          bit [33:0] low_sum;
+          bit [TIMER_W-1:0] start;
+          start = model.time_of(in, c);
+          low_sum = 34'(model.timer[31:0]) + 34'(in.glob.prep_lead) + 34'(in.cfg[c].verify_lead) +
+              (34'd1 << 32) - 34'(start[31:0]);
+          if (low_sum[33:32] == 2'd3) hits["verify_entry_two_carries"]++;
+          if (in.cfg[c].verify_lead[31]) hits["verify_entry_wide_lead"]++;
+          else if (in.cfg[c].periodic) hits["verify_entry_periodic"]++;
+          else hits["verify_entry_timed"]++;
+        end
+        if (in.start[c] && in.cfg[c].crc_en) hits["verify_entry_queued"]++;
         last_state[c] = in.iso_state[c];
       end
+    endfunction
+
+    function bit model_was_verifying(int c);
+      return expected.in_verify[c];
     endfunction
 
     // Count what the model expects this cycle
@@ -245,7 +296,8 @@ package sched_tb_pkg;
         if (expected.missed[c]) hits["missed_before_run"]++;
         if (expected.end_valid[c]) begin
           string name;
-          name = $sformatf("wait_exit_%s", expected.end_cause[c].name());
+          name = $sformatf("%s_exit_%s", model_was_verifying(c) ? "verify" : "wait",
+                           expected.end_cause[c].name());
           hits[name]++;
         end
         if (expected.cause_set[c] != '0) hits["start_missed_busy"]++;
@@ -274,6 +326,9 @@ package sched_tb_pkg;
           in.start_time_write[c] = 0;
           in.iso_state[c]        = CH_IDLE;
           in.drain_enter[c]      = 0;
+          in.crc_done[c]         = 0;
+          in.crc_match[c]        = 0;
+          in.pass_error[c]       = 0;
         end
         in.budget_write = 0;
         apply();
@@ -289,7 +344,7 @@ package sched_tb_pkg;
       start_errors = errors;
       iso.profile  = profile;
       host.profile = profile;
-      if (profile.wide_lead) host.glob.prep_lead = 32'hFFFF_FF00;
+      if (profile.wide_lead) host.glob.prep_lead = profile.wide_lead_value;
       $display("[%0t] phase %s: %0d cycles", $time, profile.name, profile.cycles);
       for (int unsigned n = 0; n < profile.cycles; n++) begin
         bit idle_now[NUM_CHANNELS];
@@ -352,7 +407,13 @@ module tb_sgi_sched;
       .start_time_o      (vif.start_time),
       .missed_count_o    (vif.missed_count),
       .end_o             (vif.end_info),
-      .cause_set_o       (vif.cause_set)
+      .cause_set_o       (vif.cause_set),
+      .crc_done_i        (vif.crc_done),
+      .crc_match_i       (vif.crc_match),
+      .pass_error_i      (vif.pass_error),
+      .in_verify_o       (vif.in_verify),
+      .verify_start_o    (vif.verify_start),
+      .verify_exit_o     (vif.verify_exit)
   );
 
   // Deposit a timer value into the design's timer flops
@@ -360,6 +421,7 @@ module tb_sgi_sched;
     dut.timer_lo_q     = value[31:0];
     dut.timer_hi_q     = value[63:32];
     dut.timer_hi_inc_q = {1'b0, value[63:32]} + 33'd1;
+    dut.timer_hi_inc2_q = {2'b0, value[63:32]} + 34'd2;
     dut.next_lo_q      = value[31:0] + 32'd1;
     dut.lo_wrap_q      = (value[31:0] == '1);
   endtask
@@ -387,6 +449,13 @@ module tb_sgi_sched;
     p.priority_max            = 3;
     p.wide_lead               = 0;
     p.reset_at_end            = 0;
+    p.crc_percent             = 0;
+    p.verify_lead_max         = 0;
+    p.wide_verify_lead        = 0;
+    p.wide_lead_value         = 32'hFFFF_FF00;
+    p.pass_percent            = 10;
+    p.match_percent           = 75;
+    p.pass_error_percent      = 10;
     return p;
   endfunction
 
@@ -475,6 +544,73 @@ module tb_sgi_sched;
     profile.offset_max       = 300;
     bench.run_phase(profile);
 
+    // Program checks ahead of queued jobs
+    profile                  = make_profile("verify_queued", 5000);
+    profile.crc_percent      = 70;
+    profile.start_percent    = 40;
+    profile.timed_percent    = 10;
+    profile.abort_permille   = 8;
+    bench.run_phase(profile);
+
+    // Program checks of timed and periodic jobs, with stays after a match
+    profile                  = make_profile("verify_timed", 8000);
+    profile.crc_percent      = 80;
+    profile.start_percent    = 5;
+    profile.timed_percent    = 85;
+    profile.periodic_percent = 60;
+    profile.period_max       = 150;
+    profile.lead_max         = 20;
+    profile.verify_lead_max  = 60;
+    profile.offset_max       = 200;
+    profile.run_max          = 60;
+    profile.pass_percent     = 6;
+    profile.reset_at_end     = 1;
+    bench.run_phase(profile);
+
+    // Short periods and slow passes, so occurrences are missed in VERIFY
+    profile                  = make_profile("verify_catch_up", 5000);
+    profile.crc_percent      = 90;
+    profile.start_percent    = 5;
+    profile.timed_percent    = 90;
+    profile.periodic_percent = 90;
+    profile.period_max       = 30;
+    profile.verify_lead_max  = 20;
+    profile.offset_max       = 60;
+    profile.pass_percent     = 3;
+    profile.abort_permille   = 6;
+    bench.run_phase(profile);
+
+    // PREP_LEAD and VERIFY_LEAD near 2^32, start times above 2^32
+    profile                  = make_profile("verify_wide_lead", 5000);
+    profile.crc_percent      = 80;
+    profile.start_percent    = 5;
+    profile.timed_percent    = 80;
+    profile.periodic_percent = 50;
+    profile.period_max       = 80;
+    profile.lead_max         = 300;
+    profile.verify_lead_max  = 300;
+    profile.offset_max       = 200;
+    profile.wide_lead        = 1;
+    profile.wide_verify_lead = 1;
+    profile.abort_permille   = 5;
+    bench.run_phase(profile);
+
+    // Both leads just short of 2^32 and start times 2^33 ahead, so the low
+    // sum carries twice into the high half
+    profile                  = make_profile("verify_two_carries", 4000);
+    profile.crc_percent      = 100;
+    profile.start_percent    = 2;
+    profile.timed_percent    = 90;
+    profile.periodic_percent = 30;
+    profile.period_max       = 40;
+    profile.lead_max         = 10;
+    profile.verify_lead_max  = 10;
+    profile.offset_max       = 10;
+    profile.wide_lead        = 1;
+    profile.wide_lead_value  = 32'hFFFF_FFF0;
+    profile.wide_verify_lead = 1;
+    bench.run_phase(profile);
+
     // Report
     required = '{
         "admit",
@@ -498,7 +634,23 @@ module tb_sgi_sched;
         "timed_entry_wide_lead",
         "start_time_write",
         "catch_up_step",
-        "timer_low_carry"
+        "timer_low_carry",
+        "verify_entry_queued",
+        "verify_entry_timed",
+        "verify_entry_periodic",
+        "verify_entry_wide_lead",
+        "verify_entry_two_carries",
+        "verify_match_queued",
+        "verify_match_timed_early",
+        "verify_match_timed_at_lead",
+        "verify_timed_stay",
+        "verify_timed_stay_ends",
+        "verify_exit_CAUSE_HOST_ABORT",
+        "verify_exit_CAUSE_START_MISSED",
+        "verify_exit_CAUSE_BUS_ERROR",
+        "verify_exit_CAUSE_CRC_ERROR",
+        "verify_exits_together",
+        "verify_exit_meets_match"
     };
     if (NUM_CHANNELS > 2) begin
       required.push_back("lighter_job_waits_behind_head");

@@ -108,7 +108,13 @@ module tb_sgi_sched_period;
       .start_time_o      (vif.start_time),
       .missed_count_o    (vif.missed_count),
       .end_o             (vif.end_info),
-      .cause_set_o       (vif.cause_set)
+      .cause_set_o       (vif.cause_set),
+      .crc_done_i        (vif.crc_done),
+      .crc_match_i       (vif.crc_match),
+      .pass_error_i      (vif.pass_error),
+      .in_verify_o       (vif.in_verify),
+      .verify_start_o    (vif.verify_start),
+      .verify_exit_o     (vif.verify_exit)
   );
 
   initial begin
