@@ -21,6 +21,7 @@ sgi_prefetch.sv
 sgi_fetch.sv
 
 // Channel
+sgi_crc.sv
 sgi_interp_extract.sv
 sgi_interp_out.sv
 sgi_interp.sv

@@ -18,6 +18,15 @@ module sgi_interp
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [   LEVEL_W-1:0] start_level_i,
 
+    // Program CRC check
+    input  logic        crc_en_i,
+    input  logic [31:0] prog_crc_i,
+    input  logic        verify_i,
+    input  logic        verify_start_i,
+    output logic        crc_done_o,
+    output logic        crc_match_o,
+    output logic [31:0] crc_value_o,
+
     // Program lines
     input  logic                    line_valid_i,
     input  logic [  AXI_DATA_W-1:0] line_data_i,
@@ -169,6 +178,31 @@ module sgi_interp
   logic                                             have_second;
   logic         [       PAIR_W-1:0]                 pair;
 
+  // Program CRC
+  logic                                             sizing;
+  logic                                             crc_clear;
+  logic                                             crc_feed;
+  logic         [   WORD_SEL_W-1:0]                 base_word_q;
+  logic         [   WORD_SEL_W-1:0]                 end_word_q;
+  logic         [ PROG_LINES_W-1:0]                 crc_lines_q;
+  logic                                             crc_first;
+  logic                                             crc_last;
+  logic         [   WORD_SEL_W-1:0]                 crc_from;
+  logic         [   WORD_SEL_W-1:0]                 crc_to;
+  logic         [   LINE_WORDS-1:0]                 crc_mask;
+  logic                                             crc_unit_done;
+  logic         [       WORD_W-1:0]                 crc_value;
+  logic                                             crc_run_q;
+  logic                                             crc_known_q;
+  logic                                             crc_match_q;
+  logic                                             crc_pass_done_q;
+  logic                                             crc_ready;
+  logic         [       WORD_W-1:0]                 crc_result_q;
+  logic                                             crc_end;
+  logic                                             end_early;
+  logic                                             crc_hold;
+  logic                                             crc_error;
+
   // Cursor and sequencer
   seq_e                                             seq_q;
   seq_e                                             seq_d;
@@ -300,26 +334,33 @@ module sgi_interp
                      + (PROG_LEN_W + 1)'(LINE_BYTES - 1);
   assign num_lines = (prog_len_i[PROG_LEN_W-1:2] == '0) ? '0 : PROG_LINES_W'(end_bytes >> LINE_OFF_W);
 
+  // A pass sizes the program as a run does
+  assign sizing = job_start_i || verify_start_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prog_words_q  <= '0;
       num_lines_q   <= '0;
       start_level_q <= '0;
-    end else if (job_start_i) begin
+      base_word_q   <= '0;
+      end_word_q    <= '0;
+    end else if (sizing) begin
       prog_words_q  <= prog_len_i[PROG_LEN_W-1:2];
       num_lines_q   <= num_lines;
       start_level_q <= start_level_i;
+      base_word_q   <= prog_base_i[LINE_OFF_W-1:2];
+      end_word_q    <= prog_base_i[LINE_OFF_W-1:2] + prog_len_i[WORD_SEL_W+1:2] - 1'b1;
     end
   end
 
-  // Take lines into the buffer
-  assign line_ready_o = (seq_q != SEQ_IDLE) && (buf_count_q != BUF_COUNT_W'(BUF_LINES));
-  assign line_take    = line_valid_i && line_ready_o;
-  assign fill_slot    = buf_count_q - BUF_COUNT_W'(line_pop);
-  assign have_first   = (buf_count_q != '0);
-  assign have_second  = (buf_count_q >= BUF_COUNT_W'(2));
-  assign buf_shifted  = {{AXI_DATA_W{1'b0}}, buf_q[BUF_LINES-1:1]};
-  assign pair         = {buf_q[1], buf_q[0]};
+  // Take lines into the buffer, or into the CRC alone in a pass
+  assign line_ready_o = verify_i || ((seq_q != SEQ_IDLE) && (buf_count_q != BUF_COUNT_W'(BUF_LINES)));
+  assign line_take = line_valid_i && line_ready_o && !verify_i;
+  assign fill_slot = buf_count_q - BUF_COUNT_W'(line_pop);
+  assign have_first = (buf_count_q != '0);
+  assign have_second = (buf_count_q >= BUF_COUNT_W'(2));
+  assign buf_shifted = {{AXI_DATA_W{1'b0}}, buf_q[BUF_LINES-1:1]};
+  assign pair = {buf_q[1], buf_q[0]};
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < BUF_LINES; i++) begin
@@ -334,7 +375,7 @@ module sgi_interp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_count_q <= '0;
-    end else if (job_start_i || flush_i) begin
+    end else if (sizing || flush_i) begin
       buf_count_q <= '0;
     end else begin
       buf_count_q <= buf_count_q - BUF_COUNT_W'(line_pop) + BUF_COUNT_W'(line_take);
@@ -441,18 +482,19 @@ module sgi_interp
   // Decide the decode cycle
   // The header is checked first, then the word count against PROG_LEN, then
   // the extension words, so each bad program has one cause.
-  assign decode_go = (seq_q == SEQ_DECODE) && !shift_pending_q && !out_busy;
+  assign decode_go = (seq_q == SEQ_DECODE) && !shift_pending_q && !out_busy && !crc_hold;
   assign left_zero = (left_q == '0);
   assign need_ok = (left_q >= PROG_WORDS_W'(instr_need));
   assign words_here = ((32'(word_sel) + 32'(instr_words)) <= LINE_WORDS) ? have_first : have_second;
   assign room = (!instr_step || step_room) && (!instr_op || op_room) && (!instr_mark || rel_room)
                 && (!instr_poll || (step_room && !poll_busy_q));
-  assign length_error = decode_go && (left_zero || (have_first && head_ok && !need_ok));
+  assign length_error = decode_go && (left_zero || (have_first && head_ok && (!need_ok || end_early)));
   assign illegal_error = decode_go && !left_zero && have_first
                          && (!head_ok || (need_ok && words_here && !ext_ok));
-  assign error_push = (length_error || illegal_error) && step_room;
+  assign crc_error = decode_go && !left_zero && have_first && crc_end && !end_early && !crc_match_q;
+  assign error_push = (length_error || illegal_error || crc_error) && step_room;
   assign decode_fire   = decode_go && !left_zero && have_first && head_ok && need_ok
-                         && words_here && ext_ok && room;
+                         && words_here && ext_ok && room && !end_early && !crc_error;
   assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && op_room
                          && (((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second);
   assign poll_fire     = (seq_q == SEQ_POLL) && !out_busy && step_room
@@ -490,6 +532,9 @@ module sgi_interp
     if (length_error || illegal_error) begin
       decode_step.kind  = STEP_ERROR;
       decode_step.error = length_error ? CAUSE_LENGTH_ERROR : CAUSE_ILLEGAL_INSTR;
+    end else if (crc_error) begin
+      decode_step.kind  = STEP_ERROR;
+      decode_step.error = CAUSE_CRC_ERROR;
     end else begin
       case (instr.opcode)
         OP_CAPTURE: begin
@@ -535,6 +580,86 @@ module sgi_interp
   assign rec_have   = ((rec_bits_q == '0) || have_first)
                       && ((rec_sum <= SUM_W'(AXI_DATA_W)) || have_second);
   assign rec_fire = (seq_q == SEQ_RECORD) && !out_busy && rec_credit && rec_have;
+
+  // Feed every program line taken to the CRC
+  assign crc_clear = sizing || flush_i;
+  assign crc_feed = line_valid_i && line_ready_o && !crc_clear && (crc_lines_q != num_lines_q);
+  assign crc_first = (crc_lines_q == '0);
+  assign crc_last = (crc_lines_q == num_lines_q - 1'b1);
+  assign crc_from = crc_first ? base_word_q : '0;
+  assign crc_to = crc_last ? end_word_q : WORD_SEL_W'(LINE_WORDS - 1);
+
+  always_comb begin
+    for (int i = 0; i < LINE_WORDS; i++) begin
+      crc_mask[i] = (WORD_SEL_W'(i) >= crc_from) && (WORD_SEL_W'(i) <= crc_to);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_lines_q <= '0;
+    end else if (crc_clear) begin
+      crc_lines_q <= '0;
+    end else if (crc_feed) begin
+      crc_lines_q <= crc_lines_q + 1'b1;
+    end
+  end
+
+  sgi_crc u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(crc_clear),
+      .valid_i(crc_feed),
+      .data_i (line_data_i),
+      .mask_i (crc_mask),
+      .last_i (crc_last),
+      .done_o (crc_unit_done),
+      .value_o(crc_value)
+  );
+
+  // Register the compare, so the END decode and the scheduler see flops
+  // A program of no words has nothing to read and its value is known at once.
+  assign crc_ready = !crc_known_q
+                     && (crc_unit_done || ((num_lines_q == '0) && (crc_run_q || verify_i)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_run_q       <= 1'b0;
+      crc_known_q     <= 1'b0;
+      crc_match_q     <= 1'b0;
+      crc_pass_done_q <= 1'b0;
+    end else if (crc_clear) begin
+      crc_run_q       <= job_start_i && crc_en_i;
+      crc_known_q     <= 1'b0;
+      crc_match_q     <= 1'b0;
+      crc_pass_done_q <= 1'b0;
+    end else begin
+      if (crc_ready) begin
+        crc_known_q <= 1'b1;
+        crc_match_q <= (crc_value == prog_crc_i);
+      end
+      crc_pass_done_q <= crc_ready && verify_i;
+    end
+  end
+
+  // Hold the pass's value for CRC_RESULT, since the run folds again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_result_q <= '0;
+    end else if (crc_ready && verify_i) begin
+      crc_result_q <= crc_value;
+    end
+  end
+
+  assign crc_done_o = crc_pass_done_q && verify_i;
+  assign crc_match_o = crc_match_q;
+  assign crc_value_o = crc_result_q;
+
+  // Check END against the CRC in a run
+  // The END must be the last word, and waits for the last line's fold.
+  assign crc_end = crc_run_q && (instr.opcode == OP_END) && (instr.operand == '0);
+  assign end_early = crc_end && (left_q != PROG_WORDS_W'(1));
+  assign crc_hold = crc_end && have_first && (left_q == PROG_WORDS_W'(1)) && !crc_known_q;
 
   // Move the cursor
   always_comb begin
@@ -598,7 +723,7 @@ module sgi_interp
     if (job_start_i) begin
       seq_d = SEQ_DECODE;
     end
-    if (flush_i) begin
+    if (flush_i || verify_start_i) begin
       seq_d = SEQ_IDLE;
     end
   end
@@ -954,6 +1079,19 @@ module sgi_interp
   `SGI_ASSERT(stop_is_quiet_a, (seq_q == SEQ_STOP) |-> !advance && !op_push && !rel_push)
   `SGI_ASSERT(idle_is_quiet_a, (seq_q == SEQ_IDLE) |-> !step_push && !rec_fire && !op_push)
   `SGI_ASSERT(pc_known_a, !$isunknown(pc_o))
+
+  // Program CRC
+  `SGI_ASSERT_KNOWN(verify_known_a, {verify_i, verify_start_i})
+  `SGI_ASSERT(verify_start_apart_a, !(verify_start_i && (job_start_i || flush_i)))
+  `SGI_ASSERT(run_not_in_pass_a, verify_i |-> !job_start_i)
+  `SGI_ASSERT(
+      pass_decodes_nothing_a,
+      verify_i |-> (seq_q == SEQ_IDLE) && !line_take && !advance && !step_push && !rec_fire && !op_push && !rel_push)
+  `SGI_ASSERT(compare_at_last_word_a,
+              crc_error || (decode_fire && crc_end) |-> crc_known_q && (left_q == PROG_WORDS_W'(1)))
+  `SGI_ASSERT(compare_in_run_a, crc_error |-> crc_run_q)
+  `SGI_ASSERT(feed_in_program_a, crc_feed |-> (crc_lines_q < num_lines_q))
+  `SGI_ASSERT(pass_done_known_a, crc_done_o |-> !$isunknown({crc_match_o, crc_value_o}))
 
   // POLL register
   `SGI_ASSERT(poll_decode_free_a, decode_fire && instr_poll |-> !poll_busy_q)

@@ -3,6 +3,7 @@
 +incdir+../../tb
 ../../../rtl/sgi_pkg.sv
 ../../../rtl/sgi_fifo.sv
+../../../rtl/sgi_crc.sv
 ../../../rtl/sgi_interp_extract.sv
 ../../../rtl/sgi_interp_out.sv
 ../../../rtl/sgi_interp.sv
