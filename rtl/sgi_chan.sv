@@ -164,13 +164,14 @@ module sgi_chan
     end
   end
 
-  assign interp_flush      = job_exit && !end_seen_q;
+  assign interp_flush       = job_exit && !end_seen_q;
 
-  assign job_start_o       = job_start;
-  assign fetch_ctl_o.start = job_start;
-  assign fetch_ctl_o.flush = job_exit;
-  assign fetch_ctl_o.run   = (state_o == CH_RUN);
-  assign fetch_ctl_o.fill  = (state_o == CH_PREP) || (state_o == CH_ARMED);
+  assign job_start_o        = job_start;
+  assign fetch_ctl_o.start  = job_start;
+  assign fetch_ctl_o.flush  = job_exit;
+  assign fetch_ctl_o.run    = (state_o == CH_RUN);
+  assign fetch_ctl_o.fill   = (state_o == CH_PREP) || (state_o == CH_ARMED);
+  assign fetch_ctl_o.verify = (state_o == CH_VERIFY);
 
   sgi_interp u_interp (
       .clk_i            (clk_i),
@@ -180,6 +181,15 @@ module sgi_chan
       .prog_base_i      (cfg_i.prog_base),
       .prog_len_i       (cfg_i.prog_len),
       .start_level_i    (cfg_i.start_level),
+      .crc_en_i         (cfg_i.crc_en),
+      .prog_crc_i       (cfg_i.prog_crc),
+      .verify_i         (fetch_ctl_o.verify),
+      .verify_start_i   (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .crc_done_o       (),
+      .crc_match_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .crc_value_o      (result_o.crc_result),
       .line_valid_i     (line_valid_i),
       .line_data_i      (line_data_i),
       .line_ready_o     (line_ready_o),
