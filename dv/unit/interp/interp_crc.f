@@ -1,0 +1,8 @@
++incdir+../../../rtl
+../../../rtl/sgi_pkg.sv
+../../../rtl/sgi_fifo.sv
+../../../rtl/sgi_crc.sv
+../../../rtl/sgi_interp_extract.sv
+../../../rtl/sgi_interp_out.sv
+../../../rtl/sgi_interp.sv
+tb_sgi_interp_crc.sv
