@@ -6,7 +6,7 @@
 #include <stdint.h>
 
 /* Block identity */
-#define SGI_ID_VALUE 0x53474912u
+#define SGI_ID_VALUE 0x53474913u
 #define SGI_ID_BLOCK(v) (((uint32_t)(v) >> 8) & 0xFFFFFFu)
 #define SGI_ID_MAJOR(v) (((uint32_t)(v) >> 4) & 0xFu)
 #define SGI_ID_MINOR(v) ((uint32_t)(v) & 0xFu)
@@ -64,6 +64,9 @@
 #define SGI_POLL_ATTEMPTS 0x68u
 #define SGI_POLL_RESP 0x6Cu
 #define SGI_HOLD_COUNT 0x70u
+#define SGI_PROG_CRC 0x74u
+#define SGI_VERIFY_LEAD 0x78u
+#define SGI_CRC_RESULT 0x7Cu
 
 /* Field helpers */
 #define SGI_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
@@ -140,6 +143,7 @@
 #define SGI_STATE_RUN 4u
 #define SGI_STATE_DRAIN 5u
 #define SGI_STATE_RELEASE 6u
+#define SGI_STATE_VERIFY 7u
 
 /* STATUS.OUTCOME */
 #define SGI_OUTCOME_NONE 0u
@@ -170,9 +174,10 @@
 #define SGI_CAUSE_LOG_TRUNCATED 14u
 #define SGI_CAUSE_LOG_ERROR 15u
 #define SGI_CAUSE_POLL_TIMEOUT 16u
-#define SGI_NUM_CAUSES 17u
+#define SGI_CAUSE_CRC_ERROR 17u
+#define SGI_NUM_CAUSES 18u
 #define SGI_CAUSE_BIT(cause) (1u << (cause))
-#define SGI_CAUSE_MASK 0x0001FFFFu
+#define SGI_CAUSE_MASK 0x0003FFFFu
 
 /* PROG_BASE_LO, PROG_BASE_HI and PROG_LEN */
 #define SGI_PROG_BASE_LO_ADDR_SHIFT 2u
@@ -188,6 +193,8 @@
 #define SGI_MODE_CORE 0u
 #define SGI_MODE_PATTERN 1u
 #define SGI_MODE_BIT 2u
+#define SGI_MODE_CRC_EN_SHIFT 4u
+#define SGI_MODE_CRC_EN_MASK 0x00000010u
 
 /* POWER */
 #define SGI_POWER_WEIGHT_SHIFT 0u
@@ -202,6 +209,10 @@
 #define SGI_LOG_CAP_VALUE_SHIFT 0u
 #define SGI_LOG_CAP_VALUE_MASK 0x0000FFFFu
 #define SGI_LOG_CAP_RESET 0xFFFFu
+
+/* CRC check */
+#define SGI_PROG_CRC_RESET 0u
+#define SGI_VERIFY_LEAD_RESET 0u
 
 /* PC */
 #define SGI_PC_OFFSET_SHIFT 0u

@@ -321,9 +321,9 @@ package sgi_pkg;
   typedef struct packed {
     logic start;  // load base and length, begin fetching
     logic flush;  // job exit: discard slots, reset ring
-    logic run;    // channel is in RUN (read priority)
-    logic fill;   // channel is in PREP or ARMED
-    logic verify; // channel is in VERIFY
+    logic run;  // channel is in RUN (read priority)
+    logic fill;  // channel is in PREP or ARMED
+    logic verify;  // channel is in VERIFY
   } fetch_ctl_t;
 
   // Fetch progress for one channel

@@ -36,6 +36,7 @@ module sgi_regs
     input logic        [     TIMER_W-1:0]              timer_i,
     input logic        [    BUDGET_W-1:0]              admitted_i,
     input chan_state_e [NUM_CHANNELS-1:0]              chan_state_i,
+    input logic        [NUM_CHANNELS-1:0]              in_verify_i,
     input logic        [NUM_CHANNELS-1:0][TIMER_W-1:0] start_time_i,
     input logic        [NUM_CHANNELS-1:0][COUNT_W-1:0] missed_count_i,
     input logic        [NUM_CHANNELS-1:0]              timed_clear_i,
@@ -69,8 +70,8 @@ module sgi_regs
   localparam logic [5:0] WordLogRptr = 6'd16;
   localparam logic [5:0] WordLogStatus = 6'd17;
 
-  // Last word of a channel page (HOLD_COUNT)
-  localparam logic [5:0] ChanLastWord = 6'd28;
+  // Last word of a channel page (CRC_RESULT)
+  localparam logic [5:0] ChanLastWord = 6'd31;
 
   localparam int unsigned PageW = APB_ADDR_W - 8;
 
@@ -217,7 +218,7 @@ module sgi_regs
   always_comb begin
     any_busy = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (chan_state_i[c] != CH_IDLE) begin
+      if ((chan_state_i[c] != CH_IDLE) || in_verify_i[c]) begin
         any_busy = 1'b1;
       end
     end
@@ -278,7 +279,7 @@ module sgi_regs
         .abort_o           (abort_o[c]),
         .irq_o             (chan_irq[c]),
         .timer_i           (timer_i),
-        .state_i           (chan_state_i[c]),
+        .state_i           (in_verify_i[c] ? CH_VERIFY : chan_state_i[c]),
         .start_time_i      (start_time_i[c]),
         .missed_count_i    (missed_count_i[c]),
         .timed_clear_i     (timed_clear_i[c]),

@@ -73,6 +73,12 @@ module sgi_regs_chan
   localparam logic [5:0] WordPollAttempts = 6'd26;
   localparam logic [5:0] WordPollResp = 6'd27;
   localparam logic [5:0] WordHoldCount = 6'd28;
+  localparam logic [5:0] WordProgCrc = 6'd29;
+  localparam logic [5:0] WordVerifyLead = 6'd30;
+  localparam logic [5:0] WordCrcResult = 6'd31;
+
+  // MODE bits
+  localparam int unsigned ModeCrcEn = 4;
 
   // CTRL bits
   localparam int unsigned CtrlStart = 0;
@@ -91,6 +97,9 @@ module sgi_regs_chan
   logic       [        31:0] period_q;
   logic       [ LEVEL_W-1:0] start_level_q;
   logic       [        15:0] log_cap_q;
+  logic                      crc_en_q;
+  logic       [        31:0] prog_crc_q;
+  logic       [        31:0] verify_lead_q;
 
   // Control and results
   logic                      timed_en_q;
@@ -110,6 +119,8 @@ module sgi_regs_chan
 
   logic                      idle;
   logic                      in_wait;
+  logic                      in_verify;
+  logic                      pre_run;
   logic                      setup_word;
   logic                      ctrl_write;
   logic                      accept;
@@ -126,12 +137,14 @@ module sgi_regs_chan
 
   assign idle    = (state_i == CH_IDLE);
   assign in_wait = (state_i == CH_WAIT);
+  assign in_verify = (state_i == CH_VERIFY);
+  assign pre_run = in_wait || in_verify;
 
   // Classify the write
   always_comb begin
     unique case (write_word_i)
       WordProgBaseLo, WordProgBaseHi, WordProgLen, WordMode, WordPower, WordStartTimeLo,
-      WordStartTimeHi, WordPeriod, WordStartLevel, WordLogCap:
+      WordStartTimeHi, WordPeriod, WordStartLevel, WordLogCap, WordProgCrc, WordVerifyLead:
       setup_word = 1'b1;
       default: setup_word = 1'b0;
     endcase
@@ -168,12 +181,18 @@ module sgi_regs_chan
       period_q       <= '0;
       start_level_q  <= START_LEVEL_RESET;
       log_cap_q      <= 16'hFFFF;
+      crc_en_q       <= 1'b0;
+      prog_crc_q     <= '0;
+      verify_lead_q  <= '0;
     end else if (accept) begin
       unique case (write_word_i)
         WordProgBaseLo:  prog_base_lo_q <= write_data_i[31:2];
         WordProgBaseHi:  prog_base_hi_q <= write_data_i[7:0];
         WordProgLen:     prog_len_q <= write_data_i[23:2];
-        WordMode:        mode_q <= write_data_i[1:0];
+        WordMode: begin
+          mode_q   <= write_data_i[1:0];
+          crc_en_q <= write_data_i[ModeCrcEn];
+        end
         WordPower: begin
           weight_q   <= write_data_i[WEIGHT_W-1:0];
           priority_q <= write_data_i[16+:PRIO_W];
@@ -184,6 +203,8 @@ module sgi_regs_chan
         WordPeriod:      period_q <= write_data_i;
         WordStartLevel:  start_level_q <= write_data_i[LEVEL_W-1:0];
         WordLogCap:      log_cap_q <= write_data_i[15:0];
+        WordProgCrc:     prog_crc_q <= write_data_i;
+        WordVerifyLead:  verify_lead_q <= write_data_i;
         default:         ;
       endcase
     end
@@ -246,7 +267,7 @@ module sgi_regs_chan
 
   assign irq_o = (cause_q & cause_en_q) != '0;
 
-  // Post outcomes and clear them while the job waits
+  // Post outcomes and clear them while the job verifies or waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outcome_q        <= OUT_NONE;
@@ -268,7 +289,7 @@ module sgi_regs_chan
         end_cause_q <= chan_end_i.cause;
         truncated_q <= log_status_i.truncated;
         end_stamp_q <= timer_i;
-      end else if (in_wait) begin
+      end else if (pre_run) begin
         outcome_q   <= OUT_NONE;
         verdict_q   <= VERDICT_NONE;
         end_cause_q <= CAUSE_DONE;
@@ -298,11 +319,11 @@ module sgi_regs_chan
 
   assign missed_count = missed_count_i - missed_offset_q;
 
-  // Show the outcome fields as cleared from the first cycle in WAIT
+  // Show the outcome fields as cleared from the first cycle in VERIFY or WAIT
   always_comb begin
     status_word      = '0;
     status_word[2:0] = state_i;
-    if (!in_wait) begin
+    if (!pre_run) begin
       status_word[5:4]  = outcome_q;
       status_word[7:6]  = verdict_q;
       status_word[12:8] = end_cause_q;
@@ -324,7 +345,10 @@ module sgi_regs_chan
       WordProgBaseLo:    read_data_o = {prog_base_lo_q, 2'b00};
       WordProgBaseHi:    read_data_o = 32'(prog_base_hi_q);
       WordProgLen:       read_data_o = 32'({prog_len_q, 2'b00});
-      WordMode:          read_data_o = 32'(mode_q);
+      WordMode: begin
+        read_data_o[1:0]       = mode_q;
+        read_data_o[ModeCrcEn] = crc_en_q;
+      end
       WordPower: begin
         read_data_o[WEIGHT_W-1:0] = weight_q;
         read_data_o[16+:PRIO_W]   = priority_q;
@@ -349,6 +373,9 @@ module sgi_regs_chan
       WordPollAttempts:  read_data_o = 32'(result_i.poll_attempts);
       WordPollResp:      read_data_o = result_i.poll_resp;
       WordHoldCount:     read_data_o = result_i.hold_count;
+      WordProgCrc:       read_data_o = prog_crc_q;
+      WordVerifyLead:    read_data_o = verify_lead_q;
+      WordCrcResult:     read_data_o = result_i.crc_result;
       default:           read_data_o = '0;
     endcase
   end
@@ -367,6 +394,9 @@ module sgi_regs_chan
     cfg_o.period         = period_q;
     cfg_o.start_level    = start_level_q;
     cfg_o.log_cap        = log_cap_q;
+    cfg_o.crc_en         = crc_en_q;
+    cfg_o.prog_crc       = prog_crc_q;
+    cfg_o.verify_lead    = verify_lead_q;
   end
 
   assign start_time_write_o = start_time_write_q;

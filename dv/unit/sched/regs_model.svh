@@ -3,6 +3,7 @@
 // Channel side of one cycle, as the scheduler and channels present it
 class regs_side;
   chan_state_e                 state       [NUM_CHANNELS];
+  chan_state_e                 below_verify[NUM_CHANNELS];  // chan_state_i under in_verify_i
   bit           [BUDGET_W-1:0] admitted;
   bit           [ TIMER_W-1:0] timer;
   bit           [ TIMER_W-1:0] start_time  [NUM_CHANNELS];
@@ -57,8 +58,8 @@ class regs_model;
   bit                periodic      [NUM_CHANNELS];
   bit                abort_pending [NUM_CHANNELS];
   bit                time_written  [NUM_CHANNELS];
-  bit [        16:0] cause         [NUM_CHANNELS];
-  bit [        16:0] cause_en      [NUM_CHANNELS];
+  bit [NUM_CAUSES-1:0] cause      [NUM_CHANNELS];
+  bit [NUM_CAUSES-1:0] cause_en   [NUM_CHANNELS];
   bit [        31:0] prog_base_lo  [NUM_CHANNELS];
   bit [         7:0] prog_base_hi  [NUM_CHANNELS];
   bit [        31:0] prog_len      [NUM_CHANNELS];
@@ -69,6 +70,9 @@ class regs_model;
   bit [        31:0] period        [NUM_CHANNELS];
   bit [         5:0] start_level   [NUM_CHANNELS];
   bit [        15:0] log_cap       [NUM_CHANNELS];
+  bit                crc_en        [NUM_CHANNELS];
+  bit [        31:0] prog_crc      [NUM_CHANNELS];
+  bit [        31:0] verify_lead   [NUM_CHANNELS];
   bit [         1:0] outcome       [NUM_CHANNELS];
   bit [         1:0] verdict       [NUM_CHANNELS];
   bit [         4:0] end_cause     [NUM_CHANNELS];
@@ -118,6 +122,9 @@ class regs_model;
       period[c]         = 0;
       start_level[c]    = (START_LEVEL_MAX < 24) ? START_LEVEL_MAX : 24;
       log_cap[c]        = 16'hFFFF;
+      crc_en[c]         = 0;
+      prog_crc[c]       = 0;
+      verify_lead[c]    = 0;
       outcome[c]        = 0;
       verdict[c]        = 0;
       end_cause[c]      = 0;
@@ -140,7 +147,7 @@ class regs_model;
       if (offset <= 'h20 || (offset >= 'h30 && offset <= 'h44)) return 0;
       return -1;
     end
-    if (page <= NUM_CHANNELS && offset <= 'h70) return page;
+    if (page <= NUM_CHANNELS && offset <= 'h7C) return page;
     return -1;
   endfunction
 
@@ -152,7 +159,7 @@ class regs_model;
     offset = int'(addr & 8'hFF);
     if (page == 0) begin
       case (offset)
-        'h00: return 32'h5347_4912;
+        'h00: return 32'h5347_4913;
         'h04: return {8'(MAX_PORT_W), 8'(NUM_SLOTS), 8'(RING_LINES), 8'(NUM_CHANNELS)};
         'h08: return 32'(budget);
         'h0C: return 32'(side.admitted);
@@ -176,7 +183,7 @@ class regs_model;
       'h04: begin
         bit [31:0] value;
         value = 32'(side.state[c]);
-        if (side.state[c] != CH_WAIT) begin
+        if (!pre_run(side.state[c])) begin
           value[5:4]  = outcome[c];
           value[7:6]  = verdict[c];
           value[12:8] = end_cause[c];
@@ -189,7 +196,7 @@ class regs_model;
       'h10: return {prog_base_lo[c][31:2], 2'b0};
       'h14: return 32'(prog_base_hi[c]);
       'h18: return prog_len[c] & 32'h00FF_FFFC;
-      'h1C: return 32'(mode[c]);
+      'h1C: return {27'b0, crc_en[c], 2'b0, mode[c]};
       'h20: return {12'b0, priority_level[c], 8'b0, weight[c]};
       'h24: return side.start_time[c][31:0];
       'h28: return side.start_time[c][63:32];
@@ -211,6 +218,9 @@ class regs_model;
       'h68: return 32'(side.result[c].poll_attempts[15:0]);
       'h6C: return side.result[c].poll_resp;
       'h70: return side.result[c].hold_count;
+      'h74: return prog_crc[c];
+      'h78: return verify_lead[c];
+      'h7C: return side.result[c].crc_result;
       default: return 0;
     endcase
   endfunction
@@ -222,7 +232,12 @@ class regs_model;
   endfunction
 
   function bit is_setup(int offset);
-    return offset >= 'h10 && offset <= 'h34;
+    return (offset >= 'h10 && offset <= 'h34) || offset == 'h74 || offset == 'h78;
+  endfunction
+
+  // VERIFY and WAIT hide and clear the last outcome
+  function bit pre_run(chan_state_e state);
+    return state == CH_WAIT || state == CH_VERIFY;
   endfunction
 
   // Refusal of a write in its completing cycle
@@ -254,7 +269,7 @@ class regs_model;
     int page;
     int offset;
     int ch;
-    bit [16:0] clear[NUM_CHANNELS];
+    bit [NUM_CAUSES-1:0] clear[NUM_CHANNELS];
 
     exp.irq          = irq;
     exp.pready       = 0;
@@ -334,12 +349,15 @@ class regs_model;
           timed_en[ch] = t.wdata[2] && !t.wdata[1];
           periodic[ch] = t.wdata[3];
         end
-        'h08:    clear[ch] = t.wdata[16:0];
-        'h0C:    cause_en[ch] = t.wdata[16:0];
+        'h08:    clear[ch] = t.wdata[NUM_CAUSES-1:0];
+        'h0C:    cause_en[ch] = t.wdata[NUM_CAUSES-1:0];
         'h10:    prog_base_lo[ch] = t.wdata;
         'h14:    prog_base_hi[ch] = t.wdata[7:0];
         'h18:    prog_len[ch] = t.wdata;
-        'h1C:    mode[ch] = t.wdata[1:0];
+        'h1C: begin
+          mode[ch]   = t.wdata[1:0];
+          crc_en[ch] = t.wdata[4];
+        end
         'h20: begin
           weight[ch]         = t.wdata[7:0];
           priority_level[ch] = t.wdata[19:16];
@@ -355,6 +373,8 @@ class regs_model;
         'h2C:    period[ch] = t.wdata;
         'h30:    start_level[ch] = t.wdata[5:0];
         'h34:    log_cap[ch] = t.wdata[15:0];
+        'h74:    prog_crc[ch] = t.wdata;
+        'h78:    verify_lead[ch] = t.wdata;
         'h64:    missed_base[ch] = side.missed_count[ch];
         default: ;
       endcase
@@ -362,7 +382,7 @@ class regs_model;
 
     // Channel events
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      bit [16:0] set;
+      bit [NUM_CAUSES-1:0] set;
       if (exp.abort[c] || side.timed_clear[c]) timed_en[c] = 0;
 
       set = side.sched_cause[c] | side.cause_set[c];
@@ -388,7 +408,7 @@ class regs_model;
         truncated[c] = side.log_status[c].truncated;
         end_stamp[c] = side.timer;
         if (side.chan_end[c].cause == CAUSE_UNDERRUN) underrun_count[c]++;
-      end else if (side.state[c] == CH_WAIT) begin
+      end else if (pre_run(side.state[c])) begin
         outcome[c]   = 0;
         verdict[c]   = 0;
         end_cause[c] = 0;

@@ -25,6 +25,7 @@ interface regs_if (
   logic         [     TIMER_W-1:0]              timer;
   logic         [    BUDGET_W-1:0]              admitted;
   chan_state_e  [NUM_CHANNELS-1:0]              chan_state;
+  logic         [NUM_CHANNELS-1:0]              in_verify;
   logic         [NUM_CHANNELS-1:0][TIMER_W-1:0] start_time;
   logic         [NUM_CHANNELS-1:0][COUNT_W-1:0] missed_count;
   logic         [NUM_CHANNELS-1:0]              timed_clear;
@@ -85,6 +86,7 @@ package regs_tb_pkg;
       side.log_error = 0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         side.state[c]        = CH_IDLE;
+        side.below_verify[c] = CH_IDLE;
         side.start_time[c]   = 0;
         side.missed_count[c] = 0;
         side.result[c]       = '0;
@@ -125,7 +127,11 @@ package regs_tb_pkg;
         if (chance(event_permille / 2)) side.cause_set[c][$urandom_range(NUM_CAUSES-1)] = 1;
         if (chance(50)) begin
           // Mostly IDLE, so that set-up writes and START are accepted often
-          side.state[c] = $urandom_range(2) != 0 ? CH_IDLE : chan_state_e'($urandom_range(6));
+          side.state[c] = $urandom_range(2) != 0 ? CH_IDLE : chan_state_e'($urandom_range(7));
+        end
+        if (chance(50)) begin
+          // The scheduler shows IDLE under VERIFY, but in_verify_i must win over any state
+          side.below_verify[c] = $urandom_range(3) != 0 ? CH_IDLE : chan_state_e'($urandom_range(6));
         end
         if (chance(30)) side.start_time[c] = {$urandom(), $urandom()};
         if (chance(30)) side.missed_count[c] += $urandom_range(3);
@@ -140,6 +146,7 @@ package regs_tb_pkg;
           side.result[c].poll_resp     = $urandom();
           side.result[c].hold_count    = $urandom();
         end
+        if (chance(30)) side.result[c].crc_result = $urandom();
         if (chance(30)) begin
           side.log_status[c].truncated      = $urandom_range(1);
           side.log_status[c].error_drop     = $urandom_range(1);
@@ -147,16 +154,22 @@ package regs_tb_pkg;
           side.log_status[c].overflow_count = $urandom();
         end
       end
-      // Put a channel into WAIT just as its STATUS is read
+      // Put a channel into VERIFY or WAIT just as its STATUS is read
       if (phase_of_transfer == 1 && !current.write && (current.addr & 8'hFF) == 'h04 &&
           (current.addr >> 8) > 0 && (current.addr >> 8) <= NUM_CHANNELS && $urandom_range(
               1
           )) begin
         int ch;
         ch = int'(current.addr >> 8) - 1;
-        if (side.state[ch] != CH_WAIT && model.outcome[ch] != 0)
-          hits["status_read_entering_wait"]++;
-        side.state[ch] = CH_WAIT;
+        if ($urandom_range(1)) begin
+          if (side.state[ch] != CH_WAIT && model.outcome[ch] != 0)
+            hits["status_read_entering_wait"]++;
+          side.state[ch] = CH_WAIT;
+        end else begin
+          if (side.state[ch] != CH_VERIFY && model.outcome[ch] != 0)
+            hits["status_read_entering_verify"]++;
+          side.state[ch] = CH_VERIFY;
+        end
       end
       if (chance(100)) side.log_wptr = $urandom();
       if (chance(20)) side.log_error = $urandom_range(1);
@@ -171,14 +184,14 @@ package regs_tb_pkg;
       kind = $urandom_range(99);
       if (kind < 60) begin
         return
-            APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | ($urandom_range(28) * 4));
+            APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | ($urandom_range(31) * 4));
       end else if (kind < 85) begin
         int unsigned words[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 13, 14, 15, 16, 17};
         return APB_ADDR_W'(words[$urandom_range(words.size()-1)] * 4);
       end else if (kind < 90) begin
-        return APB_ADDR_W'(($urandom_range(31, NUM_CHANNELS + 1) << 8) | ($urandom_range(28) * 4));
+        return APB_ADDR_W'(($urandom_range(31, NUM_CHANNELS + 1) << 8) | ($urandom_range(31) * 4));
       end else if (kind < 94) begin
-        return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | ($urandom_range(63, 29) * 4));
+        return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | ($urandom_range(63, 32) * 4));
       end else if (kind < 97) begin
         return APB_ADDR_W'($urandom_range(11, 9) * 4);
       end
@@ -214,7 +227,8 @@ package regs_tb_pkg;
       end else begin
         case (offset)
           'h00: t.wdata = 32'($urandom_range(15)) | ($urandom_range(3) == 0 ? 32'hF0 : 0);
-          'h08: t.wdata = $urandom_range(1) ? 32'h1_FFFF : $urandom();
+          'h08: t.wdata = $urandom_range(1) ? 32'h3_FFFF : $urandom();
+          'h1C: t.wdata = $urandom_range(1) ? 32'($urandom_range(31)) : $urandom();
           'h30: t.wdata = 32'($urandom_range(63));
           default: ;
         endcase
@@ -254,7 +268,8 @@ package regs_tb_pkg;
       vif.log_wptr  = side.log_wptr;
       vif.log_error = side.log_error;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        vif.chan_state[c]   = side.state[c];
+        vif.chan_state[c]   = (side.state[c] == CH_VERIFY) ? side.below_verify[c] : side.state[c];
+        vif.in_verify[c]    = (side.state[c] == CH_VERIFY);
         vif.start_time[c]   = side.start_time[c];
         vif.missed_count[c] = side.missed_count[c];
         vif.timed_clear[c]  = side.timed_clear[c];
@@ -288,7 +303,9 @@ package regs_tb_pkg;
             cfg.priority_level !== model.priority_level[c] ||
             cfg.timed_en !== model.timed_en[c] || cfg.periodic !== model.periodic[c] ||
             cfg.start_time !== model.start_time[c] || cfg.period !== model.period[c] ||
-            cfg.start_level !== model.start_level[c] || cfg.log_cap !== model.log_cap[c]) begin
+            cfg.start_level !== model.start_level[c] || cfg.log_cap !== model.log_cap[c] ||
+            cfg.crc_en !== model.crc_en[c] || cfg.prog_crc !== model.prog_crc[c] ||
+            cfg.verify_lead !== model.verify_lead[c]) begin
           fail($sformatf("channel %0d set-up differs from the model", c));
         end
       end
@@ -340,7 +357,13 @@ package regs_tb_pkg;
             current.strb == 4'hF) begin
           if (offset == 'h00 && current.wdata[0])
             hits[expected.pslverr?"start_refused" : "start_done"]++;
-          if (offset >= 'h10 && offset <= 'h34 && expected.pslverr) hits["setup_refused_busy"]++;
+          if (model.is_setup(offset) && expected.pslverr) begin
+            hits["setup_refused_busy"]++;
+            if (side.state[int'(current.addr >> 8)-1] == CH_VERIFY) hits["setup_refused_verify"]++;
+            if (offset >= 'h74) hits["crc_setup_refused"]++;
+          end
+          if (offset >= 'h74 && offset <= 'h78 && !expected.pslverr) hits["crc_setup_written"]++;
+          if (offset == 'h1C && current.wdata[4] && !expected.pslverr) hits["crc_en_written"]++;
           if (offset == 'h30 && current.wdata[5:0] > START_LEVEL_MAX) hits["start_level_refused"]++;
         end
         if (!current.write && current.addr == 'h1C) hits["timer_hi_read"]++;
@@ -348,12 +371,13 @@ package regs_tb_pkg;
           int ch;
           ch = int'(current.addr >> 8) - 1;
           if (current.write && offset == 'h08) begin
-            bit [16:0] set;
+            bit [NUM_CAUSES-1:0] set;
             set = side.sched_cause[ch] | side.cause_set[ch];
             if (side.sched_end[ch].valid) set[side.sched_end[ch].cause] = 1;
             if (side.chan_end[ch].valid) set[side.chan_end[ch].cause] = 1;
-            if ((set & current.wdata[16:0]) != 0) hits["cause_set_meets_clear"]++;
+            if ((set & current.wdata[NUM_CAUSES-1:0]) != 0) hits["cause_set_meets_clear"]++;
             if (current.wdata[CAUSE_POLL_TIMEOUT]) hits["poll_timeout_written"]++;
+            if (current.wdata[CAUSE_CRC_ERROR]) hits["crc_error_written"]++;
           end
           if (!current.write && offset inside {'h68, 'h6C, 'h70} && expected.prdata != 0)
             hits["poll_register_read"]++;
@@ -361,6 +385,9 @@ package regs_tb_pkg;
           if (current.write && (offset == 'h24 || offset == 'h28)) hits["start_time_written"]++;
           if (!current.write && offset == 'h04 && side.state[ch] == CH_WAIT)
             hits["status_read_in_wait"]++;
+          if (!current.write && offset == 'h04 && side.state[ch] == CH_VERIFY)
+            hits["status_read_in_verify"]++;
+          if (!current.write && offset == 'h7C && expected.prdata != 0) hits["crc_result_read"]++;
         end
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -369,8 +396,10 @@ package regs_tb_pkg;
       end
       if (expected.irq) hits["irq_high"]++;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if ((model.cause[c] & model.cause_en[c]) == (17'(1) << CAUSE_POLL_TIMEOUT))
+        if ((model.cause[c] & model.cause_en[c]) == (NUM_CAUSES'(1) << CAUSE_POLL_TIMEOUT))
           hits["irq_from_poll_timeout"]++;
+        if ((model.cause[c] & model.cause_en[c]) == (NUM_CAUSES'(1) << CAUSE_CRC_ERROR))
+          hits["irq_from_crc_error"]++;
       end
     endfunction
 
@@ -484,7 +513,7 @@ package regs_tb_pkg;
       job_end_t        poll_end;
       quiet = 1;
       $display("[%0t] ID, POLL_ATTEMPTS, POLL_RESP, HOLD_COUNT and POLL_TIMEOUT", $time);
-      expect_read('h000, 32'h5347_4912, "ID");
+      expect_read('h000, 32'h5347_4913, "ID");
 
       // Read zero from every channel after reset, and ignore writes
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -498,9 +527,9 @@ package regs_tb_pkg;
         expect_read(page | 'h68, 0, $sformatf("ch%0d POLL_ATTEMPTS after a write", c));
         expect_read(page | 'h6C, 0, $sformatf("ch%0d POLL_RESP after a write", c));
         expect_read(page | 'h70, 0, $sformatf("ch%0d HOLD_COUNT after a write", c));
-        access (0, page | 'h74, 0, data, error);
+        access (0, page | 'h80, 0, data, error);
         checks++;
-        if (error !== 1'b1) fail($sformatf("ch%0d offset 0x74 read without an error", c));
+        if (error !== 1'b1) fail($sformatf("ch%0d offset 0x80 read without an error", c));
       end
 
       // Show the channel's counts as they are
@@ -554,6 +583,112 @@ package regs_tb_pkg;
       for (int c = 0; c < NUM_CHANNELS; c++) side.result[c] = '0;
       quiet = 0;
     endtask
+
+    task automatic expect_refused(bit [APB_ADDR_W-1:0] addr, bit [31:0] value, string what);
+      bit [31:0] data;
+      bit        error;
+      access (1, addr, value, data, error);
+      checks++;
+      if (error !== 1'b1) fail($sformatf("%s write of %h accepted", what, value));
+    endtask
+
+    // MODE.CRC_EN, PROG_CRC, VERIFY_LEAD, CRC_RESULT, VERIFY and CRC_ERROR, values from the map
+    task automatic crc_registers();
+      job_end_t crc_end;
+      job_end_t bus_end;
+      quiet = 1;
+      $display("[%0t] MODE.CRC_EN, PROG_CRC, VERIFY_LEAD, CRC_RESULT and the VERIFY state", $time);
+
+      // Reset values, access and reserved bits
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+        expect_read(page | 'h1C, 0, $sformatf("ch%0d MODE after reset", c));
+        expect_read(page | 'h74, 0, $sformatf("ch%0d PROG_CRC after reset", c));
+        expect_read(page | 'h78, 0, $sformatf("ch%0d VERIFY_LEAD after reset", c));
+        expect_read(page | 'h7C, 0, $sformatf("ch%0d CRC_RESULT after reset", c));
+        expect_write(page | 'h1C, 32'hFFFF_FFFF, "MODE");
+        expect_read(page | 'h1C, 32'h0000_0013, $sformatf("ch%0d MODE with every bit written", c));
+        expect_write(page | 'h1C, 32'h0000_0011, "MODE");
+        expect_read(page | 'h1C, 32'h0000_0011, $sformatf("ch%0d MODE with CRC_EN", c));
+        expect_write(page | 'h74, 32'hCBF4_3926 ^ 32'(c), "PROG_CRC");
+        expect_read(page | 'h74, 32'hCBF4_3926 ^ 32'(c), $sformatf("ch%0d PROG_CRC", c));
+        expect_write(page | 'h78, 32'h8000_0000 | 32'(c), "VERIFY_LEAD");
+        expect_read(page | 'h78, 32'h8000_0000 | 32'(c), $sformatf("ch%0d VERIFY_LEAD", c));
+        checks++;
+        if (vif.chan_cfg[c].crc_en !== 1'b1 || vif.chan_cfg[c].prog_crc !== (32'hCBF4_3926 ^ 32'(c)) ||
+            vif.chan_cfg[c].verify_lead !== (32'h8000_0000 | 32'(c)))
+          fail($sformatf("ch%0d CRC set-up not passed to the channel", c));
+        side.result[c].crc_result = 32'h1234_5678 + 32'(c);
+        expect_read(page | 'h7C, 32'h1234_5678 + 32'(c), $sformatf("ch%0d CRC_RESULT", c));
+        expect_write(page | 'h7C, 0, "CRC_RESULT");
+        expect_read(page | 'h7C, 32'h1234_5678 + 32'(c), $sformatf("ch%0d CRC_RESULT kept", c));
+      end
+
+      // Refuse set-up and START in VERIFY, take ABORT
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+        side.state[c] = CH_VERIFY;
+        side.below_verify[c] = CH_IDLE;
+        expect_read(page | 'h04, 32'h0000_0007, $sformatf("ch%0d STATUS in VERIFY", c));
+        expect_refused(page | 'h1C, 0, "MODE in VERIFY");
+        expect_refused(page | 'h74, 0, "PROG_CRC in VERIFY");
+        expect_refused(page | 'h78, 0, "VERIFY_LEAD in VERIFY");
+        expect_refused(page | 'h18, 32'h100, "PROG_LEN in VERIFY");
+        expect_refused(page | 'h00, 32'h1, "START in VERIFY");
+        expect_refused('h038, 32'h0000_0401, "LOG_CTRL with a channel in VERIFY");
+        expect_read(page | 'h1C, 32'h0000_0011, $sformatf("ch%0d MODE kept in VERIFY", c));
+        expect_read(page | 'h74, 32'hCBF4_3926 ^ 32'(c), $sformatf("ch%0d PROG_CRC kept", c));
+        expect_read(page | 'h78, 32'h8000_0000 | 32'(c), $sformatf("ch%0d VERIFY_LEAD kept", c));
+        expect_write(page | 'h00, 32'h2, "ABORT in VERIFY");
+        side.state[c] = CH_IDLE;
+        side.result[c] = '0;
+        expect_write(page | 'h1C, 0, "MODE");
+        expect_write(page | 'h74, 0, "PROG_CRC");
+        expect_write(page | 'h78, 0, "VERIFY_LEAD");
+      end
+
+      // Clear the last outcome on entry to VERIFY
+      bus_end.valid   = 1;
+      bus_end.outcome = OUT_ABORTED;
+      bus_end.verdict = VERDICT_NONE;
+      bus_end.cause   = CAUSE_BUS_ERROR;
+      pulse_side(1, '0, bus_end);
+      expect_read('h204, 32'h0000_0420, "STATUS after BUS_ERROR");
+      side.state[1] = CH_VERIFY;
+      side.below_verify[1] = CH_WAIT;
+      expect_read('h204, 32'h0000_0007, "STATUS on entry to VERIFY");
+      side.state[1] = CH_IDLE;
+      expect_read('h204, 0, "STATUS after a VERIFY with no outcome");
+      expect_write('h208, 32'h0003_FFFF, "CAUSE");
+
+      // End a VERIFY with CRC_ERROR, raise and clear the interrupt
+      side.state[1] = CH_VERIFY;
+      run(2);
+      crc_end.valid   = 1;
+      crc_end.outcome = OUT_ABORTED;
+      crc_end.verdict = VERDICT_NONE;
+      crc_end.cause   = CAUSE_CRC_ERROR;
+      side.sched_end[1] = crc_end;
+      run(1);
+      side.sched_end[1] = '0;
+      side.state[1] = CH_IDLE;
+      expect_read('h204, 32'h0000_1120, "STATUS after CRC_ERROR");
+      expect_read('h208, 32'h0002_0000, "CAUSE after CRC_ERROR");
+      expect_write('h20C, 32'h0002_0000, "CAUSE_EN");
+      run(2);
+      checks++;
+      if (vif.irq !== 1'b1) fail("irq_o low with CRC_ERROR enabled");
+      expect_read('h020, 32'h2, "IRQ_STATUS with CRC_ERROR enabled");
+      expect_write('h208, 32'h0001_FFFF, "CAUSE");
+      expect_read('h208, 32'h0002_0000, "CAUSE after clearing 16:0");
+      expect_write('h208, 32'h0002_0000, "CAUSE");
+      expect_read('h208, 0, "CAUSE after clearing bit 17");
+      run(2);
+      checks++;
+      if (vif.irq !== 1'b0) fail("irq_o high after CRC_ERROR was cleared");
+      expect_write('h20C, 0, "CAUSE_EN");
+      quiet = 0;
+    endtask
   endclass
 
 endpackage
@@ -590,6 +725,7 @@ module tb_sgi_regs;
       .timer_i           (vif.timer),
       .admitted_i        (vif.admitted),
       .chan_state_i      (vif.chan_state),
+      .in_verify_i       (vif.in_verify),
       .start_time_i      (vif.start_time),
       .missed_count_i    (vif.missed_count),
       .timed_clear_i     (vif.timed_clear),
@@ -618,6 +754,7 @@ module tb_sgi_regs;
     repeat (3) @(posedge clk);
     #1 vif.rst_n = 1;
     bench.poll_registers();
+    bench.crc_registers();
 
     // Random traffic with quiet and busy channel sides
     for (int phase = 0; phase < 8; phase++) begin
@@ -652,7 +789,16 @@ module tb_sgi_regs;
         "status_read_entering_wait",
         "poll_timeout_written",
         "poll_register_read",
-        "irq_from_poll_timeout"
+        "irq_from_poll_timeout",
+        "status_read_in_verify",
+        "status_read_entering_verify",
+        "setup_refused_verify",
+        "crc_setup_refused",
+        "crc_setup_written",
+        "crc_en_written",
+        "crc_error_written",
+        "crc_result_read",
+        "irq_from_crc_error"
     };
     missing = 0;
     foreach (bench.hits[name]) $display("  %-24s %0d", name, bench.hits[name]);
