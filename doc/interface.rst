@@ -10,7 +10,9 @@ compacted in a MISR or compared bit by bit, and results come back in
 registers, through one interrupt and in a fail log in memory. The same
 wrappers reach a core's memory BIST engines: the block starts them, waits
 for them with POLL, judges their status and writes their repair data to
-the log.
+the log. A channel can also check its program against an expected CRC-32
+before the job holds any power weight or touches the core, and again as the
+program runs.
 
 This document specifies everything that can be seen at the ports and in the
 registers. It is the reference for verification: the reference model and the
@@ -198,7 +200,7 @@ Global page
 ====== ============= ====== =========== ============================================
 Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ============================================
-0x000  ID            RO     0x53474912  [3:0] MINOR, [7:4] MAJOR release number,
+0x000  ID            RO     0x53474913  [3:0] MINOR, [7:4] MAJOR release number,
                                         [31:8] block identity 0x534749 ("SGI")
 0x004  CONFIG        RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
                                         [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
@@ -218,7 +220,7 @@ Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ============================================
 
 ID tells software which block and which release it talks to. This document
-specifies release 1.2, so ID reads 0x53474912 (MAJOR 1, MINOR 2).
+specifies release 1.3, so ID reads 0x53474913 (MAJOR 1, MINOR 3).
 
 The timer is 64 bits wide. It is zero in the first cycle after reset and
 counts every cycle. A read of TIMER_LO returns the timer value of the first
@@ -241,7 +243,7 @@ Offset Name             Access Reset     Fields
 0x14   PROG_BASE_HI     RW     0         [7:0] program base, bits 39:32
 0x18   PROG_LEN         RW     0         [23:2] program length in bytes
 0x1C   MODE             RW     0         [1:0] resolution: 0 core, 1 pattern, 2 bit;
-                                         3 acts as core
+                                         3 acts as core; [4] CRC_EN
 0x20   POWER            RW     0         [7:0] WEIGHT, [19:16] PRIORITY
 0x24   START_TIME_LO    RW     0         [31:0] start time, low half
 0x28   START_TIME_HI    RW     0         [31:0] start time, high half
@@ -265,28 +267,36 @@ Offset Name             Access Reset     Fields
 0x6C   POLL_RESP        RO     0         response R of the latest POLL attempt whose
                                          gap has begun, in shift-bit order
 0x70   HOLD_COUNT       RO     0         cycles held by the collect hold in the job
+0x74   PROG_CRC         RW     0         [31:0] expected CRC-32 of the program
+0x78   VERIFY_LEAD      RW     0         [31:0] cycles a timed job verifies ahead of
+                                         its PREP_LEAD
+0x7C   CRC_RESULT       RO     0         [31:0] CRC-32 computed by the latest pass
 ====== ================ ====== ========= =================================================
 
 .. [#] The small build resets START_LEVEL to its START_LEVEL_MAX of 4.
 
-CTRL.START and CTRL.ABORT read as zero. STATUS.STATE encodes IDLE 0, WAIT 1, PREP 2, ARMED 3, RUN 4, DRAIN 5 and
-RELEASE 6. STATUS.OUTCOME encodes NONE 0, DONE 1, ABORTED 2 and MISSED 3.
-STATUS.VERDICT encodes NONE 0, PASS 1 and FAIL 2. STATUS.CAUSE holds the
-cause code of the outcome. OUTCOME, VERDICT, CAUSE and TRUNCATED are cleared
-when a job enters WAIT and are set when its outcome is posted.
+CTRL.START and CTRL.ABORT read as zero. STATUS.STATE encodes IDLE 0, WAIT 1,
+PREP 2, ARMED 3, RUN 4, DRAIN 5, RELEASE 6 and VERIFY 7. STATUS.OUTCOME
+encodes NONE 0, DONE 1, ABORTED 2 and MISSED 3. STATUS.VERDICT encodes NONE
+0, PASS 1 and FAIL 2. STATUS.CAUSE holds the cause code of the outcome.
+OUTCOME, VERDICT, CAUSE and TRUNCATED are cleared when a job enters VERIFY
+or WAIT and are set when its outcome is posted.
 
 Writing START_TIME_LO or START_TIME_HI sets that half of the start time.
 Reads return the start time the scheduler is using, which a periodic job
 advances.
 
 The set-up registers are PROG_BASE_LO, PROG_BASE_HI, PROG_LEN, MODE, POWER,
-START_TIME_LO, START_TIME_HI, PERIOD, START_LEVEL and LOG_CAP. The counters
+START_TIME_LO, START_TIME_HI, PERIOD, START_LEVEL, LOG_CAP, PROG_CRC and
+VERIFY_LEAD. The counters
 PC, FAIL_COUNT, OVERFLOW_COUNT, BWAIT_COUNT, SIG, TRUNCATED, POLL_ATTEMPTS,
 POLL_RESP and HOLD_COUNT are cleared when a job is admitted (enters PREP) and hold their values after the job
 ends. While a job runs, PC moves ahead of the schedule, because the
 interpreter decodes ahead. After the job it holds the offset of END, or of
 the instruction that caused ILLEGAL_INSTR or LENGTH_ERROR, or PROG_LEN for a
-program that ran past its end without END.
+program that ran past its end without END. PC does not move in VERIFY.
+CRC_RESULT is written only by a pass, as `Program CRC check`_ gives, and is
+not cleared at admission.
 
 Refused accesses
 ----------------
@@ -297,7 +307,8 @@ exactly these cases:
 * the address is not in the map: a reserved offset, a page of a channel at
   or above NUM_CHANNELS, or ``paddr_i[1:0]`` not zero;
 * a write whose ``pstrb_i`` is not 4'b1111;
-* a write to a set-up register of a channel whose STATE is not IDLE;
+* a write to a set-up register of a channel whose STATE is not IDLE (VERIFY
+  included);
 * a write to CTRL with START set while the channel's STATE is not IDLE
   (ABORT, TIMED_EN and PERIODIC of that write are not applied either);
 * a write to BUDGET of a value below the current ADMITTED;
@@ -307,7 +318,8 @@ exactly these cases:
 
 A write to a read-only register is ignored without an error. A CTRL write
 with both START and ABORT set is a START followed by an ABORT of the new
-job: the job enters WAIT and leaves it at once, ABORTED with HOST_ABORT.
+job: the job enters WAIT (VERIFY with CRC_EN set) and leaves it at once,
+ABORTED with HOST_ABORT.
 
 Causes
 ------
@@ -339,6 +351,8 @@ Bit  Name              Posted when
 15   LOG_ERROR         a finished job lost a record because the log had stopped after
                        a write error
 16   POLL_TIMEOUT      a POLL reached its attempt limit without a match
+17   CRC_ERROR         the program's CRC-32 differed from PROG_CRC, in the pass or
+                       at END
 ==== ================= ==================================================================
 
 The cause of a job's outcome (STATUS.CAUSE) is DONE, START_MISSED,
@@ -351,12 +365,16 @@ occurrence that finds the channel busy with another job.
 Channel lifecycle
 =================
 
-Each channel is in exactly one state.
+Each channel is in exactly one state. VERIFY is used only by jobs with
+MODE.CRC_EN set. With CRC_EN clear a job goes from IDLE to WAIT.
 
 ======== ==================================================== =============================
 State    Meaning                                              Leaves when
 ======== ==================================================== =============================
 IDLE     no job, WRSTN asserted, the core belongs to the SoC  a start is accepted
+VERIFY   the program is read and its CRC-32 checked; no       CRC match, CRC mismatch,
+         weight is held and the core is untouched             abort, bus error or
+                                                              START_MISSED
 WAIT     in the scheduler's waiting set                       admitted, aborted or dropped
 PREP     weight counted, PRM handshakes and first fill run    ARMED, START_MISSED or abort
 ARMED    isolated, WRSTN released, fill done, steps decoded   dispatch, START_MISSED or abort
@@ -372,17 +390,24 @@ Starting a job
 A job is started in one of two ways.
 
 * A queued job is started by writing CTRL with START set while the channel
-  is IDLE. It enters WAIT in the cycle after the write completes.
+  is IDLE. It enters WAIT in the cycle after the write completes, or VERIFY
+  if CRC_EN is set.
 * A timed job is armed by setting CTRL.TIMED_EN. While the channel is IDLE
   it enters WAIT in the first cycle in which timer + PREP_LEAD ≥ START_TIME.
-  A one-shot job (PERIODIC clear) clears TIMED_EN as it enters WAIT.
+  With CRC_EN set it instead enters VERIFY in the first cycle in which
+  timer + PREP_LEAD + VERIFY_LEAD ≥ START_TIME. A one-shot job (PERIODIC
+  clear) clears TIMED_EN as it enters VERIFY or WAIT.
+
+A job in VERIFY enters WAIT after its program has matched PROG_CRC, as
+`Program CRC check`_ gives: a queued job in the next cycle, a timed job once
+timer + PREP_LEAD ≥ START_TIME holds.
 
 A START write and a timed entry in the same cycle start one queued job, and
 the timed occurrence then finds the channel busy. A timed occurrence that
 finds the channel busy until the timer reaches its START_TIME is missed: it
 posts START_MISSED without changing STATUS, adds one to MISSED_COUNT, and
 clears TIMED_EN if the job is a one-shot. If the queued job is done before
-START_TIME, the timed occurrence enters WAIT as usual.
+START_TIME, the timed occurrence enters VERIFY or WAIT as usual.
 
 Scheduling and power admission
 ------------------------------
@@ -406,10 +431,10 @@ and at most one job is admitted per cycle.
 
 A job can be admitted in its first cycle in WAIT and then shows PREP from
 the next cycle, so STATUS may never show it in WAIT. A job that leaves WAIT
-without admission is posted in the cycle it leaves, with END_STAMP the timer
-value of that cycle, and STATUS shows IDLE and the outcome from the next
-cycle. A CTRL write with both START and ABORT is posted in its own abort
-cycle in the same way.
+without admission, or leaves VERIFY other than by a match, is posted in the
+cycle it leaves, with END_STAMP the timer value of that cycle, and STATUS
+shows IDLE and the outcome from the next cycle. A CTRL write with both START
+and ABORT is posted in its own abort cycle in the same way.
 
 A register read returns the value the register holds in the first cycle of
 its access phase.
@@ -447,9 +472,10 @@ at-speed capture or a SelectWIR change, that cycle is the cycle of the first
 wrapper strobe. This holds for every job, on every run.
 
 A timed occurrence is missed when the timer reaches START_TIME (timer ≥
-START_TIME) while the job is in WAIT or PREP, or when the channel is still
-busy with an earlier job. A missed occurrence ends with OUTCOME MISSED and
-cause START_MISSED. From WAIT the channel returns to IDLE directly. From
+START_TIME) while the job is in VERIFY, WAIT or PREP, or when the channel is
+still busy with an earlier job. A missed occurrence ends with OUTCOME MISSED
+and cause START_MISSED. From VERIFY or WAIT the channel returns to IDLE
+directly. From
 PREP or ARMED it goes through DRAIN and RELEASE, which give back what the
 job acquired.
 
@@ -458,15 +484,17 @@ Periodic jobs
 
 With PERIODIC and TIMED_EN set, START_TIME advances by PERIOD after every
 occurrence: when the occurrence dispatches, and when it ends without
-dispatching for any reason (missed, aborted or dropped). The advance repeats,
+dispatching for any reason (missed, aborted, dropped or a CRC mismatch). A
+periodic job with CRC_EN set verifies every occurrence. The advance repeats,
 one PERIOD per cycle, until START_TIME is above the timer, and every
 occurrence skipped this way adds one to MISSED_COUNT. No timed entry into
-WAIT happens in a cycle that advances START_TIME. A PERIOD of zero makes the
-job behave as a one-shot. An occurrence whose start time comes while the
-channel is still busy with another job adds one to MISSED_COUNT and posts
-START_MISSED. An occurrence that was itself in WAIT or PREP when its start
-time came ends MISSED and does not count in MISSED_COUNT. A host ABORT
-clears TIMED_EN, and the aborted occurrence still advances START_TIME once.
+VERIFY or WAIT happens in a cycle that advances START_TIME. A PERIOD of zero
+makes the job behave as a one-shot. An occurrence whose start time comes
+while the channel is still busy with another job adds one to MISSED_COUNT
+and posts START_MISSED. An occurrence that was itself in VERIFY, WAIT or
+PREP when its start time came ends MISSED and does not count in
+MISSED_COUNT. A host ABORT clears TIMED_EN, and the aborted occurrence still
+advances START_TIME once.
 
 A write of one half of START_TIME keeps the other half of the value in use.
 A write of MISSED_COUNT in a cycle in which a miss is counted clears the
@@ -495,22 +523,28 @@ every fail record of the job is in memory and the core has been handed
 back. DRAIN ends only after two cycles in a row in which nothing is left to
 wait for. DATA records count as fail records do in this wait.
 
-Every exit from PREP, ARMED or RUN (END, an abort or START_MISSED) discards
-the channel's outstanding reads and empties its ring, so that data of one
-job can never reach the next job.
+Every exit from VERIFY, PREP, ARMED or RUN (END, an abort, START_MISSED or
+a CRC mismatch) discards the channel's outstanding reads and empties its
+ring, so that data of one job can never reach the next job. The move from
+VERIFY to WAIT after a match resets the fetch in the same way, and finds
+nothing to discard.
 
 Aborts
 ------
 
 A job is aborted by a write of CTRL.ABORT, a PRM handshake timeout, the loss
 of isolation, a bus error on a program read, an illegal instruction, a
-program that runs past PROG_LEN, an at-speed capture timeout, an underrun
-or a POLL that reaches its attempt limit (POLL_TIMEOUT).
+program that runs past PROG_LEN, an at-speed capture timeout, an underrun,
+a POLL that reaches its attempt limit (POLL_TIMEOUT) or a CRC mismatch
+(CRC_ERROR).
 
 ============ ===================================================================
 State        Effect of an abort
 ============ ===================================================================
 IDLE         an ABORT write clears TIMED_EN and does nothing else
+VERIFY       the pass stops, its outstanding reads are discarded and the
+             channel returns to IDLE; OUTCOME ABORTED is posted in the abort
+             cycle
 WAIT         the job leaves the waiting set and the channel returns to IDLE;
              OUTCOME ABORTED with HOST_ABORT is posted in the abort cycle
 PREP, ARMED  the channel enters DRAIN and then RELEASE, and the outcome
@@ -522,14 +556,15 @@ RELEASE      the outcome, and an abort after an earlier abort does not change
 ============ ===================================================================
 
 An ABORT write always clears TIMED_EN, in every state, so an aborted timed
-job cannot enter WAIT again. Every abort, whatever its cause and state, sets
-``dcmp_o`` to zero in the cycle after the abort cycle, the same cycle in which
-``wrstn_o`` is first low. The port engine itself raises an underrun, an
-illegal instruction, a program that runs past PROG_LEN and POLL_TIMEOUT, and
-it parks its outputs one cycle ahead, so for these causes ``dcmp_o`` is already zero in
-the abort cycle, together with the strobes. For an abort in RUN, every strobe
-is low and ``wrck_o`` is parked low no later than 4 cycles after the abort
-cycle, and ``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
+job cannot enter VERIFY or WAIT again. Every abort, whatever its cause and
+state, sets ``dcmp_o`` to zero in the cycle after the abort cycle, the same
+cycle in which ``wrstn_o`` is first low. The port engine itself raises an
+underrun, an illegal instruction, a program that runs past PROG_LEN,
+POLL_TIMEOUT and the CRC_ERROR of a run, and it parks its outputs one cycle
+ahead, so for these causes ``dcmp_o`` is already zero in the abort cycle,
+together with the strobes. For an abort in RUN, every strobe is low and
+``wrck_o`` is parked low no later than 4 cycles after the abort cycle, and
+``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
 ABORT write is the second access-phase cycle of the write. The requirement
 is 64 cycles at most, which the top-level tests measure.
 
@@ -557,7 +592,24 @@ RLAST of a burst and the job's    the burst's data is discarded; it never reache
 exit                              the next job
 two channels admitted in one      only the head is admitted; the next head can be
 cycle                             admitted in the next cycle
+two or more exits from VERIFY     the lowest cause code wins: HOST_ABORT (1), then
+(ABORT write, START_TIME          START_MISSED (2), BUS_ERROR (4), CRC_ERROR (17);
+reached, bus error of the pass,   the outcome is ABORTED, or MISSED for
+CRC_ERROR posting)                START_MISSED
+an exit from VERIFY and a match   the exit wins and the job does not enter WAIT
+match and timer + PREP_LEAD ≥     the job enters WAIT in the next cycle
+START_TIME in the same cycle
+ABORT and END with a CRC          the abort wins: HOST_ABORT. Any other abort cause
+mismatch                          in the END cycle wins over CRC_ERROR, the highest
+                                  code
+END not the last word with        LENGTH_ERROR; no CRC compare is made
+CRC_EN set
 ================================= ===================================================
+
+A START write cannot meet a job in VERIFY, because it is refused outside
+IDLE. A match needs every burst of the pass to have committed, and a burst
+with a bus error never commits, so a bus error of the pass and a match never
+meet.
 
 Handshakes
 ==========
@@ -1071,7 +1123,9 @@ first check that fails gives the cause:
 #. the opcode, a reserved operand bit or an operand field (ILLEGAL_INSTR);
 #. an extension word lies beyond PROG_LEN (LENGTH_ERROR);
 #. an extension word is out of range (ILLEGAL_INSTR);
-#. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR).
+#. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR);
+#. with MODE.CRC_EN set, an END that is not the last word of the program
+   (LENGTH_ERROR, see `Program CRC check`_).
 
 Bits 31:16 of the window and line-count words, and the bits of the fill
 value and of the LOS launch word at or above W, are ignored.
@@ -1127,6 +1181,157 @@ Each record is 6 bits: stimulus 101 (lanes 2 to 0) in bits 2:0, expected
 offset 4 of line 0, so the PATTERN word is in line 3 and END in line 5.
 E_LO and E_HI come from the program generator's simulation of the good
 core.
+
+Program CRC check
+=================
+
+With MODE.CRC_EN set, a job reads its whole program once in VERIFY and
+checks it against PROG_CRC before it enters WAIT, so a corrupted or
+misplaced program never holds power weight, never quiesces the core and
+never reaches a wrapper. The run then checks the program again as it reads
+it, so a program that changed in memory, or was corrupted on the bus,
+between the pass and the run never yields a verdict.
+
+The CRC
+-------
+
+The CRC is the CRC-32 of IEEE 802.3 and zlib: polynomial 0x04C11DB7,
+reflected input and output, initial value 0xFFFFFFFF and final XOR
+0xFFFFFFFF. It is taken over the PROG_LEN bytes from PROG_BASE in address
+order, so software computes PROG_CRC with ``zlib.crc32`` over the program
+image as it lies in memory. Each 32-bit word w of the program is the four
+bytes w[7:0], w[15:8], w[23:16] and w[31:24], in that order.
+
+For example, the two-word program PORT W = 1, D = 2 (0x0100_0100) followed
+by END (0x3F00_0000) is the byte string 00 01 00 01 00 00 00 3F, and its
+PROG_CRC is 0x4853_D050:
+
+.. code-block:: python
+
+   import struct, zlib
+   image = struct.pack("<2I", 0x01000100, 0x3F000000)
+   assert zlib.crc32(image) == 0x4853D050
+
+The pass
+--------
+
+On entry to VERIFY the channel starts fetching its program from PROG_BASE
+through its own ring, exactly as for a run. Every line the interpreter takes
+from the ring goes to the CRC unit, one whole line per cycle, and is freed at
+once. Only the program's own words are used from the partly used first and
+last lines. Nothing is decoded, no step or fail record is made, PC does not
+move and no PRM request or strobe is raised. VERIFY holds no power weight
+and does not wait for admission.
+
+The result of the pass is known after its last word, at most 4 cycles after
+the cycle in which the interpreter takes the last line. CRC_RESULT takes the
+computed value in that cycle, whether it matches or not, and keeps it until
+the next pass of the channel ends with a result. The value is then compared
+with PROG_CRC.
+
+* On a match, a queued job enters WAIT in the next cycle. A timed job stays
+  in VERIFY, holding nothing but its empty ring, until timer + PREP_LEAD ≥
+  START_TIME, and then enters WAIT (in the next cycle if that already holds
+  at the match). The fetch is reset and the program is fetched again from
+  PROG_BASE when the job is admitted.
+* On a mismatch, the job ends with OUTCOME ABORTED and cause CRC_ERROR,
+  posted in the cycle after the result is known, and the channel returns to
+  IDLE.
+
+A pass can also end in these ways, each posted in its own cycle, with the
+pass's outstanding reads discarded and the channel back in IDLE:
+
+================================ ================ =============================
+Event in VERIFY                  OUTCOME          Cause
+================================ ================ =============================
+ABORT write                      ABORTED          HOST_ABORT; TIMED_EN cleared
+timer ≥ START_TIME (timed job)   MISSED           START_MISSED
+bus error on a read of the pass  ABORTED          BUS_ERROR
+result differs from PROG_CRC     ABORTED          CRC_ERROR, a cycle after the
+                                                  result
+================================ ================ =============================
+
+When several of these meet in one cycle, the one with the lowest cause code
+wins, and any of them wins over a match in the same cycle (see `Events that
+meet in one cycle`_). A periodic job advances START_TIME after every
+occurrence, whether it was verified, missed or aborted, and verifies every
+occurrence.
+
+The check in the run
+--------------------
+
+With CRC_EN set, the CRC unit runs again over the lines that the run takes
+into the interpreter, starting at PROG_BASE, and END must be the last word of
+the program (the byte offset of END plus 4 equals PROG_LEN), so that the run
+reads every word that the pass checked. An END elsewhere ends the job with
+LENGTH_ERROR at the point of the schedule where the END would run.
+
+When the last word is reached, that is at END, the run's value is compared
+with PROG_CRC, and no compare is made before it. On a match END runs as
+before. On a mismatch the job is aborted with CRC_ERROR in the cycle in which
+END would run, as for an illegal instruction: every step before END runs in
+full, OUTCOME is ABORTED and no verdict is posted. The run's value is not
+shown in CRC_RESULT.
+
+Sizing VERIFY_LEAD
+------------------
+
+A timed job enters VERIFY VERIFY_LEAD cycles before it would enter WAIT.
+Choose VERIFY_LEAD no smaller than the pass time T_VERIFY below, so that the
+pass has ended before the job is due in WAIT and the job keeps its whole
+PREP_LEAD. A pass that ends later still enters WAIT at once, with less time
+left for PREP.
+
+T_VERIFY counts from the first cycle in VERIFY to the cycle in which the
+result is known. It depends on these values:
+
+========= ===================================================================
+Symbol    Value
+========= ===================================================================
+N         lines of the program, ⌈(PROG_BASE mod 16 + PROG_LEN) / 16⌉
+B         bursts of the pass: the sum of ⌈n / MAX_BURST_BEATS⌉ over the 4 KB
+          pages that hold n lines of the program each, at most
+          ⌈N / MAX_BURST_BEATS⌉ plus the number of pages minus one
+L         read latency bound, from the cycle in which an AR is first valid to
+          the cycle in which its RLAST is on the bus, ARREADY waits included
+K         channels that ask for or hold reserved read IDs during the pass
+          (see `Memory reads and reordering`_), this channel included
+========= ===================================================================
+
+With R = FILL_SLOTS, M = RING_LINES / MAX_BURST_BEATS and the build's
+constants,
+
+   T_TURN = L + 9 + RING_LINES + NUM_SLOTS + NUM_CHANNELS
+
+   P = ⌈max(T_TURN / M, K × (L + 7) / R)⌉
+
+   W = ⌈(K − 1) / R⌉ × (L + 7)
+
+   T_VERIFY = 8 + W + (B − 1) × P + B + T_TURN
+
+T_TURN is the ring turn of a burst, from its grant to the request of the
+burst that reuses its ring space: its latency plus the cycles to commit the
+burst and read every unread line of the ring. P is the longest mean spacing
+of the pass's grants, set either by the ring or by this channel's round
+robin share of the reserve, W the longest wait for the first grant while
+other channels hold the reserve, and B the cycles that grants to channels in
+RUN can add. The constant 8 covers the 4 cycles from the entry to the first
+burst request and the 4 cycles from the last line to the result. In the full
+build T_TURN = L + 105, M = 4 and R = 4, and in the small build
+T_TURN = L + 23, M = 2 and R = 2.
+
+For example, a 4 KB program that starts on a line boundary (N = 256,
+B = 16) at L = 300 in the full build takes at most
+8 + 0 + 15 × 102 + 16 + 405 = 1959 cycles with no other channel sharing the
+reserve, 8 + 307 + 15 × 307 + 16 + 405 = 5341 cycles with K = 4, and
+8 + 1228 + 15 × 1228 + 16 + 405 = 20077 cycles with K = 16.
+
+The bound assumes that the interpreter takes each line in the cycle it is
+offered, which it does in VERIFY, and that L holds for every read of the
+pass and of the channels counted in K. It is derived from the fetch path's
+design and is not proved. It takes the round robin's share as exact over the
+whole pass, so a single burst can come later than P after the one before it,
+but the pass as a whole ends within T_VERIFY.
 
 Response compaction and diagnosis
 =================================
@@ -1289,13 +1494,23 @@ Memory reads and reordering
 Each channel's program is fetched into its ring of RING_LINES lines.
 Bursts are the smallest of 16 beats, the lines left in the program and the
 lines up to the next 4 KB boundary. A channel may have bursts outstanding
-up to its free ring space. Channels in RUN are served before channels in
-PREP and ARMED, and channels in PREP and ARMED together hold at most
-FILL_SLOTS of the NUM_SLOTS read IDs, so that first fills cannot starve
-running channels. Returned data is committed to the ring in program order,
-whatever the return order.
+up to its free ring space. Returned data is committed to the ring in program
+order, whatever the return order.
 
-On every exit of a job from PREP, ARMED or RUN, every read of the channel
+FILL_SLOTS of the NUM_SLOTS read IDs are a reserve for first fills and CRC
+passes. Channels in RUN are served first but never hold more than NUM_SLOTS −
+FILL_SLOTS IDs together (12 of 16 in the full build, 2 of 4 in the small
+build). Channels in PREP, ARMED or VERIFY share the reserve round robin and
+never hold more than FILL_SLOTS IDs together. One exception keeps a stream
+of RUN grants from holding a fill or pass back: a channel in PREP, ARMED or
+VERIFY that could have been served in a cycle won by RUN is served in the
+next cycle, ahead of RUN. Running channels therefore
+cannot starve first fills and passes, and first fills and passes cannot
+starve running channels. The delivery target of `Targets`_ applies with the
+reserve in place. A burst keeps the kind of ID it was granted until its
+RLAST.
+
+On every exit of a job from VERIFY, PREP, ARMED or RUN, every read of the channel
 still outstanding, including one still waiting for ARREADY, is discarded:
 its beats are accepted and dropped and a SLVERR or DECERR on it is ignored.
 The channel starts fetching for a new job only after its discarded reads
