@@ -1279,8 +1279,8 @@ Sizing VERIFY_LEAD
 A timed job enters VERIFY VERIFY_LEAD cycles before it would enter WAIT.
 Choose VERIFY_LEAD no smaller than the pass time T_VERIFY below, so that the
 pass has ended before the job is due in WAIT and the job keeps its whole
-PREP_LEAD. A pass that ends later still enters WAIT at once, with less time
-left for PREP.
+PREP_LEAD. A job whose pass ends later enters WAIT in the cycle after its
+match, with less time left for PREP.
 
 T_VERIFY counts from the first cycle in VERIFY to the cycle in which the
 result is known. It depends on these values:
