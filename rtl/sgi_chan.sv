@@ -22,6 +22,14 @@ module sgi_chan
     output chan_state_e state_o,
     output logic        drain_enter_o,
 
+    // Program check
+    input  logic verify_i,
+    input  logic verify_start_i,
+    input  logic verify_exit_i,
+    output logic crc_done_o,
+    output logic crc_match_o,
+    output logic pass_error_o,
+
     // Fetch path
     output fetch_ctl_t                     fetch_ctl_o,
     input  fetch_status_t                  fetch_status_i,
@@ -167,11 +175,14 @@ module sgi_chan
   assign interp_flush       = job_exit && !end_seen_q;
 
   assign job_start_o        = job_start;
-  assign fetch_ctl_o.start  = job_start;
-  assign fetch_ctl_o.flush  = job_exit;
+  assign fetch_ctl_o.start  = job_start || verify_start_i;
+  assign fetch_ctl_o.flush  = job_exit || verify_exit_i;
   assign fetch_ctl_o.run    = (state_o == CH_RUN);
   assign fetch_ctl_o.fill   = (state_o == CH_PREP) || (state_o == CH_ARMED);
-  assign fetch_ctl_o.verify = (state_o == CH_VERIFY);
+  assign fetch_ctl_o.verify = verify_i;
+
+  // Report a read error of the pass to the scheduler, which ends the job
+  assign pass_error_o       = verify_i && fetch_status_i.bus_error;
 
   sgi_interp u_interp (
       .clk_i            (clk_i),
@@ -183,12 +194,10 @@ module sgi_chan
       .start_level_i    (cfg_i.start_level),
       .crc_en_i         (cfg_i.crc_en),
       .prog_crc_i       (cfg_i.prog_crc),
-      .verify_i         (fetch_ctl_o.verify),
-      .verify_start_i   (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .crc_done_o       (),
-      .crc_match_o      (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .verify_i         (verify_i),
+      .verify_start_i   (verify_start_i),
+      .crc_done_o       (crc_done_o),
+      .crc_match_o      (crc_match_o),
       .crc_value_o      (result_o.crc_result),
       .line_valid_i     (line_valid_i),
       .line_data_i      (line_data_i),
@@ -318,6 +327,13 @@ module sgi_chan
       strobe_isolated_a,
       (wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o || occ_req_o || (dcmp_o != '0)) |-> $past
       (prm_isolate_req_o && prm_isolate_ack_i))
+
+  // Keep VERIFY off the wrapper and the power and reset manager
+  `SGI_ASSERT(
+      verify_quiet_a,
+      verify_i |-> !(prm_quiesce_req_o || prm_isolate_req_o || wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o || occ_req_o || (dcmp_o != '0)))
+  `SGI_ASSERT(verify_iso_idle_a, verify_i |-> (state_o == CH_IDLE))
+  `SGI_ASSERT(verify_apart_a, !((verify_start_i || verify_exit_i) && (job_start || job_exit)))
 
   // Decompressor control at rest outside RUN and from the first cycle of wrapper reset
   `SGI_ASSERT(dcmp_run_a, !run |-> (dcmp_o == '0))

@@ -105,6 +105,12 @@ module sgi_top
   logic          [NUM_CHANNELS-1:0]                  dispatch;
   logic          [NUM_CHANNELS-1:0]                  missed;
   logic          [NUM_CHANNELS-1:0]                  in_wait;
+  logic          [NUM_CHANNELS-1:0]                  in_verify;
+  logic          [NUM_CHANNELS-1:0]                  verify_start;
+  logic          [NUM_CHANNELS-1:0]                  verify_exit;
+  logic          [NUM_CHANNELS-1:0]                  crc_done;
+  logic          [NUM_CHANNELS-1:0]                  crc_match;
+  logic          [NUM_CHANNELS-1:0]                  pass_error;
   logic          [NUM_CHANNELS-1:0]                  timed_clear;
   logic          [NUM_CHANNELS-1:0][    TIMER_W-1:0] start_time_live;
   logic          [NUM_CHANNELS-1:0][    COUNT_W-1:0] missed_count;
@@ -163,6 +169,7 @@ module sgi_top
       .timer_i           (timer),
       .admitted_i        (admitted),
       .chan_state_i      (chan_state),
+      .in_verify_i       (in_verify),
       .start_time_i      (start_time_live),
       .missed_count_i    (missed_count),
       .timed_clear_i     (timed_clear),
@@ -199,7 +206,13 @@ module sgi_top
       .start_time_o      (start_time_live),
       .missed_count_o    (missed_count),
       .end_o             (sched_end),
-      .cause_set_o       (sched_cause)
+      .cause_set_o       (sched_cause),
+      .crc_done_i        (crc_done),
+      .crc_match_i       (crc_match),
+      .pass_error_i      (pass_error),
+      .in_verify_o       (in_verify),
+      .verify_start_o    (verify_start),
+      .verify_exit_o     (verify_exit)
   );
 
   // Fetch path
@@ -249,6 +262,12 @@ module sgi_top
         .host_abort_i     (host_abort[c]),
         .state_o          (iso_state[c]),
         .drain_enter_o    (drain_enter[c]),
+        .verify_i         (in_verify[c]),
+        .verify_start_i   (verify_start[c]),
+        .verify_exit_i    (verify_exit[c]),
+        .crc_done_o       (crc_done[c]),
+        .crc_match_o      (crc_match[c]),
+        .pass_error_o     (pass_error[c]),
         .fetch_ctl_o      (fetch_ctl[c]),
         .fetch_status_i   (fetch_status[c]),
         .line_valid_i     (line_valid[c]),
