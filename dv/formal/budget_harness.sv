@@ -77,6 +77,7 @@ module budget_harness
       .timer_i           (timer),
       .admitted_i        (admitted),
       .chan_state_i      (chan_state),
+      .in_verify_i       (in_verify),
       .start_time_i      (start_time_live),
       .missed_count_i    (missed_count),
       .timed_clear_i     (timed_clear),
@@ -163,7 +164,7 @@ module budget_harness
     // Weight goes back in the first cycle of DRAIN
     assign iso_state[c]   = state_q;
     assign drain_enter[c] = (state_q == CH_DRAIN) && !drain_q;
-    assign chan_state[c]  = in_wait[c] ? CH_WAIT : in_verify[c] ? CH_VERIFY : state_q;
+    assign chan_state[c]  = in_wait[c] ? CH_WAIT : state_q;
   end
 
   // Start from reset

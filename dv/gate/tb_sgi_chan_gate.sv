@@ -18,6 +18,12 @@ module tb_sgi_chan_gate;
   logic                            host_abort;
   logic          [            2:0] state;
   logic                            drain_enter;
+  logic                            verify;
+  logic                            verify_start;
+  logic                            verify_exit;
+  logic                            crc_done;
+  logic                            crc_match;
+  logic                            pass_error;
 
   fetch_ctl_t                      fetch_ctl;
   fetch_status_t                   fetch_status;
@@ -70,6 +76,12 @@ module tb_sgi_chan_gate;
       .host_abort_i     (host_abort),
       .state_o          (state),
       .drain_enter_o    (drain_enter),
+      .verify_i         (verify),
+      .verify_start_i   (verify_start),
+      .verify_exit_i    (verify_exit),
+      .crc_done_o       (crc_done),
+      .crc_match_o      (crc_match),
+      .pass_error_o     (pass_error),
       .fetch_ctl_o      (fetch_ctl),
       .fetch_status_i   (fetch_status),
       .line_valid_i     (line_valid),
@@ -119,6 +131,8 @@ module tb_sgi_chan_gate;
   task automatic check_controls();
     check_control("state_o", 64'(state));
     check_control("drain_enter_o", 64'(drain_enter));
+    check_control("crc_done_o", 64'(crc_done));
+    check_control("pass_error_o", 64'(pass_error));
     check_control("fetch_ctl_o", 64'(fetch_ctl));
     check_control("line_ready_o", 64'(line_ready));
     check_control("rec_valid_o", 64'(rec_valid));
@@ -156,6 +170,9 @@ module tb_sgi_chan_gate;
     dispatch     = 1'b0;
     missed       = 1'b0;
     host_abort   = 1'b0;
+    verify       = 1'b0;
+    verify_start = 1'b0;
+    verify_exit  = 1'b0;
     fetch_status = '0;
     line_valid   = 1'b0;
     line_data    = '0;
