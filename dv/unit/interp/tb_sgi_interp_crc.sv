@@ -125,7 +125,7 @@ module tb_sgi_interp_crc;
   // Lay the program out in lines, with noise around it
   function automatic void place(bit [31:0] words[$], int base_word);
     int count;
-    count = (base_word + words.size() + LINE_WORDS - 1) / LINE_WORDS;
+    count = (words.size() == 0) ? 0 : (base_word + words.size() + LINE_WORDS - 1) / LINE_WORDS;
     lines.delete();
     for (int line = 0; line < count; line++) begin
       lines.push_back({$urandom, $urandom, $urandom, $urandom});
