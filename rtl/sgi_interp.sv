@@ -583,7 +583,8 @@ module sgi_interp
 
   // Feed every program line taken to the CRC
   assign crc_clear = sizing || flush_i;
-  assign crc_feed = line_valid_i && line_ready_o && !crc_clear && (crc_lines_q != num_lines_q);
+  assign crc_feed = line_valid_i && line_ready_o && !crc_clear && (verify_i || crc_run_q)
+                    && (crc_lines_q != num_lines_q);
   assign crc_first = (crc_lines_q == '0);
   assign crc_last = (crc_lines_q == num_lines_q - 1'b1);
   assign crc_from = crc_first ? base_word_q : '0;
