@@ -10,15 +10,19 @@ register, which the port engine reads as a POLL step begins. It also tells
 the port engine when each pattern may start, and tells the channel
 controller when the job is ready to be dispatched.
 
-The unit is split into three modules.
+It also computes the program's CRC-32, both in the verify pass that comes
+before a job with MODE.CRC_EN set and again during its run.
+
+The unit is split into four modules.
 
 ===================== ===========================================================
 Module                Contents
 ===================== ===========================================================
 sgi_interp            line buffer, cursor, instruction decode, SHIFT length check,
-                      POLL register
+                      POLL register, CRC compare
 sgi_interp_extract    record alignment and field split
 sgi_interp_out        step, record, operation and pattern-start queues, ready
+sgi_crc               CRC-32 of one line per cycle
 ===================== ===========================================================
 
 Pipeline
@@ -182,7 +186,8 @@ Flush
 
 On ``flush_i`` the interpreter stops at once and pops one entry of every
 queue per cycle until all four are empty, which takes at most eight cycles.
-During that time every valid output and ``pattern_release_o`` stay low. A
+During that time every valid output and ``pattern_release_o`` stay low. The
+CRC of the job is cleared, and a pass in progress gives no result. A
 ``job_start_i`` that comes before the queues are empty is taken, and the new
 job starts decoding once they are.
 
@@ -225,6 +230,78 @@ instruction behind it. It is decoded no earlier than the cycle after the
 take, so the new values never reach the port engine while it still needs
 the old ones. ``job_start_i`` and ``flush_i`` clear the busy state. A POLL
 that fails a check does not wait, because it never writes the register.
+
+Program CRC
+===========
+
+The CRC unit, ``sgi_crc``, folds one whole 128-bit line into the CRC-32 of
+IEEE 802.3 in each cycle in which it is given one. A mask names the words of
+the line that belong to the program. They are a contiguous run: the first
+line can start at word 1 to 3 and the last can end at word 0 to 2, and a
+one-line program can do both. The line and its mask are registered on entry,
+and the fold then moves the last program word to word 3, so that word p
+advances the CRC by 4 − p words and the register by as many words as the
+mask holds. Each of these maps is a constant 32 × 32 matrix over GF(2),
+computed when the design is elaborated, so the fold is a 32-bit XOR tree per
+output bit behind a word shift and a four-way select. The register starts at
+0xFFFFFFFF, and the value given out is its complement.
+
+The interpreter gives the unit every line it takes that lies in the program,
+counted from PROG_BASE against the line count N taken at the start. The mask
+of line 0 starts at word PROG_BASE[3:2] and the mask of line N − 1 ends at
+word (PROG_BASE[3:2] + PROG_LEN / 4 − 1) mod 4. The value is known two
+cycles after the take of the last line, and the compare with PROG_CRC is
+registered a cycle later.
+
+================== ===== ====================================================
+Port               Dir   Use
+================== ===== ====================================================
+``crc_en_i``       in    MODE.CRC_EN, taken at ``job_start_i``
+``prog_crc_i``     in    PROG_CRC
+``verify_i``       in    level, the channel is in VERIFY
+``verify_start_i`` in    pulse at the entry to VERIFY, as the fetch starts
+``crc_done_o``     out   pulse, the pass's result is known
+``crc_match_o``    out   the pass's value equals PROG_CRC, valid with
+                         ``crc_done_o``
+``crc_value_o``    out   the pass's CRC-32 for CRC_RESULT, written in the
+                         cycle of ``crc_done_o`` and held until the next
+                         pass has a result
+================== ===== ====================================================
+
+The pass
+--------
+
+``verify_start_i`` sizes the program from PROG_BASE and PROG_LEN as
+``job_start_i`` does, empties the line buffer, clears the CRC and sends the
+sequencer to idle. While ``verify_i`` is high, ``line_ready_o`` is high, so
+every line offered is taken in its cycle, given to the CRC unit and freed at
+once. It never enters the line buffer. Nothing is decoded, no step, record,
+operation or release is pushed, and ``pc_o`` keeps its value.
+``crc_done_o`` rises three cycles after the take of the last line, with
+``crc_match_o`` and the new ``crc_value_o``. A program with PROG_LEN = 0 has
+no lines, and its result (0x00000000) comes two cycles after the entry.
+``crc_done_o`` stays low once ``verify_i`` has fallen, so a pass that ends
+early gives no result.
+
+The run
+-------
+
+When MODE.CRC_EN is set at ``job_start_i``, the unit runs again over the
+lines the run takes into the line buffer, from PROG_BASE. Only END is
+checked against it:
+
+* An END that is not the last word of the program (fewer or more than one
+  word left at its decode) becomes a STEP_ERROR with LENGTH_ERROR.
+* An END that is the last word waits in decode until the compare of the
+  last line is registered, at most three cycles after the line's take, and
+  is then pushed as STEP_END on a match, or as a STEP_ERROR with CRC_ERROR
+  on a mismatch.
+
+No other instruction waits for the CRC, and no compare is made before the
+last word. The STEP_ERROR stands in the place of the END, so the port engine
+runs every earlier step and aborts the job where the END would run, as it
+does for ILLEGAL_INSTR. The run's value is not given to CRC_RESULT. With
+MODE.CRC_EN clear the unit is given no lines in a run.
 
 Pattern start rule
 ==================
@@ -278,7 +355,11 @@ gives the cause:
 #. one of its extension words lies beyond PROG_LEN (LENGTH_ERROR);
 #. an extension word is out of range: a count of zero or with bits 31:24
    set, a window below 4, or a POLL LIMIT of zero (ILLEGAL_INSTR);
-#. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR).
+#. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR);
+#. with MODE.CRC_EN set, an END is not the last word of the program
+   (LENGTH_ERROR);
+#. with MODE.CRC_EN set, the CRC of the run differs from PROG_CRC at an END
+   that is the last word (CRC_ERROR).
 
 Bits 31:16 of the window and line-count words and the bits of the fill
 value and of the LOS launch word above W are not checked. All six words of
@@ -362,3 +443,35 @@ followed by random programs in which POLL is frequent, and
 ``interp_collect`` runs the COLLECT job followed by random programs.
 ``interp_boundary_places`` runs the jobs with a boundary entry beside eight
 steps and the eleven leading PATTERN instructions on their own.
+
+The CRC has two testbenches of its own, both with a bytewise CRC-32 written
+from the definition of the standard as their reference. The reference is
+checked against the standard check value (0xCBF43926 for the ASCII string
+123456789).
+
+* ``dv/unit/crc/tb_sgi_crc.sv`` drives ``sgi_crc`` alone with every first
+  and last word of 1 to 12 words, then with programs of random length at
+  random alignments, lines back to back and with random gaps, and random
+  data in the words outside the mask. It checks one result per program, its
+  value and that the value holds (tests ``crc_random`` and
+  ``crc_random_s2``).
+* ``dv/unit/interp/tb_sgi_interp_crc.sv`` drives the interpreter. Its pass
+  test runs passes of empty, one-line and longer programs of random words at
+  every alignment against a correct and a wrong PROG_CRC. It checks one
+  result, its value and match, that the result follows the last line, that
+  every offered line is taken at once, and that nothing is pushed and
+  ``pc_o`` does not move (tests ``interp_crc_pass`` and
+  ``interp_crc_pass_small``). Its run test makes programs of one-word steps
+  with END as the last word and runs a pass and then a run of each. The run
+  ends with STEP_END when the program is unchanged and with CRC_ERROR when
+  one word was changed to another legal step between the pass and the run.
+  A program with END ahead of its last word ends in LENGTH_ERROR with
+  MODE.CRC_EN set and in STEP_END without it. Every step and ``pc_o`` at
+  the last step are checked (tests ``interp_crc_run`` and
+  ``interp_crc_run_small``).
+
+The assertions of ``sgi_interp`` check that a pass pushes nothing and
+advances nothing, and that the CRC is compared only at an END that is the
+last word, after the last line's fold. Those of ``sgi_crc`` check that its
+mask is a contiguous run of words, that no line follows the last one before
+a clear, and that the result comes once, after the last line.
