@@ -36,6 +36,7 @@ ctl_i[c].start      in    one-cycle pulse: a new job begins
 ctl_i[c].flush      in    one-cycle pulse: the job exits (END, any abort, START_MISSED)
 ctl_i[c].run        in    level: the channel is in RUN
 ctl_i[c].fill       in    level: the channel is in PREP or ARMED
+ctl_i[c].verify     in    level: the channel is in VERIFY
 status_o[c]         out   ``first_fill_done``, ``committed``, ``bus_error``, ``discard_busy``
 line_valid_o[c]     out   a program line is offered
 line_data_o[c]      out   the line, as the AXI data of its beat
@@ -68,25 +69,34 @@ one cycle later, so a channel can issue one burst every three cycles. With
 ARREADY high, the first AR of a job is on the bus 4 cycles after the start
 cycle. A channel asks for a burst only when all of these hold:
 
-* its job has started and the channel is in PREP, ARMED or RUN;
+* its job has started and the channel is in PREP, ARMED, VERIFY or RUN;
 * its credit, the unallocated ring space, covers the burst;
 * its in-order list has a free entry;
 * none of its discarded slots is still outstanding.
 
-``sgi_axi_rd`` grants one request per cycle while a slot is free. Channels
-in RUN are served first, round robin among themselves, and channels in PREP
-or ARMED round robin after them. Slots taken by a first fill are counted
-until their RLAST, and first fills get no further slot while FILL_SLOTS of
-them are held. The grant takes the lowest free slot at once, and the AR
-waits in a two-entry queue for ARREADY. A request that waits there already
-owns its slot, so a job exit reaches it like any burst in flight.
+``sgi_axi_rd`` grants one request per cycle. The NUM_SLOTS read IDs are
+split in two fixed pools. The top FILL_SLOTS IDs (12 to 15 in the full
+build, 2 and 3 in the small one) are the reserve, and only channels in PREP,
+ARMED or VERIFY take them. The other NUM_SLOTS − FILL_SLOTS IDs serve
+channels in RUN. Channels in RUN are served first, round robin among
+themselves, whenever one of their IDs is free, and otherwise the cycle goes
+to the channels in PREP, ARMED or VERIFY, round robin among themselves, if
+a reserved ID is free. One exception keeps a stream of RUN grants from
+holding a fill back: a fill or pass that could have been granted in a cycle
+won by RUN is granted in the next cycle, ahead of RUN. Each pool therefore bounds its own class, so RUN never
+holds more than NUM_SLOTS − FILL_SLOTS IDs, fills and passes never hold more
+than FILL_SLOTS, and however busy RUN is, a fill or a pass always finds the
+reserve's IDs returning to it. A grant takes the lowest free ID of its pool
+at once, and the AR waits in a two-entry queue for ARREADY. A request that
+waits there already owns its slot, so a job exit reaches it like any burst
+in flight. A burst keeps the pool it was granted from until its RLAST, even
+if its channel moves from ARMED to RUN in between.
 
 ======================= =================================================
 Slot field              Use
 ======================= =================================================
 busy                    taken at the grant, freed by RLAST
 discard                 set by the channel's exit or start, or by an error
-fill                    taken by a first fill, for the FILL_SLOTS count
 channel                 owning channel
 ring line               ring line of the next beat
 list entry              entry of the burst in the channel's in-order list
@@ -160,6 +170,100 @@ next exit or start:
 The last condition keeps the first line reads after dispatch from meeting a
 bank that is busy with a neighbour's fill. A program of zero lines is filled
 two cycles after its start.
+
+Verify pass
+-----------
+
+A channel with CRC checking on reads its program once in VERIFY before
+admission. For the fetch path a pass is a first fill that is read as it
+arrives: the start pulse at VERIFY entry loads the fetch line and the count
+as for any job, the channel asks for bursts while ``verify`` is high, and
+its bursts take IDs of the reserve. The interpreter takes every offered
+line in the cycle it is offered, so the ring empties as fast as it is read
+and the pass ends when the last line of the program has been taken. After a
+match every burst has committed and every line has been read, so the flush
+that resets the fetch finds nothing to discard and ``discard_busy`` stays
+low. Any other exit from VERIFY discards the pass's outstanding reads
+exactly as the exit of a first fill does.
+
+Pass time
+---------
+
+You size VERIFY_LEAD from a bound on the pass time, counted from the VERIFY
+entry to the cycle in which the last line is taken. These symbols are used:
+
+========= =================================================================
+Symbol    Meaning
+========= =================================================================
+N         program lines, ⌈(PROG_BASE mod 16 + PROG_LEN) / 16⌉
+B         bursts of the pass, the sum of ⌈n / MAX_BURST_BEATS⌉ over the
+          4 KB pages that hold n lines of the program each, at most
+          ⌈N / MAX_BURST_BEATS⌉ + (pages touched − 1)
+L         read latency bound, from the cycle an AR is first presented to the
+          cycle its RLAST is on the bus, ARREADY waits included
+K         channels in PREP, ARMED or VERIFY during the pass, this one among
+          them
+R         FILL_SLOTS, the IDs of the reserve
+M         RING_LINES / MAX_BURST_BEATS, the full bursts a ring holds
+E         NUM_SLOTS + NUM_CHANNELS + 1, the worst wait of one line read for
+          its bank (see Line buffer size): 33 cycles in the full build, 7 in
+          the small one
+========= =================================================================
+
+An ID of the reserve is held from its grant to the cycle after its RLAST.
+The AR is on the bus at most 2 cycles after the grant (one AR ahead of it
+in the queue), so the ID is held for at most T_ID = L + 4 cycles and can be
+granted again in the next cycle.
+
+The ring turn of a burst, T_TURN, runs from its grant to the cycle in which
+the channel can ask for the burst that reuses its ring space. Its RLAST is
+on the bus by L + 2 cycles after the grant. Every earlier burst of the
+channel was granted earlier and is done too, so the burst commits 3 cycles
+later and its first line read can be granted 2 cycles after that. At most
+RING_LINES lines are then unread, the burst's own and those ahead of it,
+and they are read in order, one per cycle, with at most E cycles of bank
+waits. The request follows the last read by one cycle, so
+
+   T_TURN = L + 8 + RING_LINES + E
+
+which is L + 105 in the full build (405 cycles at L = 300) and L + 23 in
+the small build. This counts the whole ring as unread behind a late burst,
+which happens only when bursts granted far apart return together.
+
+The pass asks for a burst whenever its ring has room, and two limits set how
+often it is granted one. The ring holds M bursts, each for T_TURN, so the
+ring alone allows one burst every T_TURN / M cycles. The reserve returns R
+IDs every T_ID + 3 cycles at least (the 3 cycles cover the release, the
+request register and the grant), and the round robin gives this channel one
+of every K grants among channels that ask, so the reserve alone allows one
+burst every K (T_ID + 3) / R cycles. The period of the pass's bursts is the
+larger of the two,
+
+   P = ⌈max(T_TURN / M, K (T_ID + 3) / R)⌉
+
+and, with K − 1 other channels possibly holding the whole reserve when the
+pass begins, its first grant comes at most
+
+   W = ⌈(K − 1) / R⌉ (T_ID + 3)
+
+cycles after the first request, which is 4 cycles after the entry. The last
+burst's lines are taken within T_TURN of its grant, so the pass takes at
+most
+
+   T_PASS = 4 + W + (B − 1) P + T_TURN
+
+cycles, to which RUN adds at most one cycle per grant (see Bursts). For
+example, a program of 4 KB from a line boundary (N = 256, B = 16) at
+L = 300 in the full build takes at most 4 + 0 + 15 × 102 + 405 = 1939 cycles
+alone, 4 + 307 + 15 × 307 + 405 = 5321 cycles with K = 4 channels sharing
+the reserve, and 4 + 1228 + 15 × 1228 + 405 = 20057 cycles with K = 16.
+
+The period takes the round robin's share as exact over the pass. A grant
+can come later than its share in a single round when other channels' bursts
+are short, and earlier in the next, so the bound holds for the pass as a
+whole and not burst by burst. The bound is derived here and checked by the
+unit test ``pass_bound`` at the worst latency with several channels sharing
+the reserve. It is not proved.
 
 Job exit and restart
 ====================
