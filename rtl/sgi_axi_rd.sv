@@ -57,7 +57,7 @@ module sgi_axi_rd
     output logic [NUM_CHANNELS-1:0] error_o
 );
 
-  localparam int unsigned FILL_COUNT_W = $clog2(NUM_SLOTS + 1);
+  localparam int unsigned RUN_SLOTS = NUM_SLOTS - FILL_SLOTS;
   localparam int unsigned AR_QUEUE_DEPTH = 2;
   localparam logic [2:0] AR_SIZE_LINE = 3'(LINE_OFF_W);
   localparam logic [1:0] AR_BURST_INCR = 2'b01;
@@ -74,12 +74,10 @@ module sgi_axi_rd
   // Slot table
   logic    [                 NUM_SLOTS-1:0]             slot_busy_q;
   logic    [                 NUM_SLOTS-1:0]             slot_discard_q;
-  logic    [                 NUM_SLOTS-1:0]             slot_fill_q;
   logic    [                 NUM_SLOTS-1:0][CHAN_W-1:0] slot_chan_q;
   logic    [                 NUM_SLOTS-1:0][RING_W-1:0] slot_ring_q;
   logic    [                 NUM_SLOTS-1:0][LIST_W-1:0] slot_entry_q;
   logic    [                 NUM_SLOTS-1:0][BEAT_W-1:0] slot_beats_q;
-  logic    [              FILL_COUNT_W-1:0]             fill_count_q;
 
   // Arbitration
   logic    [              NUM_CHANNELS-1:0]             run_req;
@@ -87,10 +85,16 @@ module sgi_axi_rd
   logic    [              NUM_CHANNELS-1:0]             run_gnt;
   logic    [              NUM_CHANNELS-1:0]             fill_gnt;
   logic    [              NUM_CHANNELS-1:0]             gnt;
+  logic                                                 run_ok;
+  logic                                                 fill_ok;
   logic                                                 use_run;
-  logic                                                 issue_ok;
+  logic                                                 use_fill;
+  logic                                                 fill_turn_q;
   logic                                                 grant;
-  logic                                                 any_free;
+  logic                                                 run_free;
+  logic                                                 fill_free;
+  logic    [                    SLOT_W-1:0]             run_slot;
+  logic    [                    SLOT_W-1:0]             fill_slot;
   logic    [                    SLOT_W-1:0]             free_slot;
 
   // Granted request
@@ -121,8 +125,6 @@ module sgi_axi_rd
   logic                                                 beat_discard;
   logic                                                 beat_error;
   logic                                                 beat_keep;
-  logic                                                 beat_free;
-  logic                                                 beat_fill_free;
 
   // Ring write and completion stage
   logic                                                 write_q;
@@ -134,11 +136,25 @@ module sgi_axi_rd
   logic    [                    LIST_W-1:0]             done_entry_q;
   logic    [              NUM_CHANNELS-1:0]             error_q;
 
-  // Split requests by class and hold first fills to their share of slots
+  // Split requests by class. RUN takes IDs below RUN_SLOTS only, and fills
+  // and passes take the reserve above it only.
   assign run_req  = req_i & req_run_i;
-  assign fill_req = (fill_count_q < FILL_COUNT_W'(FILL_SLOTS)) ? (req_i & ~req_run_i) : '0;
-  assign use_run  = (run_req != '0);
-  assign issue_ok = any_free && ar_push_ready;
+  assign fill_req = req_i & ~req_run_i;
+  assign run_ok   = (run_req != '0) && run_free && ar_push_ready;
+  assign fill_ok  = (fill_req != '0) && fill_free && ar_push_ready;
+
+  // Serve RUN first, but give a fill passed over in the last cycle its turn
+  assign use_fill = fill_ok && (!run_ok || fill_turn_q);
+  assign use_run  = run_ok && !use_fill;
+  assign grant    = use_run || use_fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_turn_q <= 1'b0;
+    end else begin
+      fill_turn_q <= fill_ok && use_run;
+    end
+  end
 
   sgi_rr_arb #(
       .N(NUM_CHANNELS)
@@ -147,7 +163,7 @@ module sgi_axi_rd
       .rst_ni   (rst_ni),
       .req_i    (run_req),
       .gnt_o    (run_gnt),
-      .advance_i(issue_ok && use_run)
+      .advance_i(use_run)
   );
 
   sgi_rr_arb #(
@@ -157,24 +173,33 @@ module sgi_axi_rd
       .rst_ni   (rst_ni),
       .req_i    (fill_req),
       .gnt_o    (fill_gnt),
-      .advance_i(issue_ok && !use_run && (fill_req != '0))
+      .advance_i(use_fill)
   );
 
-  assign gnt     = issue_ok ? (use_run ? run_gnt : fill_gnt) : '0;
-  assign grant   = (gnt != '0);
+  assign gnt     = use_run ? run_gnt : (use_fill ? fill_gnt : '0);
   assign alloc_o = gnt;
 
-  // Find the lowest free slot
+  // Find the lowest free slot of each pool
   always_comb begin
-    any_free  = 1'b0;
-    free_slot = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    run_free  = 1'b0;
+    run_slot  = '0;
+    fill_free = 1'b0;
+    fill_slot = SLOT_W'(RUN_SLOTS);
+    for (int s = RUN_SLOTS - 1; s >= 0; s--) begin
       if (!slot_busy_q[s]) begin
-        any_free  = 1'b1;
-        free_slot = SLOT_W'(s);
+        run_free = 1'b1;
+        run_slot = SLOT_W'(s);
+      end
+    end
+    for (int s = NUM_SLOTS - 1; s >= RUN_SLOTS; s--) begin
+      if (!slot_busy_q[s]) begin
+        fill_free = 1'b1;
+        fill_slot = SLOT_W'(s);
       end
     end
   end
+
+  assign free_slot = use_run ? run_slot : fill_slot;
 
   // Select the granted request
   always_comb begin
@@ -254,15 +279,12 @@ module sgi_axi_rd
   assign beat_discard   = slot_discard_q[beat_slot] || drop_i[beat_chan];
   assign beat_error     = beat_resp_q[1];
   assign beat_keep      = beat_q && !beat_discard;
-  assign beat_free      = beat_q && beat_last_q;
-  assign beat_fill_free = beat_free && slot_fill_q[beat_slot];
 
   // Update the slot table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q    <= '0;
       slot_discard_q <= '0;
-      slot_fill_q    <= '0;
       slot_chan_q    <= '0;
       slot_ring_q    <= '0;
       slot_entry_q   <= '0;
@@ -291,22 +313,11 @@ module sgi_axi_rd
       if (grant) begin
         slot_busy_q[free_slot]    <= 1'b1;
         slot_discard_q[free_slot] <= gnt_drop;
-        slot_fill_q[free_slot]    <= !use_run;
         slot_chan_q[free_slot]    <= gnt_chan;
         slot_ring_q[free_slot]    <= gnt_ring;
         slot_entry_q[free_slot]   <= gnt_entry;
         slot_beats_q[free_slot]   <= gnt_beats;
       end
-    end
-  end
-
-  // Count the slots held by first fills
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_count_q <= '0;
-    end else begin
-      fill_count_q <= fill_count_q + FILL_COUNT_W'(grant && !use_run)
-                      - FILL_COUNT_W'(beat_fill_free);
     end
   end
 
@@ -359,17 +370,6 @@ module sgi_axi_rd
   assign done_entry_o = done_entry_q;
   assign error_o      = error_q;
 
-`ifdef SGI_ASSERTIONS_ON
-  logic [FILL_COUNT_W-1:0] fill_held;
-
-  always_comb begin
-    fill_held = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      fill_held += FILL_COUNT_W'(slot_busy_q[s] && slot_fill_q[s]);
-    end
-  end
-`endif
-
   // Address handshake
   `SGI_ASSERT(ar_stable_a, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                            ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
@@ -385,12 +385,16 @@ module sgi_axi_rd
   `SGI_ASSERT(gnt_onehot_a, $onehot0(gnt))
   `SGI_ASSERT(gnt_requested_a, (gnt & ~req_i) == '0)
   `SGI_ASSERT(gnt_run_first_a, grant && use_run |-> (gnt & ~req_run_i) == '0)
+  `SGI_ASSERT(gnt_fill_class_a, grant && !use_run |-> (gnt & req_run_i) == '0)
+  `SGI_ASSERT(fill_turn_a, fill_turn_q && fill_ok |-> use_fill)
   `SGI_ASSERT(gnt_beats_a, grant |-> gnt_beats != '0 && 32'(gnt_beats) <= MAX_BURST_BEATS)
   `SGI_ASSERT(alloc_free_slot_a, grant |-> !slot_busy_q[free_slot])
 
+  // Reserve: RUN never takes a reserved ID, fills and passes take nothing else
+  `SGI_ASSERT(reserve_run_a, grant && ((gnt & req_run_i) != '0) |-> 32'(free_slot) < RUN_SLOTS)
+  `SGI_ASSERT(reserve_fill_a, grant && ((gnt & ~req_run_i) != '0) |-> 32'(free_slot) >= RUN_SLOTS)
+
   // Slots
-  `SGI_ASSERT(fill_count_a, fill_count_q == fill_held)
-  `SGI_ASSERT(fill_limit_a, 32'(fill_count_q) <= FILL_SLOTS)
   `SGI_ASSERT(beat_slot_busy_a, beat_q |-> slot_busy_q[beat_slot])
   `SGI_ASSERT(beat_in_burst_a, beat_q |-> slot_beats_q[beat_slot] != '0)
   `SGI_ASSERT(beat_last_a, beat_q |-> beat_last_q == (slot_beats_q[beat_slot] == BEAT_W'(1)))
