@@ -103,6 +103,7 @@ module sgi_prefetch
         .flush_i       (ctl_i[c].flush),
         .run_i         (ctl_i[c].run),
         .fill_i        (ctl_i[c].fill),
+        .verify_i      (ctl_i[c].verify),
         .req_o         (req_o[c]),
         .req_run_o     (req_run_o[c]),
         .req_line_o    (req_line_o[c]),

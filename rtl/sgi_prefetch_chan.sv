@@ -23,6 +23,7 @@ module sgi_prefetch_chan
     input logic                  flush_i,
     input logic                  run_i,
     input logic                  fill_i,
+    input logic                  verify_i,
 
     // Burst requests to the read manager
     output logic                   req_o,
@@ -179,7 +180,7 @@ module sgi_prefetch_chan
       // Ask for the next burst once credit covers it and old slots are gone
       req_q <= active_q && beats_ok_q && (left_q != '0)
                && (credit >= (PTR_W + 1)'(beats_q)) && !list_full && !discard_busy_i
-               && (fill_i || run_i) && !clear && !alloc_i;
+               && (fill_i || verify_i || run_i) && !clear && !alloc_i;
       req_run_q <= run_i;
     end
   end
@@ -316,6 +317,7 @@ module sgi_prefetch_chan
   assign status_o.discard_busy    = discard_busy_i;
 
 `ifdef SGI_ASSERTIONS_ON
+  logic              pass_taken;
   logic [ PTR_W-1:0] uncommitted;
   logic [ PTR_W-1:0] unread;
   logic [RING_W-1:0] write_offset;
@@ -327,6 +329,8 @@ module sgi_prefetch_chan
   assign write_offset = write_ring_i - commit_q[RING_W-1:0];
   assign listed       = tail_q - head_q;
   assign done_offset  = done_entry_i - head_q[LIST_W-1:0];
+  assign pass_taken   = active_q && (left_q == '0) && list_empty && (read_q == commit_q)
+                        && !issue_q && !return_q && (buf_count_q == '0);
 `endif
 
   // Ring pointers: read <= commit <= alloc, and the credit never negative
@@ -354,6 +358,13 @@ module sgi_prefetch_chan
   `SGI_ASSERT(line_stable_a, line_valid_o && !line_ready_i && !clear |=> line_valid_o && $stable
                              (line_data_o))
   `SGI_ASSERT_KNOWN(line_valid_known_a, line_valid_o)
+
+  // A pass frees every line it reads, so its flush after the last line
+  // discards nothing. Reads of an earlier job can still be outstanding behind
+  // an empty program, which asks for nothing.
+  `SGI_ASSERT(pass_line_taken_a, verify_i && line_valid_o && !clear |-> line_ready_i)
+  `SGI_ASSERT(pass_flush_clean_a,
+              verify_i && flush_i && pass_taken && !discard_busy_i |=> !discard_busy_i)
   `SGI_ASSERT(line_data_known_a, line_valid_o |-> !$isunknown(line_data_o))
 
 endmodule
