@@ -36,6 +36,13 @@ class fetch_checker;
   int unsigned bank_runs_full;
   int unsigned bank_last;
   longint      bank_cycle;
+  int unsigned reserve_run_checks;
+  int unsigned reserve_fill_checks;
+  int unsigned run_full_cycles;
+  int unsigned fill_while_run_full;
+  int unsigned run_pool_held;
+  int unsigned pass_matches;
+  longint      latency_max;
 
   function new();
     foreach (last_flush[c]) begin
@@ -196,6 +203,8 @@ class fetch_checker;
       end
     end
     if (last) begin
+      burst.last_cycle = cycle;
+      if (cycle - burst.present_cycle > latency_max) latency_max = cycle - burst.present_cycle;
       job.finish_burst(cycle);
       if (job.flushed) begin
         stale_outstanding[job.channel]--;
@@ -308,15 +317,17 @@ class fetch_checker;
       end
       job.committed_seen = committed;
 
-      // First fill, held for the rest of the job
-      if (st.first_fill_done && !job.fill_done_seen) begin
+      // First fill, held for the rest of the job. A pass is read as it
+      // arrives, so its first fill status means nothing and is not checked.
+      if (job.verify) begin
+      end else if (st.first_fill_done && !job.fill_done_seen) begin
         check_fill(job);
         job.fill_done_seen = 1'b1;
         fill_dones++;
       end else if (!st.first_fill_done && job.fill_done_seen) begin
         fail($sformatf("first fill of %s fell", job.name()));
       end
-      if ((job.nlines == 0) && !job.fill_done_seen
+      if ((job.nlines == 0) && !job.fill_done_seen && !job.verify
           && (cycle > job.start_cycle + EMPTY_FILL_LATENCY)) begin
         fail($sformatf("empty %s not filled at once", job.name()));
         job.fill_done_seen = 1'b1;
@@ -337,6 +348,53 @@ class fetch_checker;
       fail($sformatf("channel %0d shows discarded slots, none outstanding", c));
     end
     return pulse;
+  endfunction
+
+  // Match of a pass: every line taken and nothing left to discard
+  function void match(int c);
+    fetch_job job;
+    job = current[c];
+    if ((job == null) || !job.verify) begin
+      fail($sformatf("channel %0d matched with no pass", c));
+      return;
+    end
+    if (job.delivered != job.nlines) begin
+      fail($sformatf("%s matched after %0d lines", job.name(), job.delivered));
+    end
+    if (job.outstanding() != 0) begin
+      fail($sformatf("%s matched with %0d bursts outstanding", job.name(), job.outstanding()));
+    end
+    job.matched = 1'b1;
+    pass_matches++;
+    flush(c);
+  endfunction
+
+  // Reserve: RUN bursts take only the low IDs, fills and passes only the top
+  // FILL_SLOTS IDs. The class is 0 when the grant's class is not known.
+  function void reserve(fetch_burst burst, int granted_class);
+    if (burst.job.flushed) return;
+    if (granted_class == 1) begin
+      reserve_run_checks++;
+      if (burst.id >= NUM_SLOTS - FILL_SLOTS) begin
+        fail($sformatf("RUN burst of %s on reserved ID %0d", burst.job.name(), burst.id));
+      end
+    end else if (granted_class == 2) begin
+      reserve_fill_checks++;
+      if (run_pool_held == NUM_SLOTS - FILL_SLOTS) fill_while_run_full++;
+      if (burst.id < NUM_SLOTS - FILL_SLOTS) begin
+        fail($sformatf("fill or pass burst of %s on ID %0d outside the reserve", burst.job.name(),
+                       burst.id));
+      end
+    end
+  endfunction
+
+  // Count the IDs below the reserve that are outstanding
+  function void run_pool(fetch_burst by_id[NUM_SLOTS]);
+    run_pool_held = 0;
+    for (int i = 0; i < NUM_SLOTS - FILL_SLOTS; i++) begin
+      if (by_id[i] != null) run_pool_held++;
+    end
+    if (run_pool_held == NUM_SLOTS - FILL_SLOTS) run_full_cycles++;
   endfunction
 
   // First fills together hold at most FILL_SLOTS bursts

@@ -13,10 +13,15 @@ class fetch_env;
   fetch_job                         cmd_job       [NUM_CHANNELS];
   bit                               cmd_flush     [NUM_CHANNELS];
   bit                               cmd_run       [NUM_CHANNELS];
+  bit                               cmd_verify    [NUM_CHANNELS];
+  bit                               cmd_match     [NUM_CHANNELS];
+  bit                               cmd_leave     [NUM_CHANNELS];
 
   // Channel levels and delayed edges
   bit                               fill_level    [NUM_CHANNELS];
   bit                               run_level     [NUM_CHANNELS];
+  bit                               verify_level  [NUM_CHANNELS];
+  bit                               fill_class    [NUM_CHANNELS];
   bit                               fill_next     [NUM_CHANNELS];
   bit                               drop_next     [NUM_CHANNELS];
   fetch_job                         abort_job     [NUM_CHANNELS];
@@ -32,12 +37,21 @@ class fetch_env;
   longint                           ar_seen_cycle;
   longint unsigned                  next_page;
 
+  // Request class of each channel and when it last changed, and the last
+  // two AR handshakes, to tell the class a burst was granted in
+  int                               class_now     [NUM_CHANNELS];
+  longint                           class_since   [NUM_CHANNELS];
+  longint                           handshake     [2];
+  longint                           ar_present;
+
   function new(virtual fetch_if vif);
     this.vif = vif;
     knobs    = new();
     mem      = new(knobs);
     check    = new();
     foreach (consumer[c]) consumer[c] = new();
+    handshake[0] = -100;
+    handshake[1] = -100;
     next_page = 64'h0800_0000 + longint'($urandom_range(16'hFFFF)) * 16;
   endfunction
 
@@ -87,7 +101,9 @@ class fetch_env;
     watch_ar();
     drive_r();
     drive_lines();
-    check.fill_share(fill_level);
+    foreach (fill_class[c]) fill_class[c] = fill_level[c] || verify_level[c];
+    check.fill_share(fill_class);
+    check.run_pool(mem.by_id);
     apply_commands();
   endfunction
 
@@ -103,6 +119,10 @@ class fetch_env;
         cmd_start[c]  = 1'b0;
         cmd_flush[c]  = 1'b0;
         cmd_run[c]    = 1'b0;
+        cmd_verify[c] = 1'b0;
+        cmd_match[c]  = 1'b0;
+        cmd_leave[c]  = 1'b0;
+        verify_level[c] = 1'b0;
         fill_level[c] = 1'b0;
         run_level[c]  = 1'b0;
         fill_next[c]  = 1'b0;
@@ -143,6 +163,7 @@ class fetch_env;
     ready       = mem.arready();
     vif.arready = ready;
     if (vif.arvalid) ar_seen_cycle = cycle;
+    if (vif.arvalid && !ar_waiting) ar_present = cycle;
     if (vif.arvalid && ready) begin
       burst = check.check_ar(
           int'(vif.arid),
@@ -154,13 +175,28 @@ class fetch_env;
           vif.arprot,
           (int'(vif.arid) < NUM_SLOTS) && (mem.by_id[vif.arid] != null)
       );
-      if (burst != null) void'(mem.ar_box.try_put(burst));
+      if (burst != null) begin
+        burst.present_cycle = ar_present;
+        check.reserve(burst, granted_class(burst.job.channel));
+        void'(mem.ar_box.try_put(burst));
+      end
+      handshake[1] = handshake[0];
+      handshake[0] = cycle;
     end
     ar_waiting = vif.arvalid && !ready;
     ar_id_q    = vif.arid;
     ar_addr_q  = vif.araddr;
     ar_len_q   = vif.arlen;
     mem.take(cycle);
+  endfunction
+
+  // Class a burst was requested in: 1 for RUN, 2 for a fill or pass, 0 if
+  // the channel changed class since before the grant could have been made.
+  // The AR queue holds two, so the grant came after the handshake of the
+  // AR two places ahead; three cycles cover the request register.
+  function int granted_class(int c);
+    if (class_since[c] > handshake[1] - 3) return 0;
+    return class_now[c];
   endfunction
 
   // Read data: RREADY is high out of reset, so every beat shown is taken
@@ -197,7 +233,7 @@ class fetch_env;
     bit       ready;
     foreach (consumer[c]) begin
       job   = check.current[c];
-      ready = consumer[c].ready(cycle, fill_level[c], run_level[c]);
+      ready = verify_level[c] || consumer[c].ready(cycle, fill_level[c], run_level[c]);
       if (run_level[c] && consumer[c].due(
               cycle
           ) && !vif.line_valid[c] && (job != null) && job.fill_done_seen &&
@@ -223,16 +259,30 @@ class fetch_env;
   // Pulses and levels of the channel control
   function void apply_commands();
     fetch_ctl_t ctl;
+    int         now;
     foreach (consumer[c]) begin
       ctl = '0;
+
+      // Match: the pass ends with every line taken, and the fetch resets
+      if (cmd_match[c]) begin
+        ctl.flush = 1'b1;
+        check.match(c);
+        cmd_match[c] = 1'b0;
+      end
+      if (cmd_leave[c]) begin
+        verify_level[c] = 1'b0;
+        cmd_leave[c]    = 1'b0;
+      end
+
       if ((abort_job[c] != null) && (cycle >= abort_cycle[c])) begin
         if (check.current[c] == abort_job[c]) cmd_flush[c] = 1'b1;
         abort_job[c] = null;
       end
       if (drop_next[c]) begin
-        fill_level[c] = 1'b0;
-        run_level[c]  = 1'b0;
-        drop_next[c]  = 1'b0;
+        fill_level[c]   = 1'b0;
+        run_level[c]    = 1'b0;
+        verify_level[c] = 1'b0;
+        drop_next[c]    = 1'b0;
       end
       if (fill_next[c]) begin
         fill_level[c] = 1'b1;
@@ -246,8 +296,9 @@ class fetch_env;
         if ((knobs.exit_drop == 1) || ((knobs.exit_drop < 0) && $urandom_range(1))) begin
           drop_next[c] = 1'b1;
         end else begin
-          fill_level[c] = 1'b0;
-          run_level[c]  = 1'b0;
+          fill_level[c]   = 1'b0;
+          run_level[c]    = 1'b0;
+          verify_level[c] = 1'b0;
         end
         vif.chan_cfg[c].prog_base = AXI_ADDR_W'({$urandom(), $urandom()});
         vif.chan_cfg[c].prog_len = PROG_LEN_W'($urandom());
@@ -263,12 +314,20 @@ class fetch_env;
         consumer[c].new_job(knobs);
         drop_next[c] = 1'b0;
         run_level[c] = 1'b0;
-        if ($urandom_range(1)) begin
-          fill_next[c] = 1'b1;
+        cmd_job[c].verify = cmd_verify[c];
+        if (cmd_verify[c]) begin
+          verify_level[c] = 1'b1;
+          fill_level[c]   = 1'b0;
         end else begin
-          fill_level[c] = 1'b1;
+          verify_level[c] = 1'b0;
+          if ($urandom_range(1)) begin
+            fill_next[c] = 1'b1;
+          end else begin
+            fill_level[c] = 1'b1;
+          end
         end
-        cmd_start[c] = 1'b0;
+        cmd_start[c]  = 1'b0;
+        cmd_verify[c] = 1'b0;
       end
 
       // Dispatch
@@ -282,7 +341,15 @@ class fetch_env;
 
       ctl.fill   = fill_level[c];
       ctl.run    = run_level[c];
+      ctl.verify = verify_level[c];
       vif.ctl[c] = ctl;
+
+      // Note when the request class changes
+      now = run_level[c] ? 1 : ((fill_level[c] || verify_level[c] || fill_next[c]) ? 2 : 0);
+      if (now != class_now[c]) begin
+        class_now[c]   = now;
+        class_since[c] = cycle;
+      end
     end
   endfunction
 
@@ -295,6 +362,26 @@ class fetch_env;
     cmd_job[c]   = job;
     cmd_start[c] = 1'b1;
     wait_cycles(1);
+  endtask
+
+  // A pass: the job starts in VERIFY and the channel takes every line offered
+  task start_pass(int c, fetch_job job);
+    cmd_job[c]    = job;
+    cmd_verify[c] = 1'b1;
+    cmd_start[c]  = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  // The pass's result matched; a timed job stays in VERIFY a while longer
+  task match(int c, int unsigned stay = 0);
+    cmd_match[c] = 1'b1;
+    if (stay == 0) cmd_leave[c] = 1'b1;
+    wait_cycles(1);
+    if (stay != 0) begin
+      wait_cycles(stay);
+      cmd_leave[c] = 1'b1;
+      wait_cycles(1);
+    end
   endtask
 
   task flush(int c);
@@ -374,6 +461,10 @@ class fetch_env;
              check.error_pulses, check.fill_dones, check.flushes, check.jobs_done);
     $display("         %0d status checks, fill share at most %0d of %0d, %0d R beats,",
              check.status_checks, check.fill_share_max, FILL_SLOTS, mem.beats_sent);
+    $display("         reserve checked on %0d RUN and %0d fill or pass bursts, RUN held all %0d of",
+             check.reserve_run_checks, check.reserve_fill_checks, NUM_SLOTS - FILL_SLOTS);
+    $display("         its IDs in %0d cycles, %0d fill or pass grants then, %0d passes matched,",
+             check.run_full_cycles, check.fill_while_run_full, check.pass_matches);
     $display("         %0d error beats, %0d page splits, longest run of writes to one bank %0d,",
              mem.errors_sent, check.page_splits, check.bank_run_max);
     $display("         %0d runs of %0d writes to one bank,", check.bank_runs_full, NUM_SLOTS);

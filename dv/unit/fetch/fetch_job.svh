@@ -33,6 +33,8 @@ class fetch_burst;
   int unsigned       beat;
   longint            ready_cycle;
   longint            ar_cycle;
+  longint            present_cycle;
+  longint            last_cycle;
   longint            last_release;
   int                error_beat    = -1;
   logic        [1:0] error_resp;
@@ -75,6 +77,8 @@ class fetch_job;
   bit                 error_sent;
   longint             error_cycle;
   bit                 bus_error_seen;
+  bit                 verify;
+  bit                 matched;
 
   // Directives for the memory
   bit                 hold_bursts;
@@ -98,6 +102,38 @@ class fetch_job;
     first_line = line_addr_t'(page * PAGE_LINES + page_offset);
     base       = {first_line, LINE_OFF_W'(word_offset * 4)};
     nlines     = (len_words == 0) ? 0 : (word_offset + len_words + 3) / 4;
+  endfunction
+
+  // A new job on the same program, as the admission's refetch after a pass
+  function fetch_job same_program();
+    fetch_job job;
+    job             = new();
+    job.word_offset = word_offset;
+    job.page_offset = page_offset;
+    job.len_words   = len_words;
+    job.first_line  = first_line;
+    job.base        = base;
+    job.nlines      = nlines;
+    return job;
+  endfunction
+
+  // Bursts of the whole program: 16 beats at most, none across 4 KB
+  function int unsigned burst_count();
+    int unsigned count;
+    int unsigned done;
+    int unsigned room;
+    int unsigned len;
+    count = 0;
+    done  = 0;
+    while (done < nlines) begin
+      room = PAGE_LINES - int'((first_line + line_addr_t'(done)) % PAGE_LINES);
+      len  = MAX_BURST_BEATS;
+      if (nlines - done < len) len = nlines - done;
+      if (room < len) len = room;
+      done += len;
+      count++;
+    end
+    return count;
   endfunction
 
   function int unsigned len_bytes();

@@ -118,6 +118,36 @@ class fetch_test;
     $display("cycle %0d: %0d slots held by %0d channels in RUN", env.cycle, count, holders.size());
   endtask
 
+  // Hold count IDs of the reserve with the bursts of a first fill, which
+  // stays in PREP
+  task automatic hold_reserve(int c, int unsigned count, ref fetch_job job);
+    int unsigned waited;
+    job = null;
+    if (count == 0) return;
+    job = env.new_job(count * MAX_BURST_BEATS * 4, count * MAX_BURST_BEATS * 4, 0, 0, 0, 0);
+    job.hold_bursts = 1'b1;
+    env.start_job(c, job);
+    waited = 0;
+    while ((job.bursts.size() < count) && (waited < 20000)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(2);
+    if (job.bursts.size() != count) begin
+      env.check.fail($sformatf("%s holds %0d reserved IDs, %0d wanted", job.name(),
+                     job.bursts.size(), count));
+    end
+  endtask
+
+  task automatic finish_reserve(fetch_job job);
+    if (job == null) return;
+    job.hold_bursts = 1'b0;
+    foreach (job.bursts[b]) begin
+      if (job.bursts[b].hold) release_burst(job.bursts[b], env.cycle + longint'($urandom_range(20)));
+    end
+    run_one_started(job.channel, job);
+  endtask
+
   // Let the held bursts return, deliver every line and end the jobs
   task finish_holders(fetch_job holders[$]);
     foreach (holders[i]) begin
@@ -134,6 +164,42 @@ class fetch_test;
     end
   endtask
 
+  // Long jobs in RUN on count channels from first on, whose consumers take
+  // every line offered, so that they always ask for more bursts
+  task start_runners(int unsigned first, int unsigned count, ref fetch_job runners[$]);
+    fetch_job job;
+    env.knobs.ready_percent = 100;
+    for (int unsigned i = 0; i < count; i++) begin
+      job = env.new_job(RING_LINES * 1024, RING_LINES * 1024, 0, PAGE_LINES - 1, 0, 3);
+      env.start_job(int'(first + i), job);
+      runners.push_back(job);
+    end
+    foreach (runners[i]) begin
+      env.wait_fill(runners[i]);
+      env.run(runners[i].channel);
+    end
+  endtask
+
+  task stop_runners(ref fetch_job runners[$]);
+    foreach (runners[i]) begin
+      if (!runners[i].flushed) env.flush(runners[i].channel);
+    end
+    runners.delete();
+  endtask
+
+  // Wait until a pass has handed over every line, or has ended
+  task wait_pass(fetch_job job, int unsigned limit = 200000);
+    int unsigned waited;
+    waited = 0;
+    while (!job.flushed && (job.delivered < job.nlines) && (waited < limit)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (!job.flushed && (job.delivered < job.nlines)) begin
+      env.check.fail($sformatf("pass of %s stopped at %0d lines", job.name(), job.delivered));
+    end
+  endtask
+
   function bit require(string what, int unsigned seen, int unsigned need);
     if (seen < need) begin
       $error("check did not run: %s seen %0d times, need %0d", what, seen, need);
@@ -143,7 +209,7 @@ class fetch_test;
   endfunction
 
   // Pass only if nothing failed and every check of the test ran
-  function bit passed();
+  virtual function bit passed();
     bit ok;
     ok = (env.check.errors == 0);
     ok &= require("program line", env.check.lines, need_lines);
@@ -596,7 +662,8 @@ endclass
 // the worst run of the line buffer sizing. Channel 0 takes a line every 16
 // cycles throughout. In each run every channel asks that bank for a line in
 // the same cycle, and channel 0 was the last to read the bank before, so
-// the bank's round robin serves it last.
+// the bank's round robin serves it last. RUN holds only the IDs below the
+// reserve, so the last FILL_SLOTS channels add one first fill burst each.
 class test_worst_bank_run extends fetch_test;
   localparam int unsigned PERIOD = 16;
   localparam int unsigned WAVES = 8;
@@ -627,7 +694,9 @@ class test_worst_bank_run extends fetch_test;
 
   virtual task body();
     fetch_job    job         [NUM_CHANNELS];
+    fetch_job    fill        [$];
     fetch_burst  held        [$];
+    int unsigned neighbours;
     int          phase       [WAVES] = '{-6, -4, -3, -2, -1, 0, 1, 2};
     int unsigned share;
     int unsigned extra;
@@ -646,35 +715,44 @@ class test_worst_bank_run extends fetch_test;
     env.knobs.prep_lines_max  = 0;
     env.knobs.ready_percent   = 100;
 
-    // Start channel 0 at the delivery rate, and the others idle in RUN
+    // Start channel 0 at the delivery rate, and the neighbours idle in RUN
+    neighbours = NUM_CHANNELS - 1 - FILL_SLOTS;
     env.consumer[0].fixed_period = PERIOD;
     job[0] = env.new_job(2048 * 4, 2048 * 4, 0, 0, 0, 0);
     env.start_job(0, job[0]);
-    for (int c = 1; c < NUM_CHANNELS; c++) begin
+    for (int c = 1; c <= neighbours; c++) begin
       job[c] = env.new_job(1024 * 4, 1024 * 4, 0, 0, 0, 0);
       env.start_job(c, job[c]);
     end
     env.wait_fill(job[0]);
     env.run(0);
-    for (int c = 1; c < NUM_CHANNELS; c++) begin
+    for (int c = 1; c <= neighbours; c++) begin
       env.wait_fill(job[c]);
       env.run(c);
       env.consumer[c].pace(0, 0, 0);
     end
 
-    share = NUM_SLOTS / (NUM_CHANNELS - 1);
-    extra = NUM_SLOTS % (NUM_CHANNELS - 1);
+    share = (NUM_SLOTS - FILL_SLOTS) / neighbours;
+    extra = (NUM_SLOTS - FILL_SLOTS) % neighbours;
     runs_total = 0;
     for (int w = 0; w < WAVES; w++) begin
-      for (int c = 1; c < NUM_CHANNELS; c++) wait_rest(job[c]);
+      for (int c = 1; c <= neighbours; c++) wait_rest(job[c]);
 
       // Free the ring space of NUM_SLOTS bursts and hold the bursts that
       // refill it. The few lines more bring each neighbour's refill reads
       // into bank 0 with those of channel 0.
-      for (int c = 1; c < NUM_CHANNELS; c++) begin
+      for (int c = 1; c <= neighbours; c++) begin
         quota = (share + ((c <= extra) ? 1 : 0)) * MAX_BURST_BEATS + to_bank_zero(job[c].delivered);
         job[c].hold_bursts = 1'b1;
         env.consumer[c].pace(0, 0, int'(quota));
+      end
+
+      // Fill one burst on each reserved ID, held like the refills
+      fill.delete();
+      for (int c = neighbours + 1; c < NUM_CHANNELS; c++) begin
+        fill.push_back(env.new_job(MAX_BURST_BEATS * 4, MAX_BURST_BEATS * 4, 0, 0, 0, 0));
+        fill[fill.size()-1].hold_bursts = 1'b1;
+        env.start_job(c, fill[fill.size()-1]);
       end
       waited = 0;
       while ((held_bursts() < NUM_SLOTS) && (waited < LIMIT)) begin
@@ -705,10 +783,11 @@ class test_worst_bank_run extends fetch_test;
       // Release the bursts in lockstep near that take, and let every
       // neighbour take a line in the same cycles as channel 0
       foreach (held[i]) release_burst(held[i], take + phase[w]);
-      for (int c = 1; c < NUM_CHANNELS; c++) begin
+      for (int c = 1; c <= neighbours; c++) begin
         job[c].hold_bursts = 1'b0;
         env.consumer[c].pace(PERIOD, take, MAX_BURST_BEATS);
       end
+      foreach (fill[i]) fill[i].hold_bursts = 1'b0;
       runs_before = env.check.bank_runs_full;
 
       // Wait for the last beat and the last paced take
@@ -727,10 +806,14 @@ class test_worst_bank_run extends fetch_test;
                        env.check.bank_runs_full - runs_before, NUM_SLOTS, MAX_BURST_BEATS));
       end
       runs_total += env.check.bank_runs_full - runs_before;
+      foreach (fill[i]) begin
+        env.wait_fill(fill[i]);
+        env.flush(fill[i].channel);
+      end
     end
     $display("%0d runs of %0d writes to one bank in %0d waves, channel 0 took %0d lines without a wait",
              runs_total, NUM_SLOTS, WAVES, job[0].delivered);
-    for (int c = 0; c < NUM_CHANNELS; c++) env.flush(c);
+    for (int c = 0; c <= neighbours; c++) env.flush(c);
   endtask
 endclass
 
@@ -798,6 +881,7 @@ class test_list_overflow extends fetch_test;
     int unsigned reused;
     int unsigned waited;
     int          ids         [int];
+    fetch_job    reserve_holder;
     env.knobs.arready_percent = 100;
     env.knobs.lat_min         = 20;
     env.knobs.lat_max         = 60;
@@ -814,7 +898,10 @@ class test_list_overflow extends fetch_test;
     $display("%0d lines in %0d bursts, %0d granted with the slots held, %0d slots granted again",
              nlines, nbursts, granted, reuses);
 
-    hold_slots(1, NUM_SLOTS - granted, holders);
+    // The job is a first fill, so RUN's IDs are held and the reserve is held
+    // down to the IDs it should get
+    hold_slots(1, NUM_SLOTS - FILL_SLOTS, holders);
+    hold_reserve(NUM_CHANNELS - 1, FILL_SLOTS - granted, reserve_holder);
 
     job = env.new_job(nlines * 4, nlines * 4, PAGE_LINES - MAX_BURST_BEATS - 1,
                       PAGE_LINES - MAX_BURST_BEATS - 1, 0, 0);
@@ -874,15 +961,18 @@ class test_list_overflow extends fetch_test;
     run_one_started(0, job);
     list_watch = 1'b0;
     finish_holders(holders);
+    finish_reserve(reserve_holder);
 
     // Hold every slot at once, which shows that no slot was lost
     holders.delete();
-    hold_slots(0, NUM_SLOTS, holders);
+    hold_slots(0, NUM_SLOTS - FILL_SLOTS, holders);
+    hold_reserve(NUM_CHANNELS - 1, FILL_SLOTS, reserve_holder);
     foreach (env.mem.active[i]) ids[env.mem.active[i].id] = 1;
     if (ids.num() != NUM_SLOTS) begin
       env.check.fail($sformatf("%0d IDs outstanding, %0d slots", ids.num(), NUM_SLOTS));
     end
     finish_holders(holders);
+    finish_reserve(reserve_holder);
 
     if (listed_max != nbursts) begin
       env.check.fail($sformatf("%0d bursts listed at most, %0d expected", listed_max, nbursts));
@@ -1045,4 +1135,256 @@ class test_grant_exit_edge extends fetch_test;
     end
     if (run_edges == 0) env.check.fail("the exit never met a refill grant in RUN");
   endtask
+endclass
+
+
+// Passes in VERIFY: every line once and in order, the refetch after a match
+// with nothing to discard, and aborts and bus errors in the middle of a pass
+class test_pass extends fetch_test;
+  int unsigned need_matches = 20;
+
+  function new(fetch_env env);
+    super.new(env);
+    need_fill_dones   = 10;
+    need_stale_beats  = 4;
+    need_error_pulses = 2;
+    need_page_splits  = 2;
+  endfunction
+
+  task passes_on(int c, int unsigned count);
+    fetch_job    job;
+    fetch_job    refetch;
+    int unsigned action;
+    int unsigned len;
+    repeat (count) begin
+      action = $urandom_range(9);
+      len    = (action == 0) ? 0 : $urandom_range(RING_LINES * 12, 1);
+      if (action % 2 == 1) begin
+        job = env.new_job(len, len, PAGE_LINES - RING_LINES, PAGE_LINES - 1, 0, 3);
+      end else begin
+        job = env.new_job(len, len, 0, PAGE_LINES - 1, 0, 3);
+      end
+      if (action == 9) job.force_errors = 1;
+      env.start_pass(c, job);
+      if (action == 8) begin
+        // Abort or START_MISSED while the pass has bursts out
+        wait_bursts(job, 1 + $urandom_range(3));
+        env.wait_cycles($urandom_range(200));
+        if (!job.flushed) env.flush(c);
+      end else begin
+        wait_pass(job);
+        if (!job.flushed && (action != 9)) begin
+          env.wait_cycles($urandom_range(3));
+          env.match(c, $urandom_range(1) ? 0 : $urandom_range(60, 1));
+
+          // Admission: the refetch from PROG_BASE runs as a first fill
+          env.wait_cycles($urandom_range(20));
+          refetch = job.same_program();
+          run_one(c, refetch);
+        end
+        while (!job.flushed) env.wait_cycles(1);
+      end
+      env.wait_cycles($urandom_range(env.knobs.idle_max));
+    end
+  endtask
+
+  virtual task body();
+    int unsigned finished;
+    int unsigned count;
+    count    = (NUM_CHANNELS < 8) ? NUM_CHANNELS : 8;
+    finished = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      automatic int c = int'(i);
+      fork
+        begin
+          passes_on(c, 96 / count);
+          finished++;
+        end
+      join_none
+    end
+    while (finished < count) env.wait_cycles(1);
+    $display("%0d passes matched and refetched", env.check.pass_matches);
+  endtask
+
+  virtual function bit passed();
+    bit ok;
+    ok = super.passed();
+    ok &= require("matched pass", env.check.pass_matches, need_matches);
+    return ok;
+  endfunction
+endclass
+
+// The read ID reserve: channels in RUN that always want more bursts never
+// take a reserved ID, while fills and passes share the reserve round robin
+class test_reserve extends fetch_test;
+  int unsigned spread_max;
+  int unsigned spread_checks;
+
+  function new(fetch_env env);
+    super.new(env);
+    need_fill_dones = 4;
+  endfunction
+
+  // Equal passes started together take bursts in turn
+  task watch_spread(ref fetch_job passes[$], input int unsigned limit);
+    int unsigned low;
+    int unsigned high;
+    int unsigned size;
+    bit          any;
+    any = 1'b1;
+    while (any) begin
+      any  = 1'b0;
+      low  = '1;
+      high = 0;
+      foreach (passes[i]) begin
+        if (!passes[i].flushed && (passes[i].ar_lines < passes[i].nlines)) begin
+          any  = 1'b1;
+          size = passes[i].bursts.size();
+          if (size < low) low = size;
+          if (size > high) high = size;
+        end
+      end
+      if (any && (high >= low)) begin
+        spread_checks++;
+        if (high - low > spread_max) spread_max = high - low;
+        if (high - low > limit) begin
+          env.check.fail($sformatf("passes %0d bursts apart in the reserve", high - low));
+          any = 1'b0;
+        end
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  virtual task body();
+    fetch_job    runners[$];
+    fetch_job    passes [$];
+    fetch_job    job;
+    int unsigned sharing;
+    int unsigned len;
+    sharing = (NUM_CHANNELS > FILL_SLOTS) ? FILL_SLOTS : 1;
+    env.knobs.lat_min = 200;
+    env.knobs.lat_max = 300;
+    start_runners(0, NUM_CHANNELS - sharing, runners);
+    env.wait_cycles(400);
+
+    // Rounds of equal passes, then of first fills, beside the busy RUN channels
+    for (int round = 0; round < 4 * FILL_SLOTS / sharing; round++) begin
+      len = RING_LINES * 4 * 4 + 4;
+      for (int unsigned i = 0; i < sharing; i++) begin
+        job = env.new_job(len, len, 7, 7, 1, 1);
+        passes.push_back(job);
+      end
+      foreach (passes[i]) begin
+        env.cmd_job[NUM_CHANNELS - sharing + i]    = passes[i];
+        env.cmd_verify[NUM_CHANNELS - sharing + i] = 1'b1;
+        env.cmd_start[NUM_CHANNELS - sharing + i]  = 1'b1;
+      end
+      env.wait_cycles(1);
+      watch_spread(passes, 2);
+      foreach (passes[i]) begin
+        wait_pass(passes[i]);
+        if (!passes[i].flushed) env.match(passes[i].channel);
+      end
+      passes.delete();
+      on_channels(NUM_CHANNELS - sharing, sharing, 1, RING_LINES * 4, RING_LINES * 8);
+    end
+    $display("RUN channels saturated their %0d IDs in %0d cycles; passes at most %0d bursts apart",
+             NUM_SLOTS - FILL_SLOTS, env.check.run_full_cycles, spread_max);
+    stop_runners(runners);
+  endtask
+
+  virtual function bit passed();
+    bit ok;
+    ok = super.passed();
+    ok &= require("RUN burst on the reserve check", env.check.reserve_run_checks, 100);
+    ok &= require("fill or pass burst on the reserve check", env.check.reserve_fill_checks, 40);
+    ok &= require("cycle with every RUN ID held", env.check.run_full_cycles, 1000);
+    ok &= require("fill or pass grant with every RUN ID held", env.check.fill_while_run_full, 10);
+    ok &= require("pass spread check", spread_checks, 100);
+    ok &= require("matched pass", env.check.pass_matches, 4);
+    return ok;
+  endfunction
+endclass
+
+// Pass time at the worst latency, against the bound of the fetch document
+class test_pass_bound extends fetch_test;
+  int unsigned passes_checked;
+
+  function new(fetch_env env);
+    super.new(env);
+    need_fill_dones  = 0;
+    need_page_splits = 1;
+  endfunction
+
+  // Bound from the fetch document, with L the longest AR to RLAST seen
+  function longint bound(fetch_job job, int unsigned sharing, longint latency);
+    longint turn;
+    longint hold;
+    longint period;
+    longint first;
+    longint ring_period;
+    longint reserve_period;
+    hold           = latency + 4;
+    turn           = latency + 8 + RING_LINES + NUM_SLOTS + NUM_CHANNELS + 1;
+    ring_period    = (turn + RING_LINES / MAX_BURST_BEATS - 1) / (RING_LINES / MAX_BURST_BEATS);
+    reserve_period = (sharing * (hold + 3) + FILL_SLOTS - 1) / FILL_SLOTS;
+    period         = (ring_period > reserve_period) ? ring_period : reserve_period;
+    first          = ((sharing - 1 + FILL_SLOTS - 1) / FILL_SLOTS) * (hold + 3);
+    return 4 + first + (job.burst_count() - 1) * period + turn;
+  endfunction
+
+  task passes_beside_run(int unsigned sharing, int unsigned lines);
+    fetch_job runners[$];
+    fetch_job passes [$];
+    fetch_job job;
+    longint   took;
+    longint   limit;
+    int unsigned words;
+    start_runners(0, NUM_CHANNELS - sharing, runners);
+    env.wait_cycles(600);
+    words = lines * 4 - 3;
+    for (int unsigned i = 0; i < sharing; i++) begin
+      job = env.new_job(words, words, PAGE_LINES - lines / 3, PAGE_LINES - lines / 3, 3, 3);
+      passes.push_back(job);
+      env.cmd_job[NUM_CHANNELS - sharing + i]    = job;
+      env.cmd_verify[NUM_CHANNELS - sharing + i] = 1'b1;
+      env.cmd_start[NUM_CHANNELS - sharing + i]  = 1'b1;
+    end
+    env.wait_cycles(1);
+    foreach (passes[i]) wait_pass(passes[i]);
+    foreach (passes[i]) begin
+      if (passes[i].flushed) continue;
+      took  = passes[i].taken_cycle - passes[i].start_cycle;
+      limit = bound(passes[i], sharing, env.check.latency_max);
+      passes_checked++;
+      $display("pass of %0d lines in %0d bursts, %0d sharing, latency up to %0d: %0d cycles, bound %0d",
+               passes[i].nlines, passes[i].burst_count(), sharing, env.check.latency_max, took, limit);
+      if (took > limit) begin
+        env.check.fail($sformatf("%s took %0d cycles, bound %0d", passes[i].name(), took, limit));
+      end
+      env.match(passes[i].channel);
+    end
+    stop_runners(runners);
+    env.drain();
+  endtask
+
+  virtual task body();
+    env.knobs.lat_min         = 300;
+    env.knobs.lat_max         = 300;
+    env.knobs.arready_percent = 100;
+    passes_beside_run(FILL_SLOTS, RING_LINES * 5);
+    if (NUM_CHANNELS >= 2 * FILL_SLOTS) passes_beside_run(2 * FILL_SLOTS, RING_LINES * 5);
+    if (NUM_CHANNELS >= 3 * FILL_SLOTS) passes_beside_run(3 * FILL_SLOTS, RING_LINES * 3);
+  endtask
+
+  virtual function bit passed();
+    bit ok;
+    ok = super.passed();
+    ok &= require("pass against its bound", passes_checked, FILL_SLOTS);
+    if (NUM_CHANNELS > FILL_SLOTS) begin
+      ok &= require("RUN burst on the reserve check", env.check.reserve_run_checks, 20);
+    end
+    return ok;
+  endfunction
 endclass

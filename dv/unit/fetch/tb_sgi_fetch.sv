@@ -74,6 +74,9 @@ module tb_sgi_fetch;
     test_worst_bank_run   worst_bank_run;
     test_list_overflow    list_overflow;
     test_grant_exit_edge  grant_exit_edge;
+    test_pass             pass;
+    test_reserve          reserve;
+    test_pass_bound       pass_bound;
     case (name)
       "unaligned_start": begin
         unaligned_start = new(env);
@@ -142,6 +145,18 @@ module tb_sgi_fetch;
       "grant_exit_edge": begin
         grant_exit_edge = new(env);
         chosen = grant_exit_edge;
+      end
+      "pass": begin
+        pass   = new(env);
+        chosen = pass;
+      end
+      "reserve": begin
+        reserve = new(env);
+        chosen  = reserve;
+      end
+      "pass_bound": begin
+        pass_bound = new(env);
+        chosen     = pass_bound;
       end
       default: chosen = null;
     endcase
