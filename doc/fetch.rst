@@ -246,17 +246,19 @@ pass begins, its first grant comes at most
 
    W = ⌈(K − 1) / R⌉ (T_ID + 3)
 
-cycles after the first request, which is 4 cycles after the entry. The last
-burst's lines are taken within T_TURN of its grant, so the pass takes at
-most
+cycles after the first request, which is 4 cycles after the entry. A grant
+of the pass can lose one cycle to a grant in RUN, and no more (see Bursts),
+which adds B cycles. The last burst's lines are taken within T_TURN of its
+grant, so the last line is taken at most
 
-   T_PASS = 4 + W + (B − 1) P + T_TURN
+   T_PASS = 4 + W + (B − 1) P + B + T_TURN
 
-cycles, to which RUN adds at most one cycle per grant (see Bursts). For
-example, a program of 4 KB from a line boundary (N = 256, B = 16) at
-L = 300 in the full build takes at most 4 + 0 + 15 × 102 + 405 = 1939 cycles
-alone, 4 + 307 + 15 × 307 + 405 = 5321 cycles with K = 4 channels sharing
-the reserve, and 4 + 1228 + 15 × 1228 + 405 = 20057 cycles with K = 16.
+cycles after the entry. For example, a program of 4 KB from a line boundary
+(N = 256, B = 16) at L = 300 in the full build takes at most
+4 + 0 + 15 × 102 + 16 + 405 = 1955 cycles alone, 4 + 307 + 15 × 307 + 16 +
+405 = 5337 cycles with K = 4 channels sharing the reserve, and 4 + 1228 +
+15 × 1228 + 16 + 405 = 20073 cycles with K = 16. The interpreter knows the
+result 4 cycles after the last line.
 
 The period takes the round robin's share as exact over the pass. A grant
 can come later than its share in a single round when other channels' bursts
@@ -321,10 +323,12 @@ The RTL carries concurrent assertions on:
 * AR: ARVALID held and the payload stable until ARREADY, at most
   MAX_BURST_BEATS beats, no burst across 4 KB, and a busy slot behind every
   queued request;
+* reserve: a RUN request granted only an ID below NUM_SLOTS − FILL_SLOTS, a
+  fill or pass granted only a reserved ID, and a fill passed over for RUN
+  granted in the next cycle;
 * slots: grants one-hot and to requesting channels, RUN first, only free
-  slots granted, the first-fill count equal to the slots it counts and never
-  above FILL_SLOTS, discard held until RLAST, every beat on a busy slot
-  within its burst, RLAST on the burst's last beat;
+  slots granted, discard held until RLAST, every beat on a busy slot within
+  its burst, RLAST on the burst's last beat;
 * ring: read ≤ commit ≤ alloc, at most RING_LINES allocated, the credit never
   negative and covering every burst granted;
 * in-order list: at most LIST_DEPTH entries, a done bit set once and only on
@@ -332,6 +336,9 @@ The RTL carries concurrent assertions on:
 * writes only into lines allocated and not yet committed;
 * the line buffer never overfilled, offered lines stable until taken,
   ``committed`` never falling within a job, ``first_fill_done`` held;
+* a pass: every offered line taken in the cycle it is offered, and a flush
+  after the last line discarding nothing;
+* at most one of ``run``, ``fill`` and ``verify`` high;
 * known read data out of every bank and one access per bank and cycle.
 
 Verification
@@ -359,7 +366,12 @@ checks that:
 * ``discard_busy`` is high while a discarded burst is outstanding and low
   once none is;
 * a new job issues no AR while a burst of an earlier job is outstanding;
-* first fills together never hold more than FILL_SLOTS bursts;
+* first fills and passes together never hold more than FILL_SLOTS bursts;
+* a burst granted while its channel was in RUN has an ID below
+  NUM_SLOTS − FILL_SLOTS, and one granted in PREP, ARMED or VERIFY has a
+  reserved ID (the class is known when it did not change after the
+  handshake of the AR two places ahead, which precedes the grant);
+* a pass has taken every line and has nothing outstanding when it matches;
 * in RUN, a consumer that takes a line every 16 cycles never waits once its
   first fill is done.
 
@@ -391,8 +403,17 @@ worst_bank_run          sixteen bursts written back to back into one bank beside
 list_overflow           the sequence of counterexample 1 of the read protocol models
 grant_exit_edge         the sequence of counterexample 3, swept across first-fill and refill
                         grants
+pass                    passes on 8 channels, each matched and refetched from PROG_BASE,
+                        aborted with bursts out, or ended by a bus error
+reserve                 12 channels in RUN that want more bursts than the bus carries, beside
+                        rounds of 4 equal passes and of first fills on the other channels
+pass_bound              4, 8 and 12 passes beside busy RUN channels at latency 300, each
+                        against T_PASS
 ======================= ====================================================================
 
+``list_overflow`` holds the reserve with a first fill of another channel,
+because RUN can no longer hold every ID, and ``worst_bank_run`` adds one
+first fill burst on each reserved ID to the twelve held refills in RUN.
 ``fetch.f`` builds the full build and ``fetch_small.f`` the small build;
 the test list runs every case but ``bank_runs``, ``worst_bank_run`` and the
 two delivery tests on both.
@@ -407,10 +428,21 @@ delivery, 8 channels, latency 300         1250 lines per channel  ``make test``
                                           in 20,000 cycles (100%) (fetch_delivery)
 delivery, 8 channels, latency 100 to 300  1250 lines per channel  ``make test``
                                           in 20,000 cycles (100%) (fetch_delivery_spread)
+longest pass, 320 lines, K = 4, beside    7345 cycles, T_PASS     ``make test``
+12 busy RUN channels, L up to 487         10991                   (fetch_pass_bound)
+longest pass, 320 lines, K = 8, beside    14540 cycles, T_PASS    ``make test``
+8 busy RUN channels, L up to 503          22053                   (fetch_pass_bound)
+longest pass, 192 lines, K = 12, beside   12311 cycles, T_PASS    ``make test``
+4 busy RUN channels, L up to 503          18984                   (fetch_pass_bound)
 ========================================= ======================= =============
 
-The delivery tests fail below 95% of the rate, and fail at once if a
-consumer waits. ``worst_bank_run`` reaches the worst case of the line buffer
+The delivery tests run with the reserve in place, so the eight channels
+in RUN share the twelve IDs below it. They fail below 95% of the rate, and
+fail at once if a consumer waits. In ``pass_bound`` the memory returns the
+first beat 300 cycles after each AR, and the busy RUN channels keep the R
+channel full, so the latency L from AR to RLAST that the test measures and
+puts into T_PASS reaches about 500 cycles. The test fails a pass that takes
+longer than T_PASS. ``worst_bank_run`` reaches the worst case of the line buffer
 analysis: sixteen bursts of several channels are written back to back into
 one bank, in eight waves, while channel 0 takes a line every 16 cycles.
 The longest run of writes to one bank is 16 beats, and channel 0 took 481

@@ -1331,7 +1331,7 @@ class test_pass_bound extends fetch_test;
     reserve_period = (sharing * (hold + 3) + FILL_SLOTS - 1) / FILL_SLOTS;
     period         = (ring_period > reserve_period) ? ring_period : reserve_period;
     first          = ((sharing - 1 + FILL_SLOTS - 1) / FILL_SLOTS) * (hold + 3);
-    return 4 + first + (job.burst_count() - 1) * period + turn;
+    return 4 + first + (job.burst_count() - 1) * period + job.burst_count() + turn;
   endfunction
 
   task passes_beside_run(int unsigned sharing, int unsigned lines);
