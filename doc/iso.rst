@@ -6,8 +6,8 @@ Each channel has one ``sgi_iso``. It owns the channel's lifecycle from
 admission to hand-back: it runs the quiesce and isolate handshakes with the
 power and reset manager (PRM), releases and asserts WRSTN, starts and stops
 the port engine, collects abort causes, times every handshake wait and
-reports the job's outcome. The scheduler shows WAIT itself, so ``sgi_iso``
-is IDLE while a job waits.
+reports the job's outcome. The scheduler shows VERIFY and WAIT itself, so
+``sgi_iso`` is IDLE while a job checks its program or waits.
 
 The response side of the channel, ``sgi_cmp`` and ``sgi_misr``, is described
 at the end of this page, because its idle signal decides when DRAIN ends.
@@ -359,8 +359,16 @@ Channel checks
 sequencer, ``sgi_iso``, ``sgi_cmp`` and ``sgi_misr`` of one channel. It passes
 the POLL register from the interpreter to the port engine, the response
 queue's free count and the staged count of the fail log to the units that
-hold to them, and the compare unit's two record slots to the fail log. Its
-own assertions check what no single unit sees.
+hold to them, and the compare unit's two record slots to the fail log.
+
+In VERIFY the channel takes the scheduler's ``verify_i`` level and its start
+and exit pulses. The fetch path starts on a job start or ``verify_start_i``
+and is flushed on a job exit or ``verify_exit_i``, and ``fetch_ctl_o.verify``
+follows ``verify_i``. The interpreter gets the level and the start pulse, and
+its ``crc_done_o`` and ``crc_match_o`` go back to the scheduler. A read error
+of the fetch path is passed to the scheduler as ``pass_error_o`` while
+``verify_i`` is high. ``sgi_iso`` also sees the error, but ignores it in
+IDLE. The channel's own assertions check what no single unit sees.
 
 ======================== =====================================================
 Assertion                Rule
@@ -372,6 +380,11 @@ Assertion                Rule
 ``slot_order_a``         record slot 1 valid only together with slot 0
 ``rsp_free_range_a``     the free count never above RSP_QUEUE_DEPTH
 ``poll_taken_pulse_a``   the POLL register is taken in single cycles
+``verify_quiet_a``       no PRM request, strobe, OCC request or ``dcmp_o``
+                         bit while the channel is in VERIFY
+``verify_iso_idle_a``    ``sgi_iso`` is IDLE throughout VERIFY
+``verify_apart_a``       a VERIFY start or exit never meets a job start or
+                         exit, so the fetch path sees one pulse at a time
 ``beat_sampled_a``       every beat has ``respond`` or ``collect`` set
 ``beat_account_a``       the beats of a job never outnumber the sampled shift
                          cycles of the SHIFT steps that the port engine has

@@ -3,7 +3,8 @@ Scheduler
 =========
 
 The scheduler (``sgi_sched``) owns the block's timer, the live start time of
-every channel, the waiting set and the power account. One ``sgi_sched_time``
+every channel, the VERIFY state of the program check, the waiting set and the
+power account. One ``sgi_sched_time``
 per channel handles start times and periodic advance. The waiting set and the
 admission logic are shared. The register file (``sgi_regs``) feeds it START,
 ABORT, the set-up and a pulse for each BUDGET and START_TIME write, and shows
@@ -45,6 +46,41 @@ it by admission:
 A head that does not fit blocks every job behind it. When the head leaves by
 abort, miss or drop, the next head can be admitted in the following cycle.
 
+Program check
+=============
+
+A job of a channel with MODE.CRC_EN set spends its time before WAIT in
+VERIFY, which the scheduler owns as it owns WAIT. The isolation controller
+stays in IDLE throughout, so VERIFY holds no weight, raises no PRM request
+and is never seen by the admission. Each channel has one VERIFY flag, one
+flag for a pass that has matched and one for a mismatch still to be posted.
+
+A queued job enters VERIFY from the cycle after its START, and a timed job
+in the cycle after timer + PREP_LEAD + VERIFY_LEAD >= START_TIME (see `Start
+times`_). The scheduler pulses ``verify_start_o`` in the first VERIFY cycle,
+which starts the fetch and the interpreter's pass. The interpreter returns
+``crc_done_i`` with ``crc_match_i`` in the cycle the result is known, and the
+channel passes a read error of the pass on as ``pass_error_i``.
+
+In each cycle in VERIFY the exits are resolved in this order, and the first
+that applies ends the job and is posted on ``end_o`` in that cycle:
+
+1. ABORT this cycle: OUTCOME ABORTED, cause HOST_ABORT.
+2. A timed job whose start time is reached: OUTCOME MISSED, cause
+   START_MISSED.
+3. ``pass_error_i``: OUTCOME ABORTED, cause BUS_ERROR.
+4. A mismatch of the previous cycle: OUTCOME ABORTED, cause CRC_ERROR.
+
+A match counts only in a cycle without any of these exits. A queued job then
+enters WAIT in the next cycle. A timed job keeps its matched flag and stays
+in VERIFY until timer + PREP_LEAD >= START_TIME, which may already hold in
+the cycle of the match, and enters WAIT in the cycle after. ``verify_exit_o``
+pulses in the last VERIFY cycle of every job, after a match too, and the
+channel resets its fetch path with it. A job entering WAIT from VERIFY is
+aged by the cycle it enters WAIT. A timed job owns its occurrence from its
+entry into VERIFY, so every exit from VERIFY ends the occurrence and a
+periodic job advances as it does after an exit from WAIT.
+
 Power account
 =============
 
@@ -73,17 +109,18 @@ already compares against the new value and loads it, so the written start
 time governs from cycle w + 1 on.
 
 Write START_TIME before you set TIMED_EN, because an armed channel may
-already enter WAIT on the old start time. Three compares are made per channel in
-every cycle:
+already enter VERIFY or WAIT on the old start time. Four compares are made per
+channel in every cycle:
 
-=============== ================================ ==================================
-Compare         Use                              Implementation
-=============== ================================ ==================================
-reached         timer >= START_TIME              two 32-bit compares
-lead reached    timer + PREP_LEAD >= START_TIME  see below
-hit             timer == START_TIME              registered, from the next cycle's
-                                                 timer a cycle ahead
-=============== ================================ ==================================
+=============== ============================================= ==============================
+Compare         Use                                           Implementation
+=============== ============================================= ==============================
+reached         timer >= START_TIME                           two 32-bit compares
+lead reached    timer + PREP_LEAD >= START_TIME               see below
+verify reached  timer + PREP_LEAD + VERIFY_LEAD >= START_TIME see below
+hit             timer == START_TIME                           registered, from the next
+                                                              cycle's timer a cycle ahead
+=============== ============================================= ==============================
 
 The lead compare never builds a 65-bit sum. The low halves give
 timer_lo + PREP_LEAD − start_lo + 2\ :sup:`32`, whose bits 33:32 (0 to 2)
@@ -91,7 +128,15 @@ give the carry into the high half, plus one. The three terms are reduced to
 two in carry-save form and added in one parallel-prefix tree. The result then
 selects one of three parallel compares of the high halves: timer_hi >
 start_hi, timer_hi >= start_hi, or timer_hi + 1 >= start_hi. Nothing can
-overflow or underflow. The precomputed hit is exact because the start time of
+overflow or underflow.
+
+The verify compare adds VERIFY_LEAD as a fourth term of the low sum, whose
+bits 33:32 then run from 0 to 3. A second carry-save stage reduces the four
+terms to two ahead of the same kind of prefix tree, and the fourth case
+compares timer_hi + 2 >= start_hi against a copy of timer_hi + 2 that the
+timer keeps beside timer_hi + 1. The path is two full-adder levels longer
+than the lead compare. A timed entry takes the verify compare when CRC_EN
+is set and the lead compare otherwise. The precomputed hit is exact because the start time of
 a timed job in ARMED cannot change: set-up writes are refused outside IDLE and
 no advance happens while the job owns its occurrence.
 
@@ -99,15 +144,18 @@ Occurrences
 -----------
 
 A job started by its timed occurrence owns that occurrence until it
-dispatches, is missed, leaves WAIT or enters DRAIN. Periodic below means
+dispatches, is missed, leaves VERIFY other than for WAIT, leaves WAIT or
+enters DRAIN. Periodic below means
 PERIODIC set and PERIOD not zero. Everything else is one-shot.
 
 ======================================== ==================================================
 Situation in a cycle                     Action
 ======================================== ==================================================
 IDLE, TIMED_EN, lead reached, no ABORT   enter WAIT and own the occurrence; a one-shot job
-or START, no catch-up step               also pulses ``timed_clear_o``
-owned, in WAIT, reached                  leave WAIT with OUTCOME MISSED
+or START, no catch-up step, CRC_EN clear also pulses ``timed_clear_o``
+as above with verify reached, CRC_EN set enter VERIFY and own the occurrence; a one-shot
+                                         job also pulses ``timed_clear_o``
+owned, in VERIFY or WAIT, reached        leave with OUTCOME MISSED
 owned, PREP, reached                     ``missed_o``
 owned, ARMED, hit                        ``dispatch_o``
 queued job, ARMED                        ``dispatch_o`` (first cycle in ARMED)
@@ -140,16 +188,22 @@ on the inputs of the same cycle, every other output comes from a flop.
 Output               Kind   Timing
 ==================== ====== ==========================================================
 ``timer_o``          flop   counts every cycle from zero
-``in_wait_o``        flop   high from n + 1 after ``start_i`` or a timed entry in n,
+``in_wait_o``        flop   high from n + 1 after ``start_i`` or a timed entry in n
+                            (CRC_EN clear) or after leaving VERIFY for WAIT in n,
                             low from n + 1 after the job leaves in n
+``in_verify_o``      flop   high from n + 1 after ``start_i`` or a timed entry in n
+                            (CRC_EN set), low from n + 1 after the job leaves in n
+``verify_start_o``   flop   first cycle in VERIFY
+``verify_exit_o``    comb.  last cycle in VERIFY, for any exit or a move to WAIT
 ``admit_o``          comb.  one channel at most; the channel is in PREP from n + 1
 ``admitted_o``       flop   includes an admission of n, and excludes a release of n,
                             from n + 1
 ``dispatch_o``       comb.  ARMED and (queued job, or timer == START_TIME)
 ``missed_o``         comb.  owned occurrence reached in PREP
 ``end_o``            comb.  valid in the cycle the job leaves WAIT without
-                            admission; the register file posts it at the end of n,
-                            so STATUS shows the outcome together with IDLE in n + 1
+                            admission or leaves VERIFY other than for WAIT; the
+                            register file posts it at the end of n, so STATUS shows
+                            the outcome together with IDLE in n + 1
 ``cause_set_o``      comb.  START_MISSED of a busy occurrence
 ``timed_clear_o``    comb.  TIMED_EN reads zero from n + 1
 ``start_time_o``     flop   START_TIME in force; an advance of n shows from n + 1
@@ -157,7 +211,9 @@ Output               Kind   Timing
 ==================== ====== ==========================================================
 
 A START write that completes in cycle w gives ``start_o`` in w, WAIT from
-w + 1 and, at the earliest, admission in w + 1 and PREP from w + 2.
+w + 1 and, at the earliest, admission in w + 1 and PREP from w + 2. With
+CRC_EN set, VERIFY lasts from w + 1, a result known in cycle r with a match
+gives WAIT from r + 1, and a mismatch is posted in r + 1 with IDLE from r + 2.
 
 Register-file side
 ==================
@@ -214,9 +270,18 @@ Test                 What it checks
 ``sched_random``     ``sgi_sched`` against a cycle model written from the specification,
 ``sched_random_s2``  every output on every cycle. Phases: queued jobs, timed and periodic
 ``sched_small``      jobs, aborts and budget writes, heavy jobs, short periods with
-                     catch-up, PREP_LEAD near 2\ :sup:`32`, a carry out of the timer's low
-                     half and reset in mid-traffic. The test fails unless every listed
-                     same-cycle case was reached at least once.
+``sched_small_s2``   catch-up, PREP_LEAD near 2\ :sup:`32`, a carry out of the timer's low
+                     half and reset in mid-traffic, then five phases with CRC_EN on
+                     most set-ups: queued checks, timed and periodic checks with stays
+                     after a match, slow passes behind short periods, both leads near
+                     2\ :sup:`32`, and both leads just short of 2\ :sup:`32` with start
+                     times 2\ :sup:`33` ahead. The bench plays the interpreter and the
+                     fetch path, ending passes with a match, a mismatch or a read error,
+                     now and then in the cycle of an ABORT or a missed start. The test
+                     fails unless every listed same-cycle case was reached at least
+                     once, each VERIFY entry and exit cause, two exits in one cycle, an
+                     exit beside a match and a verify compare with two carries into the
+                     high half among them.
 ``regs_random``      ``sgi_regs`` through APB against a register model: read data,
 ``regs_random_s2``   PSLVERR, one wait state, pulses, set-up outputs and ``irq_o`` on every
 ``regs_small``       cycle, with random channel-side events and resets with a transfer
