@@ -100,7 +100,29 @@ class sgi_coverage;
     }
   endgroup
 
+  // Program CRC check: entries, exits of VERIFY and the run's END check
+  covergroup cg_crc with function sample (int event_kind);
+    cp_event: coverpoint event_kind {
+      bins enter_queued = {0};
+      bins enter_timed = {1};
+      bins exit_match = {2};
+      bins exit_mismatch = {3};
+      bins exit_abort = {4};
+      bins exit_read_error = {5};
+      bins exit_missed = {6};
+      bins end_match = {7};
+      bins end_mismatch = {8};
+    }
+  endgroup
+
+  // Events of one VERIFY cycle that the cause order decides
+  covergroup cg_crc_pair with function sample (int pair);
+    cp_pair: coverpoint pair {bins abort_and_missed = {0};}
+  endgroup
+
   function new();
+    cg_crc    = new();
+    cg_crc_pair = new();
     cg_step   = new();
     cg_shift  = new();
     cg_job    = new();
@@ -273,6 +295,31 @@ class sgi_coverage;
     sample_corners(job);
     sample_runs(job);
     sample_bist(job);
+    sample_crc(job);
+  endfunction
+
+  // Only jobs whose outcome agreed with the model are counted
+  local function void sample_crc(sgi_job job);
+    int expected = job.expect_cause >= 0 ? job.expect_cause : job.pred.cause;
+    if (!job.crc_en || job.cause() != expected) return;
+    cg_crc.sample(job.timed ? 1 : 0);
+    if (!job.dispatched) begin
+      case (job.cause())
+        CA_CRC_ERROR: cg_crc.sample(3);
+        CA_HOST_ABORT: cg_crc.sample(4);
+        CA_BUS_ERROR: cg_crc.sample(5);
+        CA_START_MISSED: cg_crc.sample(6);
+        default: ;
+      endcase
+      return;
+    end
+    cg_crc.sample(2);
+    if (job.pred.final_kind == SK_END) cg_crc.sample(7);
+    else if (job.pred.cause == CA_CRC_ERROR) cg_crc.sample(8);
+  endfunction
+
+  function void sample_crc_pair(int pair);
+    cg_crc_pair.sample(pair);
   endfunction
 
   local function void sample_bist(sgi_job job);
@@ -310,5 +357,7 @@ class sgi_coverage;
              cg_poll.get_coverage(), cg_collect.get_coverage());
     $display("COVER %s: %0d jobs logged DATA records behind a fail record left out", name,
              data_after_drop_jobs);
+    $display("COVER %s: CRC entries and exits %0.1f%%, events in one VERIFY cycle %0.1f%%", name,
+             cg_crc.get_coverage(), cg_crc_pair.get_coverage());
   endfunction
 endclass

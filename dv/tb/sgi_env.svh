@@ -342,7 +342,11 @@ class sgi_env;
     chan_wr(c, R_PROG_BASE_LO, job.base[31:0] & 32'hFFFF_FFFC);
     chan_wr(c, R_PROG_BASE_HI, 32'(job.base[39:32]));
     chan_wr(c, R_PROG_LEN, 32'(job.prog_len));
-    chan_wr(c, R_MODE, 32'(job.mode));
+    chan_wr(c, R_MODE, 32'(job.mode) | (job.crc_en ? MODE_CRC_EN : 0));
+    if (job.crc_en) begin
+      chan_wr(c, R_PROG_CRC, job.prog_crc);
+      chan_wr(c, R_VERIFY_LEAD, job.verify_lead);
+    end
     chan_wr(c, R_POWER, 32'(job.weight & 'hFF) | (32'(job.prio & 'hF) << 16));
     chan_wr(c, R_START_LEVEL, 32'(job.start_level));
     chan_wr(c, R_LOG_CAP, 32'(job.log_cap));
@@ -444,6 +448,7 @@ class sgi_env;
     chan_rd(c, R_POLL_ATTEMPTS, job.poll_attempts);
     chan_rd(c, R_POLL_RESP, job.poll_resp);
     chan_rd(c, R_HOLD_COUNT, job.hold_count);
+    if (job.crc_en) chan_rd(c, R_CRC_RESULT, job.crc_result);
   endtask
 
   // Everything low while a channel has no job
@@ -484,6 +489,7 @@ class sgi_env;
     job.dispatch_cycle = cycle_of(longint'(job.start_stamp));
     job.dispatched = job.dispatch_cycle > job.start_cycle;
     job.post_cycle = find_post_cycle(job);
+    if (job.crc_en && !job.dispatched) check_verify_exit(job);
     if (job.dispatched && !job.skip_pins) replayer.replay(job);
     else if (!job.dispatched) check_not_run(job);
     check_outcome(job);
@@ -491,6 +497,29 @@ class sgi_env;
     last_post[c] = job.post_cycle >= 0 ? job.post_cycle : now_cycle() - 1;
     jobs_checked++;
   endtask
+
+  // A job that ends in VERIFY makes no PRM request. Its posting cycle is found from irq_o,
+  // which rises two cycles after the outcome is posted when the cause is enabled.
+  function void check_verify_exit(sgi_job job);
+    longint irq_rise = -1;
+    for (longint cycle = job.start_cycle; cycle <= last_cycle(); cycle++) begin
+      tb_frame_t f = frame(job.channel, cycle);
+      if (f.qreq === 1'b1 || f.ireq === 1'b1 || f.wrstn === 1'b1) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "PRM request or WRSTN released in cycle %0d of a job that ended in VERIFY",
+                         cycle));
+        break;
+      end
+    end
+    if (job.post_cycle >= 0 || (job.cause_en & ~job.allow_extra) == 0) return;
+    for (longint cycle = job.start_cycle + 1; cycle <= last_cycle(); cycle++) begin
+      if (irq_at(cycle) && !irq_at(cycle - 1)) begin
+        irq_rise = cycle;
+        break;
+      end
+    end
+    if (irq_rise >= 0) job.post_cycle = irq_rise - 2;
+  endfunction
 
   // A job that never dispatched moves no strobe
   function void check_not_run(sgi_job job);
@@ -510,7 +539,7 @@ class sgi_env;
     int                  exp_outcome;
     int                  exp_cause;
     int                  exp_verdict;
-    bit           [16:0] exp_bits;
+    bit           [17:0] exp_bits;
     string               who = job.name;
     sgi_rsp_model        rsp = job.pred.rsp;
     exp_cause = job.effective_cause >= 0 ? job.effective_cause : job.pred.cause;
@@ -531,10 +560,15 @@ class sgi_env;
     sgi_report::check(job.cause() == exp_cause, who, $sformatf(
                       "STATUS.CAUSE %s, expected %s", cause_name(job.cause()), cause_name(exp_cause)
                       ));
+    if (job.crc_en && job.pass_result) begin
+      sgi_report::check(job.crc_result == job.pred.pass_crc, who, $sformatf(
+                        "CRC_RESULT %h, expected %h from the pass", job.crc_result,
+                        job.pred.pass_crc));
+    end
     if (job.skip_results) return;
     sgi_report::check(job.verdict() == exp_verdict, who, $sformatf(
                       "VERDICT %0d, expected %0d", job.verdict(), exp_verdict));
-    exp_bits = 17'(1 << exp_cause);
+    exp_bits = 18'(1 << exp_cause);
     if (exp_verdict == VD_FAIL) exp_bits[CA_FAIL] = 1;
     if (job.truncated()) exp_bits[CA_LOG_TRUNCATED] = 1;
     sgi_report::check(
@@ -565,7 +599,7 @@ class sgi_env;
 
     // Results of jobs whose responses are fully known
     if (job.dispatched && exp_cause inside {CA_DONE, CA_ILLEGAL_INSTR, CA_LENGTH_ERROR,
-                                           CA_CAPTURE_TIMEOUT}) begin
+                                           CA_CAPTURE_TIMEOUT, CA_CRC_ERROR}) begin
       bit [63:0] exp_sig = rsp.sig;
       int        exp_fails = rsp.fail_count;
       if (job.abort_step >= 0) begin
@@ -579,7 +613,7 @@ class sgi_env;
     end
     // POLL registers hold the latest POLL of the steps that ran in full
     if (job.dispatched && exp_cause inside {CA_DONE, CA_ILLEGAL_INSTR, CA_LENGTH_ERROR,
-                                           CA_CAPTURE_TIMEOUT, CA_POLL_TIMEOUT}) begin
+                                           CA_CAPTURE_TIMEOUT, CA_POLL_TIMEOUT, CA_CRC_ERROR}) begin
       int        exp_attempts = job.pred.poll_attempts;
       bit [31:0] exp_resp = job.pred.poll_resp;
       if (job.abort_step >= 0) begin

@@ -50,13 +50,20 @@ class sgi_job;
   int                       prio;
   int                       start_level         = TB_START_LEVEL_MAX < 24 ? TB_START_LEVEL_MAX : 24;
   int                       log_cap             = 'hFFFF;
-  bit                [16:0] cause_en;
+  bit                [17:0] cause_en;
   bit                       timed;
   bit                       periodic;
   bit                [63:0] start_time;
   bit                [31:0] period;
   // Start time relative to the arming write, when not negative
   int                       start_in            = -1;
+  // Program CRC check: the pass reads prog.words, the run reads run_words when any are given
+  bit                       crc_en;
+  bit                [31:0] prog_crc;
+  bit                [31:0] verify_lead;
+  bit                [31:0] run_words           [$];
+  // The pass of this job reached its result, so CRC_RESULT holds it
+  bit                       pass_result         = 1;
   sgi_wrapper_model         wrapper_at_start;
   sgi_job_prediction        pred;
 
@@ -64,7 +71,7 @@ class sgi_job;
   int                       expect_outcome      = -1;
   int                       expect_cause        = -1;
   bit                       skip_results;
-  bit                [16:0] allow_extra;
+  bit                [17:0] allow_extra;
   bit                       skip_pins;
 
   // Timing seen by the testbench
@@ -107,6 +114,7 @@ class sgi_job;
   bit                [31:0] poll_attempts;
   bit                [31:0] poll_resp;
   bit                [31:0] hold_count;
+  bit                [31:0] crc_result;
   int                       logged;
   // Log split: records logged as a plain prefix, and DATA records logged behind the first
   // fail record that was left out
@@ -140,8 +148,26 @@ class sgi_job;
     return status[16];
   endfunction
 
+  // PROG_CRC that matches the program as placed
+  function void set_crc();
+    crc_en   = 1;
+    prog_crc = crc32_words(prog.words, prog_len);
+  endfunction
+
   function void predict();
-    pred = sgi_ref_model::predict(prog.words, prog_len, prog.base_offset, channel, mode,
-                                  wrapper_at_start.clone());
+    bit [31:0] image[$] = run_words.size() > 0 ? run_words : prog.words;
+    pred = sgi_ref_model::predict(image, prog_len, prog.base_offset, channel, mode,
+                                  wrapper_at_start.clone(), crc_en, prog_crc);
+
+    // A pass that does not match ends the job in VERIFY
+    if (crc_en) begin
+      pred.pass_crc   = crc32_words(prog.words, prog_len);
+      pred.pass_match = pred.pass_crc == prog_crc;
+      if (!pred.pass_match) begin
+        pred.final_kind = SK_ERROR;
+        pred.cause = CA_CRC_ERROR;
+        pred.last_step = -1;
+      end
+    end
   endfunction
 endclass

@@ -160,6 +160,10 @@ class sgi_decoder;
   sgi_step        steps       [$];
   bit      [ 3:0] dcmp_level;
   bit      [ 3:0] dcmp_follow;
+  // CRC check of the run, as MODE.CRC_EN and PROG_CRC set it
+  bit             crc_en;
+  bit      [31:0] prog_crc;
+  bit      [31:0] run_crc;
 
   function bit [31:0] word_at(int index);
     return words[index];
@@ -441,6 +445,19 @@ class sgi_decoder;
             stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
             return;
           end
+
+          // Check the run's CRC where END would run
+          if (crc_en) begin
+            if (4 * (pc + 1) != prog_len_bytes) begin
+              stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+              return;
+            end
+            run_crc = crc32_words(words, prog_len_bytes);
+            if (run_crc != prog_crc) begin
+              stop(CA_CRC_ERROR, width, par, divide, select, pattern, pc);
+              return;
+            end
+          end
           steps.push_back(new_step(SK_END, width, par, divide, select, pattern, pc));
           return;
         end
@@ -588,19 +605,25 @@ class sgi_job_prediction;
   bit           [31:0] poll_resp;
   bit                  has_collect;
   bit                  has_poll;
+  // CRC of the verify pass and whether it matched PROG_CRC
+  bit           [31:0] pass_crc;
+  bit                  pass_match;
 endclass
 
 // Runs the steps against a wrapper model at transaction level
 class sgi_ref_model;
   static function sgi_job_prediction predict(bit [31:0] image[$], int prog_len_bytes,
                                              int base_offset, int channel, int mode,
-                                             sgi_wrapper_model wrapper);
+                                             sgi_wrapper_model wrapper, bit crc_en = 0,
+                                             bit [31:0] prog_crc = 0);
     sgi_decoder               decoder = new();
     sgi_job_prediction        result = new();
     bit                       wrck_high = 0;
     bit                       select = 0;
     bit                       held_wsi = 0;
     bit                [31:0] held_wpi = 0;
+    decoder.crc_en = crc_en;
+    decoder.prog_crc = prog_crc;
     decoder.decode(image, prog_len_bytes, base_offset);
     result.steps = decoder.steps;
     result.rsp = new(channel, mode);

@@ -31,5 +31,6 @@ package sgi_tb_pkg;
   `include "sgi_tests_comp.svh"
   `include "sgi_tests_bist.svh"
   `include "sgi_tests_poll.svh"
+  `include "sgi_tests_crc.svh"
   `include "sgi_tests.svh"
 endpackage

@@ -15,8 +15,8 @@ localparam int TB_MAX_PORT_W = 32;
 localparam int TB_START_LEVEL_MAX = 48;
 `endif
 
-// ID of release 1.2
-localparam bit [31:0] TB_ID_VALUE = 32'h5347_4912;
+// ID of release 1.3
+localparam bit [31:0] TB_ID_VALUE = 32'h5347_4913;
 
 // Decision gap of every POLL attempt
 localparam int TB_G_POLL = 4;
@@ -29,7 +29,8 @@ typedef enum int {
   ST_ARMED   = 3,
   ST_RUN     = 4,
   ST_DRAIN   = 5,
-  ST_RELEASE = 6
+  ST_RELEASE = 6,
+  ST_VERIFY  = 7
 } tb_state_e;
 
 typedef enum int {
@@ -62,11 +63,15 @@ typedef enum int {
   CA_FAIL            = 13,
   CA_LOG_TRUNCATED   = 14,
   CA_LOG_ERROR       = 15,
-  CA_POLL_TIMEOUT    = 16
+  CA_POLL_TIMEOUT    = 16,
+  CA_CRC_ERROR       = 17
 } tb_cause_e;
 
-localparam int TB_NUM_CAUSES = 17;
-localparam bit [31:0] ALL_CAUSES = 32'h0001_FFFF;
+localparam int TB_NUM_CAUSES = 18;
+localparam bit [31:0] ALL_CAUSES = 32'h0003_FFFF;
+
+// MODE bit that turns on the program CRC check
+localparam bit [31:0] MODE_CRC_EN = 32'h10;
 
 typedef enum int {
   RES_CORE_MODE    = 0,
@@ -137,6 +142,9 @@ localparam bit [7:0] R_MISSED_COUNT = 8'h64;
 localparam bit [7:0] R_POLL_ATTEMPTS = 8'h68;
 localparam bit [7:0] R_POLL_RESP = 8'h6C;
 localparam bit [7:0] R_HOLD_COUNT = 8'h70;
+localparam bit [7:0] R_PROG_CRC = 8'h74;
+localparam bit [7:0] R_VERIFY_LEAD = 8'h78;
+localparam bit [7:0] R_CRC_RESULT = 8'h7C;
 
 localparam bit [31:0] CTRL_START = 32'h1;
 localparam bit [31:0] CTRL_ABORT = 32'h2;
@@ -161,6 +169,7 @@ function automatic string state_name(int state);
     ST_RUN: return "RUN";
     ST_DRAIN: return "DRAIN";
     ST_RELEASE: return "RELEASE";
+    ST_VERIFY: return "VERIFY";
     default: return $sformatf("state%0d", state);
   endcase
 endfunction
@@ -184,6 +193,7 @@ function automatic string cause_name(int cause);
     CA_LOG_TRUNCATED: return "LOG_TRUNCATED";
     CA_LOG_ERROR: return "LOG_ERROR";
     CA_POLL_TIMEOUT: return "POLL_TIMEOUT";
+    CA_CRC_ERROR: return "CRC_ERROR";
     default: return $sformatf("cause%0d", cause);
   endcase
 endfunction
@@ -212,6 +222,26 @@ function automatic bit [31:0] low_mask(int width);
   if (width >= 32) return 32'hFFFF_FFFF;
   if (width <= 0) return 32'h0;
   return (32'h1 << width) - 1;
+endfunction
+
+// CRC-32 of IEEE 802.3 and zlib, one byte at a time in the reflected form
+function automatic bit [31:0] crc32_bytes(byte unsigned data[$]);
+  bit [31:0] crc = 32'hFFFF_FFFF;
+  foreach (data[i]) begin
+    crc ^= 32'(data[i]);
+    repeat (8) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+  end
+  return ~crc;
+endfunction
+
+// CRC-32 of the first length bytes of little-endian program words
+function automatic bit [31:0] crc32_words(bit [31:0] words[$], int length);
+  byte unsigned data[$];
+  for (int i = 0; i < length; i++) begin
+    bit [31:0] word = i / 4 < words.size() ? words[i/4] : 32'h0;
+    data.push_back(word[8*(i%4)+:8]);
+  end
+  return crc32_bytes(data);
 endfunction
 
 // Cycle in progress: posedge k of clk starts cycle k, whose timer value is

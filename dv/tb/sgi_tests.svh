@@ -63,6 +63,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_poll test = new(env, name);
       return test;
     end
+    "crc_match", "crc_flip", "crc_changed", "crc_end_early", "crc_exits", "crc_collision",
+        "crc_periodic", "crc_random": begin
+      sgi_test_crc test = new(env, name);
+      return test;
+    end
     default: begin
       sgi_test_base test = new(env, name);
       return test;

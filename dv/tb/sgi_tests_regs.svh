@@ -30,7 +30,7 @@ class sgi_test_regs extends sgi_test_base;
         '{R_PROG_BASE_LO, 0, 32'hFFFF_FFFC, "PROG_BASE_LO"},
         '{R_PROG_BASE_HI, 0, 32'h0000_00FF, "PROG_BASE_HI"},
         '{R_PROG_LEN, 0, 32'h00FF_FFFC, "PROG_LEN"},
-        '{R_MODE, 0, 32'h0000_0003, "MODE"},
+        '{R_MODE, 0, 32'h0000_0013, "MODE"},
         '{R_POWER, 0, 32'h000F_00FF, "POWER"},
         '{R_START_TIME_LO, 0, 32'hFFFF_FFFF, "START_TIME_LO"},
         '{R_START_TIME_HI, 0, 32'hFFFF_FFFF, "START_TIME_HI"},
@@ -51,7 +51,10 @@ class sgi_test_regs extends sgi_test_base;
         '{R_MISSED_COUNT, 0, 0, "MISSED_COUNT"},
         '{R_POLL_ATTEMPTS, 0, 0, "POLL_ATTEMPTS"},
         '{R_POLL_RESP, 0, 0, "POLL_RESP"},
-        '{R_HOLD_COUNT, 0, 0, "HOLD_COUNT"}
+        '{R_HOLD_COUNT, 0, 0, "HOLD_COUNT"},
+        '{R_PROG_CRC, 0, 32'hFFFF_FFFF, "PROG_CRC"},
+        '{R_VERIFY_LEAD, 0, 32'hFFFF_FFFF, "VERIFY_LEAD"},
+        '{R_CRC_RESULT, 0, 0, "CRC_RESULT"}
     };
   endfunction
 
@@ -92,7 +95,7 @@ class sgi_test_regs extends sgi_test_base;
     if (is_global) begin
       if (offset == 8'h38) value = (value & 32'h1) | (32'(urand(4, 20)) << 8);
     end else begin
-      if (offset == R_MODE) value = urand(0, 2);
+      if (offset == R_MODE) value = urand(0, 2) | (chance(50) ? MODE_CRC_EN : 0);
       if (offset == R_START_LEVEL) value = urand(0, TB_START_LEVEL_MAX);
       if (offset == R_CTRL) value = value & CTRL_PERIODIC;
     end
@@ -408,8 +411,69 @@ class sgi_test_regs extends sgi_test_base;
                      polls_seen, collects_seen, timeouts_seen));
     require(polls_seen > 0 && collects_seen > 0, "POLL and COLLECT programs played from the pins");
 
+    check_crc_model();
     require(sgi_report::checks > 60, "model checks");
   endtask
+
+  // CRC-32 against the check values of the standard, and the END rules of a checked run
+  function void check_crc_model();
+    byte unsigned      text[$];
+    string             digits = "123456789";
+    string             fox = "The quick brown fox jumps over the lazy dog";
+    bit         [31:0] value;
+    sgi_decoder        decoder = new();
+    bit         [31:0] program_words[$] = '{32'h1400_0010, 32'h3F00_0000};
+
+    // Known values of the standard
+    foreach (digits[i]) text.push_back(byte'(digits[i]));
+    value = crc32_bytes(text);
+    sgi_report::check(value == 32'hCBF4_3926, name, $sformatf(
+                      "CRC-32 of \"123456789\" %h, expected cbf43926", value));
+    text.delete();
+    foreach (fox[i]) text.push_back(byte'(fox[i]));
+    value = crc32_bytes(text);
+    sgi_report::check(value == 32'h414F_A339, name, $sformatf(
+                      "CRC-32 of the fox sentence %h, expected 414fa339", value));
+    text.delete();
+    value = crc32_bytes(text);
+    sgi_report::check(value == 32'h0, name, $sformatf("CRC-32 of no bytes %h, expected 0", value));
+
+    // Words are taken low byte first
+    value = crc32_words('{32'h3433_3231, 32'h3837_3635}, 8);
+    sgi_report::check(value == 32'h9AE0_DAAF, name, $sformatf(
+                      "CRC-32 of the words of \"12345678\" %h, expected 9ae0daaf", value));
+    value = crc32_words('{32'h3F00_0000}, 4);
+    sgi_report::check(value == 32'h9722_F221, name, $sformatf(
+                      "CRC-32 of an END word %h, expected 9722f221", value));
+
+    // Matching CRC: END runs
+    decoder.crc_en = 1;
+    decoder.prog_crc = crc32_words(program_words, 8);
+    decoder.decode(program_words, 8, 0);
+    sgi_report::check(decoder.steps.size() == 2 && decoder.steps[1].kind == SK_END, name,
+                      "checked run with a matching CRC does not end with END");
+
+    // One flipped bit: CRC_ERROR where END would run
+    decoder.prog_crc ^= 32'h0000_0100;
+    decoder.decode(program_words, 8, 0);
+    sgi_report::check(decoder.steps.size() == 2 && decoder.steps[1].kind == SK_ERROR &&
+                          decoder.steps[1].cause == CA_CRC_ERROR && decoder.steps[1].word_index == 1,
+                      name, "checked run with a wrong CRC does not end with CRC_ERROR at END");
+
+    // END before the last word: LENGTH_ERROR, whatever the CRC
+    program_words.push_back(32'h1400_0004);
+    decoder.prog_crc = crc32_words(program_words, 12);
+    decoder.decode(program_words, 12, 0);
+    sgi_report::check(decoder.steps.size() == 2 && decoder.steps[1].kind == SK_ERROR &&
+                          decoder.steps[1].cause == CA_LENGTH_ERROR,
+                      name, "checked run with END before the last word does not end with LENGTH_ERROR");
+
+    // Without the check the same image ends at END
+    decoder.crc_en = 0;
+    decoder.decode(program_words, 12, 0);
+    sgi_report::check(decoder.steps.size() == 2 && decoder.steps[1].kind == SK_END, name,
+                      "unchecked run with END before the last word does not end with END");
+  endfunction
 
   task automatic test_reg_map();
     tb_reg_t        gregs                    [$];
@@ -499,9 +563,9 @@ class sgi_test_regs extends sgi_test_base;
           13'h001,
           13'h00A,
           13'h103,
-          chan_addr(0, 8'h74),
+          chan_addr(0, 8'h80),
           chan_addr(NCH - 1, 8'hFC),
-          chan_addr(urand(0, NCH - 1), 8'(urand('h1D, 'h3F) * 4))
+          chan_addr(urand(0, NCH - 1), 8'(urand('h20, 'h3F) * 4))
       };
       for (int page = NCH + 1; page < 32; page++)
       bad.push_back(13'(page * 'h100 + urand(0, 63) * 4));
@@ -557,7 +621,7 @@ class sgi_test_regs extends sgi_test_base;
       foreach (cregs[i]) begin
         if (!(cregs[i].offset inside {R_PROG_BASE_LO, R_PROG_BASE_HI, R_PROG_LEN, R_MODE, R_POWER,
                                         R_START_TIME_LO, R_START_TIME_HI, R_PERIOD, R_START_LEVEL,
-                                        R_LOG_CAP})) begin
+                                        R_LOG_CAP, R_PROG_CRC, R_VERIFY_LEAD})) begin
           continue;
         end
         env.chan_rd(busy, cregs[i].offset, data);

@@ -1,0 +1,470 @@
+// Program CRC check
+
+class sgi_test_crc extends sgi_test_base;
+
+  function new(sgi_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    case (name)
+      "crc_match": test_crc_match();
+      "crc_flip": test_crc_flip();
+      "crc_changed": test_crc_changed();
+      "crc_end_early": test_crc_end_early();
+      "crc_exits": test_crc_exits();
+      "crc_collision": test_crc_collision();
+      "crc_periodic": test_crc_periodic();
+      "crc_random": test_crc_random();
+      default: super.body();
+    endcase
+  endtask
+
+  // Checked job of a short scan program at a random offset in its first line
+  function sgi_job crc_job(string job_name, int c, bit [39:0] base, int patterns = 1);
+    int         mode = urand(0, 2);
+    sgi_program prog = short_scan(c, mode, job_name, patterns);
+    sgi_job     job;
+    prog.base_offset = 4 * urand(0, 3);
+    prog.pack();
+    job = new_job(job_name, c, prog, base, mode);
+    job.set_crc();
+    job.cause_en = ALL_CAUSES;
+    return job;
+  endfunction
+
+  // Distinct program lines read between two cycles
+  function int lines_read(sgi_job job, longint from, longint to);
+    bit [35:0] first = job.base[39:4];
+    bit [35:0] last = 36'((job.base + 40'(job.prog_len) - 1) >> 4);
+    bit        seen[bit [35:0]];
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (beat.cycle < from || beat.cycle > to) continue;
+      if (beat.line >= first && beat.line <= last) seen[beat.line] = 1;
+    end
+    return seen.size();
+  endfunction
+
+  // Last program beat before a cycle
+  function longint last_beat_before(sgi_job job, longint to);
+    bit [35:0] first = job.base[39:4];
+    bit [35:0] last = 36'((job.base + 40'(job.prog_len) - 1) >> 4);
+    longint    found = -1;
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (beat.cycle > to || beat.line < first || beat.line > last) continue;
+      if (beat.cycle > found) found = beat.cycle;
+    end
+    return found;
+  endfunction
+
+  // First read request of the program after a cycle
+  function longint first_ar_after(sgi_job job, longint from);
+    bit [39:0] last = job.base + 40'(job.prog_len) - 1;
+    foreach (env.mem.ar_log[i]) begin
+      tb_ar_t ar = env.mem.ar_log[i];
+      if (ar.cycle >= from && ar.addr <= last && ar.addr + 40'(16 * (ar.len + 1)) > job.base) begin
+        return ar.cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A job that passed: the whole program was read before the PRM request, and read again
+  function void check_pass_then_run(sgi_job job);
+    longint q = quiesce_rise(job.channel, job.start_cycle);
+    int     lines = (job.prog.base_offset + job.prog_len + 15) / 16;
+    require(q >= 0, $sformatf("%s: a quiesce request after the pass", job.name));
+    if (q < 0) return;
+    sgi_report::check(lines_read(job, job.start_cycle, q) == lines, job.name, $sformatf(
+                      "%0d of %0d program lines read before the quiesce request",
+                      lines_read(job, job.start_cycle, q), lines));
+    sgi_report::check(lines_read(job, q, env.last_cycle()) == lines, job.name, $sformatf(
+                      "%0d of %0d program lines read again by the run",
+                      lines_read(job, q, env.last_cycle()), lines));
+  endfunction
+
+  // A job that ended in VERIFY: posted after the last line of its pass arrived
+  function void check_pass_failed(sgi_job job);
+    longint beat = last_beat_before(job, env.last_cycle());
+    require(job.post_cycle >= 0, $sformatf("%s: posting cycle from irq_o", job.name));
+    sgi_report::check(!job.dispatched, job.name, "dispatched after a failed pass");
+    if (job.post_cycle >= 0) begin
+      sgi_report::check(beat >= 0 && job.post_cycle > beat, job.name, $sformatf(
+                        "CRC_ERROR posted in cycle %0d, last program beat in cycle %0d",
+                        job.post_cycle, beat));
+    end
+  endfunction
+
+  // Flip one bit of a word of the image
+  function void flip_bit(sgi_job job, int word_index);
+    int position = urand(0, 31);
+    job.prog.words[word_index][position] = ~job.prog.words[word_index][position];
+    sgi_report::info(name, $sformatf(
+                     "%s: bit %0d of word %0d of %0d flipped (line %0d of %0d, offset %0d)",
+                     job.name, position, word_index, job.prog.words.size(),
+                     job.prog.line_of_word(word_index), job.prog.num_lines(),
+                     job.prog.base_offset));
+  endfunction
+
+  // Match, then the run: STATE shows VERIFY while the pass waits for slow reads
+  task automatic test_crc_match();
+    sgi_job jobs[$];
+    int     seen_verify = 0;
+    env.mem.lat_min = 100;
+    env.mem.lat_max = 300;
+    for (int k = 0; k < 6; k++) begin
+      int     c = urand(0, NCH - 1);
+      sgi_job job = crc_job($sformatf("match%0d", k), c, 40'h20_0000_0000 + 40'(k) * 40'h10_0000,
+                            urand(1, 3));
+      int     state;
+      env.start_job(job);
+      env.chan_state(c, state);
+      if (state == ST_VERIFY) seen_verify++;
+      sgi_report::check(state inside {ST_VERIFY, ST_WAIT, ST_PREP}, job.name, $sformatf(
+                        "STATE %s right after START", state_name(state)));
+      env.wait_job(job, 50000);
+      env.check_job(job);
+      check_start_timing(job);
+      check_pass_then_run(job);
+      sgi_report::check(first_ar_after(job, job.start_cycle) > job.start_cycle, job.name,
+                        "no program read after the START write");
+      jobs.push_back(job);
+    end
+    require(seen_verify > 0, "STATE VERIFY read during a pass");
+    result($sformatf("%0d checked jobs passed and ran, STATE VERIFY read in %0d", jobs.size(),
+                     seen_verify));
+  endtask
+
+  // One flipped bit in the first, a middle or the last line
+  task automatic test_crc_flip();
+    int places[3] = '{0, 0, 0};
+    for (int k = 0; k < 9; k++) begin
+      int        c = urand(0, NCH - 1);
+      sgi_job    job = crc_job($sformatf("flip%0d", k), c, 40'h30_0000_0000 + 40'(k) * 40'h10_0000,
+                               urand(1, 3));
+      int        place = k % 3;
+      int        nwords = job.prog.words.size();
+      int        index;
+      bit [31:0] crc_before;
+      longint    q;
+      if (place == 0) index = urand(0, (16 - job.prog.base_offset) / 4 - 1);
+      else if (place == 2) index = nwords - 1 - urand(0, ((job.prog.base_offset + 4 * nwords - 4) % 16) / 4);
+      else index = urand(0, nwords - 1);
+      if (index >= nwords) index = nwords - 1;
+      flip_bit(job, index);
+      job.cause_en = 18'(1 << CA_CRC_ERROR);
+      env.chan_rd(c, R_CRC_RESULT, crc_before);
+      env.start_job(job);
+      env.wait_job(job, 50000);
+      env.check_job(job);
+      check_pass_failed(job);
+      q = quiesce_rise(c, job.start_cycle);
+      sgi_report::check(q < 0, job.name, "quiesce request after a failed pass");
+      sgi_report::check(job.crc_result != job.prog_crc, job.name,
+                        "CRC_RESULT equals PROG_CRC after one flipped bit");
+      places[place]++;
+    end
+    result($sformatf("CRC_ERROR from a bit flipped in the first line %0d, middle %0d, last line %0d times",
+                     places[0], places[1], places[2]));
+  endtask
+
+  // Program changed in memory between the pass and the run of a timed job
+  task automatic test_crc_changed();
+    int        c = urand(0, NCH - 1);
+    sgi_job    job = crc_job("changed", c, 40'h40_0000_0000, 3);
+    bit [31:0] changed[$];
+    bit [31:0] data;
+    longint    lead = 600;
+    longint    verify_lead = 4000;
+    longint    matched = -1;
+    longint    wait_cycle;
+    int        state;
+    sgi_job_prediction trial;
+    env.mem.lat_min = 40;
+    env.mem.lat_max = 120;
+    env.wr(A_PREP_LEAD, 32'(lead));
+
+    // Find a word whose change still decodes to END, so the run reaches its CRC check
+    for (int attempt = 0; attempt < 200 && matched < 0; attempt++) begin
+      int index = urand(0, job.prog.words.size() - 2);
+      changed = job.prog.words;
+      changed[index][urand(0, 31)] ^= 1'b1;
+      trial = sgi_ref_model::predict(changed, job.prog_len, job.prog.base_offset, c, job.mode,
+                                     env.agent[c].wrapper.clone(), 1, job.prog_crc);
+      if (trial.cause == CA_CRC_ERROR) matched = index;
+    end
+    require(matched >= 0, "a changed word that still decodes to END");
+    if (matched < 0) return;
+    job.run_words = changed;
+    job.verify_lead = 32'(verify_lead);
+    job.start_in = 6000;
+    job.cause_en = ALL_CAUSES;
+    env.arm_timed(job);
+    wait_cycle = env.cycle_of(longint'(job.start_time) - lead);
+
+    // Wait for the pass to match, then change the program while the job stays in VERIFY
+    for (int polls = 0; polls < 2000; polls++) begin
+      env.chan_rd(c, R_CRC_RESULT, data);
+      if (data == job.prog_crc) break;
+      env.wait_cycles(4);
+    end
+    env.chan_state(c, state);
+    sgi_report::check(data == job.prog_crc, name, $sformatf(
+                      "CRC_RESULT %h, expected %h after the pass", data, job.prog_crc));
+    sgi_report::check(state == ST_VERIFY && now_cycle() < wait_cycle - 20, name, $sformatf(
+                      "STATE %s in cycle %0d after the match, WAIT due in cycle %0d",
+                      state_name(state), now_cycle(), wait_cycle));
+    env.mem.write_words(job.base, changed);
+    sgi_report::info(name, $sformatf("word %0d changed in memory in cycle %0d", matched,
+                                     now_cycle()));
+    env.wait_cycles(50);
+    env.chan_state(c, state);
+    sgi_report::check(state == ST_VERIFY, name, $sformatf("STATE %s during the timed stay",
+                                                          state_name(state)));
+
+    // CRC_ERROR at END, no verdict
+    env.wait_job(job, 30000);
+    env.check_job(job);
+    sgi_report::check(quiesce_rise(c, job.start_cycle) > wait_cycle, name, $sformatf(
+                      "quiesce request in cycle %0d, WAIT due in cycle %0d",
+                      quiesce_rise(c, job.start_cycle), wait_cycle));
+    sgi_report::check(first_ar_after(job, job.start_cycle) >=
+                          env.cycle_of(longint'(job.start_time) - lead - verify_lead), name,
+                      "program read before the timed VERIFY entry");
+    sgi_report::check(job.verdict() == VD_NONE && job.cause() == CA_CRC_ERROR, name,
+                      "changed program gave a verdict");
+    result($sformatf("word %0d changed between the pass and the run", matched));
+  endtask
+
+  // END before the last word of a checked program
+  task automatic test_crc_end_early();
+    for (int k = 0; k < 3; k++) begin
+      int     c = urand(0, NCH - 1);
+      sgi_job job = crc_job($sformatf("end_early%0d", k), c, 40'h50_0000_0000 + 40'(k) * 40'h10_0000);
+      repeat (urand(1, 5)) job.prog.words.push_back(32'h1400_0000 | 32'(urand(1, 100)));
+      job.prog_len = job.prog.length_bytes();
+      job.set_crc();
+      env.start_job(job);
+      env.wait_job(job, 50000);
+      env.check_job(job);
+      sgi_report::check(job.cause() == CA_LENGTH_ERROR, job.name, $sformatf(
+                        "STATUS.CAUSE %s, expected LENGTH_ERROR", cause_name(job.cause())));
+      check_pass_then_run(job);
+    end
+  endtask
+
+  // ABORT, a read error and START_MISSED in VERIFY
+  task automatic test_crc_exits();
+    int c = urand(0, NCH - 1);
+    env.wr(A_PREP_LEAD, 200);
+
+    // ABORT while the pass waits for slow reads
+    begin
+      sgi_job    job = crc_job("abort", c, 40'h60_0000_0000, 2);
+      bit [31:0] crc_before;
+      int        state;
+      env.mem.lat_min = 1500;
+      env.mem.lat_max = 1600;
+      env.chan_rd(c, R_CRC_RESULT, crc_before);
+      job.expect_cause = CA_HOST_ABORT;
+      job.pass_result = 0;
+      env.start_job(job);
+      env.wait_cycles(100);
+      env.chan_state(c, state);
+      sgi_report::check(state == ST_VERIFY, job.name, $sformatf("STATE %s during the pass",
+                                                                state_name(state)));
+      env.abort_job(job);
+      env.wait_job(job, 5000);
+      env.check_job(job);
+      sgi_report::check(job.end_stamp == 64'(env.timer_of(job.abort_cycle)), job.name, $sformatf(
+                        "abort in VERIFY posted at timer %0d, expected %0d", job.end_stamp,
+                        env.timer_of(job.abort_cycle)));
+      sgi_report::check(job.crc_result == crc_before, job.name, $sformatf(
+                        "CRC_RESULT %h after an aborted pass, expected %h kept", job.crc_result,
+                        crc_before));
+      env.wait_cycles(2000);
+    end
+
+    // SLVERR on a line of the pass
+    begin
+      sgi_job    job = crc_job("read_error", c, 40'h61_0000_0000, 2);
+      bit [35:0] first = job.base[39:4];
+      int        lines = (job.prog.base_offset + job.prog_len + 15) / 16;
+      env.mem.lat_min = 40;
+      env.mem.lat_max = 120;
+      env.mem.rd_err_line[first+36'(urand(0, lines - 1))] = 2'b10;
+      job.expect_cause = CA_BUS_ERROR;
+      job.pass_result = 0;
+      job.cause_en = 18'(1 << CA_BUS_ERROR);
+      env.start_job(job);
+      env.wait_job(job, 5000);
+      env.check_job(job);
+      sgi_report::check(quiesce_rise(c, job.start_cycle) < 0, job.name,
+                        "quiesce request after a read error in VERIFY");
+      env.mem.rd_err_line.delete();
+      env.wait_cycles(500);
+    end
+
+    // START_TIME reached before the pass ends
+    begin
+      sgi_job job = crc_job("missed", c, 40'h62_0000_0000, 3);
+      env.mem.lat_min = 900;
+      env.mem.lat_max = 1000;
+      job.verify_lead = 100;
+      job.start_in = 400;
+      job.expect_cause = CA_START_MISSED;
+      job.pass_result = 0;
+      env.arm_timed(job);
+      env.wait_job(job, 5000);
+      env.check_job(job);
+      sgi_report::check(job.end_stamp == job.start_time, job.name, $sformatf(
+                        "START_MISSED in VERIFY posted at timer %0d, expected START_TIME %0d",
+                        job.end_stamp, job.start_time));
+      sgi_report::check(quiesce_rise(c, job.start_cycle) < 0, job.name,
+                        "quiesce request after START_MISSED in VERIFY");
+      sgi_report::check(first_ar_after(job, job.start_cycle) >=
+                            env.cycle_of(longint'(job.start_time) - 300), job.name,
+                        "program read before the timed VERIFY entry");
+    end
+  endtask
+
+  // ABORT in the cycle in which the start time is reached: HOST_ABORT wins
+  task automatic test_crc_collision();
+    int c = urand(0, NCH - 1);
+    env.wr(A_PREP_LEAD, 200);
+    env.mem.lat_min = 1500;
+    env.mem.lat_max = 1600;
+    for (int k = 0; k < 3; k++) begin
+      sgi_job    job = crc_job($sformatf("collide%0d", k), c, 40'h70_0000_0000 + 40'(k) * 40'h10_0000,
+                               2);
+      longint    target;
+      longint    last;
+      longint    issued;
+      bit [31:0] data;
+      job.verify_lead = 300;
+      job.start_in = 600;
+      job.expect_cause = CA_HOST_ABORT;
+      job.pass_result = 0;
+      env.arm_timed(job);
+
+      // Measure a transfer, then place the write's last cycle on the START_TIME cycle
+      issued = now_cycle();
+      env.read_at(A_ID, data, last);
+      target = env.cycle_of(longint'(job.start_time)) + k - 1 - (last - issued);
+      env.wait_until_cycle(target);
+      env.write(chan_addr(c, R_CTRL), CTRL_ABORT, 0, last);
+      job.abort_cycle = last;
+      env.agent[c].relaxed = 1;
+      sgi_report::info(name, $sformatf("%s: ABORT in cycle %0d, START_TIME in cycle %0d", job.name,
+                                       last, env.cycle_of(longint'(job.start_time))));
+      if (last > env.cycle_of(longint'(job.start_time))) begin
+        job.expect_cause = CA_START_MISSED;
+      end
+      env.wait_job(job, 5000);
+      env.check_job(job);
+      if (last == env.cycle_of(longint'(job.start_time))) begin
+        env.coverage.sample_crc_pair(0);
+      end
+      env.wait_cycles(3500);
+    end
+  endtask
+
+  // Every occurrence of a periodic job is verified
+  task automatic test_crc_periodic();
+    int     c = urand(0, NCH - 1);
+    longint lead = 400;
+    longint period = 6000;
+    longint first;
+    sgi_job job = crc_job("periodic0", c, 40'h80_0000_0000, 2);
+    env.mem.lat_min = 40;
+    env.mem.lat_max = 100;
+    env.wr(A_PREP_LEAD, 32'(lead));
+    first = timer_now() + 3000;
+    job.start_time = 64'(first);
+    job.periodic = 1;
+    job.period = 32'(period);
+    job.verify_lead = 1500;
+    env.arm_timed(job);
+    for (int k = 0; k < 3; k++) begin
+      longint verify_from = env.cycle_of(first + k * period - lead - 1500);
+      env.wait_job(job, 30000);
+      env.check_job(job);
+      check_start_timing(job);
+      sgi_report::check(job.start_stamp == 64'(first + k * period), name, $sformatf(
+                        "occurrence %0d START_STAMP %0d, expected %0d", k, job.start_stamp,
+                        first + k * period));
+      sgi_report::check(first_ar_after(job, job.start_cycle) >= verify_from, name, $sformatf(
+                        "occurrence %0d read the program before its VERIFY entry", k));
+      sgi_report::check(lines_read(job, verify_from, env.cycle_of(first + k * period - lead)) ==
+                            (job.prog.base_offset + job.prog_len + 15) / 16, name, $sformatf(
+                        "occurrence %0d did not read the whole program in VERIFY", k));
+      if (k < 2) begin
+        sgi_job next = new_job($sformatf("periodic%0d", k + 1), c, job.prog, job.base, RES_CORE_MODE);
+        next.mode = job.mode;
+        next.crc_en = 1;
+        next.prog_crc = job.prog_crc;
+        next.verify_lead = job.verify_lead;
+        next.cause_en = job.cause_en;
+        next.timed = 1;
+        next.start_cycle = now_cycle();
+        env.arm_job(next);
+        job = next;
+      end
+    end
+    env.chan_wr(c, R_CTRL, 0);
+    result("three occurrences verified and run");
+  endtask
+
+  // Random programs on every channel, CRC checking on about half, some with a flipped bit
+  task automatic test_crc_random();
+    sgi_job jobs[$];
+    int     checked = 0;
+    int     flipped = 0;
+    env.mem.lat_min = 100;
+    env.mem.lat_max = 300;
+    for (int round = 0; round < 2; round++) begin
+      jobs.delete();
+      for (int c = 0; c < NCH; c++) begin
+        sgi_gen_cfg cfg = random_cfg(urand(0, 2));
+        sgi_job     job;
+        sgi_program prog;
+        cfg.num_patterns = urand(1, 4);
+        prog = scan_program(c, cfg, $sformatf("r%0dch%0d", round, c));
+        prog.base_offset = 4 * urand(0, 3);
+        prog.pack();
+        job = new_job($sformatf("r%0dch%0d", round, c), c, prog,
+                      40'h90_0000_0000 + 40'(round) * 40'h100_0000 + 40'(c) * 40'h10_0000,
+                      cfg.mode);
+        job.cause_en = ALL_CAUSES;
+        if (chance(50)) begin
+          job.set_crc();
+          checked++;
+          // irq_o is shared, so a failed pass is not timed from it here
+          if (chance(25)) begin
+            flip_bit(job, urand(0, job.prog.words.size() - 1));
+            job.cause_en = 0;
+            flipped++;
+          end
+        end
+        jobs.push_back(job);
+        env.setup_job(job);
+      end
+      foreach (jobs[i]) begin
+        longint last;
+        env.clear_cause(jobs[i].channel);
+        env.arm_job(jobs[i]);
+        env.write(chan_addr(jobs[i].channel, R_CTRL), CTRL_START, 0, last);
+        jobs[i].start_cycle = last;
+        jobs[i].wait_cycle = last + 1;
+      end
+      finish_jobs(jobs);
+      foreach (jobs[i]) begin
+        if (jobs[i].crc_en && jobs[i].pred.pass_match) check_pass_then_run(jobs[i]);
+      end
+    end
+    require(checked > 0, "a checked job");
+    result($sformatf("%0d checked jobs, %0d with a flipped bit", checked, flipped));
+  endtask
+endclass
