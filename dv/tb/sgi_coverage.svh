@@ -112,6 +112,7 @@ class sgi_coverage;
       bins exit_missed = {6};
       bins end_match = {7};
       bins end_mismatch = {8};
+      bins match_after_wait_time = {9};
     }
   endgroup
 

@@ -16,6 +16,7 @@ class sgi_test_crc extends sgi_test_base;
       "crc_collision": test_crc_collision();
       "crc_periodic": test_crc_periodic();
       "crc_random": test_crc_random();
+      "crc_pass_bound": test_crc_pass_bound();
       default: super.body();
     endcase
   endtask
@@ -307,6 +308,34 @@ class sgi_test_crc extends sgi_test_base;
       env.wait_cycles(500);
     end
 
+    // A timed pass that matches after the WAIT time enters WAIT at once and keeps its start
+    begin
+      sgi_job job = crc_job("late_match", c, 40'h63_0000_0000, 2);
+      longint prep_lead = 1500;
+      longint due;
+      longint q;
+      env.mem.lat_min = 150;
+      env.mem.lat_max = 250;
+      env.wr(A_PREP_LEAD, 32'(prep_lead));
+      job.verify_lead = 10;
+      job.start_in = 2000;
+      env.arm_timed(job);
+      env.wait_job(job, 30000);
+      env.check_job(job);
+      check_start_timing(job);
+      check_pass_then_run(job);
+      due = env.cycle_of(longint'(job.start_time) - prep_lead);
+      q = quiesce_rise(c, job.start_cycle);
+      sgi_report::check(job.start_stamp == job.start_time, job.name, $sformatf(
+                        "START_STAMP %0d, expected START_TIME %0d", job.start_stamp,
+                        job.start_time));
+      sgi_report::check(q > due, job.name, $sformatf(
+                        "quiesce request in cycle %0d, not after the WAIT time %0d of a short lead",
+                        q, due));
+      if (q > due && job.cause() == CA_DONE) env.coverage.cg_crc.sample(9);
+      env.wr(A_PREP_LEAD, 200);
+    end
+
     // START_TIME reached before the pass ends
     begin
       sgi_job job = crc_job("missed", c, 40'h62_0000_0000, 3);
@@ -371,50 +400,174 @@ class sgi_test_crc extends sgi_test_base;
     end
   endtask
 
-  // Every occurrence of a periodic job is verified
+  // Every occurrence of a periodic job is verified, and a mismatch still advances START_TIME
   task automatic test_crc_periodic();
-    int     c = urand(0, NCH - 1);
-    longint lead = 400;
-    longint period = 6000;
-    longint first;
-    sgi_job job = crc_job("periodic0", c, 40'h80_0000_0000, 2);
+    int         c = urand(0, NCH - 1);
+    longint     lead = 400;
+    longint     period = 6000;
+    longint     first;
+    bit  [31:0] lo;
+    bit  [31:0] hi;
+    sgi_job     job = crc_job("periodic0", c, 40'h80_0000_0000, 2);
+    sgi_program good = job.prog;
+    sgi_program bad = new("periodic_bad");
     env.mem.lat_min = 40;
     env.mem.lat_max = 100;
     env.wr(A_PREP_LEAD, 32'(lead));
+    bad.base_offset = good.base_offset;
+    bad.words = good.words;
+    bad.words[urand(0, bad.words.size() - 1)][urand(0, 31)] ^= 1'b1;
     first = timer_now() + 3000;
     job.start_time = 64'(first);
     job.periodic = 1;
     job.period = 32'(period);
     job.verify_lead = 1500;
+    job.cause_en = 18'(1 << CA_CRC_ERROR);
     env.arm_timed(job);
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 4; k++) begin
       longint verify_from = env.cycle_of(first + k * period - lead - 1500);
       env.wait_job(job, 30000);
       env.check_job(job);
-      check_start_timing(job);
-      sgi_report::check(job.start_stamp == 64'(first + k * period), name, $sformatf(
-                        "occurrence %0d START_STAMP %0d, expected %0d", k, job.start_stamp,
-                        first + k * period));
+      if (k == 2) begin
+        check_pass_failed(job);
+      end else begin
+        check_start_timing(job);
+        sgi_report::check(job.start_stamp == 64'(first + k * period), name, $sformatf(
+                          "occurrence %0d START_STAMP %0d, expected %0d", k, job.start_stamp,
+                          first + k * period));
+        sgi_report::check(lines_read(job, verify_from, env.cycle_of(first + k * period - lead)) ==
+                              (job.prog.base_offset + job.prog_len + 15) / 16, name, $sformatf(
+                          "occurrence %0d did not read the whole program in VERIFY", k));
+      end
       sgi_report::check(first_ar_after(job, job.start_cycle) >= verify_from, name, $sformatf(
                         "occurrence %0d read the program before its VERIFY entry", k));
-      sgi_report::check(lines_read(job, verify_from, env.cycle_of(first + k * period - lead)) ==
-                            (job.prog.base_offset + job.prog_len + 15) / 16, name, $sformatf(
-                        "occurrence %0d did not read the whole program in VERIFY", k));
-      if (k < 2) begin
-        sgi_job next = new_job($sformatf("periodic%0d", k + 1), c, job.prog, job.base, RES_CORE_MODE);
-        next.mode = job.mode;
+      env.chan_rd(c, R_START_TIME_LO, lo);
+      env.chan_rd(c, R_START_TIME_HI, hi);
+      sgi_report::check({hi, lo} == 64'(first + (k + 1) * period), name, $sformatf(
+                        "START_TIME %0d after occurrence %0d, expected %0d", {hi, lo}, k,
+                        first + (k + 1) * period));
+
+      // Corrupt the program for the third occurrence only
+      if (k < 3) begin
+        sgi_job next = new_job($sformatf("periodic%0d", k + 1), c, k == 1 ? bad : good, job.base,
+                               job.mode);
+        next.base = job.base;
+        next.prog_len = job.prog_len;
         next.crc_en = 1;
         next.prog_crc = job.prog_crc;
         next.verify_lead = job.verify_lead;
         next.cause_en = job.cause_en;
         next.timed = 1;
+        next.periodic = 1;
+        env.mem.write_words(job.base, next.prog.words);
+        env.clear_cause(c);
         next.start_cycle = now_cycle();
         env.arm_job(next);
         job = next;
       end
     end
     env.chan_wr(c, R_CTRL, 0);
-    result("three occurrences verified and run");
+    result("four occurrences verified, the third against a corrupted program");
+  endtask
+
+  // Bursts of a pass: full bursts within each 4 KB page of the program
+  function int pass_bursts(sgi_job job);
+    bit [35:0] first = job.base[39:4];
+    bit [35:0] last = 36'((job.base + 40'(job.prog_len) - 1) >> 4);
+    int        in_page = 0;
+    int        bursts = 0;
+    for (bit [35:0] line = first; line <= last; line++) begin
+      in_page++;
+      if (line == last || line[7:0] == 8'hFF) begin
+        bursts += (in_page + sgi_pkg::MAX_BURST_BEATS - 1) / sgi_pkg::MAX_BURST_BEATS;
+        in_page = 0;
+      end
+    end
+    return bursts;
+  endfunction
+
+  // Pass time bound of the specification for a job, latency bound and sharing channels
+  function longint pass_bound(sgi_job job, longint latency, int sharing);
+    longint ring_bursts = TB_RING_LINES / sgi_pkg::MAX_BURST_BEATS;
+    longint reserve = sgi_pkg::FILL_SLOTS;
+    longint bursts = pass_bursts(job);
+    longint turn = latency + 9 + TB_RING_LINES + TB_NUM_SLOTS + NCH;
+    longint by_ring = (turn + ring_bursts - 1) / ring_bursts;
+    longint by_share = (sharing * (latency + 7) + reserve - 1) / reserve;
+    longint spacing = by_ring > by_share ? by_ring : by_share;
+    longint first_wait = ((sharing - 1 + reserve - 1) / reserve) * (latency + 7);
+    return 8 + first_wait + (bursts - 1) * spacing + bursts + turn;
+  endfunction
+
+  // Read latency seen on the bus: AR accepted to RLAST, with ARREADY always high
+  function longint worst_latency();
+    longint accepted[int];
+    longint worst = 0;
+    foreach (env.mem.ar_log[i]) accepted[i] = env.mem.ar_log[i].cycle;
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (accepted.exists(beat.burst) && beat.cycle - accepted[beat.burst] > worst) begin
+        worst = beat.cycle - accepted[beat.burst];
+      end
+    end
+    return worst;
+  endfunction
+
+  // Passes of several channels at once, each against the bound on the pass time
+  task automatic test_crc_pass_bound();
+    sgi_job jobs[$];
+    int     sharing = NCH < 8 ? NCH : 8;
+    int     words = NCH < 8 ? 250 : 1000;
+    int     lanes = TB_MAX_PORT_W < 16 ? TB_MAX_PORT_W : 16;
+    longint latency;
+    longint worst_margin = -1;
+    env.mem.arready_pct = 100;
+    env.mem.lat_min = 250;
+    env.mem.lat_max = 300;
+    for (int k = 0; k < sharing; k++) begin
+      int         c = (k * NCH) / sharing;
+      sgi_program prog = new($sformatf("stream%0d", k));
+      sgi_instr   load;
+      sgi_job     job;
+      prog.base_offset = 4 * urand(0, 3);
+      prog.port(lanes, 1, 4);
+      load = prog.shift(words * 32 / lanes, 0, 0, 0, 0);
+      foreach (load.stim[i]) load.stim[i] = $urandom() & low_mask(lanes);
+      prog.end_program();
+      prog.pack();
+      job = new_job($sformatf("bound%0d", k), c, prog, 40'hA0_0000_0000 + 40'(k) * 40'h10_0000,
+                    RES_CORE_MODE);
+      job.set_crc();
+      jobs.push_back(job);
+      env.setup_job(job);
+    end
+    foreach (jobs[i]) begin
+      longint last;
+      env.clear_cause(jobs[i].channel);
+      env.arm_job(jobs[i]);
+      env.write(chan_addr(jobs[i].channel, R_CTRL), CTRL_START, 0, last);
+      jobs[i].start_cycle = last;
+      jobs[i].wait_cycle = last + 1;
+    end
+    finish_jobs(jobs);
+
+    // The quiesce request follows the match, so it bounds the pass time from above
+    latency = worst_latency();
+    foreach (jobs[i]) begin
+      longint q = quiesce_rise(jobs[i].channel, jobs[i].start_cycle);
+      longint bound = pass_bound(jobs[i], latency, sharing);
+      longint seen = q - (jobs[i].start_cycle + 1) - 1;
+      require(q >= 0, $sformatf("%s: a quiesce request after the pass", jobs[i].name));
+      if (q < 0) continue;
+      sgi_report::check(seen <= bound, jobs[i].name, $sformatf(
+                        "pass took up to %0d cycles (%0d lines, %0d bursts), bound %0d at L = %0d, K = %0d",
+                        seen, (jobs[i].prog.base_offset + jobs[i].prog_len + 15) / 16,
+                        pass_bursts(jobs[i]), bound, latency, sharing));
+      if (worst_margin < 0 || bound - seen < worst_margin) worst_margin = bound - seen;
+      check_pass_then_run(jobs[i]);
+    end
+    result($sformatf("%0d passes of %0d words sharing the reserve at L = %0d: smallest margin to the bound %0d cycles",
+                     sharing, words + 3, latency, worst_margin));
   endtask
 
   // Random programs on every channel, CRC checking on about half, some with a flipped bit
