@@ -276,6 +276,7 @@ class sgi_test_crc extends sgi_test_base;
       env.chan_state(c, state);
       sgi_report::check(state == ST_VERIFY, job.name, $sformatf("STATE %s during the pass",
                                                                 state_name(state)));
+      env.expect_reg(A_ADMITTED, 0, "ADMITTED with one job in VERIFY");
       env.abort_job(job);
       env.wait_job(job, 5000);
       env.check_job(job);
