@@ -36,6 +36,7 @@ ctl_i[c].start      in    one-cycle pulse: a new job begins
 ctl_i[c].flush      in    one-cycle pulse: the job exits (END, any abort, START_MISSED)
 ctl_i[c].run        in    level: the channel is in RUN
 ctl_i[c].fill       in    level: the channel is in PREP or ARMED
+ctl_i[c].verify     in    level: the channel is in VERIFY
 status_o[c]         out   ``first_fill_done``, ``committed``, ``bus_error``, ``discard_busy``
 line_valid_o[c]     out   a program line is offered
 line_data_o[c]      out   the line, as the AXI data of its beat
@@ -68,25 +69,34 @@ one cycle later, so a channel can issue one burst every three cycles. With
 ARREADY high, the first AR of a job is on the bus 4 cycles after the start
 cycle. A channel asks for a burst only when all of these hold:
 
-* its job has started and the channel is in PREP, ARMED or RUN;
+* its job has started and the channel is in PREP, ARMED, VERIFY or RUN;
 * its credit, the unallocated ring space, covers the burst;
 * its in-order list has a free entry;
 * none of its discarded slots is still outstanding.
 
-``sgi_axi_rd`` grants one request per cycle while a slot is free. Channels
-in RUN are served first, round robin among themselves, and channels in PREP
-or ARMED round robin after them. Slots taken by a first fill are counted
-until their RLAST, and first fills get no further slot while FILL_SLOTS of
-them are held. The grant takes the lowest free slot at once, and the AR
-waits in a two-entry queue for ARREADY. A request that waits there already
-owns its slot, so a job exit reaches it like any burst in flight.
+``sgi_axi_rd`` grants one request per cycle. The NUM_SLOTS read IDs are
+split in two fixed pools. The top FILL_SLOTS IDs (12 to 15 in the full
+build, 2 and 3 in the small one) are the reserve, and only channels in PREP,
+ARMED or VERIFY take them. The other NUM_SLOTS − FILL_SLOTS IDs serve
+channels in RUN. Channels in RUN are served first, round robin among
+themselves, whenever one of their IDs is free, and otherwise the cycle goes
+to the channels in PREP, ARMED or VERIFY, round robin among themselves, if
+a reserved ID is free. One exception keeps a stream of RUN grants from
+holding a fill back: a fill or pass that could have been granted in a cycle
+won by RUN is granted in the next cycle, ahead of RUN. Each pool therefore bounds its own class, so RUN never
+holds more than NUM_SLOTS − FILL_SLOTS IDs, fills and passes never hold more
+than FILL_SLOTS, and however busy RUN is, a fill or a pass always finds the
+reserve's IDs returning to it. A grant takes the lowest free ID of its pool
+at once, and the AR waits in a two-entry queue for ARREADY. A request that
+waits there already owns its slot, so a job exit reaches it like any burst
+in flight. A burst keeps the pool it was granted from until its RLAST, even
+if its channel moves from ARMED to RUN in between.
 
 ======================= =================================================
 Slot field              Use
 ======================= =================================================
 busy                    taken at the grant, freed by RLAST
 discard                 set by the channel's exit or start, or by an error
-fill                    taken by a first fill, for the FILL_SLOTS count
 channel                 owning channel
 ring line               ring line of the next beat
 list entry              entry of the burst in the channel's in-order list
@@ -161,6 +171,102 @@ The last condition keeps the first line reads after dispatch from meeting a
 bank that is busy with a neighbour's fill. A program of zero lines is filled
 two cycles after its start.
 
+Verify pass
+-----------
+
+A channel with CRC checking on reads its program once in VERIFY before
+admission. For the fetch path a pass is a first fill that is read as it
+arrives: the start pulse at VERIFY entry loads the fetch line and the count
+as for any job, the channel asks for bursts while ``verify`` is high, and
+its bursts take IDs of the reserve. The interpreter takes every offered
+line in the cycle it is offered, so the ring empties as fast as it is read
+and the pass ends when the last line of the program has been taken. After a
+match every burst has committed and every line has been read, so the flush
+that resets the fetch finds nothing to discard and ``discard_busy`` stays
+low. Any other exit from VERIFY discards the pass's outstanding reads
+exactly as the exit of a first fill does.
+
+Pass time
+---------
+
+You size VERIFY_LEAD from a bound on the pass time, counted from the VERIFY
+entry to the cycle in which the last line is taken. These symbols are used:
+
+========= =================================================================
+Symbol    Meaning
+========= =================================================================
+N         program lines, ⌈(PROG_BASE mod 16 + PROG_LEN) / 16⌉
+B         bursts of the pass, the sum of ⌈n / MAX_BURST_BEATS⌉ over the
+          4 KB pages that hold n lines of the program each, at most
+          ⌈N / MAX_BURST_BEATS⌉ + (pages touched − 1)
+L         read latency bound, from the cycle an AR is first presented to the
+          cycle its RLAST is on the bus, ARREADY waits included
+K         channels in PREP, ARMED or VERIFY during the pass, this one among
+          them
+R         FILL_SLOTS, the IDs of the reserve
+M         RING_LINES / MAX_BURST_BEATS, the full bursts a ring holds
+E         NUM_SLOTS + NUM_CHANNELS + 1, the worst wait of one line read for
+          its bank (see Line buffer size): 33 cycles in the full build, 7 in
+          the small one
+========= =================================================================
+
+An ID of the reserve is held from its grant to the cycle after its RLAST.
+The AR is on the bus at most 2 cycles after the grant (one AR ahead of it
+in the queue), so the ID is held for at most T_ID = L + 4 cycles and can be
+granted again in the next cycle.
+
+The ring turn of a burst, T_TURN, runs from its grant to the cycle in which
+the channel can ask for the burst that reuses its ring space. Its RLAST is
+on the bus by L + 2 cycles after the grant. Every earlier burst of the
+channel was granted earlier and is done too, so the burst commits 3 cycles
+later and its first line read can be granted 2 cycles after that. At most
+RING_LINES lines are then unread, the burst's own and those ahead of it,
+and they are read in order, one per cycle, with at most E cycles of bank
+waits. The request follows the last read by one cycle, so
+
+   T_TURN = L + 8 + RING_LINES + E
+
+which is L + 105 in the full build (405 cycles at L = 300) and L + 23 in
+the small build. This counts the whole ring as unread behind a late burst,
+which happens only when bursts granted far apart return together.
+
+The pass asks for a burst whenever its ring has room, and two limits set how
+often it is granted one. The ring holds M bursts, each for T_TURN, so the
+ring alone allows one burst every T_TURN / M cycles. The reserve returns R
+IDs every T_ID + 3 cycles at least (the 3 cycles cover the release, the
+request register and the grant), and the round robin gives this channel one
+of every K grants among channels that ask, so the reserve alone allows one
+burst every K (T_ID + 3) / R cycles. The period of the pass's bursts is the
+larger of the two,
+
+   P = ⌈max(T_TURN / M, K (T_ID + 3) / R)⌉
+
+and, with K − 1 other channels possibly holding the whole reserve when the
+pass begins, its first grant comes at most
+
+   W = ⌈(K − 1) / R⌉ (T_ID + 3)
+
+cycles after the first request, which is 4 cycles after the entry. A grant
+of the pass can lose one cycle to a grant in RUN, and no more (see Bursts),
+which adds B cycles. The last burst's lines are taken within T_TURN of its
+grant, so the last line is taken at most
+
+   T_PASS = 4 + W + (B − 1) P + B + T_TURN
+
+cycles after the entry. For example, a program of 4 KB from a line boundary
+(N = 256, B = 16) at L = 300 in the full build takes at most
+4 + 0 + 15 × 102 + 16 + 405 = 1955 cycles alone, 4 + 307 + 15 × 307 + 16 +
+405 = 5337 cycles with K = 4 channels sharing the reserve, and 4 + 1228 +
+15 × 1228 + 16 + 405 = 20073 cycles with K = 16. The interpreter knows the
+result 4 cycles after the last line.
+
+The period takes the round robin's share as exact over the pass. A grant
+can come later than its share in a single round when other channels' bursts
+are short, and earlier in the next, so the bound holds for the pass as a
+whole and not burst by burst. The bound is derived here and checked by the
+unit test ``pass_bound`` at the worst latency with several channels sharing
+the reserve. It is not proved.
+
 Job exit and restart
 ====================
 
@@ -217,10 +323,12 @@ The RTL carries concurrent assertions on:
 * AR: ARVALID held and the payload stable until ARREADY, at most
   MAX_BURST_BEATS beats, no burst across 4 KB, and a busy slot behind every
   queued request;
+* reserve: a RUN request granted only an ID below NUM_SLOTS − FILL_SLOTS, a
+  fill or pass granted only a reserved ID, and a fill passed over for RUN
+  granted in the next cycle;
 * slots: grants one-hot and to requesting channels, RUN first, only free
-  slots granted, the first-fill count equal to the slots it counts and never
-  above FILL_SLOTS, discard held until RLAST, every beat on a busy slot
-  within its burst, RLAST on the burst's last beat;
+  slots granted, discard held until RLAST, every beat on a busy slot within
+  its burst, RLAST on the burst's last beat;
 * ring: read ≤ commit ≤ alloc, at most RING_LINES allocated, the credit never
   negative and covering every burst granted;
 * in-order list: at most LIST_DEPTH entries, a done bit set once and only on
@@ -228,6 +336,9 @@ The RTL carries concurrent assertions on:
 * writes only into lines allocated and not yet committed;
 * the line buffer never overfilled, offered lines stable until taken,
   ``committed`` never falling within a job, ``first_fill_done`` held;
+* a pass: every offered line taken in the cycle it is offered, and a flush
+  after the last line discarding nothing;
+* at most one of ``run``, ``fill`` and ``verify`` high;
 * known read data out of every bank and one access per bank and cycle.
 
 Verification
@@ -255,7 +366,12 @@ checks that:
 * ``discard_busy`` is high while a discarded burst is outstanding and low
   once none is;
 * a new job issues no AR while a burst of an earlier job is outstanding;
-* first fills together never hold more than FILL_SLOTS bursts;
+* first fills and passes together never hold more than FILL_SLOTS bursts;
+* a burst granted while its channel was in RUN has an ID below
+  NUM_SLOTS − FILL_SLOTS, and one granted in PREP, ARMED or VERIFY has a
+  reserved ID (the class is known when it did not change after the
+  handshake of the AR two places ahead, which precedes the grant);
+* a pass has taken every line and has nothing outstanding when it matches;
 * in RUN, a consumer that takes a line every 16 cycles never waits once its
   first fill is done.
 
@@ -287,8 +403,17 @@ worst_bank_run          sixteen bursts written back to back into one bank beside
 list_overflow           the sequence of counterexample 1 of the read protocol models
 grant_exit_edge         the sequence of counterexample 3, swept across first-fill and refill
                         grants
+pass                    passes on 8 channels, each matched and refetched from PROG_BASE,
+                        aborted with bursts out, or ended by a bus error
+reserve                 12 channels in RUN that want more bursts than the bus carries, beside
+                        rounds of 4 equal passes and of first fills on the other channels
+pass_bound              4, 8 and 12 passes beside busy RUN channels at latency 300, each
+                        against T_PASS
 ======================= ====================================================================
 
+``list_overflow`` holds the reserve with a first fill of another channel,
+because RUN can no longer hold every ID, and ``worst_bank_run`` adds one
+first fill burst on each reserved ID to the twelve held refills in RUN.
 ``fetch.f`` builds the full build and ``fetch_small.f`` the small build;
 the test list runs every case but ``bank_runs``, ``worst_bank_run`` and the
 two delivery tests on both.
@@ -303,10 +428,21 @@ delivery, 8 channels, latency 300         1250 lines per channel  ``make test``
                                           in 20,000 cycles (100%) (fetch_delivery)
 delivery, 8 channels, latency 100 to 300  1250 lines per channel  ``make test``
                                           in 20,000 cycles (100%) (fetch_delivery_spread)
+longest pass, 320 lines, K = 4, beside    7345 cycles, T_PASS     ``make test``
+12 busy RUN channels, L up to 487         10991                   (fetch_pass_bound)
+longest pass, 320 lines, K = 8, beside    14540 cycles, T_PASS    ``make test``
+8 busy RUN channels, L up to 503          22053                   (fetch_pass_bound)
+longest pass, 192 lines, K = 12, beside   12311 cycles, T_PASS    ``make test``
+4 busy RUN channels, L up to 503          18984                   (fetch_pass_bound)
 ========================================= ======================= =============
 
-The delivery tests fail below 95% of the rate, and fail at once if a
-consumer waits. ``worst_bank_run`` reaches the worst case of the line buffer
+The delivery tests run with the reserve in place, so the eight channels
+in RUN share the twelve IDs below it. They fail below 95% of the rate, and
+fail at once if a consumer waits. In ``pass_bound`` the memory returns the
+first beat 300 cycles after each AR, and the busy RUN channels keep the R
+channel full, so the latency L from AR to RLAST that the test measures and
+puts into T_PASS reaches about 500 cycles. The test fails a pass that takes
+longer than T_PASS. ``worst_bank_run`` reaches the worst case of the line buffer
 analysis: sixteen bursts of several channels are written back to back into
 one bank, in eight waves, while channel 0 takes a line every 16 cycles.
 The longest run of writes to one bank is 16 beats, and channel 0 took 481
