@@ -24,8 +24,14 @@ class sgi_test_crc extends sgi_test_base;
   // Checked job of a short scan program at a random offset in its first line
   function sgi_job crc_job(string job_name, int c, bit [39:0] base, int patterns = 1);
     int         mode = urand(0, 2);
-    sgi_program prog = short_scan(c, mode, job_name, patterns);
+    sgi_gen_cfg cfg = random_cfg(mode);
+    sgi_program prog;
     sgi_job     job;
+    cfg.num_patterns = patterns;
+    cfg.divide = urand(2, 4);
+    cfg.atspeed_pct = 0;
+    cfg.wbr_access = 0;
+    prog = scan_program(c, cfg, job_name);
     prog.base_offset = 4 * urand(0, 3);
     prog.pack();
     job = new_job(job_name, c, prog, base, mode);
@@ -165,6 +171,7 @@ class sgi_test_crc extends sgi_test_base;
       sgi_report::check(q < 0, job.name, "quiesce request after a failed pass");
       sgi_report::check(job.crc_result != job.prog_crc, job.name,
                         "CRC_RESULT equals PROG_CRC after one flipped bit");
+      env.clear_cause(c);
       places[place]++;
     end
     result($sformatf("CRC_ERROR from a bit flipped in the first line %0d, middle %0d, last line %0d times",
