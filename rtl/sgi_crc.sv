@@ -30,7 +30,7 @@ module sgi_crc
   function automatic logic [WORD_W-1:0] shift_bits(logic [WORD_W-1:0] value, int unsigned bits);
     logic [WORD_W-1:0] result;
     result = value;
-    for (int unsigned i = 0; i < bits; i++) begin
+    for (int unsigned shift = 0; shift < bits; shift++) begin
       result = result[0] ? ((result >> 1) ^ POLY) : (result >> 1);
     end
     return result;
