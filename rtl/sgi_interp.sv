@@ -202,6 +202,7 @@ module sgi_interp
   logic                                             end_early;
   logic                                             crc_hold;
   logic                                             crc_error;
+  logic                                             end_error;
 
   // Cursor and sequencer
   seq_e                                             seq_q;
@@ -488,13 +489,14 @@ module sgi_interp
   assign words_here = ((32'(word_sel) + 32'(instr_words)) <= LINE_WORDS) ? have_first : have_second;
   assign room = (!instr_step || step_room) && (!instr_op || op_room) && (!instr_mark || rel_room)
                 && (!instr_poll || (step_room && !poll_busy_q));
-  assign length_error = decode_go && (left_zero || (have_first && head_ok && (!need_ok || end_early)));
+  assign length_error = decode_go && (left_zero || (have_first && head_ok && !need_ok));
   assign illegal_error = decode_go && !left_zero && have_first
                          && (!head_ok || (need_ok && words_here && !ext_ok));
+  assign end_error = decode_go && !left_zero && have_first && end_early;
   assign crc_error = decode_go && !left_zero && have_first && crc_end && !end_early && !crc_match_q;
-  assign error_push = (length_error || illegal_error || crc_error) && step_room;
+  assign error_push = (length_error || illegal_error || end_error || crc_error) && step_room;
   assign decode_fire   = decode_go && !left_zero && have_first && head_ok && need_ok
-                         && words_here && ext_ok && room && !end_early && !crc_error;
+                         && words_here && ext_ok && room && !end_error && !crc_error;
   assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && op_room
                          && (((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second);
   assign poll_fire     = (seq_q == SEQ_POLL) && !out_busy && step_room
@@ -532,9 +534,9 @@ module sgi_interp
     if (length_error || illegal_error) begin
       decode_step.kind  = STEP_ERROR;
       decode_step.error = length_error ? CAUSE_LENGTH_ERROR : CAUSE_ILLEGAL_INSTR;
-    end else if (crc_error) begin
+    end else if (end_error || crc_error) begin
       decode_step.kind  = STEP_ERROR;
-      decode_step.error = CAUSE_CRC_ERROR;
+      decode_step.error = end_error ? CAUSE_LENGTH_ERROR : CAUSE_CRC_ERROR;
     end else begin
       case (instr.opcode)
         OP_CAPTURE: begin
@@ -1090,7 +1092,8 @@ module sgi_interp
       verify_i |-> (seq_q == SEQ_IDLE) && !line_take && !advance && !step_push && !rec_fire && !op_push && !rel_push)
   `SGI_ASSERT(compare_at_last_word_a,
               crc_error || (decode_fire && crc_end) |-> crc_known_q && (left_q == PROG_WORDS_W'(1)))
-  `SGI_ASSERT(compare_in_run_a, crc_error |-> crc_run_q)
+  `SGI_ASSERT(compare_in_run_a, crc_error || end_error |-> crc_run_q)
+  `SGI_ASSERT(one_error_a, $onehot0({length_error, illegal_error, end_error, crc_error}))
   `SGI_ASSERT(feed_in_program_a, crc_feed |-> (crc_lines_q < num_lines_q))
   `SGI_ASSERT(pass_done_known_a, crc_done_o |-> !$isunknown({crc_match_o, crc_value_o}))
 
