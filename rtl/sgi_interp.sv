@@ -649,7 +649,7 @@ module sgi_interp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_result_q <= '0;
-    end else if (crc_ready && verify_i) begin
+    end else if (crc_ready && verify_i && !flush_i) begin
       crc_result_q <= crc_value;
     end
   end

@@ -99,6 +99,7 @@ module tb_sgi_interp_crc;
   int                      end_matches;
   int                      end_mismatches;
   int                      end_early;
+  int                      exits;
   bit     [           3:0] first_seen;
   bit     [           3:0] last_seen;
 
@@ -216,6 +217,42 @@ module tb_sgi_interp_crc;
     if (lines.size() == 1) one_line_passes++;
   endtask
 
+  // A pass that is left by another exit, the channel flushing the
+  // interpreter in the exit cycle, from mid-program to the cycle in which
+  // the last line's fold completes
+  task automatic exit_pass(bit [31:0] words[$], int base_word, int lines_before, int delay);
+    bit [31:0] held;
+    held = crc_value;
+    setup(words, base_word, reference_crc(words));
+    @(negedge clk);
+    next_line    = 0;
+    done_pulses  = 0;
+    verify       = 1'b1;
+    verify_start = 1'b1;
+    @(negedge clk);
+    verify_start = 1'b0;
+    feeding      = 1'b1;
+    while (next_line < lines_before) @(negedge clk);
+    repeat (delay) @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush   = 1'b0;
+    verify  = 1'b0;
+    feeding = 1'b0;
+    repeat (6) @(negedge clk);
+    if (done_pulses != 0)
+      fail($sformatf("a pass left after %0d lines gave a result", lines_before));
+    if (crc_value !== held) begin
+      fail($sformatf(
+           "a pass left after %0d lines and %0d cycles changed CRC_RESULT to %08h",
+           lines_before,
+           delay,
+           crc_value
+           ));
+    end
+    exits++;
+  endtask
+
   // One run of a program of single-word steps
   task automatic run_job(bit [31:0] words[$], int base_word, bit [31:0] expected, bit enable,
                          step_kind_e want_kind, cause_e want_cause, int want_steps);
@@ -291,6 +328,23 @@ module tb_sgi_interp_crc;
       run_pass(words, $urandom_range(LINE_WORDS - 1), $urandom_range(1));
       jobs++;
       if ((job + 1) % 50 == 0) $display("  %0d passes done, %0d errors", job + 1, errors);
+    end
+    $display("pass: exits from VERIFY before the result");
+    for (int job = 0; job < count / 4; job++) begin
+      int size;
+      int num_lines;
+      int base_word;
+      words.delete();
+      size = $urandom_range(1, 40);
+      repeat (size) words.push_back($urandom);
+      base_word = $urandom_range(LINE_WORDS - 1);
+      num_lines = (base_word + size + LINE_WORDS - 1) / LINE_WORDS;
+      // Finish a pass first, so that CRC_RESULT holds a known value
+      if (job % 8 == 0) run_pass(words, base_word, 1'b0);
+      words[0] ^= 32'h1;
+      if (job % 2 == 0) exit_pass(words, base_word, num_lines, $urandom_range(1));
+      else exit_pass(words, base_word, $urandom_range(num_lines - 1), 0);
+      jobs++;
     end
   endtask
 
@@ -384,11 +438,13 @@ module tb_sgi_interp_crc;
 
     $display("passes %0d (match %0d, mismatch %0d, one line %0d)", passes, pass_matches,
              pass_mismatches, one_line_passes);
+    $display("exits from a pass %0d", exits);
     $display("runs: END matched %0d, changed after the pass %0d, END early %0d", end_matches,
              end_mismatches, end_early);
     if (first_seen != 4'hF) fail($sformatf("first-line offsets seen %b", first_seen));
     if (last_seen != 4'hF) fail($sformatf("last-line ends seen %b", last_seen));
-    if (test == "pass" && (pass_matches == 0 || pass_mismatches == 0 || one_line_passes == 0)) begin
+    if (test == "pass" && (pass_matches == 0 || pass_mismatches == 0 || one_line_passes == 0
+                           || exits == 0)) begin
       fail("the pass test missed a match, a mismatch or a one-line program");
     end
     if (test == "run" && (end_matches == 0 || end_mismatches == 0 || end_early == 0)) begin
