@@ -187,7 +187,11 @@ Flush
 On ``flush_i`` the interpreter stops at once and pops one entry of every
 queue per cycle until all four are empty, which takes at most eight cycles.
 During that time every valid output and ``pattern_release_o`` stay low. The
-CRC of the job is cleared, and a pass in progress gives no result. A
+CRC of the job is cleared, and a pass in progress gives no result and leaves
+``crc_value_o`` as it was. The channel flushes the interpreter in the cycle
+in which a pass ends by an abort, START_MISSED or a bus error, so that the
+value of that pass never reaches CRC_RESULT, even when the last line's fold
+completes in that cycle. A
 ``job_start_i`` that comes before the queues are empty is taken, and the new
 job starts decoding once they are.
 
@@ -460,8 +464,10 @@ checked against the standard check value (0xCBF43926 for the ASCII string
   every alignment against a correct and a wrong PROG_CRC. It checks one
   result, its value and match, that the result follows the last line, that
   every offered line is taken at once, and that nothing is pushed and
-  ``pc_o`` does not move (tests ``interp_crc_pass`` and
-  ``interp_crc_pass_small``). Its run test makes programs of one-word steps
+  ``pc_o`` does not move. It then flushes passes after a random number of
+  lines, and in the two cycles after the take of the last line, and checks
+  that they give no result and leave ``crc_value_o`` alone (tests
+  ``interp_crc_pass`` and ``interp_crc_pass_small``). Its run test makes programs of one-word steps
   with END as the last word and runs a pass and then a run of each. The run
   ends with STEP_END when the program is unchanged and with CRC_ERROR when
   one word was changed to another legal step between the pass and the run.
