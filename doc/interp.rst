@@ -188,7 +188,7 @@ On ``flush_i`` the interpreter stops at once and pops one entry of every
 queue per cycle until all four are empty, which takes at most eight cycles.
 During that time every valid output and ``pattern_release_o`` stay low. The
 CRC of the job is cleared, and a pass in progress gives no result and leaves
-``crc_value_o`` as it was. The channel flushes the interpreter in the cycle
+``crc_value_o`` as it was. The channel must flush the interpreter in the cycle
 in which a pass ends by an abort, START_MISSED or a bus error, so that the
 value of that pass never reaches CRC_RESULT, even when the last line's fold
 completes in that cycle. A
