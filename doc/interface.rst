@@ -1226,8 +1226,10 @@ and does not wait for admission.
 The result of the pass is known after its last word, at most 4 cycles after
 the cycle in which the interpreter takes the last line. CRC_RESULT takes the
 computed value in that cycle, whether it matches or not, and keeps it until
-the next pass of the channel ends with a result. The value is then compared
-with PROG_CRC.
+the next pass of the channel ends with a result. A pass that ends by another
+exit leaves CRC_RESULT unchanged. The value is then compared with PROG_CRC.
+A program with PROG_LEN zero reads nothing, and its result, 0x0000_0000, is
+known within 4 cycles of the entry.
 
 * On a match, a queued job enters WAIT in the next cycle. A timed job stays
   in VERIFY, holding nothing but its empty ring, until timer + PREP_LEAD ≥
