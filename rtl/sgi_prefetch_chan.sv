@@ -324,13 +324,15 @@ module sgi_prefetch_chan
   logic [  LIST_W:0] listed;
   logic [LIST_W-1:0] done_offset;
 
-  assign uncommitted  = alloc_q - commit_q;
-  assign unread       = commit_q - read_q;
+  assign uncommitted = alloc_q - commit_q;
+  assign unread = commit_q - read_q;
   assign write_offset = write_ring_i - commit_q[RING_W-1:0];
-  assign listed       = tail_q - head_q;
-  assign done_offset  = done_entry_i - head_q[LIST_W-1:0];
-  assign pass_taken   = active_q && (left_q == '0) && list_empty && (read_q == commit_q)
-                        && !issue_q && !return_q && (buf_count_q == '0);
+  assign listed = tail_q - head_q;
+  assign done_offset = done_entry_i - head_q[LIST_W-1:0];
+
+  // Every line of the job read from the ring and taken
+  assign pass_taken = active_q && (left_q == '0) && list_empty && (read_q == commit_q)
+                      && !issue_q && !return_q && (buf_count_q == '0);
 `endif
 
   // Ring pointers: read <= commit <= alloc, and the credit never negative
