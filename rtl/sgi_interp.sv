@@ -1089,7 +1089,8 @@ module sgi_interp
   `SGI_ASSERT(run_not_in_pass_a, verify_i |-> !job_start_i)
   `SGI_ASSERT(
       pass_decodes_nothing_a,
-      verify_i |-> (seq_q == SEQ_IDLE) && !line_take && !advance && !step_push && !rec_fire && !op_push && !rel_push)
+      verify_i |-> !line_take && !advance && !step_push && !rec_fire && !op_push && !rel_push)
+  `SGI_ASSERT(pass_sequencer_idle_a, verify_i && !verify_start_i |-> (seq_q == SEQ_IDLE))
   `SGI_ASSERT(compare_at_last_word_a,
               crc_error || (decode_fire && crc_end) |-> crc_known_q && (left_q == PROG_WORDS_W'(1)))
   `SGI_ASSERT(compare_in_run_a, crc_error || end_error |-> crc_run_q)

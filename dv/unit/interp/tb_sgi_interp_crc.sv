@@ -100,6 +100,7 @@ module tb_sgi_interp_crc;
   int                      end_mismatches;
   int                      end_early;
   int                      exits;
+  int                      stopped_passes;
   bit     [           3:0] first_seen;
   bit     [           3:0] last_seen;
 
@@ -288,9 +289,14 @@ module tb_sgi_interp_crc;
     end
     feeding = 1'b0;
     @(negedge clk);
-    flush = 1'b1;
-    @(negedge clk);
-    flush = 1'b0;
+    // Leave the sequencer stopped after END at times, as the channel does
+    if ((want_kind != STEP_END) || ($urandom_range(1) == 0)) begin
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+    end else begin
+      stopped_passes++;
+    end
   endtask
 
   function automatic bit [31:0] random_step_word();
@@ -438,7 +444,7 @@ module tb_sgi_interp_crc;
 
     $display("passes %0d (match %0d, mismatch %0d, one line %0d)", passes, pass_matches,
              pass_mismatches, one_line_passes);
-    $display("exits from a pass %0d", exits);
+    $display("exits from a pass %0d, runs left stopped after END %0d", exits, stopped_passes);
     $display("runs: END matched %0d, changed after the pass %0d, END early %0d", end_matches,
              end_mismatches, end_early);
     if (first_seen != 4'hF) fail($sformatf("first-line offsets seen %b", first_seen));
@@ -447,7 +453,8 @@ module tb_sgi_interp_crc;
                            || exits == 0)) begin
       fail("the pass test missed a match, a mismatch or a one-line program");
     end
-    if (test == "run" && (end_matches == 0 || end_mismatches == 0 || end_early == 0)) begin
+    if (test == "run" && (end_matches == 0 || end_mismatches == 0 || end_early == 0
+                          || stopped_passes == 0)) begin
       fail("the run test missed a matching END, a changed program or an early END");
     end
     if (errors == 0) $display("TEST PASSED");
