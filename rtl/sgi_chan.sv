@@ -172,7 +172,9 @@ module sgi_chan
     end
   end
 
-  assign interp_flush       = job_exit && !end_seen_q;
+  // Flush the interpreter as a pass ends too, so that a pass cut short never
+  // posts its value to CRC_RESULT
+  assign interp_flush       = (job_exit && !end_seen_q) || verify_exit_i;
 
   assign job_start_o        = job_start;
   assign fetch_ctl_o.start  = job_start || verify_start_i;
