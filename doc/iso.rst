@@ -28,8 +28,8 @@ bus_error_i         in    1            pulse, read error of the current job
 interp_ready_i      in    1            level, first steps decoded
 port_end_i          in    1            pulse, port engine reached END
 port_abort_i        in    1            pulse, port engine abort
-port_abort_cause_i  in    cause_e      ILLEGAL_INSTR, LENGTH_ERROR, UNDERRUN or
-                                       POLL_TIMEOUT
+port_abort_cause_i  in    cause_e      ILLEGAL_INSTR, LENGTH_ERROR, UNDERRUN,
+                                       POLL_TIMEOUT or CRC_ERROR
 cap_timeout_i       in    1            pulse, at-speed handshake not closed in its window
 cap_idle_i          in    1            level, no at-speed handshake open
 rsp_idle_i          in    1            level, response side idle
@@ -202,10 +202,14 @@ ISOLATION_LOST          11   an acknowledge seen high falls while its request
                              is still high
 UNDERRUN                12   ``port_abort_i`` with that cause
 POLL_TIMEOUT            16   ``port_abort_i`` with that cause
+CRC_ERROR               17   ``port_abort_i`` with that cause, a run's mismatch
+                             at END
 ======================= ==== ===================================================
 
 When several causes occur in one cycle, the lowest code is the job's cause,
-so POLL_TIMEOUT loses to every other abort cause of its cycle.
+so CRC_ERROR and then POLL_TIMEOUT lose to every other abort cause of their
+cycle. The CRC_ERROR of a pass in VERIFY never reaches ``sgi_iso``: the
+scheduler posts it.
 An abort cause and ``port_end_i`` in the same cycle end the job ABORTED. A
 job whose cause is START_MISSED ends with outcome MISSED, every other abort
 with ABORTED, and a job that reached END with DONE and cause DONE.
@@ -364,8 +368,10 @@ hold to them, and the compare unit's two record slots to the fail log.
 In VERIFY the channel takes the scheduler's ``verify_i`` level and its start
 and exit pulses. The fetch path starts on a job start or ``verify_start_i``
 and is flushed on a job exit or ``verify_exit_i``, and ``fetch_ctl_o.verify``
-follows ``verify_i``. The interpreter gets the level and the start pulse, and
-its ``crc_done_o`` and ``crc_match_o`` go back to the scheduler. A read error
+follows ``verify_i``. The interpreter gets the level and the start pulse, is
+flushed on ``verify_exit_i`` so that a pass cut short posts no value to
+CRC_RESULT, and its ``crc_done_o`` and ``crc_match_o`` go back to the
+scheduler. A read error
 of the fetch path is passed to the scheduler as ``pass_error_o`` while
 ``verify_i`` is high. ``sgi_iso`` also sees the error, but ignores it in
 IDLE. The channel's own assertions check what no single unit sees.

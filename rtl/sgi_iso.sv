@@ -158,7 +158,7 @@ module sgi_iso
   // Causes that the port engine raises
   function automatic logic port_cause(cause_e cause);
     return cause inside {CAUSE_ILLEGAL_INSTR, CAUSE_LENGTH_ERROR, CAUSE_UNDERRUN,
-                         CAUSE_POLL_TIMEOUT};
+                         CAUSE_POLL_TIMEOUT, CAUSE_CRC_ERROR};
   endfunction
 
   // Collect abort causes

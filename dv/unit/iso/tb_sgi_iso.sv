@@ -524,7 +524,7 @@ package iso_tb_pkg;
         [1 : 10] :/ 3,
         [11 : 40] :/ 1
       };
-      port_cause inside {[0 : 3]};
+      port_cause inside {[0 : 4]};
     }
     constraint c_drain {
       cap_busy dist {
@@ -792,7 +792,8 @@ package iso_tb_pkg;
         0: return CAUSE_ILLEGAL_INSTR;
         1: return CAUSE_LENGTH_ERROR;
         2: return CAUSE_UNDERRUN;
-        default: return CAUSE_POLL_TIMEOUT;
+        3: return CAUSE_POLL_TIMEOUT;
+        default: return CAUSE_CRC_ERROR;
       endcase
     endfunction
 
@@ -815,7 +816,7 @@ package iso_tb_pkg;
           vif.bus_error        = 1'($urandom_range(1));
           vif.cap_timeout      = 1'($urandom_range(1));
           vif.port_abort       = 1'b1;
-          vif.port_abort_cause = port_cause_of($urandom_range(3));
+          vif.port_abort_cause = port_cause_of($urandom_range(4));
           vif.host_abort       = ($urandom_range(3) == 0);
           vif.missed           = (st inside {CH_PREP, CH_ARMED}) && ($urandom_range(1) == 1);
         end
@@ -1024,7 +1025,7 @@ package iso_tb_pkg;
         if (c inside {CAUSE_HOST_ABORT, CAUSE_START_MISSED, CAUSE_BUS_ERROR, CAUSE_ILLEGAL_INSTR,
                       CAUSE_LENGTH_ERROR, CAUSE_CAPTURE_TIMEOUT, CAUSE_QUIESCE_TIMEOUT,
                       CAUSE_ISOLATE_TIMEOUT, CAUSE_ISOLATION_LOST, CAUSE_UNDERRUN,
-                      CAUSE_POLL_TIMEOUT}
+                      CAUSE_POLL_TIMEOUT, CAUSE_CRC_ERROR}
             && exit_by_cause[c] < 3) begin
           ok    = 1'b0;
           cause = cause_e'(c);
