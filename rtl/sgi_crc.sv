@@ -27,6 +27,8 @@ module sgi_crc
   typedef logic [WORD_W-1:0][WORD_W-1:0] matrix_t;
 
   // Advance a CRC register by the given number of zero bits
+  // This and the next two functions run only at elaboration, to build the
+  // constant maps, so simulation never counts their lines as run.
   function automatic logic [WORD_W-1:0] shift_bits(logic [WORD_W-1:0] value, int unsigned bits);
     logic [WORD_W-1:0] result;
     result = value;
@@ -52,14 +54,6 @@ module sgi_crc
     return rows;
   endfunction
 
-  function automatic logic [WORD_W-1:0] apply(matrix_t rows, logic [WORD_W-1:0] value);
-    logic [WORD_W-1:0] result;
-    for (int unsigned j = 0; j < WORD_W; j++) begin
-      result[j] = ^(rows[j] & value);
-    end
-    return result;
-  endfunction
-
   // Maps by words to go, index k advancing by k + 1 words
   function automatic matrix_t [WORDS-1:0] advance_table();
     matrix_t [WORDS-1:0] table_rows;
@@ -70,6 +64,15 @@ module sgi_crc
   endfunction
 
   localparam matrix_t [WORDS-1:0] ADVANCE = advance_table();
+
+  // Multiply a value by a map
+  function automatic logic [WORD_W-1:0] apply(matrix_t rows, logic [WORD_W-1:0] value);
+    logic [WORD_W-1:0] result;
+    for (int unsigned j = 0; j < WORD_W; j++) begin
+      result[j] = ^(rows[j] & value);
+    end
+    return result;
+  endfunction
 
   // A run of ones, as the words of a program in one line must be
   function automatic logic contiguous(logic [WORDS-1:0] mask);
