@@ -127,6 +127,9 @@ class sgi_test_crc extends sgi_test_base;
                             urand(1, 3));
       int     state;
       env.start_job(job);
+      sgi_report::info(name, $sformatf("%s: ch%0d started in cycle %0d, %0d words from offset %0d",
+                                       job.name, c, job.start_cycle, job.prog.words.size(),
+                                       job.prog.base_offset));
       env.chan_state(c, state);
       if (state == ST_VERIFY) seen_verify++;
       sgi_report::check(state inside {ST_VERIFY, ST_WAIT, ST_PREP}, job.name, $sformatf(
