@@ -123,15 +123,22 @@ class sgi_test_crc extends sgi_test_base;
     env.mem.lat_max = 300;
     for (int k = 0; k < 6; k++) begin
       int     c = urand(0, NCH - 1);
-      sgi_job job = crc_job($sformatf("match%0d", k), c, 40'h20_0000_0000 + 40'(k) * 40'h10_0000,
-                            urand(1, 3));
-      int     state;
+      sgi_job    job = crc_job($sformatf("match%0d", k), c, 40'h20_0000_0000 + 40'(k) * 40'h10_0000,
+                               urand(1, 3));
+      int        state;
+      bit [31:0] status;
       env.start_job(job);
       sgi_report::info(name, $sformatf("%s: ch%0d started in cycle %0d, %0d words from offset %0d",
                                        job.name, c, job.start_cycle, job.prog.words.size(),
                                        job.prog.base_offset));
-      env.chan_state(c, state);
-      if (state == ST_VERIFY) seen_verify++;
+      env.chan_rd(c, R_STATUS, status);
+      state = int'(status[2:0]);
+      if (state == ST_VERIFY) begin
+        seen_verify++;
+        sgi_report::check(status[16:4] == 0, job.name, $sformatf(
+                          "STATUS %h in VERIFY, outcome, verdict, cause and TRUNCATED not cleared",
+                          status));
+      end
       sgi_report::check(state inside {ST_VERIFY, ST_WAIT, ST_PREP}, job.name, $sformatf(
                         "STATE %s right after START", state_name(state)));
       env.wait_job(job, 50000);
@@ -158,6 +165,8 @@ class sgi_test_crc extends sgi_test_base;
       int        nwords = job.prog.words.size();
       int        index;
       bit [31:0] crc_before;
+      bit [31:0] pc_before;
+      bit [31:0] pc_after;
       longint    q;
       if (place == 0) index = urand(0, (16 - job.prog.base_offset) / 4 - 1);
       else if (place == 2) index = nwords - 1 - urand(0, ((job.prog.base_offset + 4 * nwords - 4) % 16) / 4);
@@ -166,6 +175,7 @@ class sgi_test_crc extends sgi_test_base;
       flip_bit(job, index);
       job.cause_en = 18'(1 << CA_CRC_ERROR);
       env.chan_rd(c, R_CRC_RESULT, crc_before);
+      env.chan_rd(c, R_PC, pc_before);
       env.start_job(job);
       env.wait_job(job, 50000);
       env.check_job(job);
@@ -174,6 +184,9 @@ class sgi_test_crc extends sgi_test_base;
       sgi_report::check(q < 0, job.name, "quiesce request after a failed pass");
       sgi_report::check(job.crc_result != job.prog_crc, job.name,
                         "CRC_RESULT equals PROG_CRC after one flipped bit");
+      env.chan_rd(c, R_PC, pc_after);
+      sgi_report::check(pc_after == pc_before, job.name, $sformatf(
+                        "PC %h after a failed pass, expected %h kept", pc_after, pc_before));
       env.clear_cause(c);
       places[place]++;
     end
