@@ -277,6 +277,31 @@ class sgi_test_crc extends sgi_test_base;
                         "STATUS.CAUSE %s, expected LENGTH_ERROR", cause_name(job.cause())));
       check_pass_then_run(job);
     end
+    check_empty_program();
+  endtask
+
+  // PROG_LEN zero: the result 0 is known within 4 cycles of the entry
+  task automatic check_empty_program();
+    for (int k = 0; k < 2; k++) begin
+      int     c = urand(0, NCH - 1);
+      sgi_job job = crc_job($sformatf("empty%0d", k), c, 40'h58_0000_0000 + 40'(k) * 40'h10_0000);
+      job.prog_len = 0;
+      job.set_crc();
+      if (k == 1) job.prog_crc = 32'(urand(1, 'hFFFF));
+      job.cause_en = k == 1 ? 18'(1 << CA_CRC_ERROR) : 18'(1 << CA_LENGTH_ERROR);
+      env.start_job(job);
+      env.wait_job(job, 20000);
+      env.check_job(job);
+      sgi_report::check(job.crc_result == 0, job.name, $sformatf(
+                        "CRC_RESULT %h of an empty program", job.crc_result));
+      if (k == 1) begin
+        require(job.post_cycle >= 0, $sformatf("%s: posting cycle from irq_o", job.name));
+        sgi_report::check(job.post_cycle >= 0 && job.post_cycle <= job.start_cycle + 6, job.name,
+                          $sformatf("CRC_ERROR of an empty program posted in cycle %0d, VERIFY entered in cycle %0d",
+                                    job.post_cycle, job.start_cycle + 1));
+      end
+      env.clear_cause(c);
+    end
   endtask
 
   // ABORT, a read error and START_MISSED in VERIFY
@@ -315,6 +340,7 @@ class sgi_test_crc extends sgi_test_base;
     // SLVERR on a line of the pass
     begin
       sgi_job    job = crc_job("read_error", c, 40'h61_0000_0000, 2);
+      bit [31:0] crc_before;
       bit [35:0] first = job.base[39:4];
       int        lines = (job.prog.base_offset + job.prog_len + 15) / 16;
       env.mem.lat_min = 40;
@@ -323,9 +349,13 @@ class sgi_test_crc extends sgi_test_base;
       job.expect_cause = CA_BUS_ERROR;
       job.pass_result = 0;
       job.cause_en = 18'(1 << CA_BUS_ERROR);
+      env.chan_rd(c, R_CRC_RESULT, crc_before);
       env.start_job(job);
       env.wait_job(job, 5000);
       env.check_job(job);
+      sgi_report::check(job.crc_result == crc_before, job.name, $sformatf(
+                        "CRC_RESULT %h after a read error, expected %h kept", job.crc_result,
+                        crc_before));
       sgi_report::check(quiesce_rise(c, job.start_cycle) < 0, job.name,
                         "quiesce request after a read error in VERIFY");
       env.mem.rd_err_line.delete();
@@ -362,16 +392,21 @@ class sgi_test_crc extends sgi_test_base;
 
     // START_TIME reached before the pass ends
     begin
-      sgi_job job = crc_job("missed", c, 40'h62_0000_0000, 3);
+      sgi_job    job = crc_job("missed", c, 40'h62_0000_0000, 3);
+      bit [31:0] crc_before;
       env.mem.lat_min = 900;
       env.mem.lat_max = 1000;
       job.verify_lead = 100;
       job.start_in = 400;
       job.expect_cause = CA_START_MISSED;
       job.pass_result = 0;
+      env.chan_rd(c, R_CRC_RESULT, crc_before);
       env.arm_timed(job);
       env.wait_job(job, 5000);
       env.check_job(job);
+      sgi_report::check(job.crc_result == crc_before, job.name, $sformatf(
+                        "CRC_RESULT %h after START_MISSED, expected %h kept", job.crc_result,
+                        crc_before));
       sgi_report::check(job.end_stamp == job.start_time, job.name, $sformatf(
                         "START_MISSED in VERIFY posted at timer %0d, expected START_TIME %0d",
                         job.end_stamp, job.start_time));
