@@ -282,6 +282,7 @@ class sgi_test_crc extends sgi_test_base;
 
   // PROG_LEN zero: the result 0 is known within 4 cycles of the entry
   task automatic check_empty_program();
+    for (int c = 0; c < NCH; c++) env.clear_cause(c);
     for (int k = 0; k < 2; k++) begin
       int     c = urand(0, NCH - 1);
       sgi_job job = crc_job($sformatf("empty%0d", k), c, 40'h58_0000_0000 + 40'(k) * 40'h10_0000);
