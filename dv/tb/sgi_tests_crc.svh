@@ -123,12 +123,22 @@ class sgi_test_crc extends sgi_test_base;
     env.mem.lat_max = 300;
     for (int k = 0; k < 6; k++) begin
       int     c = urand(0, NCH - 1);
-      sgi_job job = crc_job($sformatf("match%0d", k), c, 40'h20_0000_0000 + 40'(k) * 40'h10_0000,
-                            urand(1, 3));
-      int     state;
+      sgi_job    job = crc_job($sformatf("match%0d", k), c, 40'h20_0000_0000 + 40'(k) * 40'h10_0000,
+                               urand(1, 3));
+      int        state;
+      bit [31:0] status;
       env.start_job(job);
-      env.chan_state(c, state);
-      if (state == ST_VERIFY) seen_verify++;
+      sgi_report::info(name, $sformatf("%s: ch%0d started in cycle %0d, %0d words from offset %0d",
+                                       job.name, c, job.start_cycle, job.prog.words.size(),
+                                       job.prog.base_offset));
+      env.chan_rd(c, R_STATUS, status);
+      state = int'(status[2:0]);
+      if (state == ST_VERIFY) begin
+        seen_verify++;
+        sgi_report::check(status[16:4] == 0, job.name, $sformatf(
+                          "STATUS %h in VERIFY, outcome, verdict, cause and TRUNCATED not cleared",
+                          status));
+      end
       sgi_report::check(state inside {ST_VERIFY, ST_WAIT, ST_PREP}, job.name, $sformatf(
                         "STATE %s right after START", state_name(state)));
       env.wait_job(job, 50000);
@@ -155,6 +165,8 @@ class sgi_test_crc extends sgi_test_base;
       int        nwords = job.prog.words.size();
       int        index;
       bit [31:0] crc_before;
+      bit [31:0] pc_before;
+      bit [31:0] pc_after;
       longint    q;
       if (place == 0) index = urand(0, (16 - job.prog.base_offset) / 4 - 1);
       else if (place == 2) index = nwords - 1 - urand(0, ((job.prog.base_offset + 4 * nwords - 4) % 16) / 4);
@@ -163,6 +175,7 @@ class sgi_test_crc extends sgi_test_base;
       flip_bit(job, index);
       job.cause_en = 18'(1 << CA_CRC_ERROR);
       env.chan_rd(c, R_CRC_RESULT, crc_before);
+      env.chan_rd(c, R_PC, pc_before);
       env.start_job(job);
       env.wait_job(job, 50000);
       env.check_job(job);
@@ -171,6 +184,9 @@ class sgi_test_crc extends sgi_test_base;
       sgi_report::check(q < 0, job.name, "quiesce request after a failed pass");
       sgi_report::check(job.crc_result != job.prog_crc, job.name,
                         "CRC_RESULT equals PROG_CRC after one flipped bit");
+      env.chan_rd(c, R_PC, pc_after);
+      sgi_report::check(pc_after == pc_before, job.name, $sformatf(
+                        "PC %h after a failed pass, expected %h kept", pc_after, pc_before));
       env.clear_cause(c);
       places[place]++;
     end
@@ -261,6 +277,32 @@ class sgi_test_crc extends sgi_test_base;
                         "STATUS.CAUSE %s, expected LENGTH_ERROR", cause_name(job.cause())));
       check_pass_then_run(job);
     end
+    check_empty_program();
+  endtask
+
+  // PROG_LEN zero: the result 0 is known within 4 cycles of the entry
+  task automatic check_empty_program();
+    for (int c = 0; c < NCH; c++) env.clear_cause(c);
+    for (int k = 0; k < 2; k++) begin
+      int     c = urand(0, NCH - 1);
+      sgi_job job = crc_job($sformatf("empty%0d", k), c, 40'h58_0000_0000 + 40'(k) * 40'h10_0000);
+      job.prog_len = 0;
+      job.set_crc();
+      if (k == 1) job.prog_crc = 32'(urand(1, 'hFFFF));
+      job.cause_en = k == 1 ? 18'(1 << CA_CRC_ERROR) : 18'(1 << CA_LENGTH_ERROR);
+      env.start_job(job);
+      env.wait_job(job, 20000);
+      env.check_job(job);
+      sgi_report::check(job.crc_result == 0, job.name, $sformatf(
+                        "CRC_RESULT %h of an empty program", job.crc_result));
+      if (k == 1) begin
+        require(job.post_cycle >= 0, $sformatf("%s: posting cycle from irq_o", job.name));
+        sgi_report::check(job.post_cycle >= 0 && job.post_cycle <= job.start_cycle + 6, job.name,
+                          $sformatf("CRC_ERROR of an empty program posted in cycle %0d, VERIFY entered in cycle %0d",
+                                    job.post_cycle, job.start_cycle + 1));
+      end
+      env.clear_cause(c);
+    end
   endtask
 
   // ABORT, a read error and START_MISSED in VERIFY
@@ -299,6 +341,7 @@ class sgi_test_crc extends sgi_test_base;
     // SLVERR on a line of the pass
     begin
       sgi_job    job = crc_job("read_error", c, 40'h61_0000_0000, 2);
+      bit [31:0] crc_before;
       bit [35:0] first = job.base[39:4];
       int        lines = (job.prog.base_offset + job.prog_len + 15) / 16;
       env.mem.lat_min = 40;
@@ -307,9 +350,13 @@ class sgi_test_crc extends sgi_test_base;
       job.expect_cause = CA_BUS_ERROR;
       job.pass_result = 0;
       job.cause_en = 18'(1 << CA_BUS_ERROR);
+      env.chan_rd(c, R_CRC_RESULT, crc_before);
       env.start_job(job);
       env.wait_job(job, 5000);
       env.check_job(job);
+      sgi_report::check(job.crc_result == crc_before, job.name, $sformatf(
+                        "CRC_RESULT %h after a read error, expected %h kept", job.crc_result,
+                        crc_before));
       sgi_report::check(quiesce_rise(c, job.start_cycle) < 0, job.name,
                         "quiesce request after a read error in VERIFY");
       env.mem.rd_err_line.delete();
@@ -346,16 +393,21 @@ class sgi_test_crc extends sgi_test_base;
 
     // START_TIME reached before the pass ends
     begin
-      sgi_job job = crc_job("missed", c, 40'h62_0000_0000, 3);
+      sgi_job    job = crc_job("missed", c, 40'h62_0000_0000, 3);
+      bit [31:0] crc_before;
       env.mem.lat_min = 900;
       env.mem.lat_max = 1000;
       job.verify_lead = 100;
       job.start_in = 400;
       job.expect_cause = CA_START_MISSED;
       job.pass_result = 0;
+      env.chan_rd(c, R_CRC_RESULT, crc_before);
       env.arm_timed(job);
       env.wait_job(job, 5000);
       env.check_job(job);
+      sgi_report::check(job.crc_result == crc_before, job.name, $sformatf(
+                        "CRC_RESULT %h after START_MISSED, expected %h kept", job.crc_result,
+                        crc_before));
       sgi_report::check(job.end_stamp == job.start_time, job.name, $sformatf(
                         "START_MISSED in VERIFY posted at timer %0d, expected START_TIME %0d",
                         job.end_stamp, job.start_time));
