@@ -296,8 +296,10 @@ package sched_tb_pkg;
         if (expected.missed[c]) hits["missed_before_run"]++;
         if (expected.end_valid[c]) begin
           string name;
-          name = $sformatf("%s_exit_%s", model_was_verifying(c) ? "verify" : "wait",
-                           expected.end_cause[c].name());
+          string from;
+          if (model_was_verifying(c)) from = "verify";
+          else from = "wait";
+          name = $sformatf("%s_exit_%s", from, expected.end_cause[c].name());
           hits[name]++;
         end
         if (expected.cause_set[c] != '0) hits["start_missed_busy"]++;
