@@ -118,7 +118,13 @@ class sgi_coverage;
 
   // Events of one VERIFY cycle that the cause order decides
   covergroup cg_crc_pair with function sample (int pair);
-    cp_pair: coverpoint pair {bins abort_and_missed = {0};}
+    cp_pair: coverpoint pair {
+      bins abort_and_missed = {0};
+      bins abort_and_mismatch = {1};
+      bins missed_and_mismatch = {2};
+      bins abort_and_match = {3};
+      bins missed_and_match = {4};
+    }
   endgroup
 
   function new();

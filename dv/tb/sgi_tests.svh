@@ -64,7 +64,8 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       return test;
     end
     "crc_match", "crc_flip", "crc_changed", "crc_end_early", "crc_exits", "crc_collision",
-        "crc_periodic", "crc_random", "crc_pass_bound": begin
+        "crc_periodic", "crc_random", "crc_pass_bound", "crc_same_cycle",
+        "crc_timed_entry": begin
       sgi_test_crc test = new(env, name);
       return test;
     end

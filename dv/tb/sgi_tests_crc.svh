@@ -17,6 +17,8 @@ class sgi_test_crc extends sgi_test_base;
       "crc_periodic": test_crc_periodic();
       "crc_random": test_crc_random();
       "crc_pass_bound": test_crc_pass_bound();
+      "crc_same_cycle": test_crc_same_cycle();
+      "crc_timed_entry": test_crc_timed_entry();
       default: super.body();
     endcase
   endtask
@@ -458,6 +460,169 @@ class sgi_test_crc extends sgi_test_base;
       end
       env.wait_cycles(3500);
     end
+  endtask
+
+  // Cycles from the START write to the posting of a failed pass, from irq_o
+  task automatic failed_pass_delay(sgi_job job, output longint delay);
+    env.clear_cause(job.channel);
+    env.start_job(job);
+    env.wait_job(job, 20000);
+    env.check_job(job);
+    delay = job.post_cycle >= 0 ? job.post_cycle - job.start_cycle : -1;
+    env.clear_cause(job.channel);
+  endtask
+
+  // APB write whose last cycle is a given cycle; returns that last cycle
+  task automatic write_ending_at(bit [12:0] addr, bit [31:0] data, longint cycle,
+                                 output longint last);
+    longint    issued = now_cycle();
+    bit [31:0] scratch;
+    env.read_at(A_ID, scratch, last);
+    env.wait_until_cycle(cycle - (last - issued));
+    env.write(addr, data, 0, last);
+  endtask
+
+  // Exits of VERIFY in the cycle of the pass's result or of its CRC_ERROR posting. With fixed
+  // read timing a pass takes the same time each run, so it is timed once with a wrong PROG_CRC.
+  task automatic test_crc_same_cycle();
+    int         c = urand(0, NCH - 1);
+    sgi_job     probe = crc_job("probe0", c, 40'hB0_0000_0000, 2);
+    longint     prep_lead = 20;
+    longint     delay;
+    longint     again;
+    bit  [31:0] good_crc = probe.prog_crc;
+    bit  [31:0] bad_crc = probe.prog_crc ^ 32'h0000_0001;
+    longint     timed_delay;
+    env.mem.lat_min = 200;
+    env.mem.lat_max = 200;
+    env.mem.arready_pct = 100;
+    env.mem.rgap_pct = 0;
+    env.mem.interleave_pct = 0;
+    env.wr(A_PREP_LEAD, 32'(prep_lead));
+
+    // Pass time, twice
+    probe.prog_crc = bad_crc;
+    probe.cause_en = 18'(1 << CA_CRC_ERROR);
+    failed_pass_delay(probe, delay);
+    probe = new_job("probe1", c, probe.prog, probe.base, probe.mode);
+    probe.crc_en = 1;
+    probe.prog_crc = bad_crc;
+    probe.cause_en = 18'(1 << CA_CRC_ERROR);
+    failed_pass_delay(probe, again);
+    sgi_report::info(name, $sformatf("failed pass posted %0d and %0d cycles after the START write",
+                                     delay, again));
+    require(delay > prep_lead + 8 && delay == again, "a pass time that repeats");
+    if (delay <= prep_lead + 8 || delay != again) return;
+
+    // Timed pass: cycles from the cycle of the entry rule to the posting
+    probe = new_job("probe2", c, probe.prog, probe.base, probe.mode);
+    probe.crc_en = 1;
+    probe.prog_crc = bad_crc;
+    probe.cause_en = 18'(1 << CA_CRC_ERROR);
+    probe.verify_lead = 32'(2 * delay);
+    probe.start_in = int'(3 * delay);
+    env.clear_cause(c);
+    env.arm_timed(probe);
+    env.wait_job(probe, 20000);
+    env.check_job(probe);
+    timed_delay = probe.post_cycle - env.cycle_of(longint'(probe.start_time) - prep_lead -
+                                                  2 * delay);
+    env.clear_cause(c);
+    sgi_report::info(name, $sformatf("timed failed pass posted %0d cycles after its entry rule held",
+                                     timed_delay));
+    require(probe.post_cycle >= 0, "a timed pass time");
+    if (probe.post_cycle < 0) return;
+
+    // The four pairs: 0 ABORT and CRC_ERROR posting, 1 START_MISSED and CRC_ERROR posting,
+    // 2 ABORT and a match, 3 START_MISSED and a match. Pairs 4 and 5 repeat 0 and 1 with the
+    // exit a cycle late, so CRC_ERROR must win there, which shows that the pairs met.
+    for (int pair = 0; pair < 6; pair++) begin
+      bit     timed = pair inside {1, 3, 5};
+      bit     match = pair inside {2, 3};
+      bit     late = pair >= 4;
+      // Cycles from the VERIFY entry to the event: the result, or the posting a cycle later
+      longint offset = (timed ? timed_delay : delay - 1) - (match ? 1 : 0) + (late ? 1 : 0);
+      sgi_job job = new_job($sformatf("pair%0d", pair), c, probe.prog, probe.base, probe.mode);
+      longint last;
+      job.crc_en = 1;
+      job.prog_crc = match ? good_crc : bad_crc;
+      job.cause_en = 18'(1 << CA_HOST_ABORT) | 18'(1 << CA_START_MISSED) | 18'(1 << CA_CRC_ERROR);
+      job.pass_result = late;
+      if (timed) begin
+        longint entry;
+        job.verify_lead = 32'(offset - prep_lead);
+        job.start_in = int'(offset) + 200;
+        job.expect_cause = late ? CA_CRC_ERROR : CA_START_MISSED;
+        env.arm_timed(job);
+        entry = env.cycle_of(longint'(job.start_time) - offset);
+        sgi_report::info(name, $sformatf("%s: VERIFY from cycle %0d, START_TIME in cycle %0d",
+                                         job.name, entry, entry + offset));
+      end else begin
+        job.expect_cause = late ? CA_CRC_ERROR : CA_HOST_ABORT;
+        env.start_job(job);
+        write_ending_at(chan_addr(c, R_CTRL), CTRL_ABORT, job.start_cycle + 1 + offset, last);
+        job.abort_cycle = last;
+        sgi_report::info(name, $sformatf("%s: VERIFY from cycle %0d, ABORT in cycle %0d",
+                                         job.name, job.start_cycle + 1,
+                                         last));
+        require(last == job.start_cycle + 1 + offset, $sformatf("%s: ABORT placed", job.name));
+      end
+      env.wait_job(job, 20000);
+      env.check_job(job);
+      begin
+        longint entry = timed ? env.cycle_of(longint'(job.start_time) - offset) :
+            job.start_cycle + 1;
+        longint lag = first_ar_after(job, job.start_cycle) - entry;
+        sgi_report::info(name, $sformatf("%s: first read %0d cycles after the VERIFY entry",
+                                         job.name, lag));
+      end
+      sgi_report::check(quiesce_rise(c, job.start_cycle) < 0, job.name,
+                        "quiesce request after an exit that met the pass's end");
+      if (timed) begin
+        sgi_report::check(job.end_stamp == job.start_time - (late ? 1 : 0), job.name, $sformatf(
+                          "END_STAMP %0d, expected %0d", job.end_stamp,
+                          job.start_time - (late ? 1 : 0)));
+      end else begin
+        sgi_report::check(job.end_stamp == 64'(env.timer_of(job.abort_cycle - (late ? 1 : 0))),
+                          job.name, $sformatf("END_STAMP %0d, expected %0d", job.end_stamp,
+                                              env.timer_of(job.abort_cycle - (late ? 1 : 0))));
+      end
+      if (job.cause() == job.expect_cause && !late) env.coverage.sample_crc_pair(pair + 1);
+      env.clear_cause(c);
+      env.wait_cycles(400);
+    end
+  endtask
+
+  // A timed pass starts its reads as long after the cycle in which its entry rule first holds
+  // as a queued pass does after the cycle after its START write, the two first cycles in VERIFY
+  task automatic test_crc_timed_entry();
+    int     c = urand(0, NCH - 1);
+    longint prep_lead = 1500;
+    longint lags[2];
+    env.mem.arready_pct = 100;
+    env.wr(A_PREP_LEAD, 32'(prep_lead));
+    for (int k = 0; k < 2; k++) begin
+      sgi_job job = crc_job($sformatf("entry%0d", k), c, 40'hC0_0000_0000 + 40'(k) * 40'h10_0000);
+      longint entry;
+      if (k == 0) begin
+        env.start_job(job);
+        entry = job.start_cycle + 1;
+      end else begin
+        job.verify_lead = 300;
+        job.start_in = 2500;
+        env.arm_timed(job);
+        entry = env.cycle_of(longint'(job.start_time) - prep_lead - 300);
+      end
+      env.wait_job(job, 50000);
+      env.check_job(job);
+      lags[k] = first_ar_after(job, job.start_cycle) - entry;
+      sgi_report::info(name, $sformatf("%s: VERIFY from cycle %0d, first read %0d cycles later",
+                                       job.name, entry, lags[k]));
+      env.wait_cycles(200);
+    end
+    sgi_report::check(lags[1] == lags[0], name, $sformatf(
+                      "first read %0d cycles after the timed entry, %0d after the queued entry",
+                      lags[1], lags[0]));
   endtask
 
   // Every occurrence of a periodic job is verified, and a mismatch still advances START_TIME
