@@ -1,5 +1,7 @@
 // Test by name
 
+`include "sgi_tests_crc_load.svh"
+
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
   case (name)
@@ -61,6 +63,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
         "collect_bit_records", "collect_log_off", "collect_cap", "collect_write_error",
         "collect_hold", "random_bist": begin
       sgi_test_poll test = new(env, name);
+      return test;
+    end
+    "crc_budget", "crc_reserve", "crc_delivery": begin
+      sgi_test_crc_load test = new(env, name);
       return test;
     end
     default: begin
