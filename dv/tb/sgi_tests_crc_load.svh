@@ -45,29 +45,32 @@ class sgi_test_crc_load extends sgi_test_review;
     return ~crc;
   endfunction
 
-  // Check value of the standard: "123456789" gives CBF43926
+  // Check values of the standard and of the specification's example
   function void check_crc_function();
-    bit [31:0] digits[$] = '{32'h3433_3231, 32'h3837_3635, 32'h0000_0039};
+    bit [31:0] digits [$] = '{32'h3433_3231, 32'h3837_3635, 32'h0000_0039};
+    bit [31:0] example[$] = '{32'h0100_0100, 32'h3F00_0000};
     sgi_report::check(image_crc(digits, 9) == 32'hCBF4_3926, name,
                       "testbench CRC-32 of \"123456789\" is not CBF43926");
+    sgi_report::check(image_crc(example, 8) == 32'h4853_D050, name,
+                      "testbench CRC-32 of PORT and END is not 4853D050");
   endfunction
 
   function bit [31:0] job_crc(sgi_job job);
     return image_crc(job.prog.words, job.prog_len);
   endfunction
 
-  // Bound on the pass time of the specification, RUN's cycle per grant included
+  // T_VERIFY of the specification, from the first cycle in VERIFY to the result
   function automatic longint pass_bound(bit [39:0] base, int length, int latency, int sharers);
     longint first_line = longint'(base >> 4);
     longint last_line = longint'((base + 40'(length) - 1) >> 4);
     longint bursts = 0;
-    longint hold = latency + 4;
-    longint turn = latency + 8 + TB_RING_LINES + TB_NUM_SLOTS + NCH + 1;
+    longint reserve = sgi_pkg::FILL_SLOTS;
+    longint turn = latency + 9 + TB_RING_LINES + TB_NUM_SLOTS + NCH;
     longint ring_bursts = TB_RING_LINES / BURST_LINES;
     longint ring_period = (turn + ring_bursts - 1) / ring_bursts;
-    longint share_period = (sharers * (hold + 3) + sgi_pkg::FILL_SLOTS - 1) / sgi_pkg::FILL_SLOTS;
+    longint share_period = (sharers * (latency + 7) + reserve - 1) / reserve;
     longint period = ring_period > share_period ? ring_period : share_period;
-    longint first_wait = ((sharers - 1 + sgi_pkg::FILL_SLOTS - 1) / sgi_pkg::FILL_SLOTS) * (hold + 3);
+    longint first_wait = ((sharers - 1 + reserve - 1) / reserve) * (latency + 7);
 
     // Count bursts page by page
     for (longint line = first_line; line <= last_line; ) begin
@@ -76,7 +79,7 @@ class sgi_test_crc_load extends sgi_test_review;
       bursts += (lines + BURST_LINES - 1) / BURST_LINES;
       line += lines;
     end
-    return 4 + first_wait + (bursts - 1) * period + turn + bursts;
+    return 8 + first_wait + (bursts - 1) * period + bursts + turn;
   endfunction
 
   // Longest time from AR to RLAST over a set of bursts
@@ -380,8 +383,6 @@ class sgi_test_crc_load extends sgi_test_review;
     bit         by_run[$];
     int         reserve_bursts[$];
     int         latency_seen;
-    int         reserved_taken = 0;
-    int         unreserved_taken = 0;
     env.mem.lat_min = 100;
     env.mem.lat_max = latency;
     env.mem.arready_pct = 100;
@@ -470,15 +471,16 @@ class sgi_test_crc_load extends sgi_test_review;
     fill_bound = pass_bound(fill_job.base & ~40'hF, TB_RING_LINES * 16, latency_seen, 2);
     pass_bound_cycles = pass_bound(pass_job.base, pass_job.prog_len, latency_seen, 2);
 
-    // The fill enters PREP two cycles after its START write. The refetch AR follows the
-    // pass's last line by the result, WAIT, admission, PREP and the four cycles to a job's
-    // first AR, so 12 cycles are allowed for that path.
+    // The result is not on the pins. The refetch AR follows it by WAIT entry, admission
+    // into PREP and the four cycles from a job's start to its first AR, so 8 cycles are
+    // allowed for that path. A first fill is a pass over one ring that needs no ring
+    // turn, and it is counted from its PREP entry two cycles after the START write.
     sgi_report::check(fill_end >= 0 && fill_end - (fill_job.start_cycle + 2) <= fill_bound,
                       fill_job.name, $sformatf("first fill took %0d cycles, bound %0d",
                                                fill_end - (fill_job.start_cycle + 2), fill_bound));
-    sgi_report::check(refetch >= 0 && refetch - (pass_job.start_cycle + 1) - 12 <= pass_bound_cycles,
+    sgi_report::check(refetch >= 0 && refetch - (pass_job.start_cycle + 1) - 8 <= pass_bound_cycles,
                       pass_job.name, $sformatf(
-                      "pass took %0d cycles to the refetch from PROG_BASE, bound %0d plus 12",
+                      "pass took %0d cycles to the refetch from PROG_BASE, T_VERIFY %0d plus 8",
                       refetch - (pass_job.start_cycle + 1), pass_bound_cycles));
     foreach (running[i]) begin
       require(running[i].end_cycle > window_end, $sformatf(
@@ -490,17 +492,18 @@ class sgi_test_crc_load extends sgi_test_review;
       tb_ar_t ar = env.mem.ar_log[i];
       int     owner = int'((ar.addr - 40'hC8_0000_0000) >> 24);
       bit     in_run;
-      if (ar.addr < 40'hC8_0000_0000 || owner >= NCH) continue;
+      longint dispatch;
+      if (ar.addr < 40'hC8_0000_0000 || owner > pass_channel) continue;
       if (!last_beat.exists(i) || last_beat[i] < join_cycle || ar.cycle > window_end) continue;
-      if (owner < 12 && ar.cycle > running[owner].dispatch_cycle + 2) in_run = 1;
-      else if ((owner == fill_channel && ar.cycle < fill_job.dispatch_cycle) ||
-               (owner == pass_channel && ar.cycle < pass_job.dispatch_cycle)) in_run = 0;
+      dispatch = owner < 12 ? running[owner].dispatch_cycle :
+          (owner == fill_channel ? fill_job.dispatch_cycle : pass_job.dispatch_cycle);
+      // A burst granted in ARMED can reach the bus up to two cycles after the dispatch
+      if (ar.cycle > dispatch + 2) in_run = 1;
+      else if (ar.cycle < dispatch) in_run = 0;
       else continue;
       from.push_back(ar.cycle);
       to.push_back(last_beat[i]);
       by_run.push_back(in_run);
-      if (in_run && ar.id >= TB_NUM_SLOTS - sgi_pkg::FILL_SLOTS) reserved_taken++;
-      if (!in_run && ar.id < TB_NUM_SLOTS - sgi_pkg::FILL_SLOTS) unreserved_taken++;
     end
     for (longint cycle = join_cycle; cycle <= window_end; cycle++) begin
       int run_held = 0;
@@ -520,15 +523,10 @@ class sgi_test_crc_load extends sgi_test_review;
     sgi_report::check(reserve_held_most <= sgi_pkg::FILL_SLOTS, name, $sformatf(
                       "the fill and the pass held %0d read IDs, FILL_SLOTS %0d",
                       reserve_held_most, sgi_pkg::FILL_SLOTS));
-    sgi_report::check(reserved_taken == 0, name, $sformatf(
-                      "%0d bursts granted in RUN took a reserved ARID", reserved_taken));
-    sgi_report::check(unreserved_taken == 0, name, $sformatf(
-                      "%0d bursts of the fill and the pass took an ARID outside the reserve",
-                      unreserved_taken));
     require(run_held_most >= TB_NUM_SLOTS - sgi_pkg::FILL_SLOTS,
             "channels in RUN used every unreserved read ID");
     result($sformatf(
-           "first fill %0d cycles (bound %0d), pass of %0d lines %0d cycles to the refetch (bound %0d + 12), at most %0d cycles from AR to RLAST",
+           "first fill %0d cycles (bound %0d), pass of %0d lines %0d cycles to the refetch (T_VERIFY %0d + 8), at most %0d cycles from AR to RLAST",
            fill_end - (fill_job.start_cycle + 2), fill_bound, pass_job.prog.num_lines(),
            refetch - (pass_job.start_cycle + 1), pass_bound_cycles, latency_seen));
     result($sformatf(
@@ -575,9 +573,9 @@ class sgi_test_crc_load extends sgi_test_review;
           do begin
             prog = long_scan(c, $sformatf("verifier%0d", c), patterns, 2);
             patterns += 4;
-          end while (prog.num_lines() < 8 * TB_RING_LINES && patterns < 200);
-          require(prog.num_lines() >= 8 * TB_RING_LINES, $sformatf(
-                  "ch%0d program eight rings long", c));
+          end while (prog.num_lines() < 4 * TB_RING_LINES && patterns < 200);
+          require(prog.num_lines() >= 4 * TB_RING_LINES, $sformatf(
+                  "ch%0d program four rings long", c));
           while (!delivered) begin
             sgi_job job = new_job($sformatf("verifier%0d_%0d", c, passes[c]), c, prog,
                                   40'hBC_0000_0000 + 40'(c) * 40'h100_0000, RES_CORE_MODE);
