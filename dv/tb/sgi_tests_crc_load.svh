@@ -103,6 +103,24 @@ class sgi_test_crc_load extends sgi_test_review;
     return total;
   endfunction
 
+  // Program of 32 lanes at divide 2, twice the delivery target's rate
+  function sgi_program heavy_program(int c, int patterns);
+    sgi_gen_cfg cfg = new();
+    void'(fresh_wrapper(c, 32, 32, c + 61));
+    if (!cfg.randomize()) sgi_report::fail(name, "heavy settings did not randomize");
+
+    // Fix the settings after the draw, as for the delivery programs
+    cfg.mode = 0;
+    cfg.divide = 2;
+    cfg.extra_lanes = 0;
+    cfg.wbr_access = 0;
+    cfg.atspeed_pct = 0;
+    cfg.mask_pct = 0;
+    cfg.num_patterns = patterns;
+    cfg.overlap = 1;
+    return scan_program(c, cfg, $sformatf("heavy%0d", c));
+  endfunction
+
   // Set-up, CRC registers and the arming CTRL write of a job with CRC_EN
   task automatic arm_checked(sgi_job job, bit [31:0] expected_crc, int verify_lead,
                              bit [31:0] ctrl);
@@ -392,7 +410,7 @@ class sgi_test_crc_load extends sgi_test_review;
 
     // Twelve delivery programs, a long fill and a long pass
     for (int c = 0; c < 12; c++) begin
-      running.push_back(new_job($sformatf("running%0d", c), c, delivery_program(c, 100),
+      running.push_back(new_job($sformatf("running%0d", c), c, heavy_program(c, 60),
                                 40'hC8_0000_0000 + 40'(c) * 40'h100_0000, RES_CORE_MODE));
     end
     void'(fresh_wrapper(fill_channel, 16, 64, 91));
