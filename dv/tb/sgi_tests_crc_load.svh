@@ -1,14 +1,7 @@
 // CRC passes under load
 
 class sgi_test_crc_load extends sgi_test_review;
-  localparam int STATE_VERIFY = 7;
-  localparam int CAUSE_CRC = 17;
-  localparam bit [31:0] MODE_CRC_EN = 32'h10;
-  localparam bit [7:0] OFFSET_PROG_CRC = 8'h74;
-  localparam bit [7:0] OFFSET_VERIFY_LEAD = 8'h78;
-  localparam bit [7:0] OFFSET_CRC_RESULT = 8'h7C;
-  localparam bit [31:0] EVERY_CAUSE = 32'h0003_FFFF;
-  localparam int BURST_LINES = 16;
+  localparam int BURST_LINES = sgi_pkg::MAX_BURST_BEATS;
 
   // Passes seen in VERIFY beside a channel in RUN
   int     verify_beside_run;
@@ -126,12 +119,12 @@ class sgi_test_crc_load extends sgi_test_review;
                              bit [31:0] ctrl);
     int     c = job.channel;
     longint last;
+    job.crc_en = 1;
+    job.prog_crc = expected_crc;
+    job.verify_lead = 32'(verify_lead);
     if (ctrl != CTRL_START) job.timed = 1;
     env.setup_job(job);
-    env.chan_wr(c, R_MODE, 32'(job.mode) | MODE_CRC_EN);
-    env.chan_wr(c, OFFSET_PROG_CRC, expected_crc);
-    env.chan_wr(c, OFFSET_VERIFY_LEAD, 32'(verify_lead));
-    env.chan_wr(c, R_CAUSE, EVERY_CAUSE);
+    env.clear_cause(c);
     env.arm_job(job);
     env.write(chan_addr(c, R_CTRL), ctrl, 0, last);
     job.start_cycle = last;
@@ -157,24 +150,12 @@ class sgi_test_crc_load extends sgi_test_review;
     end
   endfunction
 
-  // Outcome of a pass that ends the job with CRC_ERROR
-  task automatic check_mismatch(sgi_job job, bit [31:0] expected_crc);
-    bit [31:0] data;
-    longint    posted;
-    env.read_results(job);
-    env.chan_rd(job.channel, OFFSET_CRC_RESULT, data);
-    sgi_report::check(job.state() == ST_IDLE && job.outcome() == OC_ABORTED, job.name, $sformatf(
-                      "STATUS %h after a CRC mismatch, expected IDLE and ABORTED", job.status));
-    sgi_report::check(job.cause() == CAUSE_CRC, job.name, $sformatf(
-                      "STATUS.CAUSE %0d after a CRC mismatch, expected 17", job.cause()));
-    sgi_report::check(job.cause_reg == 32'(1) << CAUSE_CRC, job.name, $sformatf(
-                      "CAUSE %h after a CRC mismatch, expected only bit 17", job.cause_reg));
-    sgi_report::check(job.verdict() == VD_NONE, job.name, "verdict posted after a CRC mismatch");
-    sgi_report::check(data == expected_crc, job.name, $sformatf(
-                      "CRC_RESULT %h, expected %h", data, expected_crc));
-    posted = env.cycle_of(longint'(job.end_stamp));
-    env.check_quiet(job.channel, job.start_cycle + 1, posted);
-    env.last_post[job.channel] = posted;
+  // Model check of a job with CRC_EN, and CRC_RESULT against the testbench's own CRC
+  task automatic check_checked(sgi_job job);
+    bit [31:0] expected = job_crc(job);
+    env.check_job(job);
+    sgi_report::check(job.crc_result == expected, job.name, $sformatf(
+                      "CRC_RESULT %h, testbench CRC-32 %h", job.crc_result, expected));
   endtask
 
   // Sample one channel in VERIFY beside another in RUN
@@ -186,7 +167,7 @@ class sgi_test_crc_load extends sgi_test_review;
       env.chan_state(verifying, first);
       env.chan_state(running, middle);
       env.chan_state(verifying, last);
-      if (first == STATE_VERIFY && last == STATE_VERIFY && middle == ST_RUN) verify_beside_run++;
+      if (first == ST_VERIFY && last == ST_VERIFY && middle == ST_RUN) verify_beside_run++;
       env.wait_cycles(40);
     end
   endtask
@@ -307,9 +288,7 @@ class sgi_test_crc_load extends sgi_test_review;
       // A's occurrence: pass inside B's run, dispatch at its start time
       beside_before = verify_beside_run;
       env.wait_job(job_a, int'(period) + 10000);
-      env.check_job(job_a);
-      env.chan_rd(a, OFFSET_CRC_RESULT, data);
-      sgi_report::check(data == crc, job_a.name, $sformatf("CRC_RESULT %h, expected %h", data, crc));
+      check_checked(job_a);
       sgi_report::check(job_a.start_stamp == 64'(a_start), job_a.name, $sformatf(
                         "START_STAMP %0d, expected %0d", job_a.start_stamp, a_start));
       region_bursts(job_a.base & ~40'hFF_FFFF, (job_a.base & ~40'hFF_FFFF) + 40'h100_0000,
@@ -350,6 +329,9 @@ class sgi_test_crc_load extends sgi_test_review;
         sgi_job next = new_job($sformatf("verified%0d", k + 1), a, prog_a, job_a.base,
                                RES_CORE_MODE);
         next.weight = 8;
+        next.crc_en = 1;
+        next.prog_crc = crc;
+        next.verify_lead = 32'(verify_lead);
         next.start_cycle = now_cycle();
         env.arm_job(next);
         job_a = next;
@@ -385,7 +367,6 @@ class sgi_test_crc_load extends sgi_test_review;
     sgi_program prog;
     int         patterns;
     bit  [31:0] crc;
-    bit  [31:0] data;
     longint     join_cycle;
     longint     last_beat[int];
     longint     fill_end = -1;
@@ -461,9 +442,7 @@ class sgi_test_crc_load extends sgi_test_review;
     env.wait_job(fill_job, 300000);
     env.check_job(fill_job);
     env.wait_job(pass_job, 300000);
-    env.check_job(pass_job);
-    env.chan_rd(pass_channel, OFFSET_CRC_RESULT, data);
-    sgi_report::check(data == crc, pass_job.name, $sformatf("CRC_RESULT %h, expected %h", data, crc));
+    check_checked(pass_job);
 
     // End of the first fill and of the pass, from the read log
     last_beats(last_beat);
@@ -600,7 +579,9 @@ class sgi_test_crc_load extends sgi_test_review;
             crc = job_crc(job);
             arm_checked(job, crc ^ 32'h8000_0001, 0, CTRL_START);
             env.wait_job(job, 100000);
-            check_mismatch(job, crc);
+            check_checked(job);
+            sgi_report::check(job.cause() == CA_CRC_ERROR && !job.dispatched, job.name,
+                              "a pass against a wrong PROG_CRC did not end with CRC_ERROR");
             passes[c]++;
           end
           begin
@@ -619,7 +600,7 @@ class sgi_test_crc_load extends sgi_test_review;
     finish_jobs(jobs, 300000);
     while (finals.size() < 4) env.wait_cycles(16);
     foreach (finals[i]) env.wait_job(finals[i], 100000);
-    foreach (finals[i]) env.check_job(finals[i]);
+    foreach (finals[i]) check_checked(finals[i]);
     foreach (jobs[i]) begin
       sgi_job job = jobs[i];
       int seen = env.replayer.count_shift_periods(job.channel, job.first_step_cycle,
@@ -643,6 +624,6 @@ class sgi_test_crc_load extends sgi_test_review;
     result($sformatf(
            "delivery beside four verifying channels: worst channel %0d%% of the programmed rate (target 95%%)",
            worst_percent));
-    require(env.jobs_checked == 12, "eight delivery jobs and four verified runs checked");
+    require(env.jobs_checked == 12 + passes.sum(), "every delivery job, pass and verified run checked");
   endtask
 endclass
