@@ -196,7 +196,6 @@ class sgi_test_crc_load extends sgi_test_review;
     int         run_a;
     int         run_b;
     int         verify_lead;
-    int         beside_before;
     longint     b_first;
     longint     a_offset;
     longint     period;
@@ -277,6 +276,7 @@ class sgi_test_crc_load extends sgi_test_review;
       longint rise;
       longint bound;
       int     measured;
+      int     beside_before = verify_beside_run;
 
       // B's occurrence
       env.wait_job(job_b, int'(period) + 10000);
@@ -296,7 +296,6 @@ class sgi_test_crc_load extends sgi_test_review;
       end
 
       // A's occurrence: pass inside B's run, dispatch at its start time
-      beside_before = verify_beside_run;
       env.wait_job(job_a, int'(period) + 10000);
       check_checked(job_a);
       sgi_report::check(job_a.start_stamp == 64'(a_start), job_a.name, $sformatf(
