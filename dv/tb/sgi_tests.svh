@@ -1,5 +1,7 @@
 // Test by name
 
+`include "sgi_tests_crc_load.svh"
+
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
   case (name)
@@ -67,6 +69,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
         "crc_periodic", "crc_random", "crc_pass_bound", "crc_same_cycle",
         "crc_timed_entry": begin
       sgi_test_crc test = new(env, name);
+      return test;
+    end
+    "crc_budget", "crc_reserve", "crc_delivery": begin
+      sgi_test_crc_load test = new(env, name);
       return test;
     end
     default: begin
