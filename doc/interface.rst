@@ -393,14 +393,16 @@ A job is started in one of two ways.
   is IDLE. It enters WAIT in the cycle after the write completes, or VERIFY
   if CRC_EN is set.
 * A timed job is armed by setting CTRL.TIMED_EN. While the channel is IDLE
-  it enters WAIT in the first cycle in which timer + PREP_LEAD ≥ START_TIME.
-  With CRC_EN set it instead enters VERIFY in the first cycle in which
-  timer + PREP_LEAD + VERIFY_LEAD ≥ START_TIME. A one-shot job (PERIODIC
-  clear) clears TIMED_EN as it enters VERIFY or WAIT.
+  it enters WAIT in the cycle after the first cycle in which timer +
+  PREP_LEAD ≥ START_TIME. With CRC_EN set it instead enters VERIFY in the
+  cycle after the first cycle in which timer + PREP_LEAD + VERIFY_LEAD ≥
+  START_TIME. A one-shot job (PERIODIC clear) clears TIMED_EN as it enters
+  VERIFY or WAIT.
 
 A job in VERIFY enters WAIT after its program has matched PROG_CRC, as
-`Program CRC check`_ gives: a queued job in the next cycle, a timed job once
-timer + PREP_LEAD ≥ START_TIME holds.
+`Program CRC check`_ gives: a queued job in the next cycle, a timed job in
+the cycle after the first cycle in which the match is known and timer +
+PREP_LEAD ≥ START_TIME holds.
 
 A START write and a timed entry in the same cycle start one queued job, and
 the timed occurrence then finds the channel busy. A timed occurrence that
@@ -1233,8 +1235,8 @@ known within 4 cycles of the entry.
 
 * On a match, a queued job enters WAIT in the next cycle. A timed job stays
   in VERIFY, holding nothing but its empty ring, until timer + PREP_LEAD ≥
-  START_TIME, and then enters WAIT (in the next cycle if that already holds
-  at the match). The fetch is reset and the program is fetched again from
+  START_TIME holds, and enters WAIT in the cycle after (in the next cycle if
+  that already holds at the match). The fetch is reset and the program is fetched again from
   PROG_BASE when the job is admitted.
 * On a mismatch, the job ends with OUTCOME ABORTED and cause CRC_ERROR,
   posted in the cycle after the result is known, and the channel returns to
