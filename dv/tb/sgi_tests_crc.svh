@@ -215,8 +215,9 @@ class sgi_test_crc extends sgi_test_base;
     // Find a word whose change still decodes to END, so the run reaches its CRC check
     for (int attempt = 0; attempt < 200 && matched < 0; attempt++) begin
       int index = urand(0, job.prog.words.size() - 2);
+      int flip = urand(0, 31);
       changed = job.prog.words;
-      changed[index][urand(0, 31)] ^= 1'b1;
+      changed[index][flip] ^= 1'b1;
       trial = sgi_ref_model::predict(changed, job.prog_len, job.prog.base_offset, c, job.mode,
                                      env.agent[c].wrapper.clone(), 1, job.prog_crc);
       if (trial.cause == CA_CRC_ERROR) matched = index;
@@ -611,7 +612,8 @@ class sgi_test_crc extends sgi_test_base;
         job.verify_lead = 300;
         job.start_in = 2500;
         env.arm_timed(job);
-        entry = env.cycle_of(longint'(job.start_time) - prep_lead - 300);
+        // A timed job enters VERIFY in the cycle after its rule first holds
+        entry = env.cycle_of(longint'(job.start_time) - prep_lead - 300) + 1;
       end
       env.wait_job(job, 50000);
       env.check_job(job);
@@ -636,12 +638,16 @@ class sgi_test_crc extends sgi_test_base;
     sgi_job     job = crc_job("periodic0", c, 40'h80_0000_0000, 2);
     sgi_program good = job.prog;
     sgi_program bad = new("periodic_bad");
+    int         bad_word;
+    int         bad_bit;
     env.mem.lat_min = 40;
     env.mem.lat_max = 100;
     env.wr(A_PREP_LEAD, 32'(lead));
     bad.base_offset = good.base_offset;
     bad.words = good.words;
-    bad.words[urand(0, bad.words.size() - 1)][urand(0, 31)] ^= 1'b1;
+    bad_word = urand(0, bad.words.size() - 1);
+    bad_bit = urand(0, 31);
+    bad.words[bad_word][bad_bit] ^= 1'b1;
     first = timer_now() + 3000;
     job.start_time = 64'(first);
     job.periodic = 1;
