@@ -3,6 +3,8 @@
 class sgi_test_fetch extends sgi_test_review;
   localparam int VICTIM = 0;
   localparam int WAVES = 8;
+  // Read IDs that running channels may hold; the rest are the fill reserve
+  localparam int RUN_SLOTS = TB_NUM_SLOTS - sgi_pkg::FILL_SLOTS;
   localparam int BANKS = 4;
   localparam longint FAR = 64'h7FFF_FFFF_FFFF;
   localparam bit [39:0] BASE = 40'hD0_0000_0000;
@@ -55,8 +57,8 @@ class sgi_test_fetch extends sgi_test_review;
   endfunction
 
   // Hold the full bursts of the other channels as the memory takes them,
-  // until they fill every read slot, then return them one beat per burst in
-  // turn. Beat k of every burst then writes bank k mod 4, so each round of
+  // until they fill every read slot that running channels may hold, then
+  // return them one beat per burst in turn. Beat k of every burst then writes bank k mod 4, so each round of
   // beats is a run of one write per slot into one bank.
   task automatic steer_waves();
     for (int w = 0; w < WAVES && !steer_stop; w++) begin
@@ -67,7 +69,7 @@ class sgi_test_fetch extends sgi_test_review;
       int          first_index = env.mem.ar_count;
 
       // Hold the wave's bursts as they are taken
-      while (held.size() < TB_NUM_SLOTS && !steer_stop) begin
+      while (held.size() < RUN_SLOTS && !steer_stop) begin
         @(negedge env.apb_vif.clk);
         foreach (env.mem.rd_pending[i]) begin
           sgi_rd_burst burst = env.mem.rd_pending[i];
@@ -128,7 +130,7 @@ class sgi_test_fetch extends sgi_test_review;
       bank = bank_of(c, beat.line);
       run = (bank == last_bank && beat.cycle == last_cycle + 1) ? run + 1 : 1;
       if (run > longest) longest = run;
-      if (run == TB_NUM_SLOTS) full_runs++;
+      if (run == RUN_SLOTS) full_runs++;
       last_bank  = bank;
       last_cycle = beat.cycle;
     end
@@ -185,12 +187,12 @@ class sgi_test_fetch extends sgi_test_review;
 
     // Measure the runs of writes to one bank on the read data channel
     measure_runs(longest, full_runs);
-    sgi_report::check(longest == TB_NUM_SLOTS, name, $sformatf(
-                      "longest run of writes to one bank %0d, expected %0d", longest, TB_NUM_SLOTS));
+    sgi_report::check(longest == RUN_SLOTS, name, $sformatf(
+                      "longest run of writes to one bank %0d, expected %0d", longest, RUN_SLOTS));
     sgi_report::check(full_runs >= 16 * waves_done, name, $sformatf(
                       "%0d runs of %0d writes to one bank in %0d waves, expected %0d per wave",
                       full_runs,
-                      TB_NUM_SLOTS,
+                      RUN_SLOTS,
                       waves_done,
                       16
                       ));
@@ -207,9 +209,9 @@ class sgi_test_fetch extends sgi_test_review;
     result($sformatf(
            "longest run of writes to one bank %0d (%0d slots), %0d runs of %0d in %0d waves",
            longest,
-           TB_NUM_SLOTS,
+           RUN_SLOTS,
            full_runs,
-           TB_NUM_SLOTS,
+           RUN_SLOTS,
            waves_done
            ));
     result($sformatf(
