@@ -304,3 +304,66 @@ release 1.2 design was run with the new tests, and they fail on it.
        writes while a channel is busy, so the top level cannot reach it.
      - That record takes the first place of the new log.
      - faillog_enable_move
+
+Program CRC check, ring ECC and compare self-test
+================================================
+
+The plan for the last three items of the later hardware work was reviewed
+before their design by a reviewer who had only the requirements and the
+plan. Release 1.3 builds the program CRC check and covers DR-21 to DR-23.
+DR-20 and DR-24 belong to ECC on the prefetch RAM, which is not built yet,
+so no test covers them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 36 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-20
+     - high
+     - ECC encoding delays the bank write by a cycle while RLAST still sets
+       the burst's done bit, so a one-line burst at a 4 KB split could be
+       read before its beat and check bits are in the RAM.
+     - The done bit and the commit follow the bank write of the burst's
+       last beat; the slot may still be freed at RLAST.
+     - Not covered: ECC on the prefetch RAM is not built.
+   * - DR-21
+     - medium
+     - A program passed its CRC pass and was then changed in memory or
+       corrupted on the bus before the run read it again, so the core got
+       other stimulus and reported a believable verdict.
+     - The CRC unit also runs over the lines the run takes, END must be
+       the program's last word, and a mismatch at END ends the job ABORTED
+       with CRC_ERROR and no verdict.
+     - top_crc_changed, top_crc_end_early, top_crc_periodic,
+       interp_crc_run
+   * - DR-22
+     - medium
+     - Two periodic weight-8 jobs under a budget of 10, one with a long CRC
+       program: a pass that held its weight could not finish before the
+       start time, so one job was missed every period.
+     - VERIFY comes before WAIT and holds no weight. A timed job enters it
+       VERIFY_LEAD cycles ahead of its PREP_LEAD, and enters WAIT by the
+       released rule after a match.
+     - top_crc_budget, top_crc_budget_s2, sched_random
+   * - DR-23
+     - medium
+     - The pass time had no bound, passes shared the fill IDs, and with
+       twelve channels running above the bus rate every freed ID went to
+       RUN, so fills and passes stalled until those jobs ended.
+     - FILL_SLOTS is a reserve as well as a cap: RUN never takes the
+       reserved IDs, and fills and passes share them round robin. The
+       specification bounds the pass time.
+     - top_crc_reserve, top_crc_reserve_s2, top_crc_pass_bound,
+       fetch_reserve, fetch_pass_bound, top_crc_delivery
+   * - DR-24
+     - low
+     - ECC_INJECT could take two stored bits in different codewords of a
+       line, both were corrected, and a key-on check concluded that
+       detection was broken.
+     - ECC_INJECT names one codeword and up to two positions within it.
+     - Not covered: ECC on the prefetch RAM is not built.
