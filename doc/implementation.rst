@@ -15,7 +15,7 @@ Blocks
 ======
 
 ``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
-about 630,000 cells the full build is far past 40,000 cells, the size above
+about 636,000 cells the full build is far past 40,000 cells, the size above
 which a design is laid out at reduced size or unit by unit. ``make pnr``
 therefore lays out three blocks instead, the small top at reduced size and
 two units at full size, each from the same configuration and constraints.
@@ -151,13 +151,13 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       630,562                  ``synth``
-Cell area                                   101,524 um2, 48% in      ``synth``
+Cells                                       636,499                  ``synth``
+Cell area                                   103,122 um2, 48% in      ``synth``
                                             registers
-Flip-flops                                  155,750                  ``synth``
+Flip-flops                                  158,199                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +13.9 ps                 ``synth``
-Worst setup slack, path report              +15.5 ps                 ``synth``
+Worst setup slack, synthesis estimate       +19.7 ps                 ``synth``
+Worst setup slack, path report              +23.7 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
@@ -166,18 +166,18 @@ worst paths of the estimate, are these:
 =========== ================================ ================================== ========= =========
 Report      Start                            End                                Slack     Target
 =========== ================================ ================================== ========= =========
-Estimate    ``u_regs.wdata_q[2]``            ``pslverr_o``                      +13.9 ps  ``synth``
-Estimate    ``u_interp.cursor_q[6]`` of      ``u_interp.u_out.u_step_fifo``     +42.0 ps  ``synth``
-            channel 4                        of the same channel
-Path report ``u_interp.cursor_q[6]`` of      ``u_interp.u_out.u_step_fifo``     +15.5 ps  ``synth``
-            channel 8                        of the same channel
+Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +19.7 ps  ``synth``
+Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +31.1 ps  ``synth``
+Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +23.7 ps  ``synth``
+            channel 3                        same channel
 =========== ================================ ================================== ========= =========
 
-The register path is the refusal decision of an APB write, which reaches
-``pslverr_o`` through the output delay of the port budget. The interpreter
-paths run from the decode cursor through the instruction classification, the
-POLL decode of release 1.2 among it, into the step queue. The margins are
-small, and they moved by tens of picoseconds between runs when unrelated RTL
+The fail-log path runs from the stopped-log flag through the drop decision
+into the reserved count. The register path is the refusal decision of an
+APB write, which reaches ``pslverr_o`` through the output delay of the port
+budget. The interpreter path is the product of a SHIFT's count and record
+width that decides whether its data fits in PROG_LEN. The margins are small,
+and they moved by tens of picoseconds between runs when unrelated RTL
 changed, so run ``make synth`` after every change of the RTL.
 
 Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
@@ -205,36 +205,36 @@ Layout blocks
 -------------
 
 The figures below are of one ``make pnr`` run on 4 threads, beside a
-coverage run on the same machine. It took 12.5 minutes in all, synthesis and
+coverage run on the same machine. It took 13.7 minutes in all, synthesis and
 equivalence checks included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       98,359       56,205       28,855       ``pnr``
-Worst setup slack after synthesis,          +25.6 ps     +3.2 ps      +37.8 ps     ``pnr``
+Cells after synthesis                       101,466      56,205       29,124       ``pnr``
+Worst setup slack after synthesis,          +74.7 ps     +3.2 ps      +63.5 ps     ``pnr``
 estimate
-Worst setup slack after synthesis, path     +251.1 ps    -11.1 ps     -160.7 ps    ``pnr``
+Worst setup slack after synthesis, path     +127.9 ps    -11.1 ps     -63.8 ps     ``pnr``
 report
-Standard cells placed (no fill)             110,320      74,152       33,529       ``pnr``
-Standard cell area                          15,747 um2   9,313 um2    4,815 um2    ``pnr``
+Standard cells placed (no fill)             113,990      74,152       34,087       ``pnr``
+Standard cell area                          16,225 um2   9,313 um2    4,897 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 Macro area                                  0            5,618 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    37,970 um2   34,928 um2   11,646 um2   ``pnr``
-Utilization                                 42.4%        43.7%        43.1%        ``pnr``
-Nets                                        107,522      74,194       32,827       ``pnr``
+Die area                                    39,060 um2   34,928 um2   11,822 um2   ``pnr``
+Utilization                                 42.4%        43.7%        43.0%        ``pnr``
+Nets                                        111,174      74,194       33,384       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +595.8 ps    +529.4 ps    +566.9 ps    ``pnr``
-Worst hold slack (WC)                       +68.5 ps     +61.5 ps     +56.0 ps     ``pnr``
-Worst setup slack (BC)                      +1336.3 ps   +1245.3 ps   +1257.3 ps   ``pnr``
-Worst hold slack (BC)                       +27.5 ps     +16.1 ps     +31.1 ps     ``pnr``
+Worst setup slack (WC)                      +462.2 ps    +529.4 ps    +595.5 ps    ``pnr``
+Worst hold slack (WC)                       +59.1 ps     +61.5 ps     +47.4 ps     ``pnr``
+Worst setup slack (BC)                      +1358.1 ps   +1245.3 ps   +1268.3 ps   ``pnr``
+Worst hold slack (BC)                       +23.1 ps     +16.1 ps     +28.9 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     227 s        190 s        131 s        ``pnr``
+Layout time, flow alone                     275 s        218 s        146 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is
@@ -276,7 +276,7 @@ Reset from unknown state, channel           Passed, 1,176 checks, as ``gate``
 (``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
                                             asserted and no request
                                             in reset
-Top-level test ``main_path`` on the full    Passed, 591 checks, no   ``gate``
+Top-level test ``main_path`` on the full    Passed, 761 checks, no   ``gate``
 build's netlist                             error
 =========================================== ======================== =========
 
