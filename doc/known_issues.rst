@@ -84,9 +84,9 @@ Design
   first record. ``chanpath_random`` plans such steps and their first records
   from the cycles in which the interpreter showed them, so it checks the
   port engine's wait there, not the decode time.
-* The full build meets 3125 ps in synthesis by +15.3 ps in the estimate and
-  +39.4 ps in the path report (``make synth``), both on fail-log paths in
-  the estimate. Slacks move by tens of picoseconds between runs when
+* The full build meets 3125 ps in synthesis by +19.7 ps in the estimate, on
+  a fail-log path, and +23.7 ps in the path report, on the interpreter's
+  SHIFT length check (``make synth``). Slacks move by tens of picoseconds between runs when
   unrelated RTL changes: two runs of one fail-log structure gave +55.8 and
   +8.3 ps, and after the decompressor control was merged the path report
   showed −24.7 ps on the fail log's overflow counts, which had passed
@@ -100,7 +100,12 @@ Design
   advance can fall in the first cycle of a new START_TIME or PERIOD, so the
   two candidate sums are added in the same cycle from flops instead.
 * The fail log's record queue and channel-tag array are flip-flops, not
-  RAM macros, because they need a read and a write in one cycle.
+  RAM macros, because they need a read and a write in one cycle. The tag
+  array also keeps one DATA bit per place (512 flip-flops), so that a DATA
+  record lost to a write error ends its channel's log.
+* The step queue of each interpreter has a ninth place for the one
+  boundary entry it can hold, which costs about 119 flip-flops per channel
+  (a synthesis of one channel gave 7,745 against 7,626).
 
 Verification
 ------------
@@ -361,7 +366,7 @@ Implementation
   is set in the flow.
 * The synthesis path reports of two layout blocks are negative before
   layout: the fetch path by -11.1 ps (a ring's count of lines left, from
-  the channel control inputs) and the channel by -160.7 ps (the
+  the channel control inputs) and the channel by -63.8 ps (the
   interpreter's release queue, from the committed line count at the fetch
   status input, through the start rule of a PATTERN released in its decode
   cycle). Both start at an input port with 40% of the period as input

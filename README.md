@@ -117,25 +117,25 @@ the make target named with it.
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
-| Tests | 187 of the 189 tests of the list pass; `chanpath_lone_long` and `top_lone_long`, whose programs exceed the decode budget, fail and are listed in the known issues | all | `make test` |
-| RTL line and branch coverage | 100% of 2,219 lines and 100% of 655 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements, the decompressor control bins and the POLL, collect hold and record pair bins among them | 90%, every bin | `make coverage` |
+| Tests | 209 of the 209 tests of the list pass, among them `chanpath_lone_long` and `top_lone_long`, whose programs wait at boundaries exactly as the decode budget gives, and `top_bist_dump_after_drop`, whose 4,096-bit repair dump is logged whole behind dropped fail records | all | `make test` |
+| RTL line and branch coverage | 100% of 2,268 lines and 100% of 673 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins and a DATA record logged behind a dropped fail record among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 38 of 43, 3 proved equivalent, 2 waived with their reasons (M031, M042); M008 left the table when its line was restructured | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 630,562 cells, 4 RAM macros; worst slack +13.9 ps in the estimate and +15.5 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 110,320 cells, 15,747 um2, 42.4% utilization, no macro; worst setup +595.8 ps (WC), worst hold +27.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner | 636,499 cells, 4 RAM macros; worst slack +19.7 ps in the estimate and +23.7 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 113,990 cells, 16,225 um2, 42.4% utilization, no macro; worst setup +462.2 ps (WC), worst hold +23.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 74,152 cells, 9,313 um2, 43.7% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +529.4 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 33,529 cells, 4,815 um2, 43.1% utilization, no macro; worst setup +566.9 ps (WC), worst hold +31.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 34,087 cells, 4,897 um2, 43.0% utilization, no macro; worst setup +595.5 ps (WC), worst hold +28.9 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its four RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 630,000 cells it is far past 40,000 cells, the size above which a
+At about 636,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 12.5
+are therefore laid out only at the small build's size. `make pnr` took 13.7
 minutes on 4 threads beside a coverage run, and `make gate` took 16 seconds
 on the netlists that `make synth` and `make pnr` leave.
 
