@@ -136,7 +136,7 @@ At about 636,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. `make pnr` took 13.7
-minutes on 4 threads beside a coverage run, and `make gate` took 16 seconds
+minutes on 4 threads beside a coverage run, and `make gate` took 31 seconds
 on the netlists that `make synth` and `make pnr` leave.
 
 The synthesis and layout figures are in
