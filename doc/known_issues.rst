@@ -3,7 +3,7 @@ Known issues
 ============
 
 This page lists every test that fails, every target that is missed and
-every feature that is not built yet, each with its reason, for release 1.2.
+every feature that is not built yet, each with its reason, for release 1.3.
 Tests listed in ``dv/tests/known_failing.txt`` are run by ``make test`` and
 reported as expected failures; one that starts to pass fails the run until
 it is taken off the list.
@@ -26,11 +26,12 @@ clock in synthesis with small margins (see Weaknesses).
 Features not built yet
 ======================
 
-* Release 1.1 adds the linear decompressor interface and release 1.2 the
-  dispatch of memory BIST engines with repair data collected to memory.
-  The rest of the later hardware work of the requirements is not built: a
-  CRC check of each program, ECC on the prefetch RAM, and a self-test of
-  the compare datapath.
+* Release 1.1 adds the linear decompressor interface, release 1.2 the
+  dispatch of memory BIST engines with repair data collected to memory,
+  and release 1.3 the CRC check of each program. The rest of the later
+  hardware work of the requirements is not built: ECC on the prefetch RAM
+  and a self-test of the compare datapath. The review rows DR-20 and DR-24
+  of ECC therefore have no test yet.
 
 Weaknesses
 ==========
@@ -110,8 +111,12 @@ Design
 Verification
 ------------
 
-* ``top_worst_bank_run`` reaches runs of sixteen writes to one bank at the
-  top level, but it does not place them against the victim's ring reads,
+* ``top_worst_bank_run`` reaches runs of twelve writes to one bank at the
+  top level, the most that channels in RUN can make since release 1.3
+  reserves FILL_SLOTS read IDs for first fills and passes. Runs of sixteen
+  need four fills or passes in the reserve at once, which only
+  ``fetch_worst_bank_run`` places. The top-level test does not place its
+  runs against the victim's ring reads,
   which the pins do not show. A copy of the design built with a two-line
   buffer passed it, while ``fetch_worst_bank_run`` failed on that copy, so
   the line buffer sizing is shown by the unit test alone. The 33-cycle
@@ -412,3 +417,43 @@ of release 1.2.
   register is not written, and eqy proves every partition of the unit but
   the staging register, whose proof needs the bound on the staged count.
   With M031 of release 1.1 the table now holds the two waivers it allows.
+
+Program CRC check
+-----------------
+
+These points are left open by the program CRC check of release 1.3.
+
+* The bound on the pass time (T_VERIFY) of the interface specification is
+  derived from the fetch path's design, not proved. It takes the round
+  robin's share of the read-ID reserve as exact over the whole pass, so a
+  single burst can come later than its share, and it counts the worst wait
+  of a line read in a bank once per ring turn. ``fetch_pass_bound`` checks
+  it with the read latency at 300 and 4, 8 and 12 channels sharing the
+  reserve, and the top-level tests check it with the latency measured on
+  the bus.
+* The end of a matching pass cannot be seen at the pins. The top-level
+  tests take the quiesce request, or the refetch after a match, as a late
+  estimate of it, which makes their check of the bound safe but not exact.
+* The reserved read IDs are fixed (12 to 15 in the full build, 2 and 3 in
+  the small build), which the fetch document states and the interface does
+  not. The top-level tests count the IDs that running channels hold, not
+  their values.
+* With MODE.CRC_EN set, END waits in decode up to three cycles after the
+  last line is taken, for the CRC of that line. The decode budget of the
+  interface specification does not count this wait, so a program whose END
+  follows closely behind its last timed step can underrun where the budget
+  gives none. This was found by reasoning, and no test was built to place
+  an END that close with CRC_EN set.
+* CRC_RESULT is not checked when an exit and the CRC_ERROR posting meet in
+  one cycle. The result is then known a cycle before the exit, so
+  CRC_RESULT holds it.
+* No top-level test places an ABORT or another abort cause in the cycle of
+  a run's CRC mismatch at END, which the specification orders. Only the
+  unit tests check that order.
+* ``top_crc_reserve`` runs twelve channels above the bus rate, so one of
+  its running jobs can end with UNDERRUN (1 of 12 with seed 1). The
+  specification allows this for a program beyond the delivery figures, and
+  the test checks only the outcome of such a job.
+* The Murphi models of the read protocol still model FILL_SLOTS as a cap on
+  the slots of first fills, not as the reserve of release 1.3, and
+  ``make model`` was not run for this release.

@@ -246,11 +246,12 @@ cores_faulty        Stuck-at faults of the gate-level cores, the compressed
                     predicts undetected.
 worst_bank_run      Fifteen channels at half the delivery rate while channel 0
                     shifts 16 lanes at divide 2. In eight waves the memory
-                    holds their full bursts until they fill every read ID,
-                    then returns one beat of each in turn, so that every round
-                    of beats writes one bank sixteen times in a row. The
+                    holds their full bursts until they fill every read ID
+                    that running channels may hold (NUM_SLOTS - FILL_SLOTS,
+                    12), then returns one beat of each in turn, so that every
+                    round of beats writes one bank twelve times in a row. The
                     longest run on the read data channel must be exactly
-                    sixteen, and every job is replayed, with UNDERRUN_COUNT 0
+                    twelve, and every job is replayed, with UNDERRUN_COUNT 0
                     and BWAIT_COUNT equal to the waits seen.
 cores_bit_faults    A fixed draw of 25 more detected faults per gate-level
                     core in bit mode, the compressed core included, with the
@@ -442,6 +443,76 @@ drop                AW and W ready in 5% and 8% of the cycles, so that fail
                     1.2 RTL no DATA record was logged.
 =================== ==========================================================
 
+Program CRC check
+-----------------
+
+The testbench has its own CRC-32, written bytewise from the IEEE 802.3
+definition and checked against the known values of "123456789"
+(0xCBF43926), a sentence and an empty string. The reference model runs a
+job with CRC_EN through VERIFY: the pass, CRC_RESULT, the timed stay, each
+exit with its outcome, and the run's check at END. For a job that ends in
+VERIFY the environment checks that no PRM request was raised, WRSTN was
+never released and no strobe moved. Every test below fails on the release
+1.2 RTL, which has no VERIFY.
+
+.. code-block:: console
+
+   make test TESTS='crc'
+
+=================== ==========================================================
+Test                What it checks
+=================== ==========================================================
+crc_match           Jobs with CRC_EN whose programs match: a pass that reads
+                    the whole program and holds no weight, then a run as in
+                    release 1.2, with CRC_RESULT equal to the testbench's
+                    CRC.
+crc_flip            One flipped bit anywhere in a program, a partly used
+                    first or last line among them: CRC_ERROR after the pass,
+                    no PRM handshake, no strobe, and CRC_RESULT the computed
+                    value.
+crc_changed         A word changed in memory between the pass and the run,
+                    chosen so that the run still decodes to END: CRC_ERROR at
+                    END and no verdict (DR-21).
+crc_end_early       END before the last word: LENGTH_ERROR. An empty program
+                    gives the result 0 within 4 cycles of the entry.
+crc_exits           An ABORT, a read error and START_MISSED in VERIFY, each
+                    back to IDLE with its outcome and the reads discarded.
+crc_same_cycle      ABORT or START_MISSED in the cycle of a CRC_ERROR posting
+                    or of a match, with fixed read timing, and control cases
+                    one cycle later.
+crc_collision       Exits of VERIFY that meet the end of the pass.
+crc_timed_entry     A timed and a queued entry: the first program read comes
+                    as many cycles after the timed entry as after the queued
+                    one.
+crc_periodic        A periodic job verified at every occurrence, one of them
+                    against a corrupted image (CRC_ERROR, START_TIME still
+                    advances).
+crc_random          Random programs with CRC_EN on a share of the jobs.
+crc_pass_bound      Passes on several channels at once, each within the
+                    specification's bound on the pass time, with the read
+                    latency measured on the bus.
+crc_budget          Budget 10, two periodic weight-8 jobs, one with a long
+                    CRC program: both run at every START_TIME, and the pass
+                    runs in VERIFY while the other job holds the budget
+                    (DR-22).
+crc_reserve         Twelve channels running above the bus rate beside a first
+                    fill and a pass: the fill and the pass end within the
+                    bound, and running channels never hold more than
+                    NUM_SLOTS - FILL_SLOTS read IDs (DR-23).
+crc_delivery        The eight delivering channels of ``top_delivery`` beside
+                    four channels verifying long programs: 100% of the
+                    programmed rate, no pause inside a pattern.
+=================== ==========================================================
+
+The unit tests ``crc_random`` (the CRC unit against the testbench's
+bytewise CRC over every first and last word alignment), ``interp_crc_pass``
+and ``interp_crc_run`` (the pass and the run's check in the interpreter),
+``fetch_pass``, ``fetch_reserve`` and ``fetch_pass_bound`` (the pass
+through the ring, the read-ID reserve and the bound) and ``sched_random``
+(VERIFY in the scheduler) check the units alone. ``top_crc_match``,
+``top_crc_flip``, ``top_crc_random``, ``top_crc_pass_bound`` and
+``top_crc_same_cycle`` also run on the small build (``top_small_crc_``).
+
 Fetch path cases
 ----------------
 
@@ -459,9 +530,10 @@ small build has one bank.
 ================= ============================================================
 Test              What it checks
 ================= ============================================================
-worst_bank_run    The worst run of the line buffer sizing. Fifteen channels
-                  in RUN free the ring space of sixteen bank-aligned full
-                  bursts, and the memory holds those bursts until they take
+worst_bank_run    The worst run of the line buffer sizing. Channels in RUN
+                  free the ring space of twelve bank-aligned full bursts,
+                  first fills take the four reserved read IDs with four
+                  more, and the memory holds those bursts until they take
                   every slot, then returns them in lockstep. Each round of
                   beats is then a run of sixteen writes to one bank. In every
                   run, channel 0 and the fifteen others take a line whose

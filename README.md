@@ -9,15 +9,19 @@ timing cannot move. Responses are compacted in a MISR or compared bit by
 bit, and results come back in registers, through one interrupt and in a fail
 log in memory.
 
-This is release 1.2 of the block. Its ID register reads 0x53474912, and
+This is release 1.3 of the block. Its ID register reads 0x53474913, and
 the release number is in the register's MAJOR and MINOR fields. Release 1.1
 added the control of compressed cores, whose wrappers hold a linear
-decompressor and an XOR compactor. Release 1.2 adds the dispatch of memory
+decompressor and an XOR compactor. Release 1.2 added the dispatch of memory
 BIST engines through the same wrappers: a program starts an engine, waits
 for it with POLL, judges its status and collects its repair data to the
-log in memory.
+log in memory. Release 1.3 adds a CRC-32 check of each program before it
+runs: a channel with CRC checking on reads its whole program in a new state,
+VERIFY, that holds no power weight and touches no core, compares it with
+PROG_CRC, and checks the run's own reading again at END.
 
-This maintenance of release 1.2 keeps the ID and changes four behaviours.
+The maintenance of release 1.2 changed four behaviours, which release 1.3
+keeps.
 A SHIFT or LOS capture that is late behind a pattern boundary now waits at
 the boundary, counted in BWAIT_COUNT, where it used to end the job in
 UNDERRUN. A run of PATTERNs queued on its own no longer takes the place of a
@@ -41,7 +45,7 @@ the decode at dispatch, and when a SHIFT is near the program end.
                |     +-------------+-----------------+--+     |
                |     |  sgi_chan x16                    |     |
                +---->|  sgi_iso    lifecycle, PRM       |     |
-                     |  sgi_interp decode, records      |     |
+                     |  sgi_interp decode, records, CRC |     |
                      |  sgi_wport  strobes and POLL     |     |
                      |  sgi_capseq OCC handshake        |  +--+----------+
                      |  sgi_cmp + sgi_misr  verdict  ---+->| sgi_faillog |
@@ -59,7 +63,9 @@ the decode at dispatch, and when a SHIFT is near the program end.
   ordered by priority and age, and head-only admission against a power
   budget.
 - AXI4 read manager with 16 outstanding bursts of up to 256 bytes, 4 KB
-  splitting, and out-of-order, interleaved return across IDs.
+  splitting, and out-of-order, interleaved return across IDs. Four of the
+  read IDs are a reserve for first fills and CRC passes, which running
+  channels never take.
 - 16 KB of prefetch RAM in four striped banks, one 1 KB ring per channel,
   reordered into program order, with every job's reads discarded on exit.
 - One interpreter and port engine per channel: serial WSI/WSO or up to 32
@@ -86,6 +92,14 @@ the decode at dispatch, and when a SHIFT is near the program end.
   into 64-bit DATA records of the log, never dropped for rate, because the
   shift holds WRCK at a period boundary while the channel's staging is
   full; POLL_ATTEMPTS, POLL_RESP and HOLD_COUNT per channel.
+- Program CRC check: with MODE.CRC_EN set, a pass in the state VERIFY reads
+  the whole program through the channel's ring into a CRC unit that takes
+  a line per cycle, before the job is admitted, and a mismatch ends the job
+  with CRC_ERROR before any handshake or strobe. The run checks its own
+  reading again at END, which must be the last word, so a program changed
+  between the pass and the run yields no verdict. A timed job verifies
+  VERIFY_LEAD cycles ahead of its preparation, and the specification bounds
+  the pass time. PROG_CRC, VERIFY_LEAD and CRC_RESULT per channel.
 
 The specification is [doc/interface.rst](doc/interface.rst), the C register
 header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
