@@ -100,6 +100,13 @@ module sgi_sched_time
   logic               advance;
   logic [TIMER_W-1:0] own_sum;
   logic [TIMER_W-1:0] written_sum;
+  logic [       32:0] own_low;
+  logic [       32:0] written_low;
+  logic [       31:0] start_hi_inc_q;
+  logic [       31:0] start_hi_inc_next;
+  logic [       31:0] own_hi_inc2;
+  logic [       31:0] written_hi_inc;
+  logic [       31:0] written_hi_inc2;
 
   // Take a fresh START_TIME in the cycle after its write
   assign start_time = start_time_write_i ? start_time_i : start_time_q;
@@ -180,9 +187,18 @@ module sgi_sched_time
   // Each candidate gets its own adder fed straight from flops, and the write
   // select follows the adders. An advance can fall in the very cycle that
   // brings a new START_TIME or PERIOD, so no sum can be made a cycle early.
+  // PERIOD has 32 bits, so only the low half is added. The carry out of it
+  // selects the high half or the high half plus one, which the live start
+  // time keeps in a register and the written one takes from an increment of
+  // its register, both ready when the carry arrives.
   assign advance = (own_end && periodic) || skip || (busy && periodic);
-  assign own_sum = TIMER_W'(prefix_add(start_time_q, TIMER_W'(period_i), 1'b0));
-  assign written_sum = TIMER_W'(prefix_add(start_time_i, TIMER_W'(period_i), 1'b0));
+  assign own_low = 33'(prefix_add(TIMER_W'(start_time_q[31:0]), TIMER_W'(period_i), 1'b0));
+  assign written_low = 33'(prefix_add(TIMER_W'(start_time_i[31:0]), TIMER_W'(period_i), 1'b0));
+  assign own_hi_inc2 = 32'(prefix_add(TIMER_W'(start_hi_inc_q), TIMER_W'(0), 1'b1));
+  assign written_hi_inc = 32'(prefix_add(TIMER_W'(start_time_i[63:32]), TIMER_W'(0), 1'b1));
+  assign written_hi_inc2 = 32'(prefix_add(TIMER_W'(start_time_i[63:32]), TIMER_W'(1), 1'b1));
+  assign own_sum = {own_low[32] ? start_hi_inc_q : start_time_q[63:32], own_low[31:0]};
+  assign written_sum = {written_low[32] ? written_hi_inc : start_time_i[63:32], written_low[31:0]};
 
   always_comb begin
     unique case ({
@@ -195,16 +211,30 @@ module sgi_sched_time
     endcase
   end
 
+  // Keep the high half plus one beside the start time
+  always_comb begin
+    unique case ({
+      advance, start_time_write_i
+    })
+      2'b11:   start_hi_inc_next = written_low[32] ? written_hi_inc2 : written_hi_inc;
+      2'b10:   start_hi_inc_next = own_low[32] ? own_hi_inc2 : start_hi_inc_q;
+      2'b01:   start_hi_inc_next = written_hi_inc;
+      default: start_hi_inc_next = start_hi_inc_q;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_time_q   <= '0;
+      start_hi_inc_q <= 32'd1;
       missed_count_q <= '0;
       owned_q        <= 1'b0;
       catchup_q      <= 1'b0;
       hit_q          <= 1'b0;
     end else begin
-      start_time_q <= start_time_next;
-      catchup_q    <= advance;
+      start_time_q   <= start_time_next;
+      start_hi_inc_q <= start_hi_inc_next;
+      catchup_q      <= advance;
 
       // Count skipped and busy occurrences
       if (skip || (busy && periodic)) begin
@@ -244,6 +274,7 @@ module sgi_sched_time
       verify_high == 2'((34'(timer_lo_i) + 34'(prep_lead_i) + 34'(verify_lead_i) + 34'(start_lo_inv) + 34'd1) >> 32))
   `SGI_ASSERT(advance_sum_a, advance |=> start_time_q == $past(start_time) + TIMER_W'($past
                              (period_i)))
+  `SGI_ASSERT(hi_inc_a, start_hi_inc_q == start_time_q[63:32] + 32'd1)
   `SGI_ASSERT(
       hit_exact_a,
       owned_q && (iso_state_i == CH_ARMED) |-> hit_q == ({timer_hi_i, timer_lo_i} == start_time))
