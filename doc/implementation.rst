@@ -15,7 +15,7 @@ Blocks
 ======
 
 ``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
-about 636,000 cells the full build is far past 40,000 cells, the size above
+about 697,000 cells the full build is far past 40,000 cells, the size above
 which a design is laid out at reduced size or unit by unit. ``make pnr``
 therefore lays out three blocks instead, the small top at reduced size and
 two units at full size, each from the same configuration and constraints.
@@ -151,13 +151,13 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       636,499                  ``synth``
-Cell area                                   103,122 um2, 48% in      ``synth``
+Cells                                       696,692                  ``synth``
+Cell area                                   110,912 um2, 46% in      ``synth``
                                             registers
-Flip-flops                                  158,199                  ``synth``
+Flip-flops                                  163,669                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +19.7 ps                 ``synth``
-Worst setup slack, path report              +23.7 ps                 ``synth``
+Worst setup slack, synthesis estimate       +14.2 ps                 ``synth``
+Worst setup slack, path report              +104.5 ps                ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
@@ -166,17 +166,22 @@ worst paths of the estimate, are these:
 =========== ================================ ================================== ========= =========
 Report      Start                            End                                Slack     Target
 =========== ================================ ================================== ========= =========
-Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +19.7 ps  ``synth``
-Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +31.1 ps  ``synth``
-Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +23.7 ps  ``synth``
-            channel 3                        same channel
+Estimate    ``u_sched.timer_lo_q[0]``        ``u_interp.line_index_q[20]`` of   +14.2 ps  ``synth``
+                                             channel 10
+Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +25.5 ps  ``synth``
+Path report ``u_interp.u_out.u_step_fifo``   ``u_wport.credit_q[11]`` of the    +104.5 ps ``synth``
+            of channel 0                     same channel
 =========== ================================ ================================== ========= =========
 
-The fail-log path runs from the stopped-log flag through the drop decision
-into the reserved count. The register path is the refusal decision of an
-APB write, which reaches ``pslverr_o`` through the output delay of the port
-budget. The interpreter path is the product of a SHIFT's count and record
-width that decides whether its data fits in PROG_LEN. The margins are small,
+The scheduler path runs from the timer through the timed entry compare of
+VERIFY and the exit of a pass, which flushes the interpreter's line intake.
+The register path is the refusal decision of an APB write, which reaches
+``pslverr_o`` through the output delay of the port budget. The port engine
+path runs from the step queue's read pointer into the release credit count.
+On the first synthesis of release 1.3 the path report was -47.1 ps on the
+start time advance of the scheduler, a 64-bit prefix add. The advance now
+adds the low half alone and selects the high half or the high half plus
+one, which a register keeps, by the low half's carry. The margins are small,
 and they moved by tens of picoseconds between runs when unrelated RTL
 changed, so run ``make synth`` after every change of the RTL.
 
@@ -184,9 +189,12 @@ Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
 bits at WC. Adds that follow a late select are therefore restructured in the
 RTL:
 
-* A channel's start time in the scheduler adds PERIOD in two
-  parallel-prefix adders, one for the live and one for the written start
-  time, both fed from flops, and the START_TIME write select follows them.
+* A channel's start time in the scheduler adds PERIOD to its low half in
+  two parallel-prefix adders, one for the live and one for the written
+  start time, both fed from flops. The carry selects the high half or the
+  high half plus one, which a register keeps for the live start time and an
+  increment of a register gives for the written one, and the START_TIME
+  write select follows them.
   The lead compare reduces its three terms in carry-save form and adds them
   in one prefix tree.
 * The interpreter's count of program words left takes the words that an

@@ -85,9 +85,12 @@ Design
   first record. ``chanpath_random`` plans such steps and their first records
   from the cycles in which the interpreter showed them, so it checks the
   port engine's wait there, not the decode time.
-* The full build meets 3125 ps in synthesis by +19.7 ps in the estimate, on
-  a fail-log path, and +23.7 ps in the path report, on the interpreter's
-  SHIFT length check (``make synth``). Slacks move by tens of picoseconds between runs when
+* The full build meets 3125 ps in synthesis by +14.2 ps in the estimate, on
+  a path from the timer through the timed VERIFY entry and the pass exit
+  into the interpreter, and by +104.5 ps in the path report (``make
+  synth``). The first synthesis of release 1.3 missed the clock by 47.1 ps
+  in the path report on the start time advance, which the RTL now splits at
+  the low half's carry. Slacks move by tens of picoseconds between runs when
   unrelated RTL changes: two runs of one fail-log structure gave +55.8 and
   +8.3 ps, and after the decompressor control was merged the path report
   showed −24.7 ps on the fail log's overflow counts, which had passed
@@ -99,7 +102,8 @@ Design
   increment back into one.
 * A channel's start time advance is not precomputed into a register. An
   advance can fall in the first cycle of a new START_TIME or PERIOD, so the
-  two candidate sums are added in the same cycle from flops instead.
+  low halves of the two candidate sums are added in the same cycle from
+  flops instead, and only the high half plus one is kept in a register.
 * The fail log's record queue and channel-tag array are flip-flops, not
   RAM macros, because they need a read and a write in one cycle. The tag
   array also keeps one DATA bit per place (512 flip-flops), so that a DATA
