@@ -128,16 +128,19 @@ the make target named with it.
 |---|---|---|---|
 | Sustained delivery, 8 channels, 16 lanes, WRCK = clk/2, read latency 100 to 300 | 100% of the programmed rate over 20,000 cycles, no pause inside a pattern | at least 95% | `make test` (`top_delivery`) |
 | Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
+| Delivery of the eight channels of `top_delivery` beside four channels verifying long programs | 100%, no pause inside a pattern | at least 95% | `make test` (`top_crc_delivery`) |
+| Two periodic weight-8 jobs under a budget of 10, one verifying a 525-line program each period | both ran at every START_TIME in 3 periods, the pass ending 1,402 to 1,530 cycles inside its bound | every occurrence runs | `make test` (`top_crc_budget`) |
+| First fill and pass beside twelve channels running above the bus rate | fill 559 cycles (bound 1,550), pass of 614 lines 3,372 cycles (bound 8,803); running channels held at most 12 read IDs | within the specification's bound | `make test` (`top_crc_reserve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
-| Tests | 209 of the 209 tests of the list pass, among them `chanpath_lone_long` and `top_lone_long`, whose programs wait at boundaries exactly as the decode budget gives, and `top_bist_dump_after_drop`, whose 4,096-bit repair dump is logged whole behind dropped fail records | all | `make test` |
+| Tests | 247 of the 247 tests of the list pass, among them the 36 unit and top-level tests of the program CRC check | all | `make test` |
 | RTL line and branch coverage | 100% of 2,268 lines and 100% of 673 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins and a DATA record logged behind a dropped fail record among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 38 of 43, 3 proved equivalent, 2 waived with their reasons (M031, M042); M008 left the table when its line was restructured | all killed or proved, at most 2 waived | `make mutants` |
-| Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts | every detected fault | `make faults` |
+| Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on release 1.3 | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 636,499 cells, 4 RAM macros; worst slack +19.7 ps in the estimate and +23.7 ps in the path report | no negative slack | `make synth` |
+| Synthesis of the full build at 3125 ps, slow corner | 696,692 cells, 4 RAM macros; worst slack +14.2 ps in the estimate and +104.5 ps in the path report | no negative slack | `make synth` |
 | Layout of the small top (`top`: two channels of four lanes), both corners | 113,990 cells, 16,225 um2, 42.4% utilization, no macro; worst setup +462.2 ps (WC), worst hold +23.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 74,152 cells, 9,313 um2, 43.7% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +529.4 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 34,087 cells, 4,897 um2, 43.0% utilization, no macro; worst setup +595.5 ps (WC), worst hold +28.9 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
@@ -146,7 +149,7 @@ the make target named with it.
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its four RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 636,000 cells it is far past 40,000 cells, the size above which a
+At about 697,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. `make pnr` took 13.7
