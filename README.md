@@ -129,7 +129,7 @@ the make target named with it.
 | Sustained delivery, 8 channels, 16 lanes, WRCK = clk/2, read latency 100 to 300 | 100% of the programmed rate over 20,000 cycles, no pause inside a pattern | at least 95% | `make test` (`top_delivery`) |
 | Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
 | Delivery of the eight channels of `top_delivery` beside four channels verifying long programs | 100%, no pause inside a pattern | at least 95% | `make test` (`top_crc_delivery`) |
-| Two periodic weight-8 jobs under a budget of 10, one verifying a 525-line program each period | both ran at every START_TIME in 3 periods, the pass ending 1,402 to 1,530 cycles inside its bound | every occurrence runs | `make test` (`top_crc_budget`) |
+| Two periodic weight-8 jobs under a budget of 10, one verifying a 525-line program each period | both ran at every START_TIME in 3 periods, the pass ending 1,402 to 1,804 cycles inside its bound | every occurrence runs | `make test` (`top_crc_budget`) |
 | First fill and pass beside twelve channels running above the bus rate | fill 559 cycles (bound 1,550), pass of 614 lines 3,372 cycles (bound 8,803); running channels held at most 12 read IDs | within the specification's bound | `make test` (`top_crc_reserve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
