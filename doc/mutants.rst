@@ -174,7 +174,9 @@ nearest copy.
 
 M008, an add of the fail log's reserved count, left the table because its
 line is gone: the reserved count now flips bits through carries taken from
-the registered count, to meet the clock.
+the registered count, to meet the clock. M015, an index of the read port's fill-slot count, left
+the table for the same reason: release 1.3 removed that count from
+``sgi_axi_rd``, and the runner reports the row as LINE GONE.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
