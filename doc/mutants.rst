@@ -170,7 +170,11 @@ the compare unit and the fail log for memory BIST dispatch, 4 control and
 Three rows of earlier draws (M014, M034 and M036) sit on a line that now
 has two copies in its file, and their line numbers were moved to the copy
 they were drawn from, because the runner follows a moved line to its
-nearest copy.
+nearest copy. Release 1.3 added lines to ``sgi_interp.sv`` ahead of both
+copies of M034's line, which left the reset copy nearest to the old number.
+The runner then mutated the reset value of PC, which every job start
+overwrites, and the row survived. Its line number was moved again, to the
+copy in the job start branch (line 772).
 
 M008, an add of the fail log's reserved count, left the table because its
 line is gone: the reserved count now flips bits through carries taken from
