@@ -12,6 +12,7 @@ module strobe_harness
     input logic dispatch_i,
     input logic missed_i,
     input logic host_abort_i,
+    input logic verify_i,
 
     // Fetch, interpreter and response side
     input logic    first_fill_done_i,
@@ -190,13 +191,27 @@ module strobe_harness
     first_q <= 1'b0;
   end
 
-  // Scheduler contract: admission in IDLE, dispatch in ARMED, a miss in PREP or ARMED
+  // VERIFY level of the previous cycle
+  logic verify_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verify_q <= 1'b0;
+    end else begin
+      verify_q <= verify_i;
+    end
+  end
+
+  // Scheduler contract: admission in IDLE and never in VERIFY, dispatch in ARMED, a miss in
+  // PREP or ARMED, VERIFY entered from IDLE and left at a free time
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
     end
     if (rst_ni) begin
       assume (!admit_i || (state == CH_IDLE));
+      assume (!admit_i || !verify_i);
+      assume (!verify_i || verify_q || (state == CH_IDLE));
       assume (!admit_i || !host_abort_i);
       assume (!dispatch_i || (state == CH_ARMED));
       assume (!missed_i || (state == CH_PREP) || (state == CH_ARMED));
@@ -224,6 +239,17 @@ module strobe_harness
       updatewr_gated : assert (!updatewr || isolation_q);
       occ_req_gated : assert (!occ_req || isolation_q);
       dcmp_gated : assert ((dcmp == '0) || isolation_q);
+    end
+  end
+
+  // VERIFY keeps the isolation controller in IDLE, with no strobe and no request to the
+  // power and reset manager
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      verify_iso_idle : assert (!verify_i || (state == CH_IDLE));
+      verify_quiet : assert (!verify_i || !(quiesce_req || isolate_req || wrck || selectwir ||
+                                            shiftwr || capturewr || updatewr || occ_req ||
+                                            (dcmp != '0)));
     end
   end
 
