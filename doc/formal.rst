@@ -42,6 +42,14 @@ on a free exit, a miss or an ABORT, and gives its weight back in its first
 DRAIN cycle. With the real ``sgi_iso`` in place of this model the proof did
 not finish within 15 minutes.
 
+The program check of release 1.3 is part of the proof. MODE.CRC_EN comes
+from a free register write, so a job can go through VERIFY before it enters
+WAIT, and the CRC result, its match and the read error of each pass are free
+inputs. A pass can therefore end at any time with a match, a mismatch, a
+read error, an ABORT or a miss, and a timed job can stay in VERIFY until its
+lead time. Channels in VERIFY sit beside channels that hold weight, and the
+bound holds in every such cycle.
+
 Stimulus order
 ==============
 
@@ -95,6 +103,25 @@ parameters and the response queue's free count included, except that
 admission, dispatch and a miss come only in the states in which the
 scheduler gives them.
 
+VERIFY is a state of the scheduler, not of the isolation controller, and the
+harness takes the scheduler's VERIFY level of the channel as a free input
+too. The scheduler enters VERIFY only while the isolation controller is
+IDLE and admits no job while the channel is in VERIFY, and these are the
+only constraints on the level, which can fall at any time. The proof also
+asserts that in every VERIFY cycle:
+
+* the isolation controller stays in IDLE (``verify_iso_idle``);
+* no strobe, no bit of ``dcmp_o`` and neither the quiesce nor the isolation
+  request is high (``verify_quiet``).
+
+The program check itself never reaches these units. A pass drives only the
+fetch path and the CRC unit of the interpreter, and the interpreter makes
+no step or record in VERIFY. The harness still leaves the steps, records,
+first fill and read errors free, so a VERIFY cycle is proved quiet whatever
+the interpreter and fetch path do in it. Because no job starts without an
+admission, the port engine and the capture sequencer stay parked, and the
+strobe rule above holds in VERIFY as in every other cycle.
+
 Assertions in simulation
 ========================
 
@@ -121,6 +148,9 @@ strobe       ``wrck_gated`` to         ``strobe_isolated_a`` of ``sgi_chan``
              ``occ_req_gated``,
              ``dcmp_gated``
 strobe       ``dcmp_in_reset``         ``dcmp_wrstn_a`` of ``sgi_chan``
+strobe       ``verify_iso_idle``       ``verify_iso_idle_a`` of ``sgi_chan``
+                                       and of ``sgi_sched``
+strobe       ``verify_quiet``          ``verify_quiet_a`` of ``sgi_chan``
 budget       ``admitted_in_budget``    ``admitted_in_budget_a`` of
                                        ``sgi_sched``
 ============ ========================= ========================================
@@ -167,18 +197,20 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of one ``make formal`` run of release 1.2 in
-``.ci/run``, on 8 cores, with the four proofs run side by side and nothing
-else on the machine. In release 1.1 the same proofs took 997, 441, 123 and
-48 s beside a coverage run.
+These are the results of one ``make formal`` run of release 1.3 on 8 cores,
+with the four proofs run side by side. The machine was shared with other
+jobs during the run, a mutant run of four jobs among them, and its load
+average stayed near 30, so the times are well above those of an idle
+machine. Release 1.2 took 313, 138, 23 and 3 s with nothing else on the
+machine, and release 1.1 took 997, 441, 123 and 48 s beside a coverage run.
 
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      313 s
-order        pass      138 s
-order_timing pass      23 s
-strobe       pass      3 s
+budget       pass      834 s
+order        pass      514 s
+order_timing pass      133 s
+strobe       pass      18 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain
