@@ -105,6 +105,11 @@ Design
 Verification
 ------------
 
+* Mutant M022 (a default of the interpreter's ``op_value``) is no longer
+  proved equivalent by ``make mutants``. Since release 1.3 the interpreter
+  contains the CRC unit, and the eqy SAT proof of that unit's state
+  partition does not finish within the runner's 1800 s, so the row ends
+  as ERROR and the run fails. The mutant still passes ``interp_random``.
 * ``top_worst_bank_run`` reaches runs of sixteen writes to one bank at the
   top level, but it does not place them against the victim's ring reads,
   which the pins do not show. A copy of the design built with a two-line

@@ -165,7 +165,24 @@ decompressor control and the pattern release, 3 control and 3 data. The
 third draw (seed ``sweetgum-3``, rows M037 to M044) took 8 of the 235
 candidate lines that release 1.2 added to the interpreter, the port engine,
 the compare unit and the fail log for memory BIST dispatch, 4 control and
-4 data, and names the test of each feature.
+4 data, and names the test of each feature. The fourth draw (seed
+``sweetgum-4``, rows M045 to M050) took 6 of the 141 candidate lines that
+release 1.3 added for the program CRC check to the CRC unit, the
+interpreter, the scheduler and its timer, the read port, the prefetch
+channel, the channel registers and the channel, 3 control and 3 data. Two
+lines fell in each of ``sgi_crc``, ``sgi_interp`` and ``sgi_sched``. The
+draw named the test of the check for each unit with ``--test``, which the
+table header does not record:
+
+.. code-block:: sh
+
+   --test sgi_interp=interp_crc_run --test sgi_axi_rd=fetch_reserve
+   --test sgi_prefetch_chan=fetch_pass --test sgi_chan=top_crc_random
+
+``interp_crc_run`` runs a pass and then the job over the same program, so
+it exercises the interpreter's CRC in VERIFY and in RUN. The CRC unit keeps
+its own ``crc_random`` and the scheduler its ``sched_random``, whose model
+covers the VERIFY entries and exits.
 
 Three rows of earlier draws (M014, M034 and M036) sit on a line that now
 has two copies in its file, and their line numbers were moved to the copy
@@ -182,13 +199,24 @@ the registered count, to meet the clock. M015, an index of the read port's fill-
 the table for the same reason: release 1.3 removed that count from
 ``sgi_axi_rd``, and the runner reports the row as LINE GONE.
 
+The table below gives one ``make mutants`` run of release 1.3 (48 rows, 4
+jobs), made on a machine shared with other jobs.
+
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
-KILLED     38    by the named unit test
-EQUIVALENT 3     M006, M022 and M037, each a default assignment
-                 that is overridden on every path where it could
-                 be seen
+KILLED     43    by the named unit test, the six rows of the
+                 fourth draw among them
+EQUIVALENT 2     M006 and M037, each a default assignment that
+                 is overridden on every path where it could be
+                 seen
+ERROR      1     M022, which passed ``interp_random`` as before.
+                 Its equivalence proof ran out of the runner's
+                 1800 s, because the SAT strategy did not finish
+                 the partition of the CRC unit's state, which
+                 release 1.3 placed inside ``sgi_interp``. The
+                 row is therefore not proved equivalent on
+                 release 1.3
 waived     2     M031, a guard of the interpreter's direct release
                  that is always true while it decodes, which the
                  assertion ``reads_committed_a`` checks; eqy cannot
