@@ -95,8 +95,8 @@ A block passes ``make pnr`` only if all of these hold:
 
 The result line of a block reads as follows::
 
-  pnr: fetch: pass, 74,152 cells, 9,313 um2, utilization 43.7%, 4 macros,
-  setup +529.4 ps (WC), hold +16.1 ps (BC), DRC 0, unrouted 0, equivalence pass
+  pnr: fetch: pass, 73,166 cells, 9,215 um2, utilization 43.6%, 4 macros,
+  setup +554.0 ps (WC), hold +10.1 ps (BC), DRC 0, unrouted 0, equivalence pass
 
 You can change these make variables:
 
@@ -213,36 +213,36 @@ Layout blocks
 -------------
 
 The figures below are of one ``make pnr`` run on 4 threads, beside a
-coverage run on the same machine. It took 13.7 minutes in all, synthesis and
-equivalence checks included.
+coverage run and a mutant run on the same machine. It took 19.7 minutes in
+all, synthesis and equivalence checks included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       101,466      56,205       29,124       ``pnr``
-Worst setup slack after synthesis,          +74.7 ps     +3.2 ps      +63.5 ps     ``pnr``
+Cells after synthesis                       108,080      55,747       31,721       ``pnr``
+Worst setup slack after synthesis,          +64.0 ps     +9.7 ps      +145.6 ps    ``pnr``
 estimate
-Worst setup slack after synthesis, path     +127.9 ps    -11.1 ps     -63.8 ps     ``pnr``
+Worst setup slack after synthesis, path     +170.2 ps    -213.1 ps    -29.8 ps     ``pnr``
 report
-Standard cells placed (no fill)             113,990      74,152       34,087       ``pnr``
-Standard cell area                          16,225 um2   9,313 um2    4,897 um2    ``pnr``
+Standard cells placed (no fill)             121,962      73,166       36,648       ``pnr``
+Standard cell area                          17,431 um2   9,215 um2    5,279 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 Macro area                                  0            5,618 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    39,060 um2   34,928 um2   11,822 um2   ``pnr``
-Utilization                                 42.4%        43.7%        43.0%        ``pnr``
-Nets                                        111,174      74,194       33,384       ``pnr``
+Die area                                    41,886 um2   34,846 um2   12,782 um2   ``pnr``
+Utilization                                 42.5%        43.6%        42.9%        ``pnr``
+Nets                                        119,573      74,319       36,433       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +462.2 ps    +529.4 ps    +595.5 ps    ``pnr``
-Worst hold slack (WC)                       +59.1 ps     +61.5 ps     +47.4 ps     ``pnr``
-Worst setup slack (BC)                      +1358.1 ps   +1245.3 ps   +1268.3 ps   ``pnr``
-Worst hold slack (BC)                       +23.1 ps     +16.1 ps     +28.9 ps     ``pnr``
+Worst setup slack (WC)                      +835.9 ps    +554.0 ps    +522.7 ps    ``pnr``
+Worst hold slack (WC)                       +63.2 ps     +56.4 ps     +55.0 ps     ``pnr``
+Worst setup slack (BC)                      +1347.6 ps   +1254.2 ps   +579.4 ps    ``pnr``
+Worst hold slack (BC)                       +23.1 ps     +10.1 ps     +28.7 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     275 s        218 s        146 s        ``pnr``
+Layout time, flow alone                     355 s        208 s        204 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is
@@ -280,7 +280,7 @@ Reset from unknown state, small top         Passed, 1,105 checks, as ``gate``
 Reset from unknown state, fetch path        Passed, 263 checks, as   ``gate``
 (``tb_sgi_fetch_gate``)                     above, valids and RREADY
                                             low in reset
-Reset from unknown state, channel           Passed, 1,176 checks, as ``gate``
+Reset from unknown state, channel           Passed, 1,306 checks, as ``gate``
 (``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
                                             asserted and no request
                                             in reset

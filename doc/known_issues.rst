@@ -371,17 +371,19 @@ Implementation
   constant. Only the fastest WRCK divide (2) is timed.
 * The power grid of each block is checked for connection at the floorplan.
   No IR-drop analysis is run.
-* The fetch path's hold slack at BC is +16.1 ps, and no extra hold margin
+* The fetch path's hold slack at BC is +10.1 ps, and no extra hold margin
   is set in the flow.
 * The synthesis path reports of two layout blocks are negative before
-  layout: the fetch path by -11.1 ps (a ring's count of lines left, from
-  the channel control inputs) and the channel by -63.8 ps (the
+  layout: the fetch path by -213.1 ps (a ring's count of lines left, from
+  the channel control inputs) and the channel by -29.8 ps (the
   interpreter's release queue, from the committed line count at the fetch
   status input, through the start rule of a PATTERN released in its decode
   cycle). Both start at an input port with 40% of the period as input
   delay, and both meet the clock after routing, which is the check of
   ``make pnr``. In the full build the committed count comes from a flop,
-  and the path report of ``make synth`` is positive.
+  and the path report of ``make synth`` is positive. The fetch path's
+  figure was -11.1 ps in release 1.2 and grew with the read-ID reserve and
+  the VERIFY level of its control inputs.
 
 POLL and the collect hold
 -------------------------

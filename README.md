@@ -141,9 +141,9 @@ the make target named with it.
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on release 1.3 | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 696,692 cells, 4 RAM macros; worst slack +14.2 ps in the estimate and +104.5 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 113,990 cells, 16,225 um2, 42.4% utilization, no macro; worst setup +462.2 ps (WC), worst hold +23.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of the fetch path at full size (`fetch`), both corners | 74,152 cells, 9,313 um2, 43.7% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +529.4 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 34,087 cells, 4,897 um2, 43.0% utilization, no macro; worst setup +595.5 ps (WC), worst hold +28.9 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 121,962 cells, 17,431 um2, 42.5% utilization, no macro; worst setup +835.9 ps (WC), worst hold +23.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the fetch path at full size (`fetch`), both corners | 73,166 cells, 9,215 um2, 43.6% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +554.0 ps (WC), worst hold +10.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,648 cells, 5,279 um2, 42.9% utilization, no macro; worst setup +522.7 ps (WC), worst hold +28.7 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
@@ -152,8 +152,8 @@ macros and one channel, both at full size. The full top is not laid out.
 At about 697,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 13.7
-minutes on 4 threads beside a coverage run, and `make gate` took 31 seconds
+are therefore laid out only at the small build's size. `make pnr` took 19.7
+minutes on 3 threads beside a coverage run and a mutant run, and `make gate` took 36 seconds
 on the netlists that `make synth` and `make pnr` leave.
 
 The synthesis and layout figures are in
