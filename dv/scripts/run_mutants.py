@@ -114,6 +114,12 @@ def run_baseline(root, test, template, out, timeout):
     return ""
 
 
+# Partitions of XOR networks that the SAT strategy does not close in time,
+# per unit: the CRC unit's state takes a line-wide XOR of its inputs, which
+# ABC proves at once after structural hashing
+XOR_PARTITIONS = {"sgi_interp": ["sgi_interp.u_crc.state_q"]}
+
+
 def prove_equivalent(root, row, test, out, jobs, timeout):
     """Prove the mutated unit equal to the original with eqy, on the small build."""
     gold = out / "gold"
@@ -137,7 +143,12 @@ def prove_equivalent(root, row, test, out, jobs, timeout):
     # Cut partitions only at ports and flops, so a changed internal net is compared
     # through to the flops and outputs it feeds
     sections += ["[match *]", r"gold-nomatch /^(?!.*_(q|i|o|ni)(\[\d+\])*$).*$/", ""]
-    sections += ["[strategy sat]", "use sat", "depth 5", ""]
+    xor_parts = XOR_PARTITIONS.get(row["unit"], [])
+    if xor_parts:
+        sections += ["[strategy abc]"] + [f"apply {part}" for part in xor_parts]
+        sections += ["use sby", "depth 5", "engine abc pdr", ""]
+    sections += ["[strategy sat]"] + [f"noapply {part}" for part in xor_parts]
+    sections += ["use sat", "depth 5", ""]
     config = out / "equiv.eqy"
     config.write_text("\n".join(sections))
     try:
