@@ -149,6 +149,11 @@ three ways.
   ``equivalent:`` and the reason. The runner then proves the mutated unit
   equal to the original with eqy on the small build, with the ``sat``
   strategy, on every run. A proof that fails makes the row a survivor again.
+  The state of the CRC unit inside the interpreter is a line-wide XOR
+  network that the ``sat`` strategy does not close within the runner's
+  1800 s, so that one partition (``XOR_PARTITIONS`` of the runner) is
+  proved by SymbiYosys with ABC's ``pdr`` engine instead, which closes it
+  in seconds after structural hashing.
 * Waive the row with ``waived:`` and the reason. At most two rows of the
   table may be waived.
 
@@ -200,23 +205,22 @@ the table for the same reason: release 1.3 removed that count from
 ``sgi_axi_rd``, and the runner reports the row as LINE GONE.
 
 The table below gives one ``make mutants`` run of release 1.3 (48 rows, 4
-jobs), made on a machine shared with other jobs.
+jobs), made on a machine shared with other jobs, and a run of M022 alone
+after the runner proved the CRC unit's state with ABC.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
 KILLED     43    by the named unit test, the six rows of the
                  fourth draw among them
-EQUIVALENT 2     M006 and M037, each a default assignment that
-                 is overridden on every path where it could be
-                 seen
-ERROR      1     M022, which passed ``interp_random`` as before.
-                 Its equivalence proof ran out of the runner's
-                 1800 s, because the SAT strategy did not finish
-                 the partition of the CRC unit's state, which
-                 release 1.3 placed inside ``sgi_interp``. The
-                 row is therefore not proved equivalent on
-                 release 1.3
+EQUIVALENT 3     M006, M022 and M037, each a default assignment
+                 that is overridden on every path where it could
+                 be seen. In the full run the proof of M022 ran
+                 out of the runner's 1800 s on the partition of
+                 the CRC unit's state, which release 1.3 placed
+                 inside ``sgi_interp``. With that partition proved
+                 by ABC, M022 was proved equivalent in its own
+                 run
 waived     2     M031, a guard of the interpreter's direct release
                  that is always true while it decodes, which the
                  assertion ``reads_committed_a`` checks; eqy cannot

@@ -137,7 +137,7 @@ the make target named with it.
 | Tests | 247 of the 247 tests of the list pass, among them the 36 unit and top-level tests of the program CRC check | all | `make test` |
 | RTL line and branch coverage | 100% of 2,268 lines and 100% of 673 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins and a DATA record logged behind a dropped fail record among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
-| Mutants killed | 38 of 43, 3 proved equivalent, 2 waived with their reasons (M031, M042); M008 left the table when its line was restructured | all killed or proved, at most 2 waived | `make mutants` |
+| Mutants killed | 43 of 48, 3 proved equivalent, 2 waived with their reasons (M031, M042); the six rows drawn from the lines of release 1.3 all killed; M008 and M015 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on release 1.3 | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 696,692 cells, 4 RAM macros; worst slack +14.2 ps in the estimate and +104.5 ps in the path report | no negative slack | `make synth` |
