@@ -1062,10 +1062,10 @@ Sustained delivery   100% of the programmed shift cycles over    95%
                      20,000 cycles, no boundary wait
                      (``top_delivery``)
 Start timing         first strobe at START_STAMP + 4 in all      + 4
-                     1,123 jobs measured
+                     1,145 jobs measured
 Abort latency        WRSTN low 1 cycle after an ABORT write or    64 cycles
                      an isolation loss, worst case seen
-Worst bank run       16 writes to one bank in a row, 128 such     no pause
+Worst bank run       12 writes to one bank in a row, 128 such     no pause
                      runs in 8 waves, and channel 0 delivered     in a
                      every programmed shift cycle with            pattern
                      UNDERRUN_COUNT 0 and no boundary wait
