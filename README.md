@@ -135,7 +135,7 @@ the make target named with it.
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
 | Tests | 247 of the 247 tests of the list pass, among them the 36 unit and top-level tests of the program CRC check | all | `make test` |
-| RTL line and branch coverage | 100% of 2,268 lines and 100% of 673 branches after 4 listed exclusions; every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins and a DATA record logged behind a dropped fail record among them | 90%, every bin | `make coverage` |
+| RTL line and branch coverage | 100% of 2,434 lines and 100% of 707 branches after 10 listed exclusions (6 of them the CRC unit's functions that run only at elaboration); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, a DATA record logged behind a dropped fail record and the VERIFY entries, exits and same-cycle pairs among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 43 of 48, 3 proved equivalent, 2 waived with their reasons (M031, M042); the six rows drawn from the lines of release 1.3 all killed; M008 and M015 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on release 1.3 | every detected fault | `make faults` |
