@@ -197,20 +197,20 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of one ``make formal`` run of release 1.3 on 8 cores,
-with the four proofs run side by side. The machine was shared with other
-jobs during the run, a mutant run of four jobs among them, and its load
-average stayed near 30, so the times are well above those of an idle
-machine. Release 1.2 took 313, 138, 23 and 3 s with nothing else on the
-machine, and release 1.1 took 997, 441, 123 and 48 s beside a coverage run.
+These are the results of the ``make formal`` run of release 1.3 in the
+checks of ``.ci/run`` on a clean clone, on 8 cores, with the four proofs
+run side by side and nothing else on the machine. An earlier run on a
+machine shared with a mutant run took 834, 514, 133 and 18 s. Release 1.2
+took 313, 138, 23 and 3 s with nothing else on the machine, and release 1.1
+took 997, 441, 123 and 48 s beside a coverage run.
 
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      834 s
-order        pass      514 s
-order_timing pass      133 s
-strobe       pass      18 s
+budget       pass      484 s
+order        pass      238 s
+order_timing pass      31 s
+strobe       pass      4 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain
