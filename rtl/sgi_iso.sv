@@ -18,6 +18,7 @@ module sgi_iso
     // Fetch and interpreter
     input logic first_fill_done_i,
     input logic bus_error_i,
+    input logic ecc_error_i,
     input logic interp_ready_i,
 
     // Port engine and capture sequencer
@@ -175,6 +176,9 @@ module sgi_iso
     end
     if (bus_error_i) begin
       abort_vec |= cause_bit(CAUSE_BUS_ERROR);
+    end
+    if (ecc_error_i) begin
+      abort_vec |= cause_bit(CAUSE_ECC_ERROR);
     end
     if (cap_timeout_i) begin
       abort_vec |= cause_bit(CAUSE_CAPTURE_TIMEOUT);
@@ -416,7 +420,8 @@ module sgi_iso
 
   // Check inputs
   `SGI_ASSERT_KNOWN(sched_known_a, {admit_i, dispatch_i, missed_i, host_abort_i})
-  `SGI_ASSERT_KNOWN(unit_known_a, {bus_error_i, port_end_i, port_abort_i, cap_timeout_i})
+  `SGI_ASSERT_KNOWN(unit_known_a, {
+                    bus_error_i, ecc_error_i, port_end_i, port_abort_i, cap_timeout_i})
   `SGI_ASSERT_KNOWN(ack_known_a, {prm_quiesce_ack_i, prm_isolate_ack_i})
   `SGI_ASSERT(admit_idle_a, admit_i |-> state_o == CH_IDLE)
   `SGI_ASSERT(admit_no_abort_a, admit_i |-> !host_abort_i)

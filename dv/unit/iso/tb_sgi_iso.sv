@@ -13,6 +13,7 @@ interface iso_if (
   logic               host_abort;
   logic               first_fill_done;
   logic               bus_error;
+  logic               ecc_error;
   logic               interp_ready;
   logic               port_end;
   logic               port_abort;
@@ -50,6 +51,7 @@ package iso_tb_pkg;
     bit          host_abort;
     bit          fill_done;
     bit          bus_error;
+    bit          ecc_error;
     bit          interp_ready;
     bit          port_end;
     bit          port_abort;
@@ -96,6 +98,7 @@ package iso_tb_pkg;
     ABORT_HOST,
     ABORT_MISSED,
     ABORT_BUS,
+    ABORT_ECC,
     ABORT_PORT,
     ABORT_CAPTURE,
     ABORT_MULTI
@@ -196,6 +199,7 @@ package iso_tb_pkg;
         if (in.host_abort) causes[CAUSE_HOST_ABORT] = 1'b1;
         if (in.missed && out.state != CH_RUN) causes[CAUSE_START_MISSED] = 1'b1;
         if (in.bus_error) causes[CAUSE_BUS_ERROR] = 1'b1;
+        if (in.ecc_error) causes[CAUSE_ECC_ERROR] = 1'b1;
         if (in.port_abort) causes[in.port_cause] = 1'b1;
         if (in.cap_timeout) causes[CAUSE_CAPTURE_TIMEOUT] = 1'b1;
         if (out.state == CH_PREP && now >= deadline) begin
@@ -511,6 +515,7 @@ package iso_tb_pkg;
         ABORT_HOST := 2,
         ABORT_MISSED := 2,
         ABORT_BUS := 2,
+        ABORT_ECC := 2,
         ABORT_PORT := 4,
         ABORT_CAPTURE := 2,
         ABORT_MULTI := 2
@@ -597,6 +602,9 @@ package iso_tb_pkg;
     int unsigned   multi_cause;
     int unsigned   poll_timeout_outranked;
     int unsigned   poll_timeout_in_run;
+    int unsigned   ecc_exit_by_state      [         8];
+    int unsigned   ecc_outranked;
+    bit            ecc_focus;
     int unsigned   abort_at_end;
     int unsigned   done_pass;
     int unsigned   done_fail;
@@ -630,6 +638,7 @@ package iso_tb_pkg;
       in.host_abort   = vif.host_abort;
       in.fill_done    = vif.first_fill_done;
       in.bus_error    = vif.bus_error;
+      in.ecc_error    = vif.ecc_error;
       in.interp_ready = vif.interp_ready;
       in.port_end     = vif.port_end;
       in.port_abort   = vif.port_abort;
@@ -742,7 +751,8 @@ package iso_tb_pkg;
       isolate_req_prev = vif.isolate_req;
       isolate_ack_prev = vif.isolate_ack;
       abort_input_prev = !in_reset && live
-                         && (vif.host_abort || vif.bus_error || vif.port_abort || vif.cap_timeout
+                         && (vif.host_abort || vif.bus_error || vif.ecc_error || vif.port_abort
+                             || vif.cap_timeout
                              || (vif.missed && vif.state != CH_RUN));
       in_reset_prev = in_reset;
     endfunction
@@ -755,6 +765,8 @@ package iso_tb_pkg;
         if (in.port_abort && in.port_cause == CAUSE_POLL_TIMEOUT && model.cause < CAUSE_POLL_TIMEOUT)
           poll_timeout_outranked++;
         if (model.exit_state == CH_RUN && model.cause == CAUSE_POLL_TIMEOUT) poll_timeout_in_run++;
+        if (model.cause == CAUSE_ECC_ERROR) ecc_exit_by_state[int'(model.exit_state)]++;
+        if (in.ecc_error && model.cause < CAUSE_ECC_ERROR) ecc_outranked++;
         if (model.exit_state == CH_RUN && in.port_end && model.outcome != OUT_DONE) abort_at_end++;
       end
       if (model.posted_now) posted_by_wait[model.posted_wait]++;
@@ -775,6 +787,7 @@ package iso_tb_pkg;
       vif.missed           = 1'b0;
       vif.host_abort       = 1'b0;
       vif.bus_error        = 1'b0;
+      vif.ecc_error        = 1'b0;
       vif.port_end         = 1'b0;
       vif.port_abort       = 1'b0;
       vif.port_abort_cause = CAUSE_ILLEGAL_INSTR;
@@ -807,6 +820,7 @@ package iso_tb_pkg;
         ABORT_HOST:    vif.host_abort = 1'b1;
         ABORT_MISSED:  vif.missed = 1'b1;
         ABORT_BUS:     vif.bus_error = 1'b1;
+        ABORT_ECC:     vif.ecc_error = 1'b1;
         ABORT_PORT: begin
           vif.port_abort       = 1'b1;
           vif.port_abort_cause = port_cause_of(plan.port_cause);
@@ -814,6 +828,7 @@ package iso_tb_pkg;
         ABORT_CAPTURE: vif.cap_timeout = 1'b1;
         ABORT_MULTI: begin
           vif.bus_error        = 1'($urandom_range(1));
+          vif.ecc_error        = 1'($urandom_range(1));
           vif.cap_timeout      = 1'($urandom_range(1));
           vif.port_abort       = 1'b1;
           vif.port_abort_cause = port_cause_of($urandom_range(4));
@@ -826,6 +841,12 @@ package iso_tb_pkg;
 
     function void start_job();
       if (plan.randomize() == 0) fail("plan randomize failed");
+
+      // Weight uncorrectable lines up, alone and beside other causes, for the ECC test
+      if (ecc_focus && $urandom_range(2) == 0) begin
+        plan.abort_kind  = $urandom_range(2) == 0 ? ABORT_MULTI : ABORT_ECC;
+        plan.abort_state = $urandom_range(2);
+      end
       if (plan.quiesce_mode == PRM_LATE) plan.quiesce_rise = plan.timeout + 1 + $urandom_range(8);
       if (plan.isolate_mode == PRM_LATE) plan.isolate_rise = plan.timeout + 1 + $urandom_range(8);
       if (plan.quiesce_mode == PRM_SLOW_FALL)
@@ -1019,13 +1040,16 @@ package iso_tb_pkg;
           isolate_held_back);
       $display("iso: POLL_TIMEOUT exits from RUN %0d, outranked by a lower code %0d",
                poll_timeout_in_run, poll_timeout_outranked);
+      $display("iso: ECC_ERROR exits from PREP %0d, ARMED %0d, RUN %0d, outranked by a lower code %0d",
+               ecc_exit_by_state[CH_PREP], ecc_exit_by_state[CH_ARMED], ecc_exit_by_state[CH_RUN],
+               ecc_outranked);
 
       // Demand every scenario the test exists for
       foreach (exit_by_cause[c]) begin
         if (c inside {CAUSE_HOST_ABORT, CAUSE_START_MISSED, CAUSE_BUS_ERROR, CAUSE_ILLEGAL_INSTR,
                       CAUSE_LENGTH_ERROR, CAUSE_CAPTURE_TIMEOUT, CAUSE_QUIESCE_TIMEOUT,
                       CAUSE_ISOLATE_TIMEOUT, CAUSE_ISOLATION_LOST, CAUSE_UNDERRUN,
-                      CAUSE_POLL_TIMEOUT, CAUSE_CRC_ERROR}
+                      CAUSE_POLL_TIMEOUT, CAUSE_CRC_ERROR, CAUSE_ECC_ERROR}
             && exit_by_cause[c] < 3) begin
           ok    = 1'b0;
           cause = cause_e'(c);
@@ -1045,6 +1069,11 @@ package iso_tb_pkg;
           ok = 1'b0;
           $error("too few release timeouts in wait %0d", w);
         end
+      end
+      if (ecc_exit_by_state[CH_PREP] < 2 || ecc_exit_by_state[CH_ARMED] < 2
+          || ecc_exit_by_state[CH_RUN] < 2 || ecc_outranked < 2) begin
+        ok = 1'b0;
+        $error("too few ECC_ERROR exits from PREP, ARMED or RUN, or too few outranked");
       end
       if (done_pass < 10 || done_fail < 10 || multi_cause < 5 || abort_at_end < 2
           || poll_timeout_in_run < 3 || poll_timeout_outranked < 2
@@ -1080,6 +1109,7 @@ module tb_sgi_iso;
       .host_abort_i      (bus.host_abort),
       .first_fill_done_i (bus.first_fill_done),
       .bus_error_i       (bus.bus_error),
+      .ecc_error_i       (bus.ecc_error),
       .interp_ready_i    (bus.interp_ready),
       .port_end_i        (bus.port_end),
       .port_abort_i      (bus.port_abort),
@@ -1117,6 +1147,7 @@ module tb_sgi_iso;
     bit          covered;
     int unsigned jobs;
     env = new(bus);
+    env.ecc_focus = $test$plusargs("ECC");
     if (!$value$plusargs("JOBS=%d", jobs)) begin
       jobs = JOBS;
     end
