@@ -29,6 +29,7 @@ module sgi_chan
     output logic crc_done_o,
     output logic crc_match_o,
     output logic pass_error_o,
+    output logic pass_ecc_error_o,
 
     // Fetch path
     output fetch_ctl_t                     fetch_ctl_o,
@@ -135,6 +136,7 @@ module sgi_chan
       .host_abort_i      (host_abort_i),
       .first_fill_done_i (fetch_status_i.first_fill_done),
       .bus_error_i       (fetch_status_i.bus_error),
+      .ecc_error_i       (fetch_status_i.ecc_error),
       .interp_ready_i    (interp_ready),
       .port_end_i        (port_end),
       .port_abort_i      (port_abort),
@@ -183,8 +185,9 @@ module sgi_chan
   assign fetch_ctl_o.fill   = (state_o == CH_PREP) || (state_o == CH_ARMED);
   assign fetch_ctl_o.verify = verify_i;
 
-  // Report a read error of the pass to the scheduler, which ends the job
+  // Report read errors and uncorrectable lines of the pass to the scheduler, which ends the job
   assign pass_error_o       = verify_i && fetch_status_i.bus_error;
+  assign pass_ecc_error_o   = verify_i && fetch_status_i.ecc_error;
 
   sgi_interp u_interp (
       .clk_i            (clk_i),

@@ -26,6 +26,7 @@ module sgi_sched
     input  logic [NUM_CHANNELS-1:0] crc_done_i,
     input  logic [NUM_CHANNELS-1:0] crc_match_i,
     input  logic [NUM_CHANNELS-1:0] pass_error_i,
+    input  logic [NUM_CHANNELS-1:0] pass_ecc_error_i,
     output logic [NUM_CHANNELS-1:0] in_verify_o,
     output logic [NUM_CHANNELS-1:0] verify_start_o,
     output logic [NUM_CHANNELS-1:0] verify_exit_o,
@@ -81,6 +82,7 @@ module sgi_sched
   logic [NUM_CHANNELS-1:0] abort_verify;
   logic [NUM_CHANNELS-1:0] miss_verify;
   logic [NUM_CHANNELS-1:0] error_verify;
+  logic [NUM_CHANNELS-1:0] ecc_verify;
   logic [NUM_CHANNELS-1:0] crc_error;
   logic [NUM_CHANNELS-1:0] fail_verify;
   logic [NUM_CHANNELS-1:0] pass_verify;
@@ -217,8 +219,10 @@ module sgi_sched
       abort_verify[c] = in_verify_q[c] && abort_i[c];
       miss_verify[c] = in_verify_q[c] && own_due[c];
       error_verify[c] = in_verify_q[c] && pass_error_i[c];
+      ecc_verify[c] = in_verify_q[c] && pass_ecc_error_i[c];
       crc_error[c] = in_verify_q[c] && mismatch_q[c];
-      fail_verify[c] = abort_verify[c] || miss_verify[c] || error_verify[c] || crc_error[c];
+      fail_verify[c] = abort_verify[c] || miss_verify[c] || error_verify[c] || ecc_verify[c] ||
+                       crc_error[c];
 
       match[c] = in_verify_q[c] && crc_done_i[c] && crc_match_i[c];
       pass_verify[c]  = (match[c] || verified_q[c]) && !fail_verify[c] &&
@@ -319,6 +323,9 @@ module sgi_sched
       end else if (error_verify[c]) begin
         end_o[c].outcome = OUT_ABORTED;
         end_o[c].cause   = CAUSE_BUS_ERROR;
+      end else if (ecc_verify[c]) begin
+        end_o[c].outcome = OUT_ABORTED;
+        end_o[c].cause   = CAUSE_ECC_ERROR;
       end else if (crc_error[c]) begin
         end_o[c].outcome = OUT_ABORTED;
         end_o[c].cause   = CAUSE_CRC_ERROR;
@@ -372,6 +379,9 @@ module sgi_sched
     `SGI_ASSERT(verify_start_first_a,
                 verify_start_o[c] |-> in_verify_q[c] && $past(!in_verify_q[c]))
     `SGI_ASSERT(verified_in_verify_a, (verified_q[c] || mismatch_q[c]) |-> in_verify_q[c])
+
+    // An uncorrectable line never reaches the CRC unit, so its pass cannot end with a result
+    `SGI_ASSERT(ecc_error_no_result_a, in_verify_q[c] && pass_ecc_error_i[c] |-> !crc_done_i[c])
   end
 
   // Sum of held weights, for the proof

@@ -29,6 +29,7 @@ class sched_profile;
   int unsigned pass_percent;  // chance per cycle that a pass in VERIFY ends
   int unsigned match_percent;
   int unsigned pass_error_percent;
+  int unsigned pass_ecc_percent;  // share of pass ends by an uncorrectable line
 endclass
 
 // Channel lifecycle outside the scheduler, as the isolation controller runs it
@@ -199,15 +200,26 @@ class host_env;
       in.crc_done[c]   = 0;
       in.crc_match[c]  = 0;
       in.pass_error[c] = 0;
+      in.pass_ecc_error[c] = 0;
       if (!model.verifying[c]) begin
         pass_over[c] = 0;
         continue;
       end
-      if (pass_over[c]) continue;
+      if (pass_over[c]) begin
+        // Meet the posting of a mismatch now and then, to check the order of the two causes
+        if (model.mismatch[c] && $urandom_range(99) < profile.pass_ecc_percent) begin
+          in.pass_ecc_error[c] = 1;
+        end
+        continue;
+      end
       due = model.timed_job[c] && model.reached(in, c) && ($urandom_range(3) == 0);
       if (due || $urandom_range(99) < profile.pass_percent) begin
         pass_over[c] = 1;
-        if ($urandom_range(99) < profile.pass_error_percent) begin
+        if ($urandom_range(99) < profile.pass_ecc_percent) begin
+          // An uncorrectable line ends the pass without a result, at times beside a read error
+          in.pass_ecc_error[c] = 1;
+          in.pass_error[c]     = ($urandom_range(3) == 0);
+        end else if ($urandom_range(99) < profile.pass_error_percent) begin
           in.pass_error[c] = 1;
         end else begin
           in.crc_done[c]  = 1;
@@ -231,7 +243,8 @@ class host_env;
         end else if (c == h && model.head_fits(in, c) && $urandom_range(15) == 0) begin
           in.abort[c] = 1;
         end else if (model.verifying[c] && (model.mismatch[c] || in.crc_done[c] ||
-                                             in.pass_error[c]) && $urandom_range(7) == 0) begin
+                                             in.pass_error[c] || in.pass_ecc_error[c]) &&
+                     $urandom_range(7) == 0) begin
           in.abort[c] = 1;
         end
       end

@@ -33,6 +33,7 @@ class sched_inputs;
   bit          [NUM_CHANNELS-1:0] crc_done;
   bit          [NUM_CHANNELS-1:0] crc_match;
   bit          [NUM_CHANNELS-1:0] pass_error;
+  bit          [NUM_CHANNELS-1:0] pass_ecc_error;
 endclass
 
 // Waiting set, start times and power admission, one call per cycle
@@ -193,6 +194,9 @@ class sched_model;
       end else if (in.pass_error[c]) begin
         exp.end_outcome[c] = OUT_ABORTED;
         exp.end_cause[c]   = CAUSE_BUS_ERROR;
+      end else if (in.pass_ecc_error[c]) begin
+        exp.end_outcome[c] = OUT_ABORTED;
+        exp.end_cause[c]   = CAUSE_ECC_ERROR;
       end else if (mismatch[c]) begin
         exp.end_outcome[c] = OUT_ABORTED;
         exp.end_cause[c]   = CAUSE_CRC_ERROR;

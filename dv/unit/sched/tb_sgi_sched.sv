@@ -28,6 +28,7 @@ interface sched_if (
   logic        [NUM_CHANNELS-1:0]              crc_done;
   logic        [NUM_CHANNELS-1:0]              crc_match;
   logic        [NUM_CHANNELS-1:0]              pass_error;
+  logic        [NUM_CHANNELS-1:0]              pass_ecc_error;
   logic        [NUM_CHANNELS-1:0]              in_verify;
   logic        [NUM_CHANNELS-1:0]              verify_start;
   logic        [NUM_CHANNELS-1:0]              verify_exit;
@@ -98,6 +99,7 @@ package sched_tb_pkg;
         vif.crc_done[c]         = in.crc_done[c];
         vif.crc_match[c]        = in.crc_match[c];
         vif.pass_error[c]       = in.pass_error[c];
+        vif.pass_ecc_error[c]   = in.pass_ecc_error[c];
       end
     endfunction
 
@@ -246,8 +248,14 @@ package sched_tb_pkg;
         if (model.verifying[c]) begin
           int exits;
           exits = int'(in.abort[c]) + int'(model.timed_job[c] && model.reached(in, c)) +
-              int'(in.pass_error[c]) + int'(model.mismatch[c]);
+              int'(in.pass_error[c]) + int'(in.pass_ecc_error[c]) + int'(model.mismatch[c]);
           if (exits >= 2) hits["verify_exits_together"]++;
+          if (in.pass_ecc_error[c]) begin
+            if (in.abort[c]) hits["verify_ecc_meets_abort"]++;
+            else if (model.timed_job[c] && model.reached(in, c)) hits["verify_ecc_meets_miss"]++;
+            else if (in.pass_error[c]) hits["verify_ecc_meets_bus_error"]++;
+            else if (model.mismatch[c]) hits["verify_ecc_meets_crc_error"]++;
+          end
           if (exits >= 1 && in.crc_done[c] && in.crc_match[c]) hits["verify_exit_meets_match"]++;
           if (in.crc_done[c] && in.crc_match[c] && exits == 0) begin
             if (!model.timed_job[c]) hits["verify_match_queued"]++;
@@ -331,6 +339,7 @@ package sched_tb_pkg;
           in.crc_done[c]         = 0;
           in.crc_match[c]        = 0;
           in.pass_error[c]       = 0;
+          in.pass_ecc_error[c]   = 0;
         end
         in.budget_write = 0;
         apply();
@@ -413,6 +422,7 @@ module tb_sgi_sched;
       .crc_done_i        (vif.crc_done),
       .crc_match_i       (vif.crc_match),
       .pass_error_i      (vif.pass_error),
+      .pass_ecc_error_i  (vif.pass_ecc_error),
       .in_verify_o       (vif.in_verify),
       .verify_start_o    (vif.verify_start),
       .verify_exit_o     (vif.verify_exit)
@@ -427,6 +437,8 @@ module tb_sgi_sched;
     dut.next_lo_q      = value[31:0] + 32'd1;
     dut.lo_wrap_q      = (value[31:0] == '1);
   endtask
+
+  bit ecc_focus = $test$plusargs("ECC");
 
   function automatic sched_profile make_profile(string name, int unsigned cycles);
     sched_profile p;
@@ -458,6 +470,7 @@ module tb_sgi_sched;
     p.pass_percent            = 10;
     p.match_percent           = 75;
     p.pass_error_percent      = 10;
+    p.pass_ecc_percent        = ecc_focus ? 30 : 5;
     return p;
   endfunction
 
@@ -651,6 +664,11 @@ module tb_sgi_sched;
         "verify_exit_CAUSE_START_MISSED",
         "verify_exit_CAUSE_BUS_ERROR",
         "verify_exit_CAUSE_CRC_ERROR",
+        "verify_exit_CAUSE_ECC_ERROR",
+        "verify_ecc_meets_abort",
+        "verify_ecc_meets_miss",
+        "verify_ecc_meets_bus_error",
+        "verify_ecc_meets_crc_error",
         "verify_exits_together",
         "verify_exit_meets_match"
     };

@@ -112,6 +112,7 @@ module tb_sgi_sched_period;
       .crc_done_i        (vif.crc_done),
       .crc_match_i       (vif.crc_match),
       .pass_error_i      (vif.pass_error),
+      .pass_ecc_error_i  (vif.pass_ecc_error),
       .in_verify_o       (vif.in_verify),
       .verify_start_o    (vif.verify_start),
       .verify_exit_o     (vif.verify_exit)
