@@ -50,7 +50,12 @@ module sgi_regs
     input chan_result_t [NUM_CHANNELS-1:0] result_i,
     input log_status_t  [NUM_CHANNELS-1:0] log_status_i,
     input logic         [            31:0] log_wptr_i,
-    input logic                            log_error_i
+    input logic                            log_error_i,
+
+    // Ring ECC
+    input ecc_event_t [   NUM_BANKS-1:0] ecc_event_i,
+    input logic                          ecc_inject_applied_i,
+    input logic       [NUM_CHANNELS-1:0] ecc_corrected_i
 );
 
   // Word index of each register in the global page
@@ -69,6 +74,10 @@ module sgi_regs
   localparam logic [5:0] WordLogWptr = 6'd15;
   localparam logic [5:0] WordLogRptr = 6'd16;
   localparam logic [5:0] WordLogStatus = 6'd17;
+  localparam logic [5:0] WordEccCorrCount = 6'd18;
+  localparam logic [5:0] WordEccErrCount = 6'd19;
+  localparam logic [5:0] WordEccEvent = 6'd20;
+  localparam logic [5:0] WordEccInject = 6'd21;
 
   // Last word of a channel page (CRC_RESULT)
   localparam logic [5:0] ChanLastWord = 6'd31;
@@ -77,6 +86,9 @@ module sgi_regs
 
   localparam logic [4:0] LogSizeMin = 5'd4;
   localparam logic [4:0] LogSizeMax = 5'd20;
+
+  localparam logic [ECC_POS_W-1:0] EccPosMax = ECC_POS_W'(ECC_CODE_W - 1);
+  localparam int unsigned EventCountW = $clog2(NUM_BANKS + 1);
 
   localparam logic [31:0] ConfigValue = {
     8'(MAX_PORT_W), 8'(NUM_SLOTS), 8'(RING_LINES), 8'(NUM_CHANNELS)
@@ -104,26 +116,50 @@ module sgi_regs
   logic [            31:0] log_rptr_q;
   logic                    irq_q;
 
+  // Ring ECC registers
+  typedef struct packed {
+    logic                    valid;
+    logic                    uncorrectable;
+    logic [BANK_SEL_W-1:0]   bank;
+    logic [BANK_ROW_W-1:0]   row;
+    logic [LINE_CHECK_W-1:0] syndrome;
+  } ecc_record_t;
+
+  logic        [            31:0] ecc_corr_count_q;
+  logic        [            31:0] ecc_err_count_q;
+  ecc_record_t                    ecc_event_q;
+  ecc_inject_t                    ecc_inject_q;
+
   // First access cycle decode
-  logic                    access;
-  logic [       PageW-1:0] page;
-  logic [             5:0] word;
-  logic                    is_global;
-  logic [NUM_CHANNELS-1:0] chan_sel;
-  logic                    mapped;
-  logic                    static_error;
-  logic [  APB_DATA_W-1:0] read_data;
-  logic [  APB_DATA_W-1:0] global_read;
-  logic [  APB_DATA_W-1:0] chan_read        [NUM_CHANNELS];
+  logic                           access;
+  logic        [       PageW-1:0] page;
+  logic        [             5:0] word;
+  logic                           is_global;
+  logic        [NUM_CHANNELS-1:0] chan_sel;
+  logic                           mapped;
+  logic                           static_error;
+  logic        [  APB_DATA_W-1:0] read_data;
+  logic        [  APB_DATA_W-1:0] global_read;
+  logic        [  APB_DATA_W-1:0] chan_read         [NUM_CHANNELS];
 
   // Second access cycle
-  logic                    global_write;
-  logic                    global_refuse;
-  logic                    global_accept;
-  logic [NUM_CHANNELS-1:0] chan_refuse;
-  logic [NUM_CHANNELS-1:0] chan_irq;
-  logic                    any_busy;
-  logic [             4:0] write_log_size;
+  logic                           global_write;
+  logic                           global_refuse;
+  logic                           global_accept;
+  logic        [NUM_CHANNELS-1:0] chan_refuse;
+  logic        [NUM_CHANNELS-1:0] chan_irq;
+  logic                           any_busy;
+  logic        [             4:0] write_log_size;
+  logic                           inject_no_channel;
+  logic                           inject_bad;
+
+  // Ring ECC events of the cycle
+  logic        [ EventCountW-1:0] corr_events;
+  logic        [ EventCountW-1:0] err_events;
+  logic                           event_seen;
+  logic        [  BANK_SEL_W-1:0] event_bank;
+  logic        [            32:0] corr_sum;
+  logic        [            32:0] err_sum;
 
   assign access = psel_i && penable_i && !pready_q;
   assign page   = paddr_i[APB_ADDR_W-1:8];
@@ -139,7 +175,7 @@ module sgi_regs
     if (paddr_i[1:0] != 2'b00) begin
       mapped = 1'b0;
     end else if (is_global) begin
-      mapped = (word <= WordIrqStatus) || ((word >= WordLogBaseLo) && (word <= WordLogStatus));
+      mapped = (word <= WordIrqStatus) || ((word >= WordLogBaseLo) && (word <= WordEccInject));
     end else begin
       mapped = (chan_sel != '0) && (word <= ChanLastWord);
     end
@@ -151,25 +187,42 @@ module sgi_regs
   always_comb begin
     global_read = '0;
     unique case (word)
-      WordId:        global_read = ID_VALUE;
-      WordConfig:    global_read = ConfigValue;
-      WordBudget:    global_read = 32'(budget_q);
-      WordAdmitted:  global_read = 32'(admitted_i);
-      WordPrepLead:  global_read = prep_lead_q;
-      WordHsTimeout: global_read = 32'(hs_timeout_q);
-      WordTimerLo:   global_read = timer_i[31:0];
-      WordTimerHi:   global_read = timer_hi_latch_q;
-      WordIrqStatus: global_read = 32'(chan_irq);
-      WordLogBaseLo: global_read = {log_base_lo_q, 4'b0000};
-      WordLogBaseHi: global_read = 32'(log_base_hi_q);
+      WordId:           global_read = ID_VALUE;
+      WordConfig:       global_read = ConfigValue;
+      WordBudget:       global_read = 32'(budget_q);
+      WordAdmitted:     global_read = 32'(admitted_i);
+      WordPrepLead:     global_read = prep_lead_q;
+      WordHsTimeout:    global_read = 32'(hs_timeout_q);
+      WordTimerLo:      global_read = timer_i[31:0];
+      WordTimerHi:      global_read = timer_hi_latch_q;
+      WordIrqStatus:    global_read = 32'(chan_irq);
+      WordLogBaseLo:    global_read = {log_base_lo_q, 4'b0000};
+      WordLogBaseHi:    global_read = 32'(log_base_hi_q);
       WordLogCtrl: begin
         global_read[0]    = log_en_q;
         global_read[12:8] = log_size_q;
       end
-      WordLogWptr:   global_read = log_wptr_i;
-      WordLogRptr:   global_read = log_rptr_q;
-      WordLogStatus: global_read = 32'(log_error_i);
-      default:       global_read = '0;
+      WordLogWptr:      global_read = log_wptr_i;
+      WordLogRptr:      global_read = log_rptr_q;
+      WordLogStatus:    global_read = 32'(log_error_i);
+      WordEccCorrCount: global_read = ecc_corr_count_q;
+      WordEccErrCount:  global_read = ecc_err_count_q;
+      WordEccEvent: begin
+        global_read[15:0]           = ecc_event_q.syndrome;
+        global_read[16+:BANK_ROW_W] = ecc_event_q.row;
+        global_read[24+:BANK_SEL_W] = ecc_event_q.bank;
+        global_read[30]             = ecc_event_q.uncorrectable;
+        global_read[31]             = ecc_event_q.valid;
+      end
+      WordEccInject: begin
+        global_read[CHAN_W-1:0]    = ecc_inject_q.channel;
+        global_read[4]             = ecc_inject_q.codeword;
+        global_read[5]             = ecc_inject_q.two;
+        global_read[8+:ECC_POS_W]  = ecc_inject_q.position0;
+        global_read[16+:ECC_POS_W] = ecc_inject_q.position1;
+        global_read[31]            = ecc_inject_q.armed;
+      end
+      default:          global_read = '0;
     endcase
   end
 
@@ -225,12 +278,25 @@ module sgi_regs
   end
 
   assign write_log_size = wdata_q[12:8];
+
+  // Refuse an injection that names no channel or does not make one or two distinct flips
+  if (NUM_CHANNELS < 16) begin : g_inject_channel
+    assign inject_no_channel = (wdata_q[3:0] >= 4'(NUM_CHANNELS));
+  end else begin : g_inject_any_channel
+    assign inject_no_channel = 1'b0;
+  end
+
+  assign inject_bad = inject_no_channel || (wdata_q[14:8] > EccPosMax) ||
+                      (wdata_q[5] && ((wdata_q[22:16] > EccPosMax) ||
+                                      (wdata_q[22:16] == wdata_q[14:8])));
+
   assign global_write = write_q && global_q;
   assign global_refuse  = global_write && (
       ((word_q == WordBudget) && (wdata_q[BUDGET_W-1:0] < admitted_i)) ||
       (((word_q == WordLogBaseLo) || (word_q == WordLogBaseHi) || (word_q == WordLogCtrl)) &&
        any_busy) ||
-      ((word_q == WordLogCtrl) && ((write_log_size < LogSizeMin) || (write_log_size > LogSizeMax))));
+      ((word_q == WordLogCtrl) && ((write_log_size < LogSizeMin) || (write_log_size > LogSizeMax))) ||
+      ((word_q == WordEccInject) && inject_bad));
   assign global_accept = global_write && !global_refuse;
   assign budget_write_o = global_accept && (word_q == WordBudget);
 
@@ -262,6 +328,81 @@ module sgi_regs
     end
   end
 
+  // Count the lines of each kind and pick the event to keep: an uncorrectable line first, then
+  // the lowest bank
+  always_comb begin
+    corr_events = '0;
+    err_events  = '0;
+    event_seen  = 1'b0;
+    event_bank  = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      corr_events = corr_events + EventCountW'(ecc_event_i[b].corrected);
+      err_events  = err_events + EventCountW'(ecc_event_i[b].uncorrectable);
+      if (ecc_event_i[b].corrected) begin
+        event_seen = 1'b1;
+        event_bank = BANK_SEL_W'(b);
+      end
+    end
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (ecc_event_i[b].uncorrectable) begin
+        event_bank = BANK_SEL_W'(b);
+      end
+    end
+    event_seen = event_seen || (err_events != '0);
+  end
+
+  assign corr_sum = {1'b0, ecc_corr_count_q} + 33'(corr_events);
+  assign err_sum  = {1'b0, ecc_err_count_q} + 33'(err_events);
+
+  // Count ring lines, saturating. A write clears a counter, and the events of its cycle then
+  // make the new count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corr_count_q <= '0;
+      ecc_err_count_q  <= '0;
+    end else begin
+      if (global_accept && (word_q == WordEccCorrCount)) begin
+        ecc_corr_count_q <= 32'(corr_events);
+      end else begin
+        ecc_corr_count_q <= corr_sum[32] ? '1 : corr_sum[31:0];
+      end
+      if (global_accept && (word_q == WordEccErrCount)) begin
+        ecc_err_count_q <= 32'(err_events);
+      end else begin
+        ecc_err_count_q <= err_sum[32] ? '1 : err_sum[31:0];
+      end
+    end
+  end
+
+  // Keep the latest event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_event_q <= '0;
+    end else if (event_seen) begin
+      ecc_event_q.valid         <= 1'b1;
+      ecc_event_q.uncorrectable <= ecc_event_i[event_bank].uncorrectable;
+      ecc_event_q.bank          <= event_bank;
+      ecc_event_q.row           <= ecc_event_i[event_bank].row;
+      ecc_event_q.syndrome      <= ecc_event_i[event_bank].syndrome;
+    end
+  end
+
+  // Arm and disarm the injection. A write in the cycle of the applying pulse stands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_inject_q <= '0;
+    end else if (global_accept && (word_q == WordEccInject)) begin
+      ecc_inject_q.armed     <= wdata_q[31];
+      ecc_inject_q.channel   <= wdata_q[CHAN_W-1:0];
+      ecc_inject_q.codeword  <= wdata_q[4];
+      ecc_inject_q.two       <= wdata_q[5];
+      ecc_inject_q.position0 <= wdata_q[8+:ECC_POS_W];
+      ecc_inject_q.position1 <= wdata_q[16+:ECC_POS_W];
+    end else if (ecc_inject_applied_i) begin
+      ecc_inject_q.armed <= 1'b0;
+    end
+  end
+
   // Channel pages
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     sgi_regs_chan u_chan (
@@ -289,6 +430,7 @@ module sgi_regs
         .chan_end_i        (chan_end_i[c]),
         .cause_set_i       (cause_set_i[c]),
         .result_i          (result_i[c]),
+        .ecc_corrected_i   (ecc_corrected_i[c]),
         .log_status_i      (log_status_i[c])
     );
   end
@@ -312,6 +454,7 @@ module sgi_regs
     glob_cfg_o.log_base      = {log_base_hi_q, log_base_lo_q, 4'b0000};
     glob_cfg_o.log_rptr      = log_rptr_q;
     glob_cfg_o.log_restart   = global_accept && (word_q == WordLogStatus) && wdata_q[0];
+    glob_cfg_o.ecc_inject    = ecc_inject_q;
   end
 
   assign pready_o  = pready_q;
@@ -330,5 +473,9 @@ module sgi_regs
   `SGI_ASSERT(read_data_zero_a, pready_q && (write_q || pslverr_o) |-> prdata_q == '0)
   `SGI_ASSERT_KNOWN(pready_known_a, pready_o)
   `SGI_ASSERT_KNOWN(pslverr_known_a, pready_o && pslverr_o)
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ecc_check
+    `SGI_ASSERT(ecc_event_kind_a, !(ecc_event_i[b].corrected && ecc_event_i[b].uncorrectable))
+  end
 
 endmodule

@@ -37,6 +37,7 @@ module sgi_regs_chan
     input job_end_t                   chan_end_i,
     input cause_vec_t                 cause_set_i,
     input chan_result_t               result_i,
+    input logic                       ecc_corrected_i,
     // The pending flag is for the channel's drain, not for the registers
     /* verilator lint_off UNUSEDSIGNAL */
     input log_status_t                log_status_i
@@ -116,11 +117,15 @@ module sgi_regs_chan
   logic       [ TIMER_W-1:0] end_stamp_q;
   logic       [ COUNT_W-1:0] underrun_count_q;
   logic       [ COUNT_W-1:0] missed_offset_q;
+  logic                      pre_run_q;
+  logic                      corrected_q;
 
   logic                      idle;
   logic                      in_wait;
   logic                      in_verify;
   logic                      pre_run;
+  logic                      job_entry;
+  logic                      corrected;
   logic                      setup_word;
   logic                      ctrl_write;
   logic                      accept;
@@ -139,6 +144,21 @@ module sgi_regs_chan
   assign in_wait = (state_i == CH_WAIT);
   assign in_verify = (state_i == CH_VERIFY);
   assign pre_run = in_wait || in_verify;
+  assign job_entry = pre_run && !pre_run_q;
+
+  // Note a corrected line of the job. The flag left by the last job is dropped in the entry
+  // cycle, which can also be the cycle that posts the new job's outcome.
+  assign corrected = ecc_corrected_i || (corrected_q && !job_entry);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_run_q   <= 1'b0;
+      corrected_q <= 1'b0;
+    end else begin
+      pre_run_q   <= pre_run;
+      corrected_q <= corrected;
+    end
+  end
 
   // Classify the write
   always_comb begin
@@ -234,6 +254,9 @@ module sgi_regs_chan
   // Collect causes, where a set wins over a clear
   always_comb begin
     cause_set = sched_cause_i | cause_set_i;
+    if ((sched_end_i.valid || chan_end_i.valid) && corrected) begin
+      cause_set = cause_set | cause_bit(CAUSE_ECC_CORRECTED);
+    end
     if (sched_end_i.valid) begin
       cause_set = cause_set | cause_bit(sched_end_i.cause);
     end

@@ -18,6 +18,9 @@ class regs_side;
   log_status_t                 log_status  [NUM_CHANNELS];
   bit           [        31:0] log_wptr;
   bit                          log_error;
+  ecc_event_t                  ecc_event   [NUM_BANKS];
+  bit                          ecc_inject_applied;
+  bit                          ecc_corrected[NUM_CHANNELS];
 endclass
 
 // One APB transfer
@@ -52,6 +55,10 @@ class regs_model;
   bit [         4:0] log_size;
   bit [        31:0] log_rptr;
   bit                irq;
+  bit [        31:0] ecc_corr_count;
+  bit [        31:0] ecc_err_count;
+  bit [        31:0] ecc_event;   // ECC_EVENT as read
+  bit [        31:0] ecc_inject;  // ECC_INJECT as read
 
   // Channel pages
   bit                timed_en      [NUM_CHANNELS];
@@ -81,6 +88,16 @@ class regs_model;
   bit [        63:0] end_stamp     [NUM_CHANNELS];
   bit [        31:0] underrun_count[NUM_CHANNELS];
   bit [        31:0] missed_base   [NUM_CHANNELS];
+  bit                corrected     [NUM_CHANNELS];  // a corrected line taken for the job
+  bit                was_pre_run   [NUM_CHANNELS];
+
+  // Events of the last step, for coverage
+  int unsigned       corr_events;
+  int unsigned       err_events;
+  bit                count_write_met_event;
+  bit                inject_write_met_applied;
+  bit                corrected_posted;
+  bit                corrected_dropped;
 
   // Transfer progress: access cycles seen of the current transfer
   int                access_cycles;
@@ -102,6 +119,10 @@ class regs_model;
     log_size      = 0;
     log_rptr      = 0;
     irq           = 0;
+    ecc_corr_count = 0;
+    ecc_err_count = 0;
+    ecc_event     = 0;
+    ecc_inject    = 0;
     access_cycles = 0;
     read_value    = 0;
     read_error    = 0;
@@ -133,6 +154,8 @@ class regs_model;
       end_stamp[c]      = 0;
       underrun_count[c] = 0;
       missed_base[c]    = 0;
+      corrected[c]      = 0;
+      was_pre_run[c]    = 0;
     end
   endfunction
 
@@ -144,7 +167,7 @@ class regs_model;
     offset = int'(addr & 8'hFF);
     if ((addr & 3) != 0) return -1;
     if (page == 0) begin
-      if (offset <= 'h20 || (offset >= 'h30 && offset <= 'h44)) return 0;
+      if (offset <= 'h20 || (offset >= 'h30 && offset <= 'h54)) return 0;
       return -1;
     end
     if (page <= NUM_CHANNELS && offset <= 'h7C) return page;
@@ -159,7 +182,7 @@ class regs_model;
     offset = int'(addr & 8'hFF);
     if (page == 0) begin
       case (offset)
-        'h00: return 32'h5347_4913;
+        'h00: return 32'h5347_4914;
         'h04: return {8'(MAX_PORT_W), 8'(NUM_SLOTS), 8'(RING_LINES), 8'(NUM_CHANNELS)};
         'h08: return 32'(budget);
         'h0C: return 32'(side.admitted);
@@ -174,6 +197,10 @@ class regs_model;
         'h3C: return side.log_wptr;
         'h40: return log_rptr;
         'h44: return 32'(side.log_error);
+        'h48: return ecc_corr_count;
+        'h4C: return ecc_err_count;
+        'h50: return ecc_event;
+        'h54: return ecc_inject;
         default: return 0;
       endcase
     end
@@ -235,6 +262,21 @@ class regs_model;
     return (offset >= 'h10 && offset <= 'h34) || offset == 'h74 || offset == 'h78;
   endfunction
 
+  // ECC_INJECT values that the register refuses
+  function bit inject_refused(bit [31:0] value);
+    if (value[3:0] >= NUM_CHANNELS) return 1;
+    if (value[14:8] > 71) return 1;
+    if (value[5] && (value[22:16] > 71 || value[22:16] == value[14:8])) return 1;
+    return 0;
+  endfunction
+
+  // Add to a counter, saturating
+  function bit [31:0] add_saturated(bit [31:0] count, int unsigned events);
+    bit [32:0] sum;
+    sum = 33'(count) + 33'(events);
+    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
   // VERIFY and WAIT hide and clear the last outcome
   function bit pre_run(chan_state_e state);
     return state == CH_WAIT || state == CH_VERIFY;
@@ -254,6 +296,7 @@ class regs_model;
       if (offset == 'h08 && t.wdata[11:0] < side.admitted) return 1;
       if ((offset == 'h30 || offset == 'h34 || offset == 'h38) && any_busy) return 1;
       if (offset == 'h38 && (t.wdata[12:8] < 4 || t.wdata[12:8] > 20)) return 1;
+      if (offset == 'h54 && inject_refused(t.wdata)) return 1;
       return 0;
     end
     if (is_setup(offset) && side.state[page-1] != CH_IDLE) return 1;
@@ -328,6 +371,52 @@ class regs_model;
     // Interrupt follows the causes of this cycle
     irq = irq_status() != 0;
 
+    // Ring ECC: count the lines of the cycle, and keep an uncorrectable line before a corrected
+    // one, then the lowest bank
+    corr_events = 0;
+    err_events  = 0;
+    begin
+      int pick;
+      pick = -1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (side.ecc_event[b].corrected) corr_events++;
+        if (side.ecc_event[b].uncorrectable) begin
+          err_events++;
+          if (pick < 0 || !side.ecc_event[pick].uncorrectable) pick = b;
+        end else if (side.ecc_event[b].corrected && pick < 0) begin
+          pick = b;
+        end
+      end
+      if (pick >= 0) begin
+        ecc_event        = 0;
+        ecc_event[15:0]  = side.ecc_event[pick].syndrome;
+        ecc_event[23:16] = 8'(side.ecc_event[pick].row);
+        ecc_event[25:24] = 2'(pick);
+        ecc_event[30]    = side.ecc_event[pick].uncorrectable;
+        ecc_event[31]    = 1;
+      end
+    end
+    count_write_met_event    = 0;
+    inject_write_met_applied = 0;
+    if (accepted && page == 0 && offset == 'h48) begin
+      ecc_corr_count = corr_events;
+      count_write_met_event = (corr_events != 0);
+    end else begin
+      ecc_corr_count = add_saturated(ecc_corr_count, corr_events);
+    end
+    if (accepted && page == 0 && offset == 'h4C) begin
+      ecc_err_count = err_events;
+      count_write_met_event = count_write_met_event || (err_events != 0);
+    end else begin
+      ecc_err_count = add_saturated(ecc_err_count, err_events);
+    end
+    if (accepted && page == 0 && offset == 'h54) begin
+      ecc_inject = t.wdata & 32'h807F_7F3F;
+      inject_write_met_applied = side.ecc_inject_applied;
+    end else if (side.ecc_inject_applied) begin
+      ecc_inject[31] = 0;
+    end
+
     // Apply the write
     if (accepted && page == 0) begin
       case (offset)
@@ -381,11 +470,24 @@ class regs_model;
     end
 
     // Channel events
+    corrected_posted  = 0;
+    corrected_dropped = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       bit [NUM_CAUSES-1:0] set;
+      bit entry;
       if (exp.abort[c] || side.timed_clear[c]) timed_en[c] = 0;
 
+      // A corrected line counts for the job from its entry into VERIFY or WAIT
+      entry = pre_run(side.state[c]) && !was_pre_run[c];
+      if (entry && corrected[c] && !side.ecc_corrected[c]) corrected_dropped = 1;
+      corrected[c] = side.ecc_corrected[c] || (corrected[c] && !entry);
+      was_pre_run[c] = pre_run(side.state[c]);
+
       set = side.sched_cause[c] | side.cause_set[c];
+      if ((side.sched_end[c].valid || side.chan_end[c].valid) && corrected[c]) begin
+        set[CAUSE_ECC_CORRECTED] = 1;
+        corrected_posted = 1;
+      end
       if (side.sched_end[c].valid) set[side.sched_end[c].cause] = 1;
       if (side.chan_end[c].valid) begin
         set[side.chan_end[c].cause] = 1;

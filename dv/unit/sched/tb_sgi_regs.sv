@@ -38,6 +38,9 @@ interface regs_if (
   log_status_t  [NUM_CHANNELS-1:0]              log_status;
   logic         [            31:0]              log_wptr;
   logic                                         log_error;
+  ecc_event_t   [   NUM_BANKS-1:0]              ecc_event;
+  logic                                         ecc_inject_applied;
+  logic         [NUM_CHANNELS-1:0]              ecc_corrected;
 endinterface
 
 package regs_tb_pkg;
@@ -61,9 +64,18 @@ package regs_tb_pkg;
     int unsigned            hits[string];
     int unsigned            event_permille;
     bit                     quiet;  // no random side events or transfers
+    bit                     ecc_focus;  // dense ring ECC events and ECC register traffic
     int unsigned            completions;
     bit              [31:0] last_prdata;
     bit                     last_pslverr;
+
+    // Ring ECC inputs of a directed cycle, applied by the next cycle or by the completing cycle
+    // of the next write
+    bit                     ecc_next;
+    bit                     ecc_next_at_write;
+    ecc_event_t             ecc_next_event     [NUM_BANKS];
+    bit                     ecc_next_applied;
+    bit                     ecc_next_corrected [NUM_CHANNELS];
 
     function new(virtual regs_if vif);
       this.vif       = vif;
@@ -84,6 +96,8 @@ package regs_tb_pkg;
       side.timer     = 0;
       side.log_wptr  = 0;
       side.log_error = 0;
+      clear_ecc_side();
+      ecc_next = 0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         side.state[c]        = CH_IDLE;
         side.below_verify[c] = CH_IDLE;
@@ -104,8 +118,57 @@ package regs_tb_pkg;
       return $urandom_range(999) < permille;
     endfunction
 
+    function void clear_ecc_side();
+      for (int b = 0; b < NUM_BANKS; b++) side.ecc_event[b] = '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) side.ecc_corrected[c] = 0;
+      side.ecc_inject_applied = 0;
+    endfunction
+
+    // A random line taken from one bank: clean, corrected or uncorrectable
+    function ecc_event_t random_event(int unsigned permille);
+      ecc_event_t line;
+      line = '0;
+      if (chance(permille)) begin
+        line.uncorrectable = $urandom_range(2) == 0;
+        line.corrected     = !line.uncorrectable;
+        line.row           = BANK_ROW_W'($urandom());
+        line.syndrome      = LINE_CHECK_W'($urandom());
+      end
+      return line;
+    endfunction
+
+    // Ring ECC inputs of this cycle: a directed set if one is due, random ones otherwise
+    function void make_ecc_side();
+      clear_ecc_side();
+      if (ecc_next && (!ecc_next_at_write ||
+                       (phase_of_transfer == 2 && current != null && current.write))) begin
+        for (int b = 0; b < NUM_BANKS; b++) side.ecc_event[b] = ecc_next_event[b];
+        for (int c = 0; c < NUM_CHANNELS; c++) side.ecc_corrected[c] = ecc_next_corrected[c];
+        side.ecc_inject_applied = ecc_next_applied;
+        ecc_next = 0;
+        return;
+      end
+      if (quiet) return;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        side.ecc_event[b] = random_event(ecc_focus ? 250 : event_permille);
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) side.ecc_corrected[c] = chance(event_permille / 2);
+      // The fetch path applies an injection only while it is armed
+      side.ecc_inject_applied = model.ecc_inject[31] && chance(100);
+
+      // Meet a counter or ECC_INJECT write with events now and then
+      if (phase_of_transfer == 2 && current != null && current.write && (current.addr >> 8) == 0 &&
+          $urandom_range(3) == 0) begin
+        if ((current.addr & 8'hFF) inside {'h48, 'h4C}) begin
+          side.ecc_event[0] = random_event(1000);
+        end
+        if ((current.addr & 8'hFF) == 'h54) side.ecc_inject_applied = model.ecc_inject[31];
+      end
+    endfunction
+
     // Random channel-side events for this cycle
     function void make_side();
+      make_ecc_side();
       if (quiet) return;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         side.timed_clear[c] = chance(event_permille / 2);
@@ -186,14 +249,17 @@ package regs_tb_pkg;
         return
             APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | ($urandom_range(31) * 4));
       end else if (kind < 85) begin
-        int unsigned words[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 13, 14, 15, 16, 17};
+        int unsigned words[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21,
+                                  21, 21};
         return APB_ADDR_W'(words[$urandom_range(words.size()-1)] * 4);
       end else if (kind < 90) begin
         return APB_ADDR_W'(($urandom_range(31, NUM_CHANNELS + 1) << 8) | ($urandom_range(31) * 4));
       end else if (kind < 94) begin
         return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | ($urandom_range(63, 32) * 4));
-      end else if (kind < 97) begin
+      end else if (kind < 96) begin
         return APB_ADDR_W'($urandom_range(11, 9) * 4);
+      end else if (kind < 97) begin
+        return APB_ADDR_W'($urandom_range(63, 22) * 4);
       end
       return APB_ADDR_W'((($urandom_range(NUM_CHANNELS)) << 8) | $urandom_range(255)) | 1;
     endfunction
@@ -206,6 +272,7 @@ package regs_tb_pkg;
       t.write = $urandom_range(1);
       t.strb  = ($urandom_range(19) == 0) ? 4'($urandom_range(14)) : 4'hF;
       t.wdata = $urandom();
+      if (ecc_focus && $urandom_range(2) == 0) t.addr = APB_ADDR_W'($urandom_range(21, 18) * 4);
       // Clear every cause of a channel now and then
       if ($urandom_range(9) == 0) begin
         t.addr  = APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | 'h08);
@@ -222,12 +289,22 @@ package regs_tb_pkg;
           t.wdata = {
             $urandom_range(65535), 3'b0, 5'($urandom_range(31)), 7'b0, 1'($urandom_range(1))
           };
+          'h54: begin
+            // Mostly accepted: a channel that exists and positions within the codeword
+            t.wdata = $urandom();
+            if ($urandom_range(3) != 0) begin
+              t.wdata[3:0]   = 4'($urandom_range(NUM_CHANNELS - 1));
+              t.wdata[14:8]  = 7'($urandom_range(71));
+              t.wdata[22:16] = 7'($urandom_range(71));
+              t.wdata[31]    = $urandom_range(3) != 0;
+            end
+          end
           default: ;
         endcase
       end else begin
         case (offset)
           'h00: t.wdata = 32'($urandom_range(15)) | ($urandom_range(3) == 0 ? 32'hF0 : 0);
-          'h08: t.wdata = $urandom_range(1) ? 32'h3_FFFF : $urandom();
+          'h08: t.wdata = $urandom_range(1) ? 32'hF_FFFF : $urandom();
           'h1C: t.wdata = $urandom_range(1) ? 32'($urandom_range(31)) : $urandom();
           'h30: t.wdata = 32'($urandom_range(63));
           default: ;
@@ -280,7 +357,10 @@ package regs_tb_pkg;
         vif.cause_set[c]    = side.cause_set[c];
         vif.result[c]       = side.result[c];
         vif.log_status[c]   = side.log_status[c];
+        vif.ecc_corrected[c] = side.ecc_corrected[c];
       end
+      for (int b = 0; b < NUM_BANKS; b++) vif.ecc_event[b] = side.ecc_event[b];
+      vif.ecc_inject_applied = side.ecc_inject_applied;
     endfunction
 
     // Set-up outputs must match the model's registers
@@ -292,6 +372,16 @@ package regs_tb_pkg;
           vif.glob_cfg.log_base !== {model.log_base_hi, model.log_base_lo[31:4], 4'b0} ||
           vif.glob_cfg.log_rptr !== model.log_rptr) begin
         fail("global set-up differs from the model");
+      end
+      checks++;
+      if (vif.glob_cfg.ecc_inject.armed !== model.ecc_inject[31] ||
+          vif.glob_cfg.ecc_inject.channel !== CHAN_W'(model.ecc_inject[3:0]) ||
+          vif.glob_cfg.ecc_inject.codeword !== model.ecc_inject[4] ||
+          vif.glob_cfg.ecc_inject.two !== model.ecc_inject[5] ||
+          vif.glob_cfg.ecc_inject.position0 !== model.ecc_inject[14:8] ||
+          vif.glob_cfg.ecc_inject.position1 !== model.ecc_inject[22:16]) begin
+        fail($sformatf("ecc_inject %p, expected ECC_INJECT %h", vif.glob_cfg.ecc_inject,
+                       model.ecc_inject));
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         chan_cfg_t cfg;
@@ -367,6 +457,15 @@ package regs_tb_pkg;
           if (offset == 'h30 && current.wdata[5:0] > START_LEVEL_MAX) hits["start_level_refused"]++;
         end
         if (!current.write && current.addr == 'h1C) hits["timer_hi_read"]++;
+        if ((current.addr >> 8) == 0 && offset >= 'h48 && offset <= 'h54) begin
+          if (!current.write && offset == 'h50 && expected.prdata[31]) hits["ecc_event_read"]++;
+          if (current.write && offset inside {'h48, 'h4C}) hits["ecc_count_cleared"]++;
+          if (current.write && offset == 'h54) begin
+            if (expected.pslverr) hits["ecc_inject_refused"]++;
+            else if (current.wdata[31]) hits["ecc_inject_armed"]++;
+            else hits["ecc_inject_cancelled"]++;
+          end
+        end
         if ((current.addr >> 8) > 0 && (current.addr >> 8) <= NUM_CHANNELS && !expected.pslverr) begin
           int ch;
           ch = int'(current.addr >> 8) - 1;
@@ -395,6 +494,14 @@ package regs_tb_pkg;
         if (expected.abort[c]) hits["abort"]++;
       end
       if (expected.irq) hits["irq_high"]++;
+      if (model.corr_events != 0) hits["ecc_corr_counted"]++;
+      if (model.err_events != 0) hits["ecc_err_counted"]++;
+      if (model.corr_events + model.err_events > 1) hits["ecc_events_several_banks"]++;
+      if (model.count_write_met_event) hits["ecc_count_write_meets_event"]++;
+      if (model.inject_write_met_applied) hits["ecc_inject_write_meets_applied"]++;
+      if (side.ecc_inject_applied) hits["ecc_inject_applied"]++;
+      if (model.corrected_posted) hits["ecc_corrected_posted"]++;
+      if (model.corrected_dropped) hits["ecc_corrected_dropped_at_entry"]++;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if ((model.cause[c] & model.cause_en[c]) == (NUM_CAUSES'(1) << CAUSE_POLL_TIMEOUT))
           hits["irq_from_poll_timeout"]++;
@@ -513,7 +620,7 @@ package regs_tb_pkg;
       job_end_t        poll_end;
       quiet = 1;
       $display("[%0t] ID, POLL_ATTEMPTS, POLL_RESP, HOLD_COUNT and POLL_TIMEOUT", $time);
-      expect_read('h000, 32'h5347_4913, "ID");
+      expect_read('h000, 32'h5347_4914, "ID");
 
       // Read zero from every channel after reset, and ignore writes
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -689,6 +796,280 @@ package regs_tb_pkg;
       expect_write('h20C, 0, "CAUSE_EN");
       quiet = 0;
     endtask
+
+    // Row and syndrome of a directed line in bank b
+    function bit [BANK_ROW_W-1:0] ecc_row(int b);
+      return BANK_ROW_W'(8'h35 + 8'(b * 61));
+    endfunction
+
+    function bit [LINE_CHECK_W-1:0] ecc_syndrome(int b);
+      return {8'(8'h0B << b), 8'(8'hC1 - 8'(b))};
+    endfunction
+
+    // ECC_EVENT as it must read after a directed line of bank b
+    function bit [31:0] ecc_event_word(int b, bit uncorrectable);
+      bit [31:0] word;
+      word        = 0;
+      word[15:0]  = ecc_syndrome(b);
+      word[23:16] = 8'(ecc_row(b));
+      word[25:24] = 2'(b);
+      word[30]    = uncorrectable;
+      word[31]    = 1;
+      return word;
+    endfunction
+
+    // Plan the ring ECC inputs of the next cycle, or of the completing cycle of the next write
+    function void ecc_plan(bit at_write, bit [NUM_BANKS-1:0] corrected,
+                           bit [NUM_BANKS-1:0] uncorrectable, bit applied,
+                           bit [NUM_CHANNELS-1:0] chan_corrected);
+      ecc_next          = 1;
+      ecc_next_at_write = at_write;
+      ecc_next_applied  = applied;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        ecc_next_event[b]               = '0;
+        ecc_next_event[b].corrected     = corrected[b];
+        ecc_next_event[b].uncorrectable = uncorrectable[b];
+        ecc_next_event[b].row           = ecc_row(b);
+        ecc_next_event[b].syndrome      = ecc_syndrome(b);
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) ecc_next_corrected[c] = chan_corrected[c];
+    endfunction
+
+    function void check_ecc_plan_used(string what);
+      checks++;
+      if (ecc_next) fail($sformatf("%s: the planned ECC inputs were never applied", what));
+      ecc_next = 0;
+    endfunction
+
+    function void check_inject(bit armed, int channel, bit codeword, bit two, int position0,
+                               int position1, string what);
+      checks++;
+      if (vif.glob_cfg.ecc_inject.armed !== armed ||
+          vif.glob_cfg.ecc_inject.channel !== CHAN_W'(channel) ||
+          vif.glob_cfg.ecc_inject.codeword !== codeword || vif.glob_cfg.ecc_inject.two !== two ||
+          vif.glob_cfg.ecc_inject.position0 !== ECC_POS_W'(position0) ||
+          vif.glob_cfg.ecc_inject.position1 !== ECC_POS_W'(position1))
+        fail($sformatf("%s: ecc_inject %p", what, vif.glob_cfg.ecc_inject));
+    endfunction
+
+    // ECC_CORR_COUNT, ECC_ERR_COUNT, ECC_EVENT and ECC_INJECT, values from the map
+    task automatic ecc_registers();
+      bit [NUM_BANKS-1:0] all_banks;
+      quiet     = 1;
+      all_banks = '1;
+      $display("[%0t] ECC_CORR_COUNT, ECC_ERR_COUNT, ECC_EVENT and ECC_INJECT", $time);
+      expect_read('h000, 32'h5347_4914, "ID");
+      expect_read('h048, 0, "ECC_CORR_COUNT after reset");
+      expect_read('h04C, 0, "ECC_ERR_COUNT after reset");
+      expect_read('h050, 0, "ECC_EVENT after reset");
+      expect_read('h054, 0, "ECC_INJECT after reset");
+      check_inject(0, 0, 0, 0, 0, 0, "after reset");
+
+      // Refuse injections that name no channel, or no one or two distinct flips
+      if (NUM_CHANNELS < 16) begin
+        expect_refused('h054, 32'h8000_0000 | 32'(NUM_CHANNELS), "ECC_INJECT of a missing channel");
+      end
+      expect_refused('h054, 32'h8000_4800, "ECC_INJECT at position 72");
+      expect_refused('h054, 32'h8000_7F00, "ECC_INJECT at position 127");
+      expect_refused('h054, 32'h8048_0520, "ECC_INJECT of two with position 72");
+      expect_refused('h054, 32'h8005_0520, "ECC_INJECT of two at one position");
+      expect_read('h054, 0, "ECC_INJECT after refused writes");
+      check_inject(0, 0, 0, 0, 0, 0, "after refused writes");
+
+      // Take the limits; POSITION1 is free while TWO is clear
+      expect_write('h054, 32'h807F_4700 | 32'(NUM_CHANNELS - 1), "ECC_INJECT");
+      expect_read('h054, 32'h807F_4700 | 32'(NUM_CHANNELS - 1), "ECC_INJECT at the limits");
+      check_inject(1, NUM_CHANNELS - 1, 0, 0, 71, 127, "at the limits");
+      expect_write('h054, 32'hFFC7_8030, "ECC_INJECT with reserved bits");
+      expect_read('h054, 32'h8047_0030, "ECC_INJECT of two in codeword 1");
+      check_inject(1, 0, 1, 1, 0, 71, "two in codeword 1");
+
+      // Clear ARMED with the applying pulse, keep the fields
+      ecc_plan(0, '0, '0, 1, '0);
+      run(1);
+      check_ecc_plan_used("applying pulse");
+      expect_read('h054, 32'h0047_0030, "ECC_INJECT after the applying pulse");
+      check_inject(0, 0, 1, 1, 0, 71, "after the applying pulse");
+
+      // Let a write in the cycle of the pulse stand, whether it arms or cancels
+      expect_write('h054, 32'h8000_0300, "ECC_INJECT");
+      ecc_plan(1, '0, '0, 1, '0);
+      expect_write('h054, 32'h8000_0401, "ECC_INJECT with the applying pulse");
+      check_ecc_plan_used("ECC_INJECT write with the pulse");
+      expect_read('h054, 32'h8000_0401, "ECC_INJECT armed in the cycle of the pulse");
+      check_inject(1, 1 % NUM_CHANNELS, 0, 0, 4, 0, "armed in the cycle of the pulse");
+      ecc_plan(1, '0, '0, 1, '0);
+      expect_write('h054, 32'h0000_0400, "ECC_INJECT cancel with the applying pulse");
+      check_ecc_plan_used("ECC_INJECT cancel with the pulse");
+      expect_read('h054, 32'h0000_0400, "ECC_INJECT cancelled");
+      expect_write('h054, 32'h8000_0501, "ECC_INJECT");
+      expect_write('h054, 32'h0000_0501, "ECC_INJECT cancel");
+      expect_read('h054, 32'h0000_0501, "ECC_INJECT cancelled before any write");
+      check_inject(0, 1 % NUM_CHANNELS, 0, 0, 5, 0, "cancelled");
+
+      // Count lines and keep the latest event
+      ecc_plan(0, 1, '0, 0, '0);
+      run(1);
+      expect_read('h048, 1, "ECC_CORR_COUNT after one line");
+      expect_read('h050, ecc_event_word(0, 0), "ECC_EVENT of a corrected line");
+      if (NUM_BANKS > 1) begin
+        // An uncorrectable line goes before a corrected one, then the lowest bank
+        ecc_plan(0, NUM_BANKS'(4'b0110), NUM_BANKS'(4'b1000), 0, '0);
+        run(1);
+        expect_read('h048, 3, "ECC_CORR_COUNT after two banks");
+        expect_read('h04C, 1, "ECC_ERR_COUNT after one bank");
+        expect_read('h050, ecc_event_word(3, 1), "ECC_EVENT of banks 1 to 3");
+        ecc_plan(0, NUM_BANKS'(4'b0001), NUM_BANKS'(4'b1010), 0, '0);
+        run(1);
+        expect_read('h048, 4, "ECC_CORR_COUNT");
+        expect_read('h04C, 3, "ECC_ERR_COUNT");
+        expect_read('h050, ecc_event_word(1, 1), "ECC_EVENT of two uncorrectable lines");
+        ecc_plan(0, NUM_BANKS'(4'b1100), '0, 0, '0);
+        run(1);
+        expect_read('h048, 6, "ECC_CORR_COUNT");
+        expect_read('h050, ecc_event_word(2, 0), "ECC_EVENT of two corrected lines");
+      end else begin
+        ecc_plan(0, '0, 1, 0, '0);
+        run(1);
+        expect_read('h04C, 1, "ECC_ERR_COUNT after one line");
+        expect_read('h050, ecc_event_word(0, 1), "ECC_EVENT of an uncorrectable line");
+        ecc_plan(0, 1, '0, 0, '0);
+        run(1);
+        expect_read('h048, 2, "ECC_CORR_COUNT after two lines");
+        expect_read('h050, ecc_event_word(0, 0), "ECC_EVENT of the latest line");
+      end
+      expect_write('h050, 0, "ECC_EVENT");
+      expect_read('h050, model.ecc_event, "ECC_EVENT after a write");
+
+      // Clear on any write; the events of the write's cycle make the new count
+      expect_write('h048, 32'hFFFF_FFFF, "ECC_CORR_COUNT");
+      expect_read('h048, 0, "ECC_CORR_COUNT after a write");
+      expect_write('h04C, 32'h1234_5678, "ECC_ERR_COUNT");
+      expect_read('h04C, 0, "ECC_ERR_COUNT after a write");
+      ecc_plan(1, all_banks, '0, 0, '0);
+      expect_write('h048, 0, "ECC_CORR_COUNT with lines in every bank");
+      check_ecc_plan_used("ECC_CORR_COUNT write with lines");
+      expect_read('h048, NUM_BANKS, "ECC_CORR_COUNT restarted from the write's cycle");
+      ecc_plan(1, '0, 1, 0, '0);
+      expect_write('h04C, 32'hFFFF_FFFF, "ECC_ERR_COUNT with a line");
+      check_ecc_plan_used("ECC_ERR_COUNT write with a line");
+      expect_read('h04C, 1, "ECC_ERR_COUNT restarted from the write's cycle");
+      quiet = 0;
+    endtask
+
+    // Both counters stop at the top; the caller has deposited values just below it
+    task automatic ecc_saturation();
+      bit [NUM_BANKS-1:0] all_banks;
+      quiet     = 1;
+      all_banks = '1;
+      $display("[%0t] ECC counters saturate from %h and %h", $time, model.ecc_corr_count,
+               model.ecc_err_count);
+      expect_read('h048, 32'hFFFF_FFFE, "ECC_CORR_COUNT deposited");
+      ecc_plan(0, 1, '0, 0, '0);
+      run(1);
+      expect_read('h048, 32'hFFFF_FFFF, "ECC_CORR_COUNT at the top");
+      ecc_plan(0, all_banks, '0, 0, '0);
+      run(1);
+      expect_read('h048, 32'hFFFF_FFFF, "ECC_CORR_COUNT held at the top");
+      ecc_plan(0, '0, all_banks, 0, '0);
+      run(1);
+      expect_read('h04C, 32'hFFFF_FFFF, "ECC_ERR_COUNT past the top");
+      expect_write('h048, 0, "ECC_CORR_COUNT");
+      expect_write('h04C, 0, "ECC_ERR_COUNT");
+      expect_read('h048, 0, "ECC_CORR_COUNT cleared from the top");
+      expect_read('h04C, 0, "ECC_ERR_COUNT cleared from the top");
+      quiet = 0;
+    endtask
+
+    // ECC_CORRECTED with the outcome, and ECC_ERROR, values from the map
+    task automatic ecc_causes();
+      job_end_t job_end;
+      bit [NUM_CHANNELS-1:0] one_channel;
+      int c;
+      bit [APB_ADDR_W-1:0] page;
+      quiet       = 1;
+      c           = NUM_CHANNELS - 1;
+      page        = APB_ADDR_W'((c + 1) << 8);
+      one_channel = '0;
+      one_channel[c] = 1;
+      $display("[%0t] ECC_CORRECTED and ECC_ERROR causes of channel %0d", $time, c);
+
+      // A job that took a corrected line posts ECC_CORRECTED with its outcome
+      side.state[c] = CH_WAIT;
+      run(2);
+      ecc_plan(0, '0, '0, 0, one_channel);
+      run(1);
+      side.state[c] = CH_RUN;
+      run(3);
+      side.state[c]   = CH_RELEASE;
+      job_end.valid   = 1;
+      job_end.outcome = OUT_DONE;
+      job_end.verdict = VERDICT_PASS;
+      job_end.cause   = CAUSE_DONE;
+      pulse_side(c, '0, job_end);
+      side.state[c] = CH_IDLE;
+      expect_read(page | 'h08, 32'h0008_0001, "CAUSE of a job with a corrected line");
+      expect_read(page | 'h04, 32'h0000_0050, "STATUS of a job with a corrected line");
+      expect_write(page | 'h08, 32'h000F_FFFF, "CAUSE");
+
+      // The next job starts without it
+      side.state[c] = CH_VERIFY;
+      run(2);
+      job_end.outcome = OUT_ABORTED;
+      job_end.verdict = VERDICT_NONE;
+      job_end.cause   = CAUSE_BUS_ERROR;
+      side.sched_end[c] = job_end;
+      run(1);
+      side.sched_end[c] = '0;
+      side.state[c] = CH_IDLE;
+      expect_read(page | 'h08, 32'h0000_0010, "CAUSE of the next job");
+      expect_write(page | 'h08, 32'h000F_FFFF, "CAUSE");
+
+      // Drop a correction seen between jobs, also when the new job posts in its entry cycle
+      ecc_plan(0, '0, '0, 0, one_channel);
+      run(1);
+      side.state[c]     = CH_WAIT;
+      job_end.cause     = CAUSE_HOST_ABORT;
+      side.sched_end[c] = job_end;
+      run(1);
+      side.sched_end[c] = '0;
+      side.state[c] = CH_IDLE;
+      expect_read(page | 'h08, 32'h0000_0002, "CAUSE of a job aborted in its entry cycle");
+      expect_write(page | 'h08, 32'h000F_FFFF, "CAUSE");
+
+      // Count a correction in the posting cycle, and keep STATUS.CAUSE at the outcome's cause
+      side.state[c] = CH_VERIFY;
+      run(2);
+      job_end.cause     = CAUSE_CRC_ERROR;
+      side.sched_end[c] = job_end;
+      ecc_plan(0, '0, '0, 0, one_channel);
+      run(1);
+      side.sched_end[c] = '0;
+      side.state[c] = CH_IDLE;
+      expect_read(page | 'h08, 32'h000A_0000, "CAUSE with a correction in the posting cycle");
+      expect_read(page | 'h04, 32'h0000_1120, "STATUS after CRC_ERROR with a correction");
+      expect_write(page | 'h08, 32'h000F_FFFF, "CAUSE");
+
+      // Post ECC_ERROR and raise the interrupt with it
+      side.state[c] = CH_WAIT;
+      run(1);
+      side.state[c] = CH_RELEASE;
+      job_end.cause = CAUSE_ECC_ERROR;
+      pulse_side(c, '0, job_end);
+      side.state[c] = CH_IDLE;
+      expect_read(page | 'h04, 32'h0000_1220, "STATUS after ECC_ERROR");
+      expect_read(page | 'h08, 32'h0004_0000, "CAUSE after ECC_ERROR");
+      expect_write(page | 'h0C, 32'h0004_0000, "CAUSE_EN");
+      run(2);
+      checks++;
+      if (vif.irq !== 1'b1) fail("irq_o low with ECC_ERROR enabled");
+      expect_write(page | 'h08, 32'h0004_0000, "CAUSE");
+      expect_read(page | 'h08, 0, "CAUSE after clearing bit 18");
+      expect_write(page | 'h0C, 32'h0008_0000, "CAUSE_EN");
+      expect_read(page | 'h0C, 32'h0008_0000, "CAUSE_EN bit 19");
+      expect_write(page | 'h0C, 0, "CAUSE_EN");
+      quiet = 0;
+    endtask
   endclass
 
 endpackage
@@ -737,8 +1118,19 @@ module tb_sgi_regs;
       .result_i          (vif.result),
       .log_status_i      (vif.log_status),
       .log_wptr_i        (vif.log_wptr),
-      .log_error_i       (vif.log_error)
+      .log_error_i       (vif.log_error),
+      .ecc_event_i         (vif.ecc_event),
+      .ecc_inject_applied_i(vif.ecc_inject_applied),
+      .ecc_corrected_i     (vif.ecc_corrected)
   );
+
+  // Deposit counter values into the design's flops, between two cycles without ECC events
+  task automatic set_ecc_counts(regs_bench bench, bit [31:0] corrected, bit [31:0] uncorrectable);
+    dut.ecc_corr_count_q        = corrected;
+    dut.ecc_err_count_q         = uncorrectable;
+    bench.model.ecc_corr_count = corrected;
+    bench.model.ecc_err_count  = uncorrectable;
+  endtask
 
   initial begin
     regs_bench bench;
@@ -746,7 +1138,9 @@ module tb_sgi_regs;
     bit        missing;
 
     bench = new(vif);
-    $display("[%0t] register file test, %0d channels", $time, NUM_CHANNELS);
+    bench.ecc_focus = $test$plusargs("ECC");
+    $display("[%0t] register file test, %0d channels%s", $time, NUM_CHANNELS,
+             bench.ecc_focus ? ", ring ECC traffic" : "");
     vif.psel    = 0;
     vif.penable = 0;
     vif.rst_n   = 0;
@@ -755,6 +1149,12 @@ module tb_sgi_regs;
     #1 vif.rst_n = 1;
     bench.poll_registers();
     bench.crc_registers();
+    bench.ecc_registers();
+    bench.ecc_causes();
+    bench.quiet = 1;
+    bench.run(2);
+    set_ecc_counts(bench, 32'hFFFF_FFFE, 32'hFFFF_FFFF - 32'(NUM_BANKS - 1));
+    bench.ecc_saturation();
 
     // Random traffic with quiet and busy channel sides
     for (int phase = 0; phase < 8; phase++) begin
@@ -798,8 +1198,21 @@ module tb_sgi_regs;
         "crc_en_written",
         "crc_error_written",
         "crc_result_read",
-        "irq_from_crc_error"
+        "irq_from_crc_error",
+        "ecc_corr_counted",
+        "ecc_err_counted",
+        "ecc_count_cleared",
+        "ecc_count_write_meets_event",
+        "ecc_event_read",
+        "ecc_inject_refused",
+        "ecc_inject_armed",
+        "ecc_inject_cancelled",
+        "ecc_inject_applied",
+        "ecc_inject_write_meets_applied",
+        "ecc_corrected_posted",
+        "ecc_corrected_dropped_at_entry"
     };
+    if (NUM_BANKS > 1) required.push_back("ecc_events_several_banks");
     missing = 0;
     foreach (bench.hits[name]) $display("  %-24s %0d", name, bench.hits[name]);
     foreach (required[i]) begin
