@@ -9,7 +9,7 @@ TOP          ?= sgi_top
 RTL_F        ?= rtl/sgi.f
 RTL_SMALL_F  ?= rtl/sgi_small.f
 LINT_WAIVERS ?= rtl/lint/verilator.vlt
-MACROS       ?= fakeram_256x128
+MACROS       ?= fakeram_256x128 fakeram7_256x32
 MACRO_MODELS ?= $(addprefix dv/models/,$(addsuffix .sv,$(MACROS)))
 
 # Tests
@@ -154,7 +154,7 @@ pnr-block: $(call LAYOUT_NETLIST,$(LAYOUT_BLOCK))
 
 # RAM macros that each block must place
 LAYOUT_MACROS_top   = 0
-LAYOUT_MACROS_fetch = 4
+LAYOUT_MACROS_fetch = 8
 LAYOUT_MACROS_chan  = 0
 
 # One gate-level run, judged by its exit status and its last line:

@@ -129,7 +129,7 @@ def check_macros(reports, results, expected, faults):
     if not path.exists():
         return
     text = path.read_text(errors="replace")
-    placed = re.findall(r"^\s*-\s+\S+\s+fakeram_\w+\s+\+\s+(?:FIXED|PLACED)\b", text, re.M)
+    placed = re.findall(r"^\s*-\s+\S+\s+fakeram\w*\s+\+\s+(?:FIXED|PLACED)\b", text, re.M)
     print(f"macros placed: {len(placed)}")
     if len(placed) != expected:
         faults.append(f"{len(placed)} RAM macros placed, expected {expected}")

@@ -43,9 +43,11 @@ export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(SGI_LIST_
 export VERILOG_INCLUDE_DIRS = $(SGI_ROOT)/rtl
 export SDC_FILE = $(SGI_ROOT)/syn/sgi.sdc
 
-# Prefetch RAM macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+# Prefetch RAM macros: a data RAM and a check-bit RAM per bank
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 # The flow drops MACRO_PLACE_HALO after placement, so the final check reads this copy
