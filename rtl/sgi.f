@@ -6,6 +6,8 @@ sgi_fifo.sv
 sgi_rr_arb.sv
 sgi_rst_sync.sv
 sgi_ram_1rw.sv
+sgi_ecc_enc.sv
+sgi_ecc_dec.sv
 
 // Host target and scheduler
 sgi_regs_chan.sv
