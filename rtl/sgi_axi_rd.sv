@@ -15,6 +15,10 @@ module sgi_axi_rd
     // Job exits and starts that discard the channel's slots
     input logic [NUM_CHANNELS-1:0] drop_i,
 
+    // Test flips of the next ring write of one channel
+    input  ecc_inject_t ecc_inject_i,
+    output logic        inject_applied_o,
+
     // Burst requests, one per channel
     input  logic [NUM_CHANNELS-1:0]                  req_i,
     input  logic [NUM_CHANNELS-1:0]                  req_run_i,
@@ -45,10 +49,11 @@ module sgi_axi_rd
     input  logic                  m_axi_rlast_i,
 
     // Beats for the ring
-    output logic                  write_o,
-    output logic [    CHAN_W-1:0] write_chan_o,
-    output logic [    RING_W-1:0] write_ring_o,
-    output logic [AXI_DATA_W-1:0] write_data_o,
+    output logic                    write_o,
+    output logic [      CHAN_W-1:0] write_chan_o,
+    output logic [      RING_W-1:0] write_ring_o,
+    output logic [  AXI_DATA_W-1:0] write_data_o,
+    output logic [LINE_CHECK_W-1:0] write_check_o,
 
     // Completed bursts and bus errors
     output logic                    done_o,
@@ -125,12 +130,22 @@ module sgi_axi_rd
   logic                                                 beat_discard;
   logic                                                 beat_error;
   logic                                                 beat_keep;
+  logic                                                 beat_write;
+
+  // Check bits and test flips of the beat
+  logic    [              LINE_CHECK_W-1:0]             beat_check;
+  logic                                                 inject;
+  logic    [                ECC_CODE_W-1:0]             inject_flips;
+  logic    [                AXI_DATA_W-1:0]             data_flips;
+  logic    [              LINE_CHECK_W-1:0]             check_flips;
 
   // Ring write and completion stage
   logic                                                 write_q;
   logic    [                    CHAN_W-1:0]             write_chan_q;
   logic    [                    RING_W-1:0]             write_ring_q;
   logic    [                AXI_DATA_W-1:0]             write_data_q;
+  logic    [              LINE_CHECK_W-1:0]             write_check_q;
+  logic                                                 inject_applied_q;
   logic                                                 done_q;
   logic    [                    CHAN_W-1:0]             done_chan_q;
   logic    [                    LIST_W-1:0]             done_entry_q;
@@ -279,6 +294,38 @@ module sgi_axi_rd
   assign beat_discard   = slot_discard_q[beat_slot] || drop_i[beat_chan];
   assign beat_error     = beat_resp_q[1];
   assign beat_keep      = beat_q && !beat_discard;
+  assign beat_write     = beat_keep && !beat_error;
+
+  // Encode both halves of the beat for the bank write
+  for (genvar h = 0; h < ECC_HALVES; h++) begin : g_encode
+    sgi_ecc_enc u_enc (
+        .data_i (beat_data_q[h*ECC_DATA_W+:ECC_DATA_W]),
+        .check_o(beat_check[h*ECC_CHECK_W+:ECC_CHECK_W])
+    );
+  end
+
+  // Flip the armed positions in the first written beat of the channel. The
+  // register clears ARMED a cycle after the applied pulse, so the pulse
+  // itself blocks a second beat of the channel in that cycle.
+  assign inject = ecc_inject_i.armed && beat_write && (beat_chan == ecc_inject_i.channel)
+                  && !inject_applied_q;
+
+  always_comb begin
+    for (int p = 0; p < ECC_CODE_W; p++) begin
+      inject_flips[p] = (32'(ecc_inject_i.position0) == p)
+                        || (ecc_inject_i.two && 32'(ecc_inject_i.position1) == p);
+    end
+    data_flips  = '0;
+    check_flips = '0;
+    if (inject && !ecc_inject_i.codeword) begin
+      data_flips[ECC_DATA_W-1:0]   = inject_flips[ECC_DATA_W-1:0];
+      check_flips[ECC_CHECK_W-1:0] = inject_flips[ECC_CODE_W-1:ECC_DATA_W];
+    end
+    if (inject && ecc_inject_i.codeword) begin
+      data_flips[AXI_DATA_W-1:ECC_DATA_W]     = inject_flips[ECC_DATA_W-1:0];
+      check_flips[LINE_CHECK_W-1:ECC_CHECK_W] = inject_flips[ECC_CODE_W-1:ECC_DATA_W];
+    end
+  end
 
   // Update the slot table
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,21 +381,23 @@ module sgi_axi_rd
   // Pass kept beats to the ring, RLAST to the in-order list and errors up
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q      <= 1'b0;
-      write_chan_q <= '0;
-      write_ring_q <= '0;
-      done_q       <= 1'b0;
-      done_chan_q  <= '0;
-      done_entry_q <= '0;
-      error_q      <= '0;
+      write_q          <= 1'b0;
+      write_chan_q     <= '0;
+      write_ring_q     <= '0;
+      done_q           <= 1'b0;
+      done_chan_q      <= '0;
+      done_entry_q     <= '0;
+      error_q          <= '0;
+      inject_applied_q <= 1'b0;
     end else begin
-      write_q      <= beat_keep && !beat_error;
-      write_chan_q <= beat_chan;
-      write_ring_q <= slot_ring_q[beat_slot];
-      done_q       <= beat_keep && !beat_error && beat_last_q;
-      done_chan_q  <= beat_chan;
-      done_entry_q <= slot_entry_q[beat_slot];
-      error_q      <= '0;
+      write_q          <= beat_write;
+      write_chan_q     <= beat_chan;
+      write_ring_q     <= slot_ring_q[beat_slot];
+      done_q           <= beat_write && beat_last_q;
+      inject_applied_q <= inject;
+      done_chan_q      <= beat_chan;
+      done_entry_q     <= slot_entry_q[beat_slot];
+      error_q          <= '0;
       if (beat_keep && beat_error) begin
         error_q[beat_chan] <= 1'b1;
       end
@@ -356,19 +405,22 @@ module sgi_axi_rd
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_keep && !beat_error) begin
-      write_data_q <= beat_data_q;
+    if (beat_write) begin
+      write_data_q  <= beat_data_q ^ data_flips;
+      write_check_q <= beat_check ^ check_flips;
     end
   end
 
-  assign write_o      = write_q;
-  assign write_chan_o = write_chan_q;
-  assign write_ring_o = write_ring_q;
-  assign write_data_o = write_data_q;
-  assign done_o       = done_q;
-  assign done_chan_o  = done_chan_q;
-  assign done_entry_o = done_entry_q;
-  assign error_o      = error_q;
+  assign write_o          = write_q;
+  assign write_chan_o     = write_chan_q;
+  assign write_ring_o     = write_ring_q;
+  assign write_data_o     = write_data_q;
+  assign write_check_o    = write_check_q;
+  assign inject_applied_o = inject_applied_q;
+  assign done_o           = done_q;
+  assign done_chan_o      = done_chan_q;
+  assign done_entry_o     = done_entry_q;
+  assign error_o          = error_q;
 
   // Address handshake
   `SGI_ASSERT(ar_stable_a, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
@@ -405,6 +457,21 @@ module sgi_axi_rd
     `SGI_ASSERT(drop_marks_a,
                 slot_busy_q[s] && drop_i[slot_chan_q[s]] |=> !slot_busy_q[s] || slot_discard_q[s])
   end
+  // Commit rule: a burst is done in the cycle its last beat is written
+  `SGI_ASSERT(done_with_write_a, done_q |-> write_q && done_chan_q == write_chan_q)
+
+  // Test flips: one written beat of the armed channel per arming
+  `SGI_ASSERT(inject_written_a, inject_applied_q |-> write_q && write_chan_q == $past
+                                (ecc_inject_i.channel))
+  `SGI_ASSERT(inject_once_a, inject_applied_q |=> !inject_applied_q)
+  `SGI_ASSERT(
+      inject_first_a,
+      ecc_inject_i.armed && !inject_applied_q && beat_write && beat_chan == ecc_inject_i.channel |=> inject_applied_q)
+  `SGI_ASSERT(
+      inject_range_a,
+      ecc_inject_i.armed |-> 32'(ecc_inject_i.position0) < ECC_CODE_W && (!ecc_inject_i.two || 32'(ecc_inject_i.position1) < ECC_CODE_W))
+  `SGI_ASSERT_KNOWN(inject_known_a, ecc_inject_i.armed)
+
   `SGI_ASSERT(rresp_known_a, beat_q |-> !$isunknown({beat_id_q, beat_resp_q, beat_last_q}))
 
 endmodule

@@ -13,6 +13,11 @@ module sgi_fetch
     input  fetch_ctl_t    [NUM_CHANNELS-1:0] ctl_i,
     output fetch_status_t [NUM_CHANNELS-1:0] status_o,
 
+    // Ring ECC test flips and checked-line events
+    input  ecc_inject_t                 ecc_inject_i,
+    output logic                        ecc_inject_applied_o,
+    output ecc_event_t  [NUM_BANKS-1:0] ecc_event_o,
+
     // Program lines, one stream per channel
     output logic [NUM_CHANNELS-1:0]                 line_valid_o,
     output logic [NUM_CHANNELS-1:0][AXI_DATA_W-1:0] line_data_o,
@@ -62,6 +67,7 @@ module sgi_fetch
   logic [      CHAN_W-1:0]                  write_chan;
   logic [      RING_W-1:0]                  write_ring;
   logic [  AXI_DATA_W-1:0]                  write_data;
+  logic [LINE_CHECK_W-1:0]                  write_check;
   logic                                     done;
   logic [      CHAN_W-1:0]                  done_chan;
   logic [      LIST_W-1:0]                  done_entry;
@@ -75,40 +81,43 @@ module sgi_fetch
   sgi_axi_rd #(
       .LIST_DEPTH(LIST_DEPTH)
   ) u_axi_rd (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .drop_i         (drop),
-      .req_i          (req),
-      .req_run_i      (req_run),
-      .req_line_i     (req_line),
-      .req_beats_i    (req_beats),
-      .req_ring_i     (req_ring),
-      .req_entry_i    (req_entry),
-      .alloc_o        (alloc),
-      .discard_busy_o (discard_busy),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_arid_o   (m_axi_arid_o),
-      .m_axi_araddr_o (m_axi_araddr_o),
-      .m_axi_arlen_o  (m_axi_arlen_o),
-      .m_axi_arsize_o (m_axi_arsize_o),
-      .m_axi_arburst_o(m_axi_arburst_o),
-      .m_axi_arcache_o(m_axi_arcache_o),
-      .m_axi_arprot_o (m_axi_arprot_o),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o),
-      .m_axi_rid_i    (m_axi_rid_i),
-      .m_axi_rdata_i  (m_axi_rdata_i),
-      .m_axi_rresp_i  (m_axi_rresp_i),
-      .m_axi_rlast_i  (m_axi_rlast_i),
-      .write_o        (write),
-      .write_chan_o   (write_chan),
-      .write_ring_o   (write_ring),
-      .write_data_o   (write_data),
-      .done_o         (done),
-      .done_chan_o    (done_chan),
-      .done_entry_o   (done_entry),
-      .error_o        (error)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .drop_i          (drop),
+      .ecc_inject_i    (ecc_inject_i),
+      .inject_applied_o(ecc_inject_applied_o),
+      .req_i           (req),
+      .req_run_i       (req_run),
+      .req_line_i      (req_line),
+      .req_beats_i     (req_beats),
+      .req_ring_i      (req_ring),
+      .req_entry_i     (req_entry),
+      .alloc_o         (alloc),
+      .discard_busy_o  (discard_busy),
+      .m_axi_arvalid_o (m_axi_arvalid_o),
+      .m_axi_arready_i (m_axi_arready_i),
+      .m_axi_arid_o    (m_axi_arid_o),
+      .m_axi_araddr_o  (m_axi_araddr_o),
+      .m_axi_arlen_o   (m_axi_arlen_o),
+      .m_axi_arsize_o  (m_axi_arsize_o),
+      .m_axi_arburst_o (m_axi_arburst_o),
+      .m_axi_arcache_o (m_axi_arcache_o),
+      .m_axi_arprot_o  (m_axi_arprot_o),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
+      .m_axi_rid_i     (m_axi_rid_i),
+      .m_axi_rdata_i   (m_axi_rdata_i),
+      .m_axi_rresp_i   (m_axi_rresp_i),
+      .m_axi_rlast_i   (m_axi_rlast_i),
+      .write_o         (write),
+      .write_chan_o    (write_chan),
+      .write_ring_o    (write_ring),
+      .write_data_o    (write_data),
+      .write_check_o   (write_check),
+      .done_o          (done),
+      .done_chan_o     (done_chan),
+      .done_entry_o    (done_entry),
+      .error_o         (error)
   );
 
   sgi_prefetch #(
@@ -132,13 +141,15 @@ module sgi_fetch
       .write_chan_i  (write_chan),
       .write_ring_i  (write_ring),
       .write_data_i  (write_data),
+      .write_check_i (write_check),
       .done_i        (done),
       .done_chan_i   (done_chan),
       .done_entry_i  (done_entry),
       .error_i       (error),
       .line_valid_o  (line_valid_o),
       .line_data_o   (line_data_o),
-      .line_ready_i  (line_ready_i)
+      .line_ready_i  (line_ready_i),
+      .ecc_event_o   (ecc_event_o)
   );
 
   // Control pulses and levels
@@ -146,6 +157,8 @@ module sgi_fetch
     `SGI_ASSERT_KNOWN(ctl_known_a, ctl_i[c])
     `SGI_ASSERT(ctl_class_a, $onehot0({ctl_i[c].run, ctl_i[c].fill, ctl_i[c].verify}))
     `SGI_ASSERT(error_once_a, status_o[c].bus_error |=> !status_o[c].bus_error)
+    `SGI_ASSERT(ecc_error_once_a, status_o[c].ecc_error |=> !status_o[c].ecc_error)
+    `SGI_ASSERT(ecc_pulse_one_a, !(status_o[c].ecc_error && status_o[c].ecc_corrected))
   end
 
   `SGI_ASSERT_KNOWN(rvalid_known_a, m_axi_rvalid_i)

@@ -48,6 +48,10 @@ module sgi_prefetch_chan
     output logic [  INDEX_W-1:0]                 read_index_o,
     input  logic                                 read_gnt_i,
     input  logic [NUM_BANKS-1:0][AXI_DATA_W-1:0] bank_data_i,
+    input  logic [NUM_BANKS-1:0]                 bank_corrected_i,
+    input  logic [NUM_BANKS-1:0]                 bank_uncorrectable_i,
+    output logic                                 take_o,
+    output logic [   BANK_W-1:0]                 take_bank_o,
 
     // Line delivery
     output logic                  line_valid_o,
@@ -102,12 +106,19 @@ module sgi_prefetch_chan
   logic                                    fill_done_q;
   logic                                    error_seen_q;
   logic                                    bus_error_q;
+  logic                                    ecc_error_q;
+  logic                                    ecc_corrected_q;
 
   // Ring reads in flight
   logic                                    issue_q;
   logic [      BANK_W-1:0]                 issue_bank_q;
   logic                                    return_q;
   logic [      BANK_W-1:0]                 return_bank_q;
+  logic                                    take;
+  logic                                    take_bad;
+  logic                                    take_corrected;
+  logic                                    stopped_q;
+  logic                                    stop;
 
   // Line buffer
   logic [BUFFER_LINES-1:0][AXI_DATA_W-1:0] buffer_q;
@@ -180,7 +191,7 @@ module sgi_prefetch_chan
       // Ask for the next burst once credit covers it and old slots are gone
       req_q <= active_q && beats_ok_q && (left_q != '0)
                && (credit >= (PTR_W + 1)'(beats_q)) && !list_full && !discard_busy_i
-               && (fill_i || verify_i || run_i) && !clear && !alloc_i;
+               && (fill_i || verify_i || run_i) && !clear && !alloc_i && !stop;
       req_run_q <= run_i;
     end
   end
@@ -233,7 +244,8 @@ module sgi_prefetch_chan
   // Read committed lines into the line buffer, in ring order
   assign buf_claimed  = (BUF_COUNT_W + 2)'(buf_count_q) + (BUF_COUNT_W + 2)'(issue_q)
                         + (BUF_COUNT_W + 2)'(return_q);
-  assign read_req_o = (commit_q != read_q) && (buf_claimed < (BUF_COUNT_W + 2)'(BUFFER_LINES));
+  assign read_req_o = (commit_q != read_q) && (buf_claimed < (BUF_COUNT_W + 2)'(BUFFER_LINES))
+                      && !stopped_q;
   assign read_bank_o = BANK_W'(read_q[RING_W-1:0] & RING_W'(NUM_BANKS - 1));
   assign read_index_o = INDEX_W'(read_q[RING_W-1:0] >> BANK_BITS);
 
@@ -257,8 +269,27 @@ module sgi_prefetch_chan
     end
   end
 
+  // Check the returning line. A line in a clear cycle or after an
+  // uncorrectable one is dropped without a look.
+  // The mask keeps the index inside the bank vectors when there is one bank.
+  assign take           = return_q && !clear && !stopped_q;
+  assign take_bad       = take && bank_uncorrectable_i[return_bank_q&BANK_W'(NUM_BANKS-1)];
+  assign take_corrected = take && bank_corrected_i[return_bank_q&BANK_W'(NUM_BANKS-1)];
+  assign stop           = stopped_q || take_bad;
+  assign take_o         = take;
+  assign take_bank_o    = return_bank_q & BANK_W'(NUM_BANKS - 1);
+
+  // Stop the job's reads at an uncorrectable line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else begin
+      stopped_q <= !clear && stop;
+    end
+  end
+
   // Line buffer, emptied by a job start or exit
-  assign buf_push     = return_q && !clear;
+  assign buf_push     = take && !take_bad;
   assign buf_pop      = line_valid_o && line_ready_i;
   assign line_valid_o = (buf_count_q != '0);
   assign line_data_o  = buffer_q[buf_read_q];
@@ -283,7 +314,6 @@ module sgi_prefetch_chan
     end
   end
 
-  // The mask keeps the index inside the bank vector when there is one bank
   always_ff @(posedge clk_i) begin
     if (buf_push) begin
       buffer_q[buf_write_q] <= bank_data_i[return_bank_q&BANK_W'(NUM_BANKS-1)];
@@ -301,13 +331,17 @@ module sgi_prefetch_chan
   // Status, with one bus error per job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_done_q  <= 1'b0;
-      error_seen_q <= 1'b0;
-      bus_error_q  <= 1'b0;
+      fill_done_q     <= 1'b0;
+      error_seen_q    <= 1'b0;
+      bus_error_q     <= 1'b0;
+      ecc_error_q     <= 1'b0;
+      ecc_corrected_q <= 1'b0;
     end else begin
-      fill_done_q  <= !clear && (fill_done_q || fill_cond);
-      error_seen_q <= !clear && (error_seen_q || error_i);
-      bus_error_q  <= !clear && error_i && !error_seen_q;
+      fill_done_q     <= !clear && (fill_done_q || fill_cond);
+      error_seen_q    <= !clear && (error_seen_q || error_i);
+      bus_error_q     <= !clear && error_i && !error_seen_q;
+      ecc_error_q     <= take_bad;
+      ecc_corrected_q <= take_corrected;
     end
   end
 
@@ -315,20 +349,44 @@ module sgi_prefetch_chan
   assign status_o.committed       = committed_q;
   assign status_o.bus_error       = bus_error_q;
   assign status_o.discard_busy    = discard_busy_i;
+  assign status_o.ecc_error       = ecc_error_q;
+  assign status_o.ecc_corrected   = ecc_corrected_q;
 
 `ifdef SGI_ASSERTIONS_ON
-  logic              pass_taken;
-  logic [ PTR_W-1:0] uncommitted;
-  logic [ PTR_W-1:0] unread;
-  logic [RING_W-1:0] write_offset;
-  logic [  LIST_W:0] listed;
-  logic [LIST_W-1:0] done_offset;
+  logic                  pass_taken;
+  logic [     PTR_W-1:0] uncommitted;
+  logic [     PTR_W-1:0] unread;
+  logic [    RING_W-1:0] write_offset;
+  logic [      LIST_W:0] listed;
+  logic [    LIST_W-1:0] done_offset;
+  logic [RING_LINES-1:0] written_q;
+  logic [RING_LINES-1:0] alloc_lines;
 
   assign uncommitted = alloc_q - commit_q;
   assign unread = commit_q - read_q;
   assign write_offset = write_ring_i - commit_q[RING_W-1:0];
   assign listed = tail_q - head_q;
   assign done_offset = done_entry_i - head_q[LIST_W-1:0];
+
+  // Lines written since their allocation in this job
+  always_comb begin
+    for (int i = 0; i < RING_LINES; i++) begin
+      alloc_lines[i] = alloc_i && (PTR_W'(RING_W'(i) - alloc_q[RING_W-1:0]) < PTR_W'(beats_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (clear) begin
+      written_q <= '0;
+    end else begin
+      written_q <= written_q & ~alloc_lines;
+      if (write_i) begin
+        written_q[write_ring_i] <= 1'b1;
+      end
+    end
+  end
 
   // Every line of the job read from the ring and taken
   assign pass_taken = active_q && (left_q == '0) && list_empty && (read_q == commit_q)
@@ -354,6 +412,19 @@ module sgi_prefetch_chan
 
   // Reads and delivery
   `SGI_ASSERT(read_granted_a, read_gnt_i |-> read_req_o)
+
+  // Commit rule: no line is read before its beat is in the RAM
+  `SGI_ASSERT(read_written_a, read_gnt_i && !clear |-> written_q[read_q[RING_W-1:0]])
+
+  // An uncorrectable line ends the job's reads and never enters the buffer
+  `SGI_ASSERT(bad_line_kept_out_a, take_bad |=> buf_count_q == $past
+                                   (buf_count_q - BUF_COUNT_W'(buf_pop)))
+  `SGI_ASSERT(stopped_no_push_a, stopped_q |-> !buf_push && !read_req_o)
+  `SGI_ASSERT(stopped_no_alloc_a, stopped_q |-> !req_q)
+  `SGI_ASSERT(stopped_sticky_a, stopped_q && !clear |=> stopped_q)
+  `SGI_ASSERT(
+      ecc_flags_a,
+      take |-> !(bank_corrected_i[return_bank_q&BANK_W'(NUM_BANKS-1)] && bank_uncorrectable_i[return_bank_q&BANK_W'(NUM_BANKS-1)]))
   `SGI_ASSERT(buffer_room_a, buf_push |-> 32'(buf_count_q) < BUFFER_LINES)
   `SGI_ASSERT(committed_step_a, !clear |=> committed_q >= $past(committed_q))
   `SGI_ASSERT(fill_sticky_a, fill_done_q && !clear |=> fill_done_q)

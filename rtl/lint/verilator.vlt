@@ -12,3 +12,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'glob_cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'fetch_status_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'log_status_i'*"
+
+// The fail-log writer takes the whole global set-up and reads only its log
+// fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_faillog.sv" -match "*'glob_cfg_i'*"
+
+// The check-bit RAM is a 32-bit macro, of which each line uses 16 bits; the
+// upper half is written zero and never read back.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_prefetch_bank.sv" -match "*'ram_check'*"
