@@ -12,7 +12,9 @@ wrappers reach a core's memory BIST engines: the block starts them, waits
 for them with POLL, judges their status and writes their repair data to
 the log. A channel can also check its program against an expected CRC-32
 before the job holds any power weight or touches the core, and again as the
-program runs.
+program runs. Every line of the prefetch rings is stored with a SECDED
+code, so one flipped bit in a stored line is corrected and two are
+detected before the line is used.
 
 This document specifies everything that can be seen at the ports and in the
 registers. It is the reference for verification: the reference model and the
@@ -197,35 +199,44 @@ address. Reserved bits read as zero and are ignored on write.
 Global page
 -----------
 
-====== ============= ====== =========== ============================================
-Offset Name          Access Reset       Fields
-====== ============= ====== =========== ============================================
-0x000  ID            RO     0x53474913  [3:0] MINOR, [7:4] MAJOR release number,
-                                        [31:8] block identity 0x534749 ("SGI")
-0x004  CONFIG        RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
-                                        [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
-0x008  BUDGET        RW     0xFFF       [11:0] power budget
-0x00C  ADMITTED      RO     0           [11:0] sum of admitted weights
-0x010  PREP_LEAD     RW     0x1000      [31:0] cycles a timed job is prepared early
-0x014  HS_TIMEOUT    RW     0x4000      [23:0] PRM and drain handshake timeout, cycles
-0x018  TIMER_LO      RO     0           [31:0] timer, low half; latches TIMER_HI
-0x01C  TIMER_HI      RO     0           [31:0] high half latched by the last TIMER_LO read
-0x020  IRQ_STATUS    RO     0           bit c: channel c has an enabled pending cause
-0x030  LOG_BASE_LO   RW     0           [31:4] log ring base, bits 31:4
-0x034  LOG_BASE_HI   RW     0           [7:0] log ring base, bits 39:32
-0x038  LOG_CTRL      RW     0           [0] EN, [12:8] SIZE_LOG2 (4 to 20)
-0x03C  LOG_WPTR      RO     0           [31:0] records written and acknowledged
-0x040  LOG_RPTR      RW     0           [31:0] records read by software
-0x044  LOG_STATUS    W1C    0           [0] ERROR, write error seen, log stopped
-====== ============= ====== =========== ============================================
+====== ============== ====== =========== ============================================
+Offset Name           Access Reset       Fields
+====== ============== ====== =========== ============================================
+0x000  ID             RO     0x53474914  [3:0] MINOR, [7:4] MAJOR release number,
+                                         [31:8] block identity 0x534749 ("SGI")
+0x004  CONFIG         RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
+                                         [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
+0x008  BUDGET         RW     0xFFF       [11:0] power budget
+0x00C  ADMITTED       RO     0           [11:0] sum of admitted weights
+0x010  PREP_LEAD      RW     0x1000      [31:0] cycles a timed job is prepared early
+0x014  HS_TIMEOUT     RW     0x4000      [23:0] PRM and drain handshake timeout, cycles
+0x018  TIMER_LO       RO     0           [31:0] timer, low half; latches TIMER_HI
+0x01C  TIMER_HI       RO     0           [31:0] high half latched by the last TIMER_LO read
+0x020  IRQ_STATUS     RO     0           bit c: channel c has an enabled pending cause
+0x030  LOG_BASE_LO    RW     0           [31:4] log ring base, bits 31:4
+0x034  LOG_BASE_HI    RW     0           [7:0] log ring base, bits 39:32
+0x038  LOG_CTRL       RW     0           [0] EN, [12:8] SIZE_LOG2 (4 to 20)
+0x03C  LOG_WPTR       RO     0           [31:0] records written and acknowledged
+0x040  LOG_RPTR       RW     0           [31:0] records read by software
+0x044  LOG_STATUS     W1C    0           [0] ERROR, write error seen, log stopped
+0x048  ECC_CORR_COUNT RW     0           [31:0] ring lines corrected, saturating
+0x04C  ECC_ERR_COUNT  RW     0           [31:0] uncorrectable ring lines, saturating
+0x050  ECC_EVENT      RO     0           [7:0] SYNDROME0, [15:8] SYNDROME1, [23:16] ROW,
+                                         [25:24] BANK, [30] UNCORRECTABLE, [31] VALID
+0x054  ECC_INJECT     RW     0           [3:0] CHANNEL, [4] CODEWORD, [5] TWO,
+                                         [14:8] POSITION0, [22:16] POSITION1, [31] ARMED
+====== ============== ====== =========== ============================================
 
 ID tells software which block and which release it talks to. This document
-specifies release 1.3, so ID reads 0x53474913 (MAJOR 1, MINOR 3).
+specifies release 1.4, so ID reads 0x53474914 (MAJOR 1, MINOR 4).
 
 The timer is 64 bits wide. It is zero in the first cycle after reset and
 counts every cycle. A read of TIMER_LO returns the timer value of the first
 cycle of its access phase and copies the high half of that same value into
 the register that TIMER_HI returns.
+
+The counters and the event and injection registers of the ring ECC are
+described in `Ring ECC`_.
 
 Channel page
 ------------
@@ -314,7 +325,10 @@ exactly these cases:
 * a write to BUDGET of a value below the current ADMITTED;
 * a write to START_LEVEL of a value above START_LEVEL_MAX;
 * a write to LOG_BASE_LO, LOG_BASE_HI or LOG_CTRL while any channel's
-  STATE is not IDLE, or of a SIZE_LOG2 outside 4 to 20.
+  STATE is not IDLE, or of a SIZE_LOG2 outside 4 to 20;
+* a write to ECC_INJECT of a CHANNEL at or above NUM_CHANNELS, of a
+  POSITION0 above 71, or with TWO set and a POSITION1 above 71 or equal to
+  POSITION0, whatever ARMED is.
 
 A write to a read-only register is ignored without an error. A CTRL write
 with both START and ABORT set is a START followed by an ABORT of the new
@@ -353,12 +367,15 @@ Bit  Name              Posted when
 16   POLL_TIMEOUT      a POLL reached its attempt limit without a match
 17   CRC_ERROR         the program's CRC-32 differed from PROG_CRC, in the pass or
                        at END
+18   ECC_ERROR         a ring line of the job was uncorrectable
+19   ECC_CORRECTED     a finished job took at least one corrected ring line
 ==== ================= ==================================================================
 
 The cause of a job's outcome (STATUS.CAUSE) is DONE, START_MISSED,
 WEIGHT_ERROR or the first abort cause. When several abort causes occur in
 one cycle, the one with the lowest code is the job's cause. Only the job's
-cause, FAIL, LOG_TRUNCATED and LOG_ERROR are posted with the outcome.
+cause, FAIL, LOG_TRUNCATED, LOG_ERROR and ECC_CORRECTED are posted with the
+outcome.
 RELEASE_TIMEOUT is posted when it occurs, and so is START_MISSED for a timed
 occurrence that finds the channel busy with another job.
 
@@ -373,8 +390,8 @@ State    Meaning                                              Leaves when
 ======== ==================================================== =============================
 IDLE     no job, WRSTN asserted, the core belongs to the SoC  a start is accepted
 VERIFY   the program is read and its CRC-32 checked; no       CRC match, CRC mismatch,
-         weight is held and the core is untouched             abort, bus error or
-                                                              START_MISSED
+         weight is held and the core is untouched             abort, bus or ECC error
+                                                              or START_MISSED
 WAIT     in the scheduler's waiting set                       admitted, aborted or dropped
 PREP     weight counted, PRM handshakes and first fill run    ARMED, START_MISSED or abort
 ARMED    isolated, WRSTN released, fill done, steps decoded   dispatch, START_MISSED or abort
@@ -537,8 +554,8 @@ Aborts
 A job is aborted by a write of CTRL.ABORT, a PRM handshake timeout, the loss
 of isolation, a bus error on a program read, an illegal instruction, a
 program that runs past PROG_LEN, an at-speed capture timeout, an underrun,
-a POLL that reaches its attempt limit (POLL_TIMEOUT) or a CRC mismatch
-(CRC_ERROR).
+a POLL that reaches its attempt limit (POLL_TIMEOUT), a CRC mismatch
+(CRC_ERROR) or an uncorrectable ring line (ECC_ERROR).
 
 ============ ===================================================================
 State        Effect of an abort
@@ -567,8 +584,9 @@ ahead, so for these causes ``dcmp_o`` is already zero in the abort cycle,
 together with the strobes. For an abort in RUN, every strobe is low and
 ``wrck_o`` is parked low no later than 4 cycles after the abort cycle, and
 ``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
-ABORT write is the second access-phase cycle of the write. The requirement
-is 64 cycles at most, which the top-level tests measure.
+ABORT write is the second access-phase cycle of the write, and the abort
+cycle of ECC_ERROR is given in `Abort timing`_. The requirement is 64
+cycles at most, which the top-level tests measure.
 
 Events that meet in one cycle
 -----------------------------
@@ -595,9 +613,10 @@ exit                              the next job
 two channels admitted in one      only the head is admitted; the next head can be
 cycle                             admitted in the next cycle
 two or more exits from VERIFY     the lowest cause code wins: HOST_ABORT (1), then
-(ABORT write, START_TIME          START_MISSED (2), BUS_ERROR (4), CRC_ERROR (17);
-reached, bus error of the pass,   the outcome is ABORTED, or MISSED for
-CRC_ERROR posting)                START_MISSED
+(ABORT write, START_TIME          START_MISSED (2), BUS_ERROR (4), CRC_ERROR (17),
+reached, bus error of the pass,   ECC_ERROR (18); the outcome is ABORTED, or MISSED
+CRC_ERROR posting, uncorrectable  for START_MISSED
+line of the pass)
 an exit from VERIFY and a match   the exit wins and the job does not enter WAIT
 match and timer + PREP_LEAD ≥     the job enters WAIT in the next cycle
 START_TIME in the same cycle
@@ -606,12 +625,27 @@ mismatch                          in the END cycle wins over CRC_ERROR, the high
                                   code
 END not the last word with        LENGTH_ERROR; no CRC compare is made
 CRC_EN set
+ECC_ERROR and another abort       the other cause wins, because ECC_ERROR has the
+cause                             higher code; the line is still counted in
+                                  ECC_ERR_COUNT
+ECC_ERROR and END reached         the abort wins: OUTCOME ABORTED with ECC_ERROR
+ring lines taken from several     each line is counted, and ECC_EVENT records one
+banks in one cycle                of them (see `Counters and events`_)
+a ring line returning to its      the line is dropped unchecked and not counted
+channel in the cycle of the
+channel's exit or start
+ECC_INJECT write and the          the written value stands, ARMED included
+injection applied
+ECC counter write and lines       the counter takes the number of lines counted
+counted in the same cycle         in that cycle
 ================================= ===================================================
 
 A START write cannot meet a job in VERIFY, because it is refused outside
 IDLE. A match needs every burst of the pass to have committed, and a burst
 with a bus error never commits, so a bus error of the pass and a match never
-meet.
+meet. An uncorrectable line of a pass never reaches the CRC unit, so the
+pass reaches no result after it, and its ECC_ERROR meets neither a match
+nor CRC_ERROR.
 
 Handshakes
 ==========
@@ -1251,6 +1285,8 @@ Event in VERIFY                  OUTCOME          Cause
 ABORT write                      ABORTED          HOST_ABORT; TIMED_EN cleared
 timer ≥ START_TIME (timed job)   MISSED           START_MISSED
 bus error on a read of the pass  ABORTED          BUS_ERROR
+uncorrectable line of the pass   ABORTED          ECC_ERROR, a cycle after the
+                                                  line is taken
 result differs from PROG_CRC     ABORTED          CRC_ERROR, a cycle after the
                                                   result
 ================================ ================ =============================
@@ -1520,6 +1556,260 @@ its beats are accepted and dropped and a SLVERR or DECERR on it is ignored.
 The channel starts fetching for a new job only after its discarded reads
 have all returned. A bus error on a read of the current job aborts the job
 with BUS_ERROR.
+
+Ring ECC
+========
+
+Every 128-bit line written into a channel's ring is stored with 16 check
+bits, and every line that a channel reads from its ring is checked, and
+corrected where it can be, before any of its words reach the interpreter.
+One flipped bit in either half of a stored line is corrected, and two in
+the same half are detected. The check adds no cycle to the fetch path, so
+the delivery figures and every timing rule of this document hold as
+before.
+
+The code
+--------
+
+Each 64-bit half of a line is one codeword of a Hsiao (72,64) code. Half h
+(0 or 1) holds line bits 64h + 63 to 64h, where line bit 0 is bit 0 of
+the AXI beat that carried the line. A codeword has 72 positions. Positions
+0 to 63 are the data bits of the half, and positions 64 to 71 are its check
+bits 0 to 7.
+
+Each position has an 8-bit column of the H matrix, in which bit r belongs
+to row r. Check bit r has the weight-1 column 1 << r. Data bit j has the
+column in the table below. Bits 0 to 55 take the 56 columns of weight 3 in
+increasing order, and bits 56 to 63 take the complements of the weight-3
+columns {i, i + 1, i + 3 mod 8} for i = 0 to 7. Every column has odd
+weight, and every row has 26 ones among the data columns. The table is
+printed by ``python3 dv/scripts/gen_ecc_table.py --format rst``, the
+script that also generates the column table of the RTL package.
+
+========== ===== ===== ===== ===== ===== ===== ===== =====
+Data bits  +0    +1    +2    +3    +4    +5    +6    +7
+========== ===== ===== ===== ===== ===== ===== ===== =====
+0-7        0x07  0x0B  0x0D  0x0E  0x13  0x15  0x16  0x19
+8-15       0x1A  0x1C  0x23  0x25  0x26  0x29  0x2A  0x2C
+16-23      0x31  0x32  0x34  0x38  0x43  0x45  0x46  0x49
+24-31      0x4A  0x4C  0x51  0x52  0x54  0x58  0x61  0x62
+32-39      0x64  0x68  0x70  0x83  0x85  0x86  0x89  0x8A
+40-47      0x8C  0x91  0x92  0x94  0x98  0xA1  0xA2  0xA4
+48-55      0xA8  0xB0  0xC1  0xC2  0xC4  0xC8  0xD0  0xE0
+56-63      0xF4  0xE9  0xD3  0xA7  0x4F  0x9E  0x3D  0x7A
+========== ===== ===== ===== ===== ===== ===== ===== =====
+
+Check bit r of a half is the XOR of the data bits j of that half whose
+column has bit r set. The check of a half recomputes its check bits from
+the stored data, and its syndrome s is the stored check bits XOR the
+recomputed ones.
+
+======================== ============= ======================================
+Syndrome s of a half     Half is       Data used
+======================== ============= ======================================
+0                        clean         as stored
+the column of data bit j corrected     as stored, with data bit j inverted
+1 << r                   corrected     as stored (check bit r was flipped)
+any other value          uncorrectable none
+======================== ============= ======================================
+
+A line is uncorrectable when either half is uncorrectable. It is corrected
+when neither half is uncorrectable and at least one half is corrected, and
+clean otherwise. Because every column has odd weight, two flipped
+positions in one codeword always give a nonzero syndrome of even weight, so
+the half is uncorrectable.
+
+Storage
+-------
+
+Each bank of the ring RAM has a check-bit RAM beside its data RAM. The
+check bits of a line are kept at the same row as its data and are written
+and read in the same cycles. The check word of a row holds the check bits
+of half 0 in bits 7:0 and those of half 1 in bits 15:8. Bits 31:16 are
+written as zero and ignored on a read.
+
+Line i of the ring of channel c is row (RING_LINES / NUM_BANKS) × c +
+i / NUM_BANKS of bank i mod NUM_BANKS, that is row 16c + i / 4 of bank
+i mod 4 in the full build, and row 8c + i of bank 0 in the small build.
+Program line n of a job, counted from the line that holds the byte at
+PROG_BASE, is written into ring line n mod RING_LINES. The ring restarts at
+line 0 at every job start, at the start of every pass and after a match.
+
+A line is read only after it has been written in the current job, and
+every write stores a whole line with its check bits, so the contents of the
+RAMs at power-up never raise an error.
+
+Writing and reading lines
+-------------------------
+
+The check bits are computed from each R beat in the pipeline stage that
+already registers the beat for its bank write, so a beat reaches the RAM in
+the cycle it did without the check. A burst commits only after its last
+beat is in the RAM. The burst is marked done at the clock edge that writes
+its last beat, its lines commit in the next cycle, and the first of them
+can be read a cycle after that. No line is ever read before the beat that
+fills it has been written in the current job. Note that this holds for a
+burst of one line as well, such as the first burst of a program whose
+PROG_BASE is 0x...0FF4, which a 4 KB boundary cuts after one line. The
+read ID of a burst can still be granted again from its RLAST on.
+
+A line read from a bank returns to its channel two cycles after the read
+is granted, and it is checked in that cycle on the bank's registered read
+data. A clean or corrected line goes into the channel's line buffer with
+its corrected data. The check takes no pipeline stage, so the line buffer
+and the delivery figures are unchanged.
+
+Checked lines in a channel
+--------------------------
+
+A line that returns to its channel is taken and checked, unless it returns
+in the cycle of the channel's exit or start (see `Events that meet in one
+cycle`_).
+
+============== ==============================================================
+Line taken     Effect
+============== ==============================================================
+clean          pushed into the line buffer
+corrected      pushed into the line buffer with the corrected data, counted
+               in ECC_CORR_COUNT, and ECC_CORRECTED is posted with the job's
+               outcome
+uncorrectable  not pushed, counted in ECC_ERR_COUNT, and the job is aborted
+               with ECC_ERROR (see `Abort timing`_)
+============== ==============================================================
+
+After an uncorrectable line the channel sends no further line read for the
+rest of the job, and lines whose reads are already under way are dropped
+unchecked and not counted. A channel takes at most one line per cycle, so a
+job counts at most one uncorrectable line and raises ECC_ERROR at most
+once. No word of an uncorrectable line reaches the
+interpreter or the CRC unit.
+
+A line is checked when the channel takes it from the ring, ahead of the
+interpreter, and not when its words run. A job whose program goes on past
+END is therefore aborted by an uncorrectable line that holds only words
+behind END, if the channel takes it before the job leaves RUN.
+
+ECC_CORRECTED is posted with the outcome of every job for which a
+corrected line was taken, whatever the outcome. Lines taken in the job's
+pass count, so a verified job keeps a correction of its pass through WAIT
+to its posting.
+
+Abort timing
+------------
+
+Let g be the cycle in which an uncorrectable line is read from its RAM (the
+cycle in which the line's bank RAM is enabled for a read of its row). The
+line returns to its channel and is checked in cycle g + 2, and cycle g + 3
+is the abort cycle of ECC_ERROR.
+
+* In PREP, ARMED or RUN the job is aborted as for any other cause (see
+  `Aborts`_). In RUN every strobe is low, ``wrck_o`` is parked low and
+  ``wrstn_o`` is low no later than cycle g + 7, and ``dcmp_o`` is zero
+  from cycle g + 4.
+* In VERIFY the pass ends as a bus error of the pass does, and OUTCOME
+  ABORTED with cause ECC_ERROR is posted in cycle g + 3.
+* A line taken in the last cycle before the job enters DRAIN raises its
+  ECC_ERROR in the first DRAIN cycle, where it changes nothing. The line is
+  still counted.
+
+Counters and events
+-------------------
+
+ECC_CORR_COUNT counts the corrected lines and ECC_ERR_COUNT the
+uncorrectable lines that channels have taken since reset, in every state
+that reads the ring (VERIFY, PREP, ARMED and RUN), whatever becomes of the
+job. Each saturates at 0xFFFFFFFF. Lines of one kind taken from several
+banks in one cycle add their number. A write of any value clears the
+counter.
+
+A line taken in cycle t is counted at the end of cycle t + 1, so a read
+whose access phase begins in cycle t + 2 or later sees it.
+ECC_EVENT changes in the same cycle as the counters. It records the latest
+corrected or uncorrectable line. Of several lines counted in one cycle it
+records an uncorrectable line before a corrected one, and then the line of
+the lowest bank. A clean line is not recorded.
+
+====== ============== ==========================================================
+Bits   Field          Value
+====== ============== ==========================================================
+7:0    SYNDROME0      syndrome of half 0
+15:8   SYNDROME1      syndrome of half 1
+23:16  ROW            bank row of the line
+25:24  BANK           bank of the line, 0 in the small build
+30     UNCORRECTABLE  1 for an uncorrectable line, 0 for a corrected one
+31     VALID          a line has been recorded since reset
+====== ============== ==========================================================
+
+A corrected half shows the column of its flipped position, and a clean half
+shows 0. VALID stays set until reset.
+
+Error injection
+---------------
+
+ECC_INJECT lets you check the code and its reporting in the field. It flips
+one or two stored bits of one codeword in the next line written into a
+channel's ring, and then clears itself.
+
+====== ============== ==========================================================
+Bits   Field          Value
+====== ============== ==========================================================
+3:0    CHANNEL        channel whose next written line is touched
+4      CODEWORD       0: line bits 63:0 and check bits 7:0 of the row (half 0),
+                      1: line bits 127:64 and check bits 15:8 (half 1)
+5      TWO            1: flip POSITION1 as well
+14:8   POSITION0      position in the codeword, 0 to 63 for a data bit and 64 to
+                      71 for a check bit
+22:16  POSITION1      second position, used when TWO is set
+31     ARMED          1 while an injection is pending
+====== ============== ==========================================================
+
+A write sets every field. Writing ARMED as one arms an injection, and
+writing it as zero cancels a pending one. The writes that `Refused
+accesses`_ lists for ECC_INJECT change nothing, so the two positions of an
+injection are always different positions of one codeword and always make
+it uncorrectable. With TWO clear, POSITION1 is kept and read back but not
+used.
+
+The injection is taken by the first beat of CHANNEL that is written into
+the ring while it is pending. The check bits are computed from the beat as
+it arrived, and the named positions of the chosen codeword are inverted in
+what is stored, so the line reads back with exactly the flips you asked
+for. A beat that is not written into the ring does not take the injection:
+a beat dropped because of a job exit, and a beat that carries an error
+response or follows one in its burst. The beats of a pass do take it. One
+injection touches exactly one line, even when the channel's beats are
+written in consecutive cycles, and no line is touched unless it is armed.
+
+A beat on the R channel in cycle b is written into its bank in cycle b + 2.
+It takes the injection when it is the first beat of CHANNEL to be written
+since the arming, and ECC_INJECT held ARMED in cycle b + 1, so a beat on
+the bus in the cycle in which the arming write completes, or later, can
+take it. ARMED then reads as zero from cycle b + 3, unless a write of
+ECC_INJECT completes in cycle b + 2 (see `Events that meet in one
+cycle`_). A write that cancels or changes an injection acts on the beats on
+the bus from the cycle in which it completes, so a beat one cycle earlier
+can still take the injection that was pending before.
+
+Checking the ECC at key-on
+--------------------------
+
+You can test the whole path at key-on with a short program that is known
+to pass. With its channel in IDLE:
+
+#. Read ECC_CORR_COUNT and ECC_ERR_COUNT, or clear them.
+#. Write ECC_INJECT with the channel, CODEWORD 0, one POSITION0, TWO clear
+   and ARMED set, then start the job. Expect ECC_CORR_COUNT to rise by one,
+   ECC_EVENT to show a corrected line with the column of that position in
+   SYNDROME0, ARMED to read zero, and the job to end DONE with verdict PASS
+   and ECC_CORRECTED set in CAUSE.
+#. Write ECC_INJECT again with TWO set and a second position, and start the
+   job again. Expect ECC_ERR_COUNT to rise by one, ECC_EVENT to show an
+   uncorrectable line, and the job to end ABORTED with cause ECC_ERROR.
+
+With MODE.CRC_EN set, the injected line is a line of the pass, so the
+uncorrectable line ends the job in VERIFY, before it holds any power weight
+or touches the core. A touched line that the job never reads, because the
+job ended first, is not counted.
 
 Integration with the clock controller
 =====================================
