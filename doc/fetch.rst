@@ -13,7 +13,13 @@ connects two units:
 * ``sgi_prefetch``, the prefetch buffer: one ``sgi_prefetch_chan`` per
   channel keeps the fetch address, the ring pointers, the in-order list of
   outstanding bursts and the line buffer, and one ``sgi_prefetch_bank`` per
-  RAM bank arbitrates the bank between beat writes and line reads.
+  RAM bank arbitrates the bank between beat writes and line reads and
+  checks every line it reads.
+
+Every ring line is stored with 16 check bits of a Hsiao (72,64) code, 8 for
+each 64-bit half, as the interface specification gives. The read manager
+computes them from the beat, and the bank checks and corrects the line on
+its way to the channel.
 
 ::
 
@@ -22,28 +28,33 @@ connects two units:
                            v                       |
                         sgi_axi_rd  --- beat --> sgi_prefetch_bank (x NUM_BANKS)
                            ^   |                   1RW RAM 256 x 128
-                        R  |   v AR
+                        R  |   v AR                + check RAM 256 x 32
 
 Ports
 =====
 
-=================== ===== ================================================================
-Port                Dir   Use
-=================== ===== ================================================================
-clk_i, rst_ni       in    clock and active-low asynchronous reset
-chan_cfg_i[c]       in    only ``prog_base`` and ``prog_len``, read in the cycle of a start
-ctl_i[c].start      in    one-cycle pulse: a new job begins
-ctl_i[c].flush      in    one-cycle pulse: the job exits (END, any abort, START_MISSED)
-ctl_i[c].run        in    level: the channel is in RUN
-ctl_i[c].fill       in    level: the channel is in PREP or ARMED
-ctl_i[c].verify     in    level: the channel is in VERIFY
-status_o[c]         out   ``first_fill_done``, ``committed``, ``bus_error``, ``discard_busy``
-line_valid_o[c]     out   a program line is offered
-line_data_o[c]      out   the line, as the AXI data of its beat
-line_ready_i[c]     in    the line is taken in a cycle with ``line_valid_o`` high
-m_axi_ar*           out   AXI4 read address, one AR per cycle at most
-m_axi_r*            in    AXI4 read data; ``m_axi_rready_o`` is high out of reset
-=================== ===== ================================================================
+==================== ===== ================================================================
+Port                 Dir   Use
+==================== ===== ================================================================
+clk_i, rst_ni        in    clock and active-low asynchronous reset
+chan_cfg_i[c]        in    only ``prog_base`` and ``prog_len``, read in the cycle of a start
+ctl_i[c].start       in    one-cycle pulse: a new job begins
+ctl_i[c].flush       in    one-cycle pulse: the job exits (END, any abort, START_MISSED)
+ctl_i[c].run         in    level: the channel is in RUN
+ctl_i[c].fill        in    level: the channel is in PREP or ARMED
+ctl_i[c].verify      in    level: the channel is in VERIFY
+status_o[c]          out   ``first_fill_done``, ``committed``, ``bus_error``, ``discard_busy``,
+                           ``ecc_error``, ``ecc_corrected``
+ecc_inject_i         in    the ECC_INJECT register (``ecc_inject_t``)
+ecc_inject_applied_o out   pulse in the cycle of the bank write that takes the injection
+ecc_event_o[b]       out   per bank, the line taken from it one cycle earlier, if it was
+                           corrected or uncorrectable (``ecc_event_t``)
+line_valid_o[c]      out   a program line is offered
+line_data_o[c]       out   the line, as the AXI data of its beat
+line_ready_i[c]      in    the line is taken in a cycle with ``line_valid_o`` high
+m_axi_ar*            out   AXI4 read address, one AR per cycle at most
+m_axi_r*             in    AXI4 read data; ``m_axi_rready_o`` is high out of reset
+==================== ===== ================================================================
 
 Every output comes from flops, with no path from an input to an output in
 the same cycle.
@@ -108,11 +119,25 @@ Read data
 
 RREADY is high in every cycle out of reset, so R is never held. A beat is
 registered, then looked up by RID in the next cycle, and its line and list
-entry are registered again with the data. The bank is written in the third
-cycle, in which the entry's done bit is also set if the beat carried RLAST.
-The slot is freed in the lookup cycle, so a slot can be granted again before
-its burst has committed, and the list entry, not the slot, carries the
-completion.
+entry are registered again with the data. The check bits are encoded in
+that lookup cycle from the registered beat and registered with it, so they
+cost no cycle, and they reach the bank on ``write_check`` together with the
+data. The bank is written in the third cycle, in which the entry's done bit
+is also set if the beat carried RLAST. The slot is freed in the lookup
+cycle, so a slot can be granted again before its burst has committed, and
+the list entry, not the slot, carries the completion.
+
+A burst therefore commits only after its last beat is in the RAM. Its done
+bit is set by the edge that writes the last beat, the channel commits the
+entry in the next cycle, and the first read of its lines is granted a cycle
+after that at the earliest, so no line is read before the beat that fills
+it has been written in the current job. The tight case is a burst of one
+line, such as the first burst of a program at PROG_BASE 0x...0FF4, which
+the 4 KB boundary cuts after one line, or a one-line last burst. Had the
+done bit followed RLAST instead of the write, the channel would read the
+line's bank before the beat reached it. It would find the RAM's power-up
+contents, which raise ECC_ERROR, or a line of an earlier job, whose valid
+check bits let old words through.
 
 Each channel commits done entries from the head of its list, one entry per
 cycle, and ``committed`` counts the lines committed since the start.
@@ -132,11 +157,20 @@ Ring RAM and line reads
 
 Line i of the ring of channel c is row (RING_LINES / NUM_BANKS) × c +
 i / NUM_BANKS of bank i mod NUM_BANKS. Each bank is one ``sgi_ram_1rw`` of
-256 × 128 in the full build and 16 × 128 in the small build. In each cycle a
-bank either takes the R beat that falls into it or reads one line for one of
-the channels whose next line lies in it, round robin. A line read is granted
-in one cycle, leaves the RAM in the next and reaches the line buffer in the
-one after, since the bank's read data is registered.
+256 × 128 in the full build and 16 × 128 in the small build, with a check
+RAM ``sgi_ram_1rw`` of BANK_ROWS × CHECK_RAM_W beside it (256 × 32, the
+macro fakeram7_256x32, in the full build and 16 × 32 in flops in the small
+build). Both RAMs of a bank share the row, the enable and the write enable.
+Check word bits 7:0 hold half 0's check bits and bits 15:8 half 1's. Bits
+31:16 are written as zero and not read. In each cycle a bank either takes
+the R beat that falls into it or reads one line for one of the channels
+whose next line lies in it, round robin. A line read is granted in one
+cycle, leaves the RAM in the next and reaches the line buffer in the one
+after, since the bank's read data is registered.
+
+The bank checks the line in that last cycle, on its registered data and
+check bits, and hands the corrected line, its status and its syndromes to
+the channel it read for. The check has no register of its own.
 
 A channel reads its committed lines in ring order into a line buffer of
 BUFFER_LINES = 4 lines and offers the oldest one on ``line_valid_o``. A read
@@ -154,7 +188,43 @@ the bank's round robin, and for the 2 cycles of the read, 33 cycles at
 most. At the delivery target a channel takes one line every 16 cycles.
 Right after it takes a line, a buffer of 4 lines still holds 3, which last
 48 cycles and cover the worst wait with 15 cycles to spare. A buffer of 3
-lines would hold 32 cycles of data, one cycle short.
+lines would hold 32 cycles of data, one cycle short. The ECC check adds no
+stage between the bank and the buffer, so a read still takes two cycles
+and this sizing holds unchanged.
+
+Checked lines
+-------------
+
+A channel takes every line that returns to it from a bank, except in a
+cycle with a flush or a start, in which the line is dropped unchecked. A
+clean or corrected line is pushed into the line buffer, and a corrected one
+also pulses ``ecc_corrected`` in the next cycle. An uncorrectable line is
+not pushed. The channel then stops for the rest of the job. It requests no
+further line read, drops unchecked the lines whose reads are under way, and
+pulses ``ecc_error`` in the next cycle, so the pulse comes once per job at
+most. ``sgi_chan`` turns the pulse into the ECC_ERROR abort, or into
+the end of the pass in VERIFY.
+
+``ecc_event_o[b]`` is registered and shows, one cycle after the take, the
+line taken from bank b if it was corrected or uncorrectable, with its row
+and the syndromes of both halves. A bank serves one channel per cycle, so
+one event per bank is enough. Lines are counted from these events, which is
+why a line dropped unchecked is never counted.
+
+Error injection
+---------------
+
+``ecc_inject_i`` carries the ECC_INJECT register. While it is armed, the
+read manager alters the next beat of the named channel that it writes into
+a bank. It encodes the check bits from the beat as received and inverts the
+named positions of one codeword in the registered data and check bits, in
+the same stage, so the decision uses the register of the lookup cycle. A
+beat that is dropped (a discarded slot, an error response or a flush) is
+not written and does not take the injection. ``ecc_inject_applied_o``
+pulses in the cycle of the altered bank write, and the register file clears
+ARMED at the end of it. The register still shows ARMED in the lookup cycle
+of the channel's next beat, so the read manager must not alter a second
+beat on its own account. Normal writes are never touched.
 
 First fill
 ----------
@@ -290,9 +360,13 @@ exit and a grant to the channel          the slot is taken with its discard bit 
 exit with a beat on the bus              the beat is dropped
 exit one cycle after a beat              the beat is dropped at its lookup
 exit two cycles after a beat             the beat is written on the exit edge, into the
-                                         exiting job's ring, and its done bit is lost
+                                         exiting job's ring, and its done bit is lost.
+                                         It takes a pending injection, which is then
+                                         spent on a line that is never read
 exit and the error report of a beat      no ``bus_error``
 exit and a line taken                    the line belongs to the exiting job
+exit or start and a line returning from  the line is dropped unchecked, with no push,
+its bank                                 no ECC status and no event
 exit and start                           the ring is cleared and the new job begins
 ======================================== ==============================================
 
@@ -339,7 +413,12 @@ The RTL carries concurrent assertions on:
 * a pass: every offered line taken in the cycle it is offered, and a flush
   after the last line discarding nothing;
 * at most one of ``run``, ``fill`` and ``verify`` high;
-* known read data out of every bank and one access per bank and cycle.
+* known read data out of every bank and one access per bank and cycle;
+* no line read before the beat that fills it was written in the current
+  job;
+* after ``ecc_error``, no further line read or push for the channel in that
+  job;
+* at most one bank write altered per arming of the injection.
 
 Verification
 ============
