@@ -25,6 +25,7 @@ missed_i            in    1            pulse, start time missed (PREP or ARMED o
 host_abort_i        in    1            pulse, ABORT write
 first_fill_done_i   in    1            level, first ring fill complete
 bus_error_i         in    1            pulse, read error of the current job
+ecc_error_i         in    1            pulse, uncorrectable ring line of the current job
 interp_ready_i      in    1            level, first steps decoded
 port_end_i          in    1            pulse, port engine reached END
 port_abort_i        in    1            pulse, port engine abort
@@ -204,11 +205,12 @@ UNDERRUN                12   ``port_abort_i`` with that cause
 POLL_TIMEOUT            16   ``port_abort_i`` with that cause
 CRC_ERROR               17   ``port_abort_i`` with that cause, a run's mismatch
                              at END
+ECC_ERROR               18   ``ecc_error_i``
 ======================= ==== ===================================================
 
 When several causes occur in one cycle, the lowest code is the job's cause,
-so CRC_ERROR and then POLL_TIMEOUT lose to every other abort cause of their
-cycle. The CRC_ERROR of a pass in VERIFY never reaches ``sgi_iso``: the
+so ECC_ERROR, CRC_ERROR and then POLL_TIMEOUT lose to every other abort
+cause of their cycle. The CRC_ERROR of a pass in VERIFY never reaches ``sgi_iso``: the
 scheduler posts it.
 An abort cause and ``port_end_i`` in the same cycle end the job ABORTED. A
 job whose cause is START_MISSED ends with outcome MISSED, every other abort

@@ -60,7 +60,8 @@ in the cycle after timer + PREP_LEAD + VERIFY_LEAD >= START_TIME (see `Start
 times`_). The scheduler pulses ``verify_start_o`` in the first VERIFY cycle,
 which starts the fetch and the interpreter's pass. The interpreter returns
 ``crc_done_i`` with ``crc_match_i`` in the cycle the result is known, and the
-channel passes a read error of the pass on as ``pass_error_i``.
+channel passes a read error of the pass on as ``pass_error_i`` and an
+uncorrectable line of the pass as ``pass_ecc_error_i``.
 
 In each cycle in VERIFY the exits are resolved in this order, and the first
 that applies ends the job and is posted on ``end_o`` in that cycle:
@@ -70,6 +71,9 @@ that applies ends the job and is posted on ``end_o`` in that cycle:
    START_MISSED.
 3. ``pass_error_i``: OUTCOME ABORTED, cause BUS_ERROR.
 4. A mismatch of the previous cycle: OUTCOME ABORTED, cause CRC_ERROR.
+5. ``pass_ecc_error_i``: OUTCOME ABORTED, cause ECC_ERROR. It never meets
+   a mismatch or a match, because the pass reaches no result after an
+   uncorrectable line.
 
 A match counts only in a cycle without any of these exits. A queued job then
 enters WAIT in the next cycle. A timed job keeps its matched flag and stays
