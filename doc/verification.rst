@@ -139,6 +139,48 @@ the total equals BWAIT_COUNT, that no boundary waits when the whole program
 fits in the ring, and that no pattern starts before its lines were returned
 on the read channel.
 
+Ring RAM model
+--------------
+
+The simulation model of ``sgi_ram_1rw``, compiled when SYNTHESIS is not
+defined, has four functions that a test calls by hierarchical name. They
+let a test disturb the stored ring lines and see when a row is used. They
+belong to the model alone, so the netlist and the product have no such
+switch.
+
+=============================== ====================================================
+Function                        Effect
+=============================== ====================================================
+``flip_stored(addr, mask)``     XORs ``mask`` into the word stored at row ``addr``
+                                at the next rising edge. A write of that row at the
+                                same edge wins, and the flip is lost.
+``flip_next_write(addr, mask)`` The next write of row ``addr`` stores its write data
+                                XOR ``mask``. One flip can be pending per RAM, and a
+                                second call replaces it.
+``read_count(addr)``            Reads of row ``addr`` since time zero
+                                (``int unsigned``).
+``write_count(addr)``           Writes of row ``addr`` since time zero.
+=============================== ====================================================
+
+A read or a write is counted at the rising edge that ends its cycle,
+together with the RAM's own update. The data RAM of bank b is
+``tb_sgi_top.dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_ram``, whose masks
+are 128 bits wide, and its check RAM is ``u_check_ram`` in the same bank,
+whose masks are 32 bits wide with the check bits of half 0 in bits 7:0 and
+those of half 1 in bits 15:8. Bits 31:16 are never read, so a flip there
+is never seen. Line i of channel c's ring is row (RING_LINES / NUM_BANKS) ×
+c + i / NUM_BANKS of bank i mod NUM_BANKS, which gives 16 rows per channel
+in each of 4 banks in the full build and 8 rows per channel in the single
+bank ``g_bank[0]`` of the small build. A job's first line, and the first
+line of each pass, is ring line 0. The fetch unit testbench reaches the same
+RAMs under ``tb_sgi_fetch.dut.u_prefetch``.
+
+A test that expects ECC_ERROR takes the cycle g of the interface
+specification's abort timing as the cycle whose closing edge raised
+``read_count`` of the line's row. A flip by ``flip_next_write`` differs from
+ECC_INJECT in that it can touch any bits of a row, both codewords of a line
+included.
+
 Tests
 =====
 
