@@ -621,8 +621,9 @@ an exit from VERIFY and a match   the exit wins and the job does not enter WAIT
 match and timer + PREP_LEAD ≥     the job enters WAIT in the next cycle
 START_TIME in the same cycle
 ABORT and END with a CRC          the abort wins: HOST_ABORT. Any other abort cause
-mismatch                          in the END cycle wins over CRC_ERROR, the highest
-                                  code
+mismatch                          in the END cycle wins over CRC_ERROR, except
+                                  ECC_ERROR, which cannot occur there because the
+                                  END line is the program's last
 END not the last word with        LENGTH_ERROR; no CRC compare is made
 CRC_EN set
 ECC_ERROR and another abort       the other cause wins, because ECC_ERROR has the
@@ -1681,8 +1682,8 @@ After an uncorrectable line the channel sends no further line read for the
 rest of the job, and lines whose reads are already under way are dropped
 unchecked and not counted. A channel takes at most one line per cycle, so a
 job counts at most one uncorrectable line and raises ECC_ERROR at most
-once. No word of an uncorrectable line reaches the
-interpreter or the CRC unit.
+once. No word of an uncorrectable line reaches the interpreter or the CRC
+unit.
 
 A line is checked when the channel takes it from the ring, ahead of the
 interpreter, and not when its words run. A job whose program goes on past
@@ -1778,7 +1779,7 @@ for. A beat that is not written into the ring does not take the injection:
 a beat dropped because of a job exit, and a beat that carries an error
 response or follows one in its burst. The beats of a pass do take it. One
 injection touches exactly one line, even when the channel's beats are
-written in consecutive cycles, and no line is touched unless it is armed.
+written in consecutive cycles, and no other write is ever touched.
 
 A beat on the R channel in cycle b is written into its bank in cycle b + 2.
 It takes the injection when it is the first beat of CHANNEL to be written
