@@ -158,6 +158,7 @@ module sgi_regs
   logic        [ EventCountW-1:0] err_events;
   logic                           event_seen;
   logic        [  BANK_SEL_W-1:0] event_bank;
+  ecc_event_t                     event_line;
   logic        [            32:0] corr_sum;
   logic        [            32:0] err_sum;
 
@@ -335,17 +336,20 @@ module sgi_regs
     err_events  = '0;
     event_seen  = 1'b0;
     event_bank  = '0;
+    event_line  = '0;
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
       corr_events = corr_events + EventCountW'(ecc_event_i[b].corrected);
       err_events  = err_events + EventCountW'(ecc_event_i[b].uncorrectable);
       if (ecc_event_i[b].corrected) begin
         event_seen = 1'b1;
         event_bank = BANK_SEL_W'(b);
+        event_line = ecc_event_i[b];
       end
     end
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
       if (ecc_event_i[b].uncorrectable) begin
         event_bank = BANK_SEL_W'(b);
+        event_line = ecc_event_i[b];
       end
     end
     event_seen = event_seen || (err_events != '0);
@@ -380,10 +384,10 @@ module sgi_regs
       ecc_event_q <= '0;
     end else if (event_seen) begin
       ecc_event_q.valid         <= 1'b1;
-      ecc_event_q.uncorrectable <= ecc_event_i[event_bank].uncorrectable;
+      ecc_event_q.uncorrectable <= event_line.uncorrectable;
       ecc_event_q.bank          <= event_bank;
-      ecc_event_q.row           <= ecc_event_i[event_bank].row;
-      ecc_event_q.syndrome      <= ecc_event_i[event_bank].syndrome;
+      ecc_event_q.row           <= event_line.row;
+      ecc_event_q.syndrome      <= event_line.syndrome;
     end
   end
 
