@@ -111,6 +111,7 @@ module sgi_top
   logic          [NUM_CHANNELS-1:0]                  crc_done;
   logic          [NUM_CHANNELS-1:0]                  crc_match;
   logic          [NUM_CHANNELS-1:0]                  pass_error;
+  logic          [NUM_CHANNELS-1:0]                  pass_ecc_error;
   logic          [NUM_CHANNELS-1:0]                  timed_clear;
   logic          [NUM_CHANNELS-1:0][    TIMER_W-1:0] start_time_live;
   logic          [NUM_CHANNELS-1:0][    COUNT_W-1:0] missed_count;
@@ -131,6 +132,9 @@ module sgi_top
   logic          [NUM_CHANNELS-1:0]                  line_valid;
   logic          [NUM_CHANNELS-1:0][ AXI_DATA_W-1:0] line_data;
   logic          [NUM_CHANNELS-1:0]                  line_ready;
+  logic          [NUM_CHANNELS-1:0]                  ecc_corrected;
+  ecc_event_t    [   NUM_BANKS-1:0]                  ecc_event;
+  logic                                              ecc_inject_applied;
 
   logic          [NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] rec_valid;
   fail_rec_t     [NUM_CHANNELS-1:0][STAGE_DEPTH-1:0] rec;
@@ -147,41 +151,44 @@ module sgi_top
 
   // Host target
   sgi_regs u_regs (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .psel_i            (psel_i),
-      .penable_i         (penable_i),
-      .pwrite_i          (pwrite_i),
-      .paddr_i           (paddr_i),
-      .pwdata_i          (pwdata_i),
-      .pstrb_i           (pstrb_i),
-      .pprot_i           (pprot_i),
-      .prdata_o          (prdata_o),
-      .pready_o          (pready_o),
-      .pslverr_o         (pslverr_o),
-      .irq_o             (irq_o),
-      .glob_cfg_o        (glob_cfg),
-      .chan_cfg_o        (chan_cfg),
-      .budget_write_o    (budget_write),
-      .start_time_write_o(start_time_write),
-      .start_o           (host_start),
-      .abort_o           (host_abort),
-      .timer_i           (timer),
-      .admitted_i        (admitted),
-      .chan_state_i      (chan_state),
-      .in_verify_i       (in_verify),
-      .start_time_i      (start_time_live),
-      .missed_count_i    (missed_count),
-      .timed_clear_i     (timed_clear),
-      .dispatch_i        (dispatch),
-      .sched_end_i       (sched_end),
-      .sched_cause_i     (sched_cause),
-      .chan_end_i        (chan_end),
-      .cause_set_i       (cause_set),
-      .result_i          (result),
-      .log_status_i      (log_status),
-      .log_wptr_i        (log_wptr),
-      .log_error_i       (log_error)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .irq_o               (irq_o),
+      .glob_cfg_o          (glob_cfg),
+      .chan_cfg_o          (chan_cfg),
+      .budget_write_o      (budget_write),
+      .start_time_write_o  (start_time_write),
+      .start_o             (host_start),
+      .abort_o             (host_abort),
+      .timer_i             (timer),
+      .admitted_i          (admitted),
+      .chan_state_i        (chan_state),
+      .in_verify_i         (in_verify),
+      .start_time_i        (start_time_live),
+      .missed_count_i      (missed_count),
+      .timed_clear_i       (timed_clear),
+      .dispatch_i          (dispatch),
+      .sched_end_i         (sched_end),
+      .sched_cause_i       (sched_cause),
+      .chan_end_i          (chan_end),
+      .cause_set_i         (cause_set),
+      .result_i            (result),
+      .log_status_i        (log_status),
+      .log_wptr_i          (log_wptr),
+      .log_error_i         (log_error),
+      .ecc_event_i         (ecc_event),
+      .ecc_inject_applied_i(ecc_inject_applied),
+      .ecc_corrected_i     (ecc_corrected)
   );
 
   // Job scheduler
@@ -210,6 +217,7 @@ module sgi_top
       .crc_done_i        (crc_done),
       .crc_match_i       (crc_match),
       .pass_error_i      (pass_error),
+      .pass_ecc_error_i  (pass_ecc_error),
       .in_verify_o       (in_verify),
       .verify_start_o    (verify_start),
       .verify_exit_o     (verify_exit)
@@ -222,9 +230,9 @@ module sgi_top
       .chan_cfg_i          (chan_cfg),
       .ctl_i               (fetch_ctl),
       .status_o            (fetch_status),
-      .ecc_inject_i        ('0),
-      .ecc_inject_applied_o(),
-      .ecc_event_o         (),
+      .ecc_inject_i        (glob_cfg.ecc_inject),
+      .ecc_inject_applied_o(ecc_inject_applied),
+      .ecc_event_o         (ecc_event),
       .line_valid_o        (line_valid),
       .line_data_o         (line_data),
       .line_ready_i        (line_ready),
@@ -250,7 +258,8 @@ module sgi_top
     // Show IDLE only once the outcome is posted, so that STATUS never reads
     // IDLE without it and no start meets the posting.
     assign sched_state[c] = chan_end[c].valid ? CH_RELEASE : iso_state[c];
-    assign chan_state[c]  = in_wait[c] ? CH_WAIT : sched_state[c];
+    assign chan_state[c] = in_wait[c] ? CH_WAIT : sched_state[c];
+    assign ecc_corrected[c] = fetch_status[c].ecc_corrected;
 
     sgi_chan #(
         .CHANNEL(c)
@@ -271,6 +280,7 @@ module sgi_top
         .crc_done_o       (crc_done[c]),
         .crc_match_o      (crc_match[c]),
         .pass_error_o     (pass_error[c]),
+        .pass_ecc_error_o (pass_ecc_error[c]),
         .fetch_ctl_o      (fetch_ctl[c]),
         .fetch_status_i   (fetch_status[c]),
         .line_valid_i     (line_valid[c]),
