@@ -158,7 +158,8 @@ module sgi_regs
   logic        [ EventCountW-1:0] err_events;
   logic                           event_seen;
   logic        [  BANK_SEL_W-1:0] event_bank;
-  ecc_event_t                     event_line;
+  logic        [  BANK_ROW_W-1:0] event_row;
+  logic        [LINE_CHECK_W-1:0] event_syndrome;
   logic        [            32:0] corr_sum;
   logic        [            32:0] err_sum;
 
@@ -332,24 +333,27 @@ module sgi_regs
   // Count the lines of each kind and pick the event to keep: an uncorrectable line first, then
   // the lowest bank
   always_comb begin
-    corr_events = '0;
-    err_events  = '0;
-    event_seen  = 1'b0;
-    event_bank  = '0;
-    event_line  = '0;
+    corr_events    = '0;
+    err_events     = '0;
+    event_seen     = 1'b0;
+    event_bank     = '0;
+    event_row      = '0;
+    event_syndrome = '0;
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
       corr_events = corr_events + EventCountW'(ecc_event_i[b].corrected);
       err_events  = err_events + EventCountW'(ecc_event_i[b].uncorrectable);
       if (ecc_event_i[b].corrected) begin
-        event_seen = 1'b1;
-        event_bank = BANK_SEL_W'(b);
-        event_line = ecc_event_i[b];
+        event_seen     = 1'b1;
+        event_bank     = BANK_SEL_W'(b);
+        event_row      = ecc_event_i[b].row;
+        event_syndrome = ecc_event_i[b].syndrome;
       end
     end
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
       if (ecc_event_i[b].uncorrectable) begin
-        event_bank = BANK_SEL_W'(b);
-        event_line = ecc_event_i[b];
+        event_bank     = BANK_SEL_W'(b);
+        event_row      = ecc_event_i[b].row;
+        event_syndrome = ecc_event_i[b].syndrome;
       end
     end
     event_seen = event_seen || (err_events != '0);
@@ -384,10 +388,10 @@ module sgi_regs
       ecc_event_q <= '0;
     end else if (event_seen) begin
       ecc_event_q.valid         <= 1'b1;
-      ecc_event_q.uncorrectable <= event_line.uncorrectable;
+      ecc_event_q.uncorrectable <= (err_events != '0);
       ecc_event_q.bank          <= event_bank;
-      ecc_event_q.row           <= event_line.row;
-      ecc_event_q.syndrome      <= event_line.syndrome;
+      ecc_event_q.row           <= event_row;
+      ecc_event_q.syndrome      <= event_syndrome;
     end
   end
 
