@@ -323,12 +323,12 @@ module sgi_sched
       end else if (error_verify[c]) begin
         end_o[c].outcome = OUT_ABORTED;
         end_o[c].cause   = CAUSE_BUS_ERROR;
-      end else if (ecc_verify[c]) begin
-        end_o[c].outcome = OUT_ABORTED;
-        end_o[c].cause   = CAUSE_ECC_ERROR;
       end else if (crc_error[c]) begin
         end_o[c].outcome = OUT_ABORTED;
         end_o[c].cause   = CAUSE_CRC_ERROR;
+      end else if (ecc_verify[c]) begin
+        end_o[c].outcome = OUT_ABORTED;
+        end_o[c].cause   = CAUSE_ECC_ERROR;
       end else if (drop[c]) begin
         end_o[c].outcome = OUT_ABORTED;
         end_o[c].cause   = CAUSE_WEIGHT_ERROR;

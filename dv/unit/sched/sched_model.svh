@@ -194,12 +194,12 @@ class sched_model;
       end else if (in.pass_error[c]) begin
         exp.end_outcome[c] = OUT_ABORTED;
         exp.end_cause[c]   = CAUSE_BUS_ERROR;
-      end else if (in.pass_ecc_error[c]) begin
-        exp.end_outcome[c] = OUT_ABORTED;
-        exp.end_cause[c]   = CAUSE_ECC_ERROR;
       end else if (mismatch[c]) begin
         exp.end_outcome[c] = OUT_ABORTED;
         exp.end_cause[c]   = CAUSE_CRC_ERROR;
+      end else if (in.pass_ecc_error[c]) begin
+        exp.end_outcome[c] = OUT_ABORTED;
+        exp.end_cause[c]   = CAUSE_ECC_ERROR;
       end else begin
         failing[c] = 0;
       end
