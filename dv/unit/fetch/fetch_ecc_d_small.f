@@ -1,0 +1,2 @@
++define+SGI_SMALL
+-F fetch_ecc_d.f
