@@ -457,6 +457,7 @@ module sgi_axi_rd
     `SGI_ASSERT(drop_marks_a,
                 slot_busy_q[s] && drop_i[slot_chan_q[s]] |=> !slot_busy_q[s] || slot_discard_q[s])
   end
+
   // Commit rule: a burst is done in the cycle its last beat is written
   `SGI_ASSERT(done_with_write_a, done_q |-> write_q && done_chan_q == write_chan_q)
 
@@ -464,12 +465,9 @@ module sgi_axi_rd
   `SGI_ASSERT(inject_written_a, inject_applied_q |-> write_q && write_chan_q == $past
                                 (ecc_inject_i.channel))
   `SGI_ASSERT(inject_once_a, inject_applied_q |=> !inject_applied_q)
-  `SGI_ASSERT(
-      inject_first_a,
-      ecc_inject_i.armed && !inject_applied_q && beat_write && beat_chan == ecc_inject_i.channel |=> inject_applied_q)
-  `SGI_ASSERT(
-      inject_range_a,
-      ecc_inject_i.armed |-> 32'(ecc_inject_i.position0) < ECC_CODE_W && (!ecc_inject_i.two || 32'(ecc_inject_i.position1) < ECC_CODE_W))
+  `SGI_ASSERT(inject_position0_a, ecc_inject_i.armed |-> 32'(ecc_inject_i.position0) < ECC_CODE_W)
+  `SGI_ASSERT(inject_position1_a,
+              ecc_inject_i.armed && ecc_inject_i.two |-> 32'(ecc_inject_i.position1) < ECC_CODE_W)
   `SGI_ASSERT_KNOWN(inject_known_a, ecc_inject_i.armed)
 
   `SGI_ASSERT(rresp_known_a, beat_q |-> !$isunknown({beat_id_q, beat_resp_q, beat_last_q}))

@@ -114,6 +114,8 @@ module sgi_prefetch_chan
   logic [      BANK_W-1:0]                 issue_bank_q;
   logic                                    return_q;
   logic [      BANK_W-1:0]                 return_bank_q;
+  logic                                    line_bad;
+  logic                                    line_corrected;
   logic                                    take;
   logic                                    take_bad;
   logic                                    take_corrected;
@@ -272,9 +274,11 @@ module sgi_prefetch_chan
   // Check the returning line. A line in a clear cycle or after an
   // uncorrectable one is dropped without a look.
   // The mask keeps the index inside the bank vectors when there is one bank.
+  assign line_bad       = bank_uncorrectable_i[return_bank_q&BANK_W'(NUM_BANKS-1)];
+  assign line_corrected = bank_corrected_i[return_bank_q&BANK_W'(NUM_BANKS-1)];
   assign take           = return_q && !clear && !stopped_q;
-  assign take_bad       = take && bank_uncorrectable_i[return_bank_q&BANK_W'(NUM_BANKS-1)];
-  assign take_corrected = take && bank_corrected_i[return_bank_q&BANK_W'(NUM_BANKS-1)];
+  assign take_bad       = take && line_bad;
+  assign take_corrected = take && line_corrected;
   assign stop           = stopped_q || take_bad;
   assign take_o         = take;
   assign take_bank_o    = return_bank_q & BANK_W'(NUM_BANKS - 1);
@@ -422,9 +426,7 @@ module sgi_prefetch_chan
   `SGI_ASSERT(stopped_no_push_a, stopped_q |-> !buf_push && !read_req_o)
   `SGI_ASSERT(stopped_no_alloc_a, stopped_q |-> !req_q)
   `SGI_ASSERT(stopped_sticky_a, stopped_q && !clear |=> stopped_q)
-  `SGI_ASSERT(
-      ecc_flags_a,
-      take |-> !(bank_corrected_i[return_bank_q&BANK_W'(NUM_BANKS-1)] && bank_uncorrectable_i[return_bank_q&BANK_W'(NUM_BANKS-1)]))
+  `SGI_ASSERT(ecc_flags_a, take |-> !(line_corrected && line_bad))
   `SGI_ASSERT(buffer_room_a, buf_push |-> 32'(buf_count_q) < BUFFER_LINES)
   `SGI_ASSERT(committed_step_a, !clear |=> committed_q >= $past(committed_q))
   `SGI_ASSERT(fill_sticky_a, fill_done_q && !clear |=> fill_done_q)

@@ -76,16 +76,6 @@ module sgi_ram_1rw #(
   int unsigned              next_calls;
   int unsigned              next_seen_q;
 
-  initial begin
-    flip_calls = 0;
-    next_calls = 0;
-    next_addr  = '0;
-    next_mask  = '0;
-    for (int a = 0; a < DEPTH; a++) begin
-      flip_sum[a] = '0;
-    end
-  end
-
   // XOR a mask into a stored word at the next rising edge
   function automatic void flip_stored(input logic [ADDR_W-1:0] addr, input logic [WIDTH-1:0] mask);
     flip_sum[addr] = flip_sum[addr] ^ mask;
@@ -108,12 +98,20 @@ module sgi_ram_1rw #(
     return writes_q[addr];
   endfunction
 
+  // Clear the counts and requests, leaving the storage undefined. The
+  // clocked block is a plain always because Verilator refuses an always_ff
+  // register that an initial block also sets.
   initial begin
+    flip_calls  = 0;
     flip_seen_q = 0;
+    next_calls  = 0;
     next_seen_q = 0;
+    next_addr   = '0;
+    next_mask   = '0;
     for (int a = 0; a < DEPTH; a++) begin
       reads_q[a]     = 0;
       writes_q[a]    = 0;
+      flip_sum[a]    = '0;
       flip_done_q[a] = '0;
     end
   end
@@ -121,7 +119,7 @@ module sgi_ram_1rw #(
   // Read data is defined only in the cycle after a read, so every other
   // cycle shows x here to catch a reader that relies on the macro holding it.
   always @(posedge clk_i) begin
-    // Apply pending flips; a write of the same row wins
+    // Apply pending flips, losing those of a row written at this edge
     if (flip_seen_q != flip_calls) begin
       for (int a = 0; a < DEPTH; a++) begin
         if (flip_sum[a] != flip_done_q[a] && !(en_i && we_i && 32'(addr_i) == a)) begin
@@ -132,6 +130,7 @@ module sgi_ram_1rw #(
       flip_seen_q <= flip_calls;
     end
 
+    // Write, with a pending write fault of the row
     if (en_i && we_i) begin
       if (next_seen_q != next_calls && addr_i == next_addr) begin
         storage_q[addr_i] <= wdata_i ^ next_mask;
