@@ -20,6 +20,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_faillog.sv" -match "*'glob_cfg_i'*"
 // The check-bit RAM is a 32-bit macro, of which each line uses 16 bits; the
 // upper half is written zero and never read back.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_prefetch_bank.sv" -match "*'ram_check'*"
-
-// The ring ECC outputs of the fetch path are not yet wired at the top.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/sgi_top.sv" -match "*'ecc_*'"
