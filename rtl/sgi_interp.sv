@@ -174,6 +174,7 @@ module sgi_interp
   logic         [  BUF_COUNT_W-1:0]                 fill_slot;
   logic                                             line_take;
   logic                                             line_pop;
+  logic         [ PROG_LINES_W-1:0]                 line_index_next;
   logic                                             have_first;
   logic                                             have_second;
   logic         [       PAIR_W-1:0]                 pair;
@@ -731,6 +732,9 @@ module sgi_interp
     end
   end
 
+  // Count the next line ahead of the pop, which settles late in the cycle
+  assign line_index_next = line_index_q + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q        <= SEQ_IDLE;
@@ -744,9 +748,11 @@ module sgi_interp
         line_index_q <= '0;
         left_q       <= prog_len_i[PROG_LEN_W-1:2];
       end else if (advance) begin
-        cursor_q     <= advance_sum[CURSOR_W-1:0];
-        line_index_q <= line_index_q + PROG_LINES_W'(line_pop);
-        left_q       <= take_words(left_q, used_words);
+        cursor_q <= advance_sum[CURSOR_W-1:0];
+        left_q   <= take_words(left_q, used_words);
+        if (line_pop) begin
+          line_index_q <= line_index_next;
+        end
       end
     end
   end
