@@ -137,6 +137,12 @@ class fetch_checker;
            "AR at 0x%0h of %0d beats, %s expects %0d", addr, len, job.name(), job.next_len()));
     end
 
+    // An uncorrectable line stops the job's requests
+    if (job.ecc_error_seen && !job.flushed && (cycle > job.ecc_error_cycle + ERROR_LATENCY)) begin
+      fail($sformatf("AR of %s %0d cycles after its ECC error", job.name(),
+                     cycle - job.ecc_error_cycle));
+    end
+
     // A new job fetches only once the old job's bursts are back
     if (!job.flushed && (stale_outstanding[job.channel] != 0)) begin
       fail($sformatf(
@@ -228,6 +234,10 @@ class fetch_checker;
       fail($sformatf("channel %0d took a line past the end of %s", c, job.name()));
       return;
     end
+    if (job.ecc_bad && (job.delivered >= job.ecc_bad_index)) begin
+      fail($sformatf("channel %0d took line %0d of %s, at or past its uncorrectable line %0d", c,
+                     job.delivered, job.name(), job.ecc_bad_index));
+    end
     expected = line_value(job.first_line + line_addr_t'(job.delivered));
     if (data !== expected) begin
       source = data[LINE_ADDR_W-1:0];
@@ -312,7 +322,7 @@ class fetch_checker;
         fail($sformatf("%s delivered %0d lines, committed %0d", job.name(), job.delivered, committed
              ));
       end
-      if ((committed < prefix) && (cycle > job.prefix_cycle + COMMIT_LATENCY)) begin
+      if ((committed < prefix) && (cycle > job.prefix_cycle + COMMIT_LATENCY) && !job.ecc_bad) begin
         fail($sformatf("%s commit stalled at %0d of %0d", job.name(), committed, prefix));
       end
       job.committed_seen = committed;

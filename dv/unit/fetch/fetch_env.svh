@@ -5,6 +5,7 @@ class fetch_env;
   fetch_knobs                       knobs;
   fetch_mem                         mem;
   fetch_checker                     check;
+  fetch_ecc_board                   ecc;
   fetch_consumer                    consumer      [NUM_CHANNELS];
   longint                           cycle;
 
@@ -44,11 +45,18 @@ class fetch_env;
   longint                           handshake     [2];
   longint                           ar_present;
 
+  // ECC_INJECT as the register drives it, and the ECC error aborts
+  ecc_inject_t                      inject;
+  bit                               inject_clear_next;
+  int unsigned                      inject_pulses;
+  int unsigned                      ecc_errors;
+
   function new(virtual fetch_if vif);
     this.vif = vif;
     knobs    = new();
     mem      = new(knobs);
     check    = new();
+    ecc      = new(check);
     foreach (consumer[c]) consumer[c] = new();
     handshake[0] = -100;
     handshake[1] = -100;
@@ -64,6 +72,7 @@ class fetch_env;
     vif.rresp      = '0;
     vif.rlast      = 1'b0;
     vif.ctl        = '0;
+    vif.ecc_inject = '0;
     vif.line_ready = '0;
     foreach (consumer[c]) begin
       vif.chan_cfg[c] = '0;
@@ -92,11 +101,15 @@ class fetch_env;
   function void step();
     cycle++;
     check.cycle = cycle;
+    ecc.take_ram(cycle);
     if (!vif.rst_ni) begin
       step_reset();
+      ecc.reset(cycle);
+      drive_inject();
       return;
     end
     in_reset = 1'b0;
+    watch_ecc();
     watch_status();
     watch_ar();
     drive_r();
@@ -105,7 +118,67 @@ class fetch_env;
     check.fill_share(fill_class);
     check.run_pool(mem.by_id);
     apply_commands();
+    drive_inject();
   endfunction
+
+  // ECC events and pulses of this cycle
+  function void watch_ecc();
+    ecc_event_t    events[NUM_BANKS];
+    fetch_status_t status[NUM_CHANNELS];
+    fetch_job      job;
+    foreach (events[b]) events[b] = vif.ecc_event[b];
+    foreach (status[c]) status[c] = vif.status[c];
+    ecc.check_events(cycle, events, status, check.current);
+
+    // Injection: one pulse while armed, then ARMED clears from the next cycle
+    if (inject_clear_next) begin
+      inject.armed      = 1'b0;
+      inject_clear_next = 1'b0;
+    end
+    if (vif.ecc_inject_applied === 1'b1) begin
+      if (!ecc.inject_driven.exists(cycle - 1) || !ecc.inject_driven[cycle-1].armed) begin
+        check.fail("ECC injection applied while not armed");
+      end
+      ecc.applied_at[cycle] = 1'b1;
+      inject_pulses++;
+      inject_clear_next = 1'b1;
+    end else if (vif.ecc_inject_applied !== 1'b0) begin
+      check.fail("ecc_inject_applied_o unknown");
+    end
+
+    // An uncorrectable line aborts the job, as a bus error does
+    foreach (status[c]) begin
+      if (status[c].ecc_error !== 1'b1) continue;
+      job = check.current[c];
+      if (job == null) continue;
+      if (job.ecc_error_seen) check.fail($sformatf("second ECC error on %s", job.name()));
+      job.ecc_error_seen  = 1'b1;
+      job.ecc_error_cycle = cycle;
+      ecc_errors++;
+      abort_job[c] = job;
+      if (job.abort_late) abort_cycle[c] = cycle + longint'($urandom_range(300, 100));
+      else abort_cycle[c] = cycle + longint'($urandom_range(3));
+    end
+  endfunction
+
+  function void drive_inject();
+    vif.ecc_inject = inject;
+    ecc.note_inject(cycle, inject);
+  endfunction
+
+  // Arm ECC_INJECT for the next ring line written for a channel
+  task arm_inject(int c, bit codeword, int unsigned position0, int position1 = -1);
+    ecc_inject_t value;
+    value           = '0;
+    value.armed     = 1'b1;
+    value.channel   = CHAN_W'(c);
+    value.codeword  = codeword;
+    value.position0 = ECC_POS_W'(position0);
+    value.two       = (position1 >= 0);
+    value.position1 = (position1 >= 0) ? ECC_POS_W'(position1) : '0;
+    inject          = value;
+    wait_cycles(1);
+  endtask
 
   // Reset: nothing is accepted, and the memory forgets its bursts
   function void step_reset();
@@ -237,7 +310,7 @@ class fetch_env;
       if (run_level[c] && consumer[c].due(
               cycle
           ) && !vif.line_valid[c] && (job != null) && job.fill_done_seen &&
-              (job.delivered < job.nlines)) begin
+              (job.delivered < job.nlines) && !job.ecc_bad) begin
         check.stalls++;
         check.fail($sformatf(
                    "channel %0d waits for a line in RUN: %0d delivered, %0d committed, %0d requested, %0d bursts out",
@@ -266,6 +339,7 @@ class fetch_env;
       // Match: the pass ends with every line taken, and the fetch resets
       if (cmd_match[c]) begin
         ctl.flush = 1'b1;
+        ecc.clear(c, cycle);
         check.match(c);
         cmd_match[c] = 1'b0;
       end
@@ -292,6 +366,7 @@ class fetch_env;
       // Job exit: the levels drop in this cycle or the next
       if (cmd_flush[c]) begin
         ctl.flush = 1'b1;
+        ecc.clear(c, cycle);
         check.flush(c);
         if ((knobs.exit_drop == 1) || ((knobs.exit_drop < 0) && $urandom_range(1))) begin
           drop_next[c] = 1'b1;
@@ -308,6 +383,7 @@ class fetch_env;
       // Job start: PREP begins in this cycle or the next
       if (cmd_start[c]) begin
         ctl.start                 = 1'b1;
+        ecc.clear(c, cycle);
         vif.chan_cfg[c].prog_base = cmd_job[c].base;
         vif.chan_cfg[c].prog_len  = PROG_LEN_W'(cmd_job[c].len_bytes());
         check.start(c, cmd_job[c]);
@@ -469,5 +545,6 @@ class fetch_env;
              mem.errors_sent, check.page_splits, check.bank_run_max);
     $display("         %0d runs of %0d writes to one bank,", check.bank_runs_full, NUM_SLOTS);
     $display("         %0d waits of a consumer in RUN", check.stalls);
+    ecc.report();
   endfunction
 endclass

@@ -15,6 +15,11 @@ interface fetch_if (
   logic          [NUM_CHANNELS-1:0][AXI_DATA_W-1:0] line_data;
   logic          [NUM_CHANNELS-1:0]                 line_ready;
 
+  // Ring ECC
+  ecc_inject_t                                      ecc_inject;
+  logic                                             ecc_inject_applied;
+  ecc_event_t    [   NUM_BANKS-1:0]                 ecc_event;
+
   // AXI4 read address
   logic                                             arvalid;
   logic                                             arready;

@@ -79,6 +79,10 @@ class fetch_job;
   bit                 bus_error_seen;
   bit                 verify;
   bit                 matched;
+  bit                 ecc_bad;
+  int unsigned        ecc_bad_index;
+  bit                 ecc_error_seen;
+  longint             ecc_error_cycle;
 
   // Directives for the memory
   bit                 hold_bursts;

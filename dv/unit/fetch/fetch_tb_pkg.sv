@@ -2,6 +2,7 @@
 
 package fetch_tb_pkg;
   import sgi_pkg::*;
+  import ecc_model_pkg::*;
 
   localparam int unsigned PAGE_LINES = 4096 / LINE_BYTES;
   localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFF_W;
@@ -36,7 +37,9 @@ package fetch_tb_pkg;
   `include "fetch_mem.svh"
   `include "fetch_consumer.svh"
   `include "fetch_checker.svh"
+  `include "fetch_ecc.svh"
   `include "fetch_env.svh"
   `include "fetch_tests.svh"
+  `include "fetch_ecc_tests.svh"
 
 endpackage

@@ -32,7 +32,10 @@ module tb_sgi_fetch;
       .m_axi_rid_i    (vif.rid),
       .m_axi_rdata_i  (vif.rdata),
       .m_axi_rresp_i  (vif.rresp),
-      .m_axi_rlast_i  (vif.rlast)
+      .m_axi_rlast_i  (vif.rlast),
+      .ecc_inject_i        (vif.ecc_inject),
+      .ecc_inject_applied_o(vif.ecc_inject_applied),
+      .ecc_event_o         (vif.ecc_event)
   );
 
   fetch_env  env;
@@ -46,6 +49,54 @@ module tb_sgi_fetch;
   // Step the environment at every falling edge
   always @(negedge clk) begin
     if (env != null) env.step();
+  end
+
+  // Record every enabled bank cycle at its clock edge, and pass the test's
+  // flips to the RAM models half a cycle ahead of the edge they act on. At
+  // most one request per RAM and kind is served in a cycle.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ram
+    always @(posedge clk) begin
+      ram_access_t access;
+      if ((env != null) && ((dut.u_prefetch.g_bank[b].u_bank.u_ram.en_i === 1'b1)
+                            || (dut.u_prefetch.g_bank[b].u_bank.u_check_ram.en_i === 1'b1))) begin
+        access.cycle = env.cycle;
+        access.bank  = b;
+        access.write = (dut.u_prefetch.g_bank[b].u_bank.u_ram.we_i === 1'b1);
+        access.row   = int'(dut.u_prefetch.g_bank[b].u_bank.u_ram.addr_i);
+        access.data  = dut.u_prefetch.g_bank[b].u_bank.u_ram.wdata_i;
+        access.check = dut.u_prefetch.g_bank[b].u_bank.u_check_ram.wdata_i;
+        access.ports_match =
+            (dut.u_prefetch.g_bank[b].u_bank.u_ram.en_i === dut.u_prefetch.g_bank[b].u_bank.u_check_ram.en_i)
+            && (dut.u_prefetch.g_bank[b].u_bank.u_ram.we_i === dut.u_prefetch.g_bank[b].u_bank.u_check_ram.we_i)
+            && (dut.u_prefetch.g_bank[b].u_bank.u_ram.addr_i
+                === dut.u_prefetch.g_bank[b].u_bank.u_check_ram.addr_i);
+        ram_accesses.push_back(access);
+      end
+    end
+
+    always @(negedge clk) begin
+      bit        served[2][2];
+      ram_flip_t flip;
+      #1;
+      served = '{default: 1'b0};
+      for (int i = 0; (env != null) && (i < ram_requests.size());) begin
+        flip = ram_requests[i];
+        if ((flip.bank != b) || served[flip.check_ram][int'(flip.kind)]) begin
+          i++;
+          continue;
+        end
+        case ({flip.check_ram, flip.kind == FLIP_NEXT_WRITE})
+          2'b00: dut.u_prefetch.g_bank[b].u_bank.u_ram.flip_stored(flip.row, flip.mask);
+          2'b01: dut.u_prefetch.g_bank[b].u_bank.u_ram.flip_next_write(flip.row, flip.mask);
+          2'b10: dut.u_prefetch.g_bank[b].u_bank.u_check_ram.flip_stored(flip.row, flip.mask[CHECK_RAM_W-1:0]);
+          default: dut.u_prefetch.g_bank[b].u_bank.u_check_ram.flip_next_write(flip.row, flip.mask[CHECK_RAM_W-1:0]);
+        endcase
+        served[flip.check_ram][int'(flip.kind)] = 1'b1;
+        flip.cycle = env.cycle;
+        ram_flips.push_back(flip);
+        ram_requests.delete(i);
+      end
+    end
   end
 
   // Stop a test that hangs
@@ -77,6 +128,11 @@ module tb_sgi_fetch;
     test_pass             pass;
     test_reserve          reserve;
     test_pass_bound       pass_bound;
+    test_ecc_single       ecc_single;
+    test_ecc_banks        ecc_banks;
+    test_ecc_double       ecc_double;
+    test_ecc_inject       ecc_inject;
+    test_ecc_commit       ecc_commit;
     case (name)
       "unaligned_start": begin
         unaligned_start = new(env);
@@ -157,6 +213,26 @@ module tb_sgi_fetch;
       "pass_bound": begin
         pass_bound = new(env);
         chosen     = pass_bound;
+      end
+      "ecc_single": begin
+        ecc_single = new(env);
+        chosen     = ecc_single;
+      end
+      "ecc_banks": begin
+        ecc_banks = new(env);
+        chosen    = ecc_banks;
+      end
+      "ecc_double": begin
+        ecc_double = new(env);
+        chosen     = ecc_double;
+      end
+      "ecc_inject": begin
+        ecc_inject = new(env);
+        chosen     = ecc_inject;
+      end
+      "ecc_commit": begin
+        ecc_commit = new(env);
+        chosen     = ecc_commit;
       end
       default: chosen = null;
     endcase
