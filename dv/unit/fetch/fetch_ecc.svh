@@ -77,6 +77,7 @@ class fetch_ecc_board;
   longint           last_clear     [NUM_CHANNELS];
   bit               cleared_at     [NUM_CHANNELS][longint];
   bit               stopped        [NUM_CHANNELS];
+  longint           stop_take      [NUM_CHANNELS];
   int unsigned      taken          [NUM_CHANNELS];
 
   // Injection as driven, and the pulses seen
@@ -236,7 +237,7 @@ class fetch_ecc_board;
     end
     if (applied_at.exists(access.cycle)) begin
       applied_write[access.cycle] = 1'b1;
-      inject = inject_driven.exists(access.cycle) ? inject_driven[access.cycle] : '0;
+      inject = inject_driven.exists(access.cycle - 1) ? inject_driven[access.cycle-1] : '0;
       expected = '0;
       expected[8*inject.codeword+:8] = column(inject.position0) ^
           (inject.two ? column(inject.position1) : 8'h00);
@@ -341,6 +342,11 @@ class fetch_ecc_board;
         continue;
       end
       if (stopped[item.channel]) begin
+        // Reads granted once the stop is registered are new reads
+        if (item.grant >= stop_take[item.channel] + 2) begin
+          check.fail($sformatf("channel %0d read ring line %0d in cycle %0d after its uncorrectable line in cycle %0d",
+                               item.channel, item.index, item.grant, stop_take[item.channel]));
+        end
         stopped_drops++;
         continue;
       end
@@ -372,7 +378,8 @@ class fetch_ecc_board;
                              item.index, taken[item.channel] % RING_LINES));
       end
       if (item.alternate ? (events[item.bank].uncorrectable === 1'b1) : expected.uncorrectable) begin
-        stopped[item.channel] = 1'b1;
+        stopped[item.channel]   = 1'b1;
+        stop_take[item.channel] = item.grant + 2;
         if (job != null) begin
           job.ecc_bad       = 1'b1;
           job.ecc_bad_index = taken[item.channel];

@@ -262,6 +262,7 @@ endclass
 // also with the channel's beats back to back, never a discarded beat
 class test_ecc_inject extends fetch_ecc_test;
   int unsigned stale_rounds;
+  int unsigned passes_stopped;
 
   function new(fetch_env env);
     super.new(env);
@@ -326,7 +327,8 @@ class test_ecc_inject extends fetch_ecc_test;
           neighbour = env.new_job(RING_LINES * 4, RING_LINES * 16);
           env.start_job(o, neighbour);
         end
-        env.start_job(c, job);
+        if (round % 5 == 2) env.start_pass(c, job);
+        else env.start_job(c, job);
         wait_bursts(job, 1);
         while ((job.bursts[0].beat == 0) && !job.flushed) env.wait_cycles(1);
         pulses = env.inject_pulses;
@@ -339,8 +341,14 @@ class test_ecc_inject extends fetch_ecc_test;
         end
       end
 
-      // Run the job to its end or its abort
-      run_one_started(c, job);
+      // Run the job or pass to its end or its abort
+      if (job.verify) begin
+        wait_pass(job);
+        if (!job.flushed) env.match(c);
+        else passes_stopped++;
+      end else begin
+        run_one_started(c, job);
+      end
       if ((position1 >= 0) && !job.ecc_error_seen) begin
         env.check.fail($sformatf("two injected positions did not stop %s", job.name()));
       end
@@ -358,6 +366,7 @@ class test_ecc_inject extends fetch_ecc_test;
     ok &= require("injection of one position", env.ecc.inject_one, 25);
     ok &= require("injection of two positions", env.ecc.inject_two, 8);
     ok &= require("injection armed over discarded beats", stale_rounds, 8);
+    ok &= require("matched pass with an injection", env.check.pass_matches, 4);
     ok &= require("ECC error pulse", env.ecc_errors, 8);
     return ok;
   endfunction

@@ -99,6 +99,40 @@ module tb_sgi_fetch;
     end
   end
 
+  // Compare the RAM models' own counts with the cycles seen at their ports
+  event counts_due;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_count
+    int unsigned reads [BANK_ROWS];
+    int unsigned writes[BANK_ROWS];
+
+    always @(posedge clk) begin
+      if (dut.u_prefetch.g_bank[b].u_bank.u_ram.en_i === 1'b1) begin
+        if (dut.u_prefetch.g_bank[b].u_bank.u_ram.we_i === 1'b1) begin
+          writes[dut.u_prefetch.g_bank[b].u_bank.u_ram.addr_i]++;
+        end else begin
+          reads[dut.u_prefetch.g_bank[b].u_bank.u_ram.addr_i]++;
+        end
+      end
+    end
+
+    always @(counts_due) begin
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        if ((dut.u_prefetch.g_bank[b].u_bank.u_ram.read_count(row) != reads[row])
+            || (dut.u_prefetch.g_bank[b].u_bank.u_ram.write_count(row) != writes[row])
+            || (dut.u_prefetch.g_bank[b].u_bank.u_check_ram.read_count(row) != reads[row])
+            || (dut.u_prefetch.g_bank[b].u_bank.u_check_ram.write_count(row) != writes[row])) begin
+          env.check.fail($sformatf("bank %0d row %0d: RAM models count %0d and %0d reads, %0d and %0d writes, the ports showed %0d and %0d",
+                         b, row, dut.u_prefetch.g_bank[b].u_bank.u_ram.read_count(row),
+                         dut.u_prefetch.g_bank[b].u_bank.u_check_ram.read_count(row),
+                         dut.u_prefetch.g_bank[b].u_bank.u_ram.write_count(row),
+                         dut.u_prefetch.g_bank[b].u_bank.u_check_ram.write_count(row), reads[row],
+                         writes[row]));
+        end
+      end
+    end
+  end
+
   // Stop a test that hangs
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
@@ -261,6 +295,8 @@ module tb_sgi_fetch;
       test.body();
       $display("test body done at cycle %0d", env.cycle);
       env.drain();
+      -> counts_due;
+      #1;
       env.report();
       if (test.passed()) begin
         $display("TEST PASSED");
