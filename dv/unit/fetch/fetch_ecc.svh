@@ -309,6 +309,7 @@ class fetch_ecc_board;
   endfunction
 
   function automatic bit same_event(ecc_event_t seen, line_decode_t expected, int unsigned row);
+    if (!expected.any) return !seen.corrected && !seen.uncorrectable;
     return (seen.corrected === expected.corrected) && (seen.uncorrectable === expected.uncorrectable)
         && (seen.row === BANK_ROW_W'(row)) && (seen.syndrome === expected.syndrome);
   endfunction
@@ -418,6 +419,7 @@ class fetch_ecc_board;
                    want[b].syndrome));
         continue;
       end
+      if (!events[b].corrected && !events[b].uncorrectable) continue;
       count++;
       if (events[b].uncorrectable) begin
         uncorrectable++;

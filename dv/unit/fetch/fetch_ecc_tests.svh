@@ -141,7 +141,7 @@ class test_ecc_banks extends fetch_ecc_test;
       automatic int c = int'(i);
       fork
         begin
-          env.run_jobs(c, 3, 1200, 3000);
+          env.run_jobs(c, 24 / channels, 1200, 3000);
           finished++;
         end
       join_none
@@ -416,9 +416,9 @@ class test_ecc_commit extends fetch_ecc_test;
       fork
         begin
           // Power-up contents first, then rows left by the jobs before
-          repeat (6) begin
+          repeat (24 / count) begin
             one_line_bursts(c, $urandom_range(1));
-            env.run_jobs(c, 1, RING_LINES * 4, RING_LINES * 8);
+            env.run_jobs(c, 1, RING_LINES * 16, RING_LINES * 32);
           end
           finished++;
         end

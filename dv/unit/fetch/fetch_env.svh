@@ -57,6 +57,7 @@ class fetch_env;
     mem      = new(knobs);
     check    = new();
     ecc      = new(check);
+    inject   = '0;
     foreach (consumer[c]) consumer[c] = new();
     handshake[0] = -100;
     handshake[1] = -100;
