@@ -202,7 +202,7 @@ class fetch_ecc_board;
       foreach (stored_flips[i]) apply_stored(stored_flips[i]);
     end
 
-    // Every pulse of the cycle before came with a bank write
+    // Check that the pulse of the cycle before came with a bank write
     if (applied_at.exists(now - 1) && !applied_write.exists(now - 1)) begin
       check.fail($sformatf("ECC injection applied in cycle %0d, which wrote no bank", now - 1));
     end
@@ -337,7 +337,7 @@ class fetch_ecc_board;
       if (item.grant + 3 < now) continue;
       reads_checked++;
 
-      // Dropped in a clear cycle, or after the job's uncorrectable line
+      // Drop a line returning in a clear cycle or after the job's uncorrectable line
       if (cleared_at[item.channel].exists(item.grant + 2)) begin
         clear_drops++;
         continue;
@@ -361,7 +361,7 @@ class fetch_ecc_board;
           || cleared_at[item.channel].exists(item.grant + 1);
       if (lenient[item.bank]) continue;
 
-      // A line of the job: written in this job, two cycles before the read
+      // Check that the line was written in this job, two cycles or more before its read
       strict_takes++;
       job = current[item.channel];
       if (!item.written || (item.write_cycle <= last_clear[item.channel])) begin
@@ -438,7 +438,7 @@ class fetch_ecc_board;
       if (mixed) multi_bank_mixed++;
     end
 
-    // Status pulses follow the events
+    // Check the status pulses against the events
     foreach (corrected[c]) begin
       if ((status[c].ecc_corrected !== corrected[c]) || (status[c].ecc_error !== bad[c])) begin
         check.fail($sformatf("channel %0d shows ecc_corrected %b ecc_error %b, its events %b %b", c,

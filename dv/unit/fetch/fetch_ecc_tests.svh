@@ -77,8 +77,8 @@ class fetch_ecc_test extends fetch_test;
   endfunction
 endclass
 
-// Single-bit flips in data and check bits of lines of running channels:
-// every line delivered corrected and in order, events and pulses exact
+// Single-bit flips in data and check bits of lines of running channels. Every
+// line is delivered corrected and in order, with exact events and pulses.
 class test_ecc_single extends fetch_ecc_test;
   int unsigned channels;
 
@@ -150,7 +150,7 @@ class test_ecc_banks extends fetch_ecc_test;
       env.wait_cycles(1);
       void'(flip_clean_rows(0, channels, 1));
 
-      // Now and then two bits in one half of a stored line
+      // Flip two bits in one half of a stored line now and then
       if ($urandom_range(299) == 0) begin
         automatic int unsigned bank = $urandom_range(NUM_BANKS - 1);
         automatic int unsigned row = $urandom_range(channels * CHAN_ROWS - 1);
@@ -178,8 +178,8 @@ class test_ecc_banks extends fetch_ecc_test;
   endfunction
 endclass
 
-// Two flipped bits in one codeword of a line: the line and every later line
-// are never delivered, ECC error once, requests stop until the abort
+// Two flipped bits in one codeword of a line. Neither that line nor any later
+// one is delivered, ECC error is raised once, and requests stop until the abort.
 class test_ecc_double extends fetch_ecc_test;
   int unsigned rounds_bad;
 
@@ -208,8 +208,8 @@ class test_ecc_double extends fetch_ecc_test;
         env.wait_cycles($urandom_range(400));
       end
 
-      // Two positions of one codeword, in data, check or both RAMs, in the
-      // next write of a row some lines ahead
+      // Arm two flips in one codeword of the next write of a row some lines
+      // ahead, in the data RAM, the check RAM or both
       index  = job.delivered + BUFFER_LINES + $urandom_range(RING_LINES / 2);
       half   = $urandom_range(ECC_HALVES - 1);
       first  = $urandom_range(ECC_CODE_W - 1);
@@ -228,7 +228,7 @@ class test_ecc_double extends fetch_ecc_test;
         if (!job.flushed) env.run(c);
       end
 
-      // Let the abort come, early or late, then a clean job on the channel
+      // Wait for the abort, early or late, then run a clean job on the channel
       waited = 0;
       while (!job.flushed && (waited < 100000)) begin
         env.wait_cycles(1);
@@ -258,8 +258,8 @@ class test_ecc_double extends fetch_ecc_test;
   endfunction
 endclass
 
-// ECC_INJECT with one and two positions: one bank write touched per arming,
-// also with the channel's beats back to back, never a discarded beat
+// ECC_INJECT with one and two positions. Each arming touches one bank write,
+// also with the channel's beats back to back, and never a discarded beat.
 class test_ecc_inject extends fetch_ecc_test;
   int unsigned stale_rounds;
   int unsigned passes_stopped;
@@ -303,7 +303,7 @@ class test_ecc_inject extends fetch_ecc_test;
       position1 = (round % 4 == 3) ? int'((position0 + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W) : -1;
 
       if (round % 5 == 4) begin
-        // Armed while only discarded beats arrive: a new job's beat takes it
+        // Arm while only discarded beats arrive, so that the new job's beat takes it
         old_job             = env.new_job(RING_LINES * 8, RING_LINES * 8);
         old_job.hold_bursts = 1'b1;
         env.start_job(c, old_job);
@@ -321,7 +321,7 @@ class test_ecc_inject extends fetch_ecc_test;
         env.start_job(c, job);
         wait_applied(pulses);
       end else begin
-        // Armed while the channel's burst streams, beside another channel
+        // Arm while the channel's burst streams, beside another channel
         job = env.new_job(RING_LINES * 4, RING_LINES * 16);
         if (o != c) begin
           neighbour = env.new_job(RING_LINES * 4, RING_LINES * 16);
@@ -374,7 +374,7 @@ endclass
 
 // One-line first bursts (PROG_BASE at 0x...FF4) and one-line last bursts,
 // read as early as the commit allows, after power-up and over rows that an
-// earlier job left valid: every line clean, no ECC event
+// earlier job left valid. Every line must be clean, with no ECC event.
 class test_ecc_commit extends fetch_ecc_test;
   int unsigned first_single;
   int unsigned last_single;
@@ -415,7 +415,7 @@ class test_ecc_commit extends fetch_ecc_test;
       automatic int c = int'(i);
       fork
         begin
-          // Power-up contents first, then rows left by the jobs before
+          // Read over power-up contents first, then over rows left by earlier jobs
           repeat (24 / count) begin
             one_line_bursts(c, $urandom_range(1));
             env.run_jobs(c, 1, RING_LINES * 16, RING_LINES * 32);
