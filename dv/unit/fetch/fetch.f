@@ -11,6 +11,7 @@
 ../../../rtl/sgi_prefetch_chan.sv
 ../../../rtl/sgi_prefetch.sv
 ../../../rtl/sgi_fetch.sv
+../ecc/ecc_model_pkg.sv
 fetch_if.sv
 fetch_tb_pkg.sv
 tb_sgi_fetch.sv
