@@ -539,7 +539,7 @@ class sgi_env;
     int                  exp_outcome;
     int                  exp_cause;
     int                  exp_verdict;
-    bit           [17:0] exp_bits;
+    tb_cause_vec_t       exp_bits;
     string               who = job.name;
     sgi_rsp_model        rsp = job.pred.rsp;
     exp_cause = job.effective_cause >= 0 ? job.effective_cause : job.pred.cause;
@@ -568,9 +568,10 @@ class sgi_env;
     if (job.skip_results) return;
     sgi_report::check(job.verdict() == exp_verdict, who, $sformatf(
                       "VERDICT %0d, expected %0d", job.verdict(), exp_verdict));
-    exp_bits = 18'(1 << exp_cause);
+    exp_bits = tb_cause_vec_t'(1 << exp_cause);
     if (exp_verdict == VD_FAIL) exp_bits[CA_FAIL] = 1;
     if (job.truncated()) exp_bits[CA_LOG_TRUNCATED] = 1;
+    if (job.expect_corrected) exp_bits[CA_ECC_CORRECTED] = 1;
     sgi_report::check(
         (job.cause_reg & ~32'(job.allow_extra)) == 32'(exp_bits), who, $sformatf(
         "CAUSE %h, expected %h (extra bits allowed %h)", job.cause_reg, exp_bits, job.allow_extra));

@@ -50,7 +50,7 @@ class sgi_job;
   int                       prio;
   int                       start_level         = TB_START_LEVEL_MAX < 24 ? TB_START_LEVEL_MAX : 24;
   int                       log_cap             = 'hFFFF;
-  bit                [17:0] cause_en;
+  tb_cause_vec_t            cause_en;
   bit                       timed;
   bit                       periodic;
   bit                [63:0] start_time;
@@ -71,7 +71,9 @@ class sgi_job;
   int                       expect_outcome      = -1;
   int                       expect_cause        = -1;
   bit                       skip_results;
-  bit                [17:0] allow_extra;
+  tb_cause_vec_t            allow_extra;
+  // A line of the job was corrected, so ECC_CORRECTED is posted with the outcome
+  bit                       expect_corrected;
   bit                       skip_pins;
 
   // Timing seen by the testbench

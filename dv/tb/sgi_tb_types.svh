@@ -15,8 +15,8 @@ localparam int TB_MAX_PORT_W = 32;
 localparam int TB_START_LEVEL_MAX = 48;
 `endif
 
-// ID of release 1.3
-localparam bit [31:0] TB_ID_VALUE = 32'h5347_4913;
+// ID of release 1.4
+localparam bit [31:0] TB_ID_VALUE = 32'h5347_4914;
 
 // Decision gap of every POLL attempt
 localparam int TB_G_POLL = 4;
@@ -64,11 +64,14 @@ typedef enum int {
   CA_LOG_TRUNCATED   = 14,
   CA_LOG_ERROR       = 15,
   CA_POLL_TIMEOUT    = 16,
-  CA_CRC_ERROR       = 17
+  CA_CRC_ERROR       = 17,
+  CA_ECC_ERROR       = 18,
+  CA_ECC_CORRECTED   = 19
 } tb_cause_e;
 
-localparam int TB_NUM_CAUSES = 18;
-localparam bit [31:0] ALL_CAUSES = 32'h0003_FFFF;
+localparam int TB_NUM_CAUSES = 20;
+localparam bit [31:0] ALL_CAUSES = 32'h000F_FFFF;
+typedef bit [TB_NUM_CAUSES-1:0] tb_cause_vec_t;
 
 // MODE bit that turns on the program CRC check
 localparam bit [31:0] MODE_CRC_EN = 32'h10;
@@ -111,6 +114,10 @@ localparam bit [12:0] A_LOG_CTRL = 13'h038;
 localparam bit [12:0] A_LOG_WPTR = 13'h03C;
 localparam bit [12:0] A_LOG_RPTR = 13'h040;
 localparam bit [12:0] A_LOG_STATUS = 13'h044;
+localparam bit [12:0] A_ECC_CORR_COUNT = 13'h048;
+localparam bit [12:0] A_ECC_ERR_COUNT = 13'h04C;
+localparam bit [12:0] A_ECC_EVENT = 13'h050;
+localparam bit [12:0] A_ECC_INJECT = 13'h054;
 
 // Channel page offsets
 localparam bit [7:0] R_CTRL = 8'h00;
@@ -194,6 +201,8 @@ function automatic string cause_name(int cause);
     CA_LOG_ERROR: return "LOG_ERROR";
     CA_POLL_TIMEOUT: return "POLL_TIMEOUT";
     CA_CRC_ERROR: return "CRC_ERROR";
+    CA_ECC_ERROR: return "ECC_ERROR";
+    CA_ECC_CORRECTED: return "ECC_CORRECTED";
     default: return $sformatf("cause%0d", cause);
   endcase
 endfunction

@@ -85,7 +85,11 @@ class sgi_test_regs extends sgi_test_base;
         '{8'h38, 0, 32'h0000_1F01, "LOG_CTRL"},
         '{8'h3C, 0, 0, "LOG_WPTR"},
         '{8'h40, 0, 32'hFFFF_FFFF, "LOG_RPTR"},
-        '{8'h44, 0, 0, "LOG_STATUS"}
+        '{8'h44, 0, 0, "LOG_STATUS"},
+        '{8'h48, 0, 0, "ECC_CORR_COUNT"},
+        '{8'h4C, 0, 0, "ECC_ERR_COUNT"},
+        '{8'h50, 0, 0, "ECC_EVENT"},
+        '{8'h54, 0, 0, "ECC_INJECT"}
     };
   endfunction
 
@@ -535,7 +539,7 @@ class sgi_test_regs extends sgi_test_base;
     // Read-only registers ignore writes
     sgi_report::info(name, "read-only registers");
     foreach (gregs[i]) begin
-      if (gregs[i].rw_mask != 0 || gregs[i].offset == 8'h44) continue;
+      if (gregs[i].rw_mask != 0 || gregs[i].offset inside {8'h44, 8'h54}) continue;
       env.wr(13'(gregs[i].offset), $urandom());
       env.expect_reg(13'(gregs[i].offset), gregs[i].reset_value, {gregs[i].name, " after a write"});
     end
@@ -557,9 +561,9 @@ class sgi_test_regs extends sgi_test_base;
           13'h024,
           13'h028,
           13'h02C,
-          13'h048,
+          13'h058,
           13'h0FC,
-          13'(urand('h12, 'h3F) * 4),
+          13'(urand('h16, 'h3F) * 4),
           13'h001,
           13'h00A,
           13'h103,
