@@ -11,6 +11,20 @@ typedef enum int {
   CORNER_OVERFLOW_BACKPRESSURE
 } tb_corner_e;
 
+// Ring ECC events seen by the top-level tests
+typedef enum int {
+  ECC_DATA_BIT,
+  ECC_CHECK_BIT,
+  ECC_UNCORRECTABLE,
+  ECC_SEVERAL,
+  ECC_INJECT_ONE,
+  ECC_INJECT_TWO,
+  ECC_ERROR_VERIFY,
+  ECC_ERROR_RUN,
+  ECC_CORRECTED_VERIFY,
+  ECC_MEETS_ABORT
+} tb_ecc_event_e;
+
 class sgi_coverage;
   sgi_env env;
   // Cycles in which AW or W was valid and not ready
@@ -18,6 +32,7 @@ class sgi_coverage;
   int     corners_seen[tb_corner_e];
   int     short_runs;
   int     data_after_drop_jobs;
+  bit     ecc_seen[tb_ecc_event_e];
 
   covergroup cg_corner with function sample (int corner);
     cp_corner: coverpoint corner {
@@ -127,7 +142,23 @@ class sgi_coverage;
     }
   endgroup
 
+  covergroup cg_ecc with function sample (int event_kind);
+    cp_event: coverpoint event_kind {
+      bins corrected_data_bit = {ECC_DATA_BIT};
+      bins corrected_check_bit = {ECC_CHECK_BIT};
+      bins uncorrectable = {ECC_UNCORRECTABLE};
+      bins several_in_one_cycle = {ECC_SEVERAL};
+      bins inject_one = {ECC_INJECT_ONE};
+      bins inject_two = {ECC_INJECT_TWO};
+      bins error_in_verify = {ECC_ERROR_VERIFY};
+      bins error_in_run = {ECC_ERROR_RUN};
+      bins corrected_in_verify = {ECC_CORRECTED_VERIFY};
+      bins error_meets_abort = {ECC_MEETS_ABORT};
+    }
+  endgroup
+
   function new();
+    cg_ecc    = new();
     cg_crc    = new();
     cg_crc_pair = new();
     cg_step   = new();
@@ -325,6 +356,11 @@ class sgi_coverage;
     else if (job.pred.cause == CA_CRC_ERROR) cg_crc.sample(8);
   endfunction
 
+  function void sample_ecc(tb_ecc_event_e event_kind);
+    cg_ecc.sample(int'(event_kind));
+    ecc_seen[event_kind] = 1;
+  endfunction
+
   function void sample_crc_pair(int pair);
     cg_crc_pair.sample(pair);
   endfunction
@@ -366,5 +402,10 @@ class sgi_coverage;
              data_after_drop_jobs);
     $display("COVER %s: CRC entries and exits %0.1f%%, events in one VERIFY cycle %0.1f%%", name,
              cg_crc.get_coverage(), cg_crc_pair.get_coverage());
+    if (ecc_seen.num() > 0) begin
+      string seen = "";
+      foreach (ecc_seen[kind]) seen = {seen, " ", kind.name()};
+      $display("COVER %s: ring ECC events%s", name, seen);
+    end
   endfunction
 endclass

@@ -3,6 +3,7 @@
 package sgi_tb_pkg;
 
   `include "sgi_tb_types.svh"
+  `include "sgi_ecc_model.svh"
   `include "sgi_core_model.svh"
   `include "sgi_bist_model.svh"
   `include "sgi_program.svh"

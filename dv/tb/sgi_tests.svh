@@ -1,6 +1,7 @@
 // Test by name
 
 `include "sgi_tests_crc_load.svh"
+`include "sgi_tests_ecc.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -73,6 +74,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "crc_budget", "crc_reserve", "crc_delivery": begin
       sgi_test_crc_load test = new(env, name);
+      return test;
+    end
+    "ecc_model", "ecc_regs", "ecc_single", "ecc_double", "ecc_crc", "ecc_banks", "ecc_inject",
+        "ecc_dr20", "ecc_abort_meet": begin
+      sgi_test_ecc test = new(env, name);
       return test;
     end
     default: begin

@@ -130,6 +130,85 @@ module tb_sgi_top;
     initial sgi_tb_pkg::wrap_vifs[c] = wrap;
   end
 
+  // Reach the RAM models of the prefetch banks by bank number
+`define TB_RAM(b, check, call) \
+    b: if (check) dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_check_ram.call(row, mask[31:0]); \
+       else dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_ram.call(row, mask);
+`define TB_RAM_COUNT(b, check, call) \
+    b: return check ? dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_check_ram.call \
+                    : dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_ram.call;
+
+  function automatic void ram_flip_stored(int bank, bit check, int row, bit [127:0] mask);
+    case (bank)
+      `TB_RAM(0, check, flip_stored)
+`ifndef SGI_SMALL
+      `TB_RAM(1, check, flip_stored)
+      `TB_RAM(2, check, flip_stored)
+      `TB_RAM(3, check, flip_stored)
+`endif
+      default: $error("no prefetch bank %0d", bank);
+    endcase
+  endfunction
+
+  function automatic void ram_flip_next_write(int bank, bit check, int row, bit [127:0] mask);
+    case (bank)
+      `TB_RAM(0, check, flip_next_write)
+`ifndef SGI_SMALL
+      `TB_RAM(1, check, flip_next_write)
+      `TB_RAM(2, check, flip_next_write)
+      `TB_RAM(3, check, flip_next_write)
+`endif
+      default: $error("no prefetch bank %0d", bank);
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_read_count(int bank, bit check, int row);
+    case (bank)
+      `TB_RAM_COUNT(0, check, read_count(row))
+`ifndef SGI_SMALL
+      `TB_RAM_COUNT(1, check, read_count(row))
+      `TB_RAM_COUNT(2, check, read_count(row))
+      `TB_RAM_COUNT(3, check, read_count(row))
+`endif
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_write_count(int bank, bit check, int row);
+    case (bank)
+      `TB_RAM_COUNT(0, check, write_count(row))
+`ifndef SGI_SMALL
+      `TB_RAM_COUNT(1, check, write_count(row))
+      `TB_RAM_COUNT(2, check, write_count(row))
+      `TB_RAM_COUNT(3, check, write_count(row))
+`endif
+      default: return 0;
+    endcase
+  endfunction
+
+  class tb_ram_port extends sgi_ram_port;
+    virtual function void flip_stored(int bank, bit check, int row, bit [127:0] mask);
+      ram_flip_stored(bank, check, row, mask);
+    endfunction
+
+    virtual function void flip_next_write(int bank, bit check, int row, bit [127:0] mask);
+      ram_flip_next_write(bank, check, row, mask);
+    endfunction
+
+    virtual function int unsigned read_count(int bank, bit check, int row);
+      return ram_read_count(bank, check, row);
+    endfunction
+
+    virtual function int unsigned write_count(int bank, bit check, int row);
+      return ram_write_count(bank, check, row);
+    endfunction
+  endclass
+
+  initial begin
+    static tb_ram_port port = new();
+    sgi_tb_pkg::ram_port = port;
+  end
+
   // Reset falls at time 1, so that the asynchronous reset acts before the first edge
   initial begin
     apb.rst_n = 1'b1;
