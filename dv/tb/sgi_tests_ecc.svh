@@ -83,23 +83,22 @@ class sgi_test_ecc extends sgi_test_base;
     endcase
   endtask
 
-  // Arm the RAM model for one planned error and follow its line through the bank. Lines of
-  // later ring turns wait for the writes of the earlier turns, so the flip is armed only
-  // after the last write of the row before the target.
+  // Flip the stored line right after the write that fills it, and follow it to its read. The
+  // RAM model keeps one pending flip_next_write per RAM, which several planned lines of one bank
+  // would overwrite, so the flip is made with flip_stored in the cycle after the write. The line
+  // commits no earlier than that cycle and is read a cycle later at the soonest.
   task automatic follow_flip(sgi_ecc_flip flip);
     bit          [127:0] data_mask = 0;
     bit          [ 31:0] check_mask = 0;
-    int unsigned         writes_before = ram_port.write_count(flip.bank, 0, flip.row);
-    int unsigned         target = writes_before + 32'(flip.line / TB_RING_LINES);
+    int unsigned         target = ram_port.write_count(flip.bank, 0, flip.row) +
+        32'(flip.line / TB_RING_LINES) + 1;
     int unsigned         reads_after;
     foreach (flip.positions[i]) begin
       sgi_ecc_model::masks(flip.half, flip.positions[i], data_mask, check_mask);
     end
 
-    // Wait for the earlier turns
-    while (ram_port.write_count(
-        flip.bank, 0, flip.row
-    ) < target) begin
+    // Wait for the write of the line
+    while (ram_port.write_count(flip.bank, 0, flip.row) < target) begin
       @(negedge env.apb_vif.clk);
       if (flip.cancelled) return;
     end
@@ -107,21 +106,21 @@ class sgi_test_ecc extends sgi_test_base;
       sgi_report::fail(name, {"row written twice in one cycle: ", flip.describe()});
       return;
     end
-    if (data_mask != 0) ram_port.flip_next_write(flip.bank, 0, flip.row, data_mask);
-    if (check_mask != 0) ram_port.flip_next_write(flip.bank, 1, flip.row, 128'(check_mask));
-
-    // Record the write and the first read after it
-    while (ram_port.write_count(flip.bank, 0, flip.row) == target) @(negedge env.apb_vif.clk);
+    reads_after = ram_port.read_count(flip.bank, 0, flip.row);
+    if (data_mask != 0) ram_port.flip_stored(flip.bank, 0, flip.row, data_mask);
+    if (check_mask != 0) ram_port.flip_stored(flip.bank, 1, flip.row, 128'(check_mask));
     flip.written = 1;
     flip.write_cycle = now_cycle() - 1;
-    reads_after = ram_port.read_count(flip.bank, 0, flip.row);
-    while (ram_port.read_count(
-        flip.bank, 0, flip.row
-    ) == reads_after) begin
+
+    // Record the first read after it
+    while (ram_port.read_count(flip.bank, 0, flip.row) == reads_after) begin
       @(negedge env.apb_vif.clk);
-      if (flip.cancelled || ram_port.write_count(flip.bank, 0, flip.row) != target + 1) return;
+      if (flip.cancelled || ram_port.write_count(flip.bank, 0, flip.row) != target) return;
     end
     flip.read_cycle = now_cycle() - 1;
+    sgi_report::check(flip.read_cycle >= flip.write_cycle + 2, name, $sformatf(
+                      "line read in cycle %0d, written in %0d, before the flip could land: %s",
+                      flip.read_cycle, flip.write_cycle, flip.describe()));
   endtask
 
   function sgi_ecc_flip plan(int c, int line, int half, int positions[$]);
@@ -774,9 +773,34 @@ class sgi_test_ecc extends sgi_test_base;
     return value;
   endfunction
 
-  // Expected event of an injection into the first line of a job
+  // Ring line of the first write into a channel's ring. Bursts can return out of order, so
+  // this is not always ring line 0.
+  int first_line_written;
+
+  task automatic watch_first_write(int c);
+    int unsigned counts[int];
+    first_line_written = -1;
+    for (int line = 0; line < TB_RING_LINES; line++) begin
+      counts[line] = ram_port.write_count(sgi_ring_map::bank_of(line), 0,
+                                          sgi_ring_map::row_of(c, line));
+    end
+    while (first_line_written < 0) begin
+      @(negedge env.apb_vif.clk);
+      for (int line = 0; line < TB_RING_LINES && first_line_written < 0; line++) begin
+        if (ram_port.write_count(sgi_ring_map::bank_of(line), 0, sgi_ring_map::row_of(c, line)) !=
+            counts[line])
+          first_line_written = line;
+      end
+    end
+  endtask
+
+  // Expected event of an injection into the first line written for a job
   function sgi_ecc_flip injected(int c, int codeword, int positions[$]);
-    sgi_ecc_flip flip = new(c, 0, codeword, positions);
+    sgi_ecc_flip flip = new(c, first_line_written < 0 ? 0 : first_line_written, codeword,
+                            positions);
+    require(first_line_written >= 0, "first ring write of the job seen");
+    if (first_line_written != 0) result($sformatf("injection taken by ring line %0d",
+                                                  first_line_written));
     return flip;
   endfunction
 
@@ -805,6 +829,9 @@ class sgi_test_ecc extends sgi_test_base;
                   RES_CORE_MODE);
     job.cause_en = ALL_CAUSES;
     job.expect_corrected = 1;
+    fork
+      watch_first_write(c);
+    join_none
     env.start_job(job);
     env.wait_job(job, 100000);
     env.check_job(job);
@@ -823,6 +850,9 @@ class sgi_test_ecc extends sgi_test_base;
                   RES_CORE_MODE);
     job.cause_en = ALL_CAUSES;
     job.expect_cause = CA_ECC_ERROR;
+    fork
+      watch_first_write(c);
+    join_none
     env.start_job(job);
     env.wait_job(job, 100000);
     env.check_job(job);
@@ -854,6 +884,9 @@ class sgi_test_ecc extends sgi_test_base;
       );
       job.cause_en = ALL_CAUSES;
       job.expect_cause = CA_ECC_ERROR;
+      fork
+        watch_first_write(c);
+      join_none
       env.start_job(job);
       env.wait_job(job, 100000);
       env.check_job(job);
@@ -916,6 +949,9 @@ class sgi_test_ecc extends sgi_test_base;
     env.wr(A_ECC_INJECT, inject_value(c, 0, p0));
     job = crc_job("inject_pass", c, 40'h3D_0000_0000);
     job.expect_corrected = 1;
+    fork
+      watch_first_write(c);
+    join_none
     env.start_job(job);
     env.wait_job(job, 200000);
     env.check_job(job);
