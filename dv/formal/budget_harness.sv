@@ -23,7 +23,8 @@ module budget_harness
     // Free results of the program check
     input logic [NUM_CHANNELS-1:0] crc_done_i,
     input logic [NUM_CHANNELS-1:0] crc_match_i,
-    input logic [NUM_CHANNELS-1:0] pass_error_i
+    input logic [NUM_CHANNELS-1:0] pass_error_i,
+    input logic [NUM_CHANNELS-1:0] pass_ecc_error_i
 );
 
   glob_cfg_t                                   glob_cfg;
@@ -89,7 +90,10 @@ module budget_harness
       .result_i          ('0),
       .log_status_i      ('0),
       .log_wptr_i        ('0),
-      .log_error_i       (1'b0)
+      .log_error_i       (1'b0),
+      .ecc_event_i         ('0),
+      .ecc_inject_applied_i(1'b0),
+      .ecc_corrected_i     ('0)
   );
 
   sgi_sched u_sched (
@@ -117,6 +121,7 @@ module budget_harness
       .crc_done_i        (crc_done_i),
       .crc_match_i       (crc_match_i),
       .pass_error_i      (pass_error_i),
+      .pass_ecc_error_i  (pass_ecc_error_i),
       .in_verify_o       (in_verify),
       .verify_start_o    (verify_start),
       .verify_exit_o     (verify_exit)

@@ -17,6 +17,7 @@ module strobe_harness
     // Fetch, interpreter and response side
     input logic    first_fill_done_i,
     input logic    bus_error_i,
+    input logic    ecc_error_i,
     input logic    interp_ready_i,
     input logic    rsp_idle_i,
     input logic    log_pending_i,
@@ -94,6 +95,7 @@ module strobe_harness
       .host_abort_i      (host_abort_i),
       .first_fill_done_i (first_fill_done_i),
       .bus_error_i       (bus_error_i),
+      .ecc_error_i       (ecc_error_i),
       .interp_ready_i    (interp_ready_i),
       .port_end_i        (port_end),
       .port_abort_i      (port_abort),

@@ -24,6 +24,7 @@ module tb_sgi_chan_gate;
   logic                            crc_done;
   logic                            crc_match;
   logic                            pass_error;
+  logic                            pass_ecc_error;
 
   fetch_ctl_t                      fetch_ctl;
   fetch_status_t                   fetch_status;
@@ -82,6 +83,7 @@ module tb_sgi_chan_gate;
       .crc_done_o       (crc_done),
       .crc_match_o      (crc_match),
       .pass_error_o     (pass_error),
+      .pass_ecc_error_o (pass_ecc_error),
       .fetch_ctl_o      (fetch_ctl),
       .fetch_status_i   (fetch_status),
       .line_valid_i     (line_valid),
@@ -133,6 +135,7 @@ module tb_sgi_chan_gate;
     check_control("drain_enter_o", 64'(drain_enter));
     check_control("crc_done_o", 64'(crc_done));
     check_control("pass_error_o", 64'(pass_error));
+    check_control("pass_ecc_error_o", 64'(pass_ecc_error));
     check_control("fetch_ctl_o", 64'(fetch_ctl));
     check_control("line_ready_o", 64'(line_ready));
     check_control("rec_valid_o", 64'(rec_valid));
