@@ -111,10 +111,12 @@ module sgi_sched_time
   // Take a fresh START_TIME in the cycle after its write
   assign start_time = start_time_write_i ? start_time_i : start_time_q;
 
-  // Compare timer >= START_TIME by halves
-  assign hi_gt = timer_hi_i > start_time[63:32];
+  // Compare timer >= START_TIME by halves. Each magnitude compare is the
+  // carry out of a subtraction in a prefix tree, because synthesis maps a
+  // plain compare to a ripple chain behind the write select.
+  assign hi_gt = prefix_add(TIMER_W'(timer_hi_i), TIMER_W'({~start_time[63:32]}), 1'b0) [32];
   assign hi_eq = timer_hi_i == start_time[63:32];
-  assign lo_ge = timer_lo_i >= start_time[31:0];
+  assign lo_ge = prefix_add(TIMER_W'(timer_lo_i), TIMER_W'({~start_time[31:0]}), 1'b1) [32];
   assign reached = hi_gt || (hi_eq && lo_ge);
 
   // Compare timer + PREP_LEAD >= START_TIME
@@ -130,7 +132,9 @@ module sgi_sched_time
   assign lead_carry = 2'(prefix_add(
       TIMER_W'(lead_sum_bits), TIMER_W'({lead_carry_bits, 1'b0}), 1'b1
   ) >> 32);
-  assign hi_ge_dec = timer_hi_inc_i >= {1'b0, start_time[63:32]};
+  assign hi_ge_dec = prefix_add(
+      TIMER_W'(timer_hi_inc_i), TIMER_W'({1'b1, ~start_time[63:32]}), 1'b1
+  ) [33];
 
   always_comb begin
     unique case (lead_carry)
@@ -157,10 +161,12 @@ module sgi_sched_time
 
   always_comb begin
     unique case (verify_high)
-      2'd0:    verify_reached = hi_gt;
-      2'd1:    verify_reached = hi_gt || hi_eq;
-      2'd2:    verify_reached = hi_ge_dec;
-      default: verify_reached = timer_hi_inc2_i >= {2'b0, start_time[63:32]};
+      2'd0: verify_reached = hi_gt;
+      2'd1: verify_reached = hi_gt || hi_eq;
+      2'd2: verify_reached = hi_ge_dec;
+      default:
+      verify_reached =
+          prefix_add(TIMER_W'(timer_hi_inc2_i), TIMER_W'({2'b11, ~start_time[63:32]}), 1'b1) [34];
     endcase
   end
 
@@ -275,6 +281,9 @@ module sgi_sched_time
   `SGI_ASSERT(advance_sum_a, advance |=> start_time_q == $past(start_time) + TIMER_W'($past
                              (period_i)))
   `SGI_ASSERT(hi_inc_a, start_hi_inc_q == start_time_q[63:32] + 32'd1)
+  `SGI_ASSERT(
+      compare_a,
+      {hi_gt, lo_ge, hi_ge_dec} == {timer_hi_i > start_time[63:32], timer_lo_i >= start_time[31:0], timer_hi_inc_i >= {1'b0, start_time[63:32]}})
   `SGI_ASSERT(
       hit_exact_a,
       owned_q && (iso_state_i == CH_ARMED) |-> hit_q == ({timer_hi_i, timer_lo_i} == start_time))
