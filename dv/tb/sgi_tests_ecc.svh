@@ -88,17 +88,20 @@ class sgi_test_ecc extends sgi_test_base;
   // would overwrite, so the flip is made with flip_stored in the cycle after the write. The line
   // commits no earlier than that cycle and is read a cycle later at the soonest.
   task automatic follow_flip(sgi_ecc_flip flip);
-    bit          [127:0] data_mask = 0;
-    bit          [ 31:0] check_mask = 0;
-    int unsigned         target = ram_port.write_count(flip.bank, 0, flip.row) +
-        32'(flip.line / TB_RING_LINES) + 1;
-    int unsigned         reads_after;
+    bit [127:0] data_mask = 0;
+    bit [31:0] check_mask = 0;
+    int unsigned target = ram_port.write_count(
+        flip.bank, 0, flip.row
+    ) + 32'(flip.line / TB_RING_LINES) + 1;
+    int unsigned reads_after;
     foreach (flip.positions[i]) begin
       sgi_ecc_model::masks(flip.half, flip.positions[i], data_mask, check_mask);
     end
 
     // Wait for the write of the line
-    while (ram_port.write_count(flip.bank, 0, flip.row) < target) begin
+    while (ram_port.write_count(
+        flip.bank, 0, flip.row
+    ) < target) begin
       @(negedge env.apb_vif.clk);
       if (flip.cancelled) return;
     end
@@ -113,14 +116,19 @@ class sgi_test_ecc extends sgi_test_base;
     flip.write_cycle = now_cycle() - 1;
 
     // Record the first read after it
-    while (ram_port.read_count(flip.bank, 0, flip.row) == reads_after) begin
+    while (ram_port.read_count(
+        flip.bank, 0, flip.row
+    ) == reads_after) begin
       @(negedge env.apb_vif.clk);
       if (flip.cancelled || ram_port.write_count(flip.bank, 0, flip.row) != target) return;
     end
     flip.read_cycle = now_cycle() - 1;
     sgi_report::check(flip.read_cycle >= flip.write_cycle + 2, name, $sformatf(
                       "line read in cycle %0d, written in %0d, before the flip could land: %s",
-                      flip.read_cycle, flip.write_cycle, flip.describe()));
+                      flip.read_cycle,
+                      flip.write_cycle,
+                      flip.describe()
+                      ));
   endtask
 
   function sgi_ecc_flip plan(int c, int line, int half, int positions[$]);
@@ -657,14 +665,92 @@ class sgi_test_ecc extends sgi_test_base;
     env.coverage.sample_ecc(ECC_ERROR_VERIFY);
   endtask
 
+  // ECC_EVENT read back to back while jobs run
+  bit            watch_stop;
+  longint        event_cycles[$];
+  bit     [31:0] event_values[$];
+
+  task automatic watch_events();
+    while (!watch_stop) begin
+      bit     [31:0] value;
+      longint        last;
+      env.read_at(A_ECC_EVENT, value, last);
+      event_cycles.push_back(last - 1);
+      event_values.push_back(value);
+    end
+  endtask
+
+  // Start jobs with back-to-back CTRL writes, read ECC_EVENT until they end, then check them
+  task automatic run_together(sgi_job jobs[$]);
+    foreach (jobs[k]) begin
+      env.setup_job(jobs[k]);
+      env.clear_cause(jobs[k].channel);
+      env.arm_job(jobs[k]);
+    end
+    foreach (jobs[k]) begin
+      longint last;
+      env.write(chan_addr(jobs[k].channel, R_CTRL), CTRL_START, 0, last);
+      jobs[k].start_cycle = last;
+      jobs[k].wait_cycle  = last + 1;
+    end
+    watch_stop = 0;
+    event_cycles.delete();
+    event_values.delete();
+    fork
+      watch_events();
+    join_none
+    foreach (jobs[k]) env.wait_job(jobs[k], 200000);
+    watch_stop = 1;
+    env.wait_cycles(8);
+    foreach (jobs[k]) env.check_job(jobs[k]);
+  endtask
+
+  // Each ECC_EVENT read against the latest line of those taken two cycles or more before the
+  // first cycle of its access phase. A line read in cycle g is taken in g + 2.
+  function void check_event_reads(sgi_ecc_flip history[$], output int tie_reads);
+    int mismatches = 0;
+    tie_reads = 0;
+    foreach (event_cycles[i]) begin
+      sgi_ecc_flip        seen_by_read[$];
+      sgi_ecc_flip        best;
+      int                 same_cycle;
+      bit          [31:0] expected;
+      foreach (history[k]) begin
+        if (history[k].read_cycle >= 0 && history[k].read_cycle + 4 <= event_cycles[i])
+          seen_by_read.push_back(history[k]);
+      end
+      best = latest(seen_by_read, same_cycle);
+      expected = best == null ? 0 : best.event_value();
+      if (best != null && same_cycle > 1) tie_reads++;
+      sgi_report::checks++;
+      if (event_values[i] != expected && mismatches++ < 5) begin
+        sgi_report::fail(name, $sformatf(
+                         "ECC_EVENT %h read in cycle %0d, expected %h%s",
+                         event_values[i],
+                         event_cycles[i],
+                         expected,
+                         best == null ? "" : $sformatf(
+                             " from %s read in cycle %0d (%0d lines read in that cycle)",
+                             best.describe(),
+                             best.read_cycle,
+                             same_cycle
+                         )
+                         ));
+      end
+    end
+  endfunction
+
   // Errors in lines that several channels read in the same cycles
   task automatic test_banks();
-    sgi_job      jobs    [$];
-    sgi_ecc_flip taken   [$];
-    int          channels[$];
+    sgi_job      jobs      [$];
+    sgi_ecc_flip taken     [$];
+    int          channels  [$];
     int          most;
     int          cutoff;
     sgi_ecc_flip bad;
+    sgi_ecc_flip history   [$];
+    int          tie_reads;
+    int          all_reads;
     env.mem.lat_min = 40;
     env.mem.lat_max = 60;
     for (int c = 0; c < NCH; c++) channels.push_back(c);
@@ -694,19 +780,11 @@ class sgi_test_ecc extends sgi_test_base;
       end
       jobs.push_back(job);
     end
-    foreach (jobs[k]) begin
-      env.setup_job(jobs[k]);
-      env.clear_cause(jobs[k].channel);
-      env.arm_job(jobs[k]);
-    end
-    foreach (jobs[k]) begin
-      longint last;
-      env.write(chan_addr(jobs[k].channel, R_CTRL), CTRL_START, 0, last);
-      jobs[k].start_cycle = last;
-      jobs[k].wait_cycle  = last + 1;
-    end
-    finish_jobs(jobs, 200000);
+    run_together(jobs);
     require_read(flips);
+    foreach (flips[i]) history.push_back(flips[i]);
+    check_event_reads(history, tie_reads);
+    all_reads = event_cycles.size();
     most = most_in_one_cycle(flips);
     require(most >= 2, "two or more flipped lines read in one cycle");
     if (most >= 2) env.coverage.sample_ecc(ECC_SEVERAL);
@@ -745,20 +823,21 @@ class sgi_test_ecc extends sgi_test_base;
       end
       jobs.push_back(job);
     end
-    foreach (jobs[k]) begin
-      env.setup_job(jobs[k]);
-      env.clear_cause(jobs[k].channel);
-      env.arm_job(jobs[k]);
-    end
-    foreach (jobs[k]) begin
-      longint last;
-      env.write(chan_addr(jobs[k].channel, R_CTRL), CTRL_START, 0, last);
-      jobs[k].start_cycle = last;
-      jobs[k].wait_cycle  = last + 1;
-    end
-    finish_jobs(jobs, 200000);
+    run_together(jobs);
     require_read(flips);
     foreach (flips[i]) if (flips[i].read_cycle >= 0) taken.push_back(flips[i]);
+    foreach (taken[i]) history.push_back(taken[i]);
+    begin
+      int more_ties;
+      check_event_reads(history, more_ties);
+      tie_reads += more_ties;
+    end
+    require(event_cycles.size() > 100 && all_reads > 100, "ECC_EVENT read while the jobs ran");
+    result($sformatf(
+           "%0d ECC_EVENT reads checked, %0d of them with several lines in the latest cycle",
+           event_cycles.size() + all_reads,
+           tie_reads
+           ));
     cutoff = 0;
     foreach (taken[i]) if (taken[i] != bad && taken[i].read_cycle == bad.read_cycle) cutoff++;
     if (cutoff > 0) env.coverage.sample_ecc(ECC_SEVERAL);
@@ -781,14 +860,15 @@ class sgi_test_ecc extends sgi_test_base;
     int unsigned counts[int];
     first_line_written = -1;
     for (int line = 0; line < TB_RING_LINES; line++) begin
-      counts[line] = ram_port.write_count(sgi_ring_map::bank_of(line), 0,
-                                          sgi_ring_map::row_of(c, line));
+      counts[line] =
+          ram_port.write_count(sgi_ring_map::bank_of(line), 0, sgi_ring_map::row_of(c, line));
     end
     while (first_line_written < 0) begin
       @(negedge env.apb_vif.clk);
       for (int line = 0; line < TB_RING_LINES && first_line_written < 0; line++) begin
-        if (ram_port.write_count(sgi_ring_map::bank_of(line), 0, sgi_ring_map::row_of(c, line)) !=
-            counts[line])
+        if (ram_port.write_count(
+                sgi_ring_map::bank_of(line), 0, sgi_ring_map::row_of(c, line)
+            ) != counts[line])
           first_line_written = line;
       end
     end
@@ -796,11 +876,12 @@ class sgi_test_ecc extends sgi_test_base;
 
   // Expected event of an injection into the first line written for a job
   function sgi_ecc_flip injected(int c, int codeword, int positions[$]);
-    sgi_ecc_flip flip = new(c, first_line_written < 0 ? 0 : first_line_written, codeword,
-                            positions);
+    sgi_ecc_flip flip = new(
+        c, first_line_written < 0 ? 0 : first_line_written, codeword, positions
+    );
     require(first_line_written >= 0, "first ring write of the job seen");
-    if (first_line_written != 0) result($sformatf("injection taken by ring line %0d",
-                                                  first_line_written));
+    if (first_line_written != 0)
+      result($sformatf("injection taken by ring line %0d", first_line_written));
     return flip;
   endfunction
 
