@@ -311,8 +311,8 @@ Program CRC check, ring ECC and compare self-test
 The plan for the last three items of the later hardware work was reviewed
 before their design by a reviewer who had only the requirements and the
 plan. Release 1.3 builds the program CRC check and covers DR-21 to DR-23.
-DR-20 and DR-24 belong to ECC on the prefetch RAM, which is not built yet,
-so no test covers them.
+Release 1.4 builds ECC on the prefetch RAM and covers DR-20 and DR-24. The
+compare self-test is not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -329,8 +329,13 @@ so no test covers them.
        the burst's done bit, so a one-line burst at a 4 KB split could be
        read before its beat and check bits are in the RAM.
      - The done bit and the commit follow the bank write of the burst's
-       last beat; the slot may still be freed at RLAST.
-     - Not covered: ECC on the prefetch RAM is not built.
+       last beat; the slot may still be freed at RLAST. The check bits are
+       encoded in the stage that registers the beat for its bank write, so
+       no cycle is added, and the done pulse leaves the read manager with
+       that write.
+     - top_ecc_dr20, top_ecc_small_dr20, fetch_ecc_commit,
+       fetch_ecc_small_commit, and the assertions read_written_a and
+       done_with_write_a
    * - DR-21
      - medium
      - A program passed its CRC pass and was then changed in memory or
@@ -366,4 +371,40 @@ so no test covers them.
        line, both were corrected, and a key-on check concluded that
        detection was broken.
      - ECC_INJECT names one codeword and up to two positions within it.
-     - Not covered: ECC on the prefetch RAM is not built.
+     - top_ecc_inject, top_ecc_small_inject, fetch_ecc_inject, regs_ecc
+
+Work on ring ECC found two more faults in the plan, which it leaves open.
+They are fixed as follows (R4 rows).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 36 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R4-1
+     - high
+     - The plan keeps an uncorrectable line out of the line buffer but
+       does not stop the lines behind it in the ring, which are still read
+       and delivered. The interpreter
+       then takes the next line as the continuation of the program and
+       decodes words of the wrong offset in the cycles before the abort
+       reaches the port engine.
+     - After an uncorrectable line the channel reads no further line and
+       asks for no further burst until its job ends. Lines already being
+       read are dropped unchecked and not counted.
+     - fetch_ecc_double, fetch_ecc_small_double, top_ecc_double,
+       top_ecc_small_double, and the assertions stopped_no_push_a and
+       stopped_no_alloc_a
+   * - R4-2
+     - medium
+     - A job with CRC_EN has a line corrected in its pass. A per-job
+       ECC_CORRECTED flag cleared as OUTCOME is, on entry into WAIT, is
+       cleared again after the match, so the job posts DONE without
+       ECC_CORRECTED although its RAM corrected an error.
+     - The flag is cleared only when a job enters VERIFY or WAIT from
+       IDLE, and a correction in the posting cycle still counts.
+     - top_ecc_crc, top_ecc_small_crc, top_ecc_inject, regs_ecc

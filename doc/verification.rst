@@ -555,6 +555,80 @@ through the ring, the read-ID reserve and the bound) and ``sched_random``
 ``top_crc_flip``, ``top_crc_random``, ``top_crc_pass_bound`` and
 ``top_crc_same_cycle`` also run on the small build (``top_small_crc_``).
 
+Ring ECC
+--------
+
+The testbench has its own SECDED model, which builds the H matrix from the
+rule of the interface specification and not from the package's table, so a
+wrong table is caught. The tests flip stored bits through the ring RAM
+model, with ``flip_stored`` in the cycle after a line's write, and the
+reference model predicts the job's pins, verdict, signature and records as
+if no bit had flipped.
+
+.. code-block:: console
+
+   make test TESTS='ecc'
+
+=================== ==========================================================
+Test                What it checks
+=================== ==========================================================
+ecc_model           The testbench's column table: 26 ones per row, every
+                    single-bit error corrected and every double-bit error
+                    detected.
+ecc_regs            Reset values of the four ECC registers, counters cleared
+                    by a write, every refused ECC_INJECT write, ARMED held on
+                    an idle channel and cancelled by a write of zero.
+ecc_single          6 to 10 single-bit errors in data and check bits of both
+                    halves, beyond the first ring turn too: pins, verdict,
+                    signature and fail log as without errors, ECC_CORRECTED
+                    posted with DONE, ECC_CORR_COUNT exact and ECC_EVENT
+                    equal to the last event.
+ecc_double          A double-bit error in a line read in RUN: ABORTED with
+                    ECC_ERROR, no shift period of that line or a later one at
+                    the pins, WRSTN low 4 cycles after the line's RAM read
+                    (bound 7), ECC_ERR_COUNT 1, and a clean job after it.
+ecc_crc             A corrected line in a pass (the job passes with
+                    ECC_CORRECTED) and an uncorrectable one (ECC_ERROR, never
+                    CRC_ERROR, no PRM request and WRSTN never released).
+ecc_banks           Every line of four channels flipped, up to two flipped
+                    lines read in one cycle: the counts add up, and ECC_EVENT
+                    read back to back matches the latest line taken. A second
+                    pass mixes an uncorrectable line among corrected ones.
+ecc_inject          ECC_INJECT with one position (corrected, counted, the job
+                    passes, ARMED clears), with positions 5 and 36 of
+                    codeword 1 and with a data and a check bit (ECC_ERROR,
+                    DR-24), a cancelled injection, one for another channel,
+                    and one that lands in a CRC pass.
+ecc_dr20            PROG_BASE at 0x...0FF4, a one-line first burst at a 4 KB
+                    split and a one-line last burst, after power-up from
+                    random state and after a job that filled every ring row:
+                    no ECC event and both counts zero (DR-20).
+ecc_abort_meet      An ABORT write swept from 3 cycles before to 3 cycles
+                    after the abort cycle of an uncorrectable line in VERIFY:
+                    HOST_ABORT up to the same cycle, where the line is still
+                    counted, ECC_ERROR after it.
+=================== ==========================================================
+
+Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
+``double``, ``crc``, ``inject`` and ``dr20`` also run on the small build
+(``top_ecc_small_``). The unit tests check the pieces alone:
+
+* ``ecc_enc_dec`` (and ``_s2``, ``_long``) runs the encoder and decoder
+  against the testbench's model: all 72 single-bit errors on 200 words
+  (2,000 in ``_long``), all 2,556 double-bit errors on 3 words, 4,000
+  random triple errors that must never decode clean, and every syndrome.
+* The ``fetch_ecc_`` tests run the fetch path with an ECC scoreboard that
+  watches both RAMs of every bank: the check bits of every write, the rule
+  that a line is read only after its beat was written in the same job, the
+  events and status pulses at their cycles, the stop after an
+  uncorrectable line, and one touched write per injection. ``single``,
+  ``banks``, ``double``, ``inject`` and ``commit`` (one-line bursts from
+  random power-up state) run on both builds, and ``fetch_ecc_d_faults``
+  adds directed write faults and injection timing.
+* ``regs_ecc``, ``iso_ecc`` and ``sched_ecc`` check the registers, the
+  abort in PREP, ARMED and RUN, and the exit from VERIFY beside the other
+  causes of one cycle.
+
 Fetch path cases
 ----------------
 
