@@ -3,7 +3,7 @@ Known issues
 ============
 
 This page lists every test that fails, every target that is missed and
-every feature that is not built yet, each with its reason, for release 1.3.
+every feature that is not built yet, each with its reason, for release 1.4.
 Tests listed in ``dv/tests/known_failing.txt`` are run by ``make test`` and
 reported as expected failures; one that starts to pass fails the run until
 it is taken off the list.
@@ -28,10 +28,9 @@ Features not built yet
 
 * Release 1.1 adds the linear decompressor interface, release 1.2 the
   dispatch of memory BIST engines with repair data collected to memory,
-  and release 1.3 the CRC check of each program. The rest of the later
-  hardware work of the requirements is not built: ECC on the prefetch RAM
-  and a self-test of the compare datapath. The review rows DR-20 and DR-24
-  of ECC therefore have no test yet.
+  release 1.3 the CRC check of each program and release 1.4 ECC on the
+  prefetch RAM. The last item of the later hardware work of the
+  requirements, a self-test of the compare datapath, is not built.
 
 Weaknesses
 ==========
@@ -463,3 +462,54 @@ These points are left open by the program CRC check of release 1.3.
 * The Murphi models of the read protocol still model FILL_SLOTS as a cap on
   the slots of first fills, not as the reserve of release 1.3, and
   ``make model`` was not run for this release.
+
+Ring ECC
+--------
+
+These points are left open by the ring ECC of release 1.4.
+
+* Only the ring RAMs are protected. The registered R beat ahead of the
+  encoder, the beat register that feeds the bank write and the line buffer
+  behind the check hold data without check bits, so a flipped bit there is
+  not detected (the CRC check of a program with CRC_EN set still catches it
+  at END).
+* A line is checked when the channel takes it from the ring, not when its
+  words run. With CRC_EN clear, an uncorrectable line that holds only words
+  behind END aborts a job whose executed program was intact. The
+  specification states this.
+* ECC_EVENT keeps one event, so when several lines are counted in one
+  cycle only one is recorded. The counters count lines, not halves or bits.
+* Bits 31:16 of each check-bit RAM are unused, because the PDK's smallest
+  fitting macro is 32 bits wide, so half of each fakeram7_256x32 is area
+  without use.
+* The fetch path's ECC properties (a line read only after its beat was
+  written, the stop after an uncorrectable line, one touched write per
+  injection) are simulation assertions only. No proof covers the fetch
+  path.
+* The top-level check that no stimulus of an uncorrectable line reaches the
+  pins counts shift periods. A SHIFT whose instruction starts before the
+  line is allowed all of its periods, so a step whose data runs into the
+  line is not checked period by period. The fetch-level tests check that no
+  word of the line or of a later line is delivered.
+* An uncorrectable line meeting another abort cause in one cycle is tested
+  at the top level only with an ABORT write in VERIFY
+  (``top_ecc_abort_meet``). The same meeting in RUN, and with BUS_ERROR, is
+  checked only by the unit tests ``iso_ecc`` and ``sched_ecc``.
+* The rule that ECC_EVENT records an uncorrectable line before a corrected
+  one of the same cycle is reached at the top level only by chance in
+  ``top_ecc_banks`` (seed 2 has such a cycle, seed 1 does not). The unit
+  test ``regs_ecc`` checks the order directly.
+* The fetch ECC scoreboard does not decide whether a line whose read was
+  granted in the cycle of its channel's exit or start, or in the cycle
+  after, is taken. It checks only that any event for such a line matches
+  the stored contents, because the specification defines only the line
+  that returns in the exit cycle.
+* No fetch test gives an injection a beat that carries an error response,
+  or follows one in its burst.
+* The random power-up state of the RAMs in ``fetch_ecc_commit`` and
+  ``top_ecc_dr20`` has been confirmed only in the simulator of ``make
+  test``. In the coverage build it depends on ``+verilator+rand+reset+2``,
+  whose effect on the RAM arrays has not been checked.
+* A call of ``flip_stored`` in the same time step as a rising clock edge can
+  land at that edge or at the next one, depending on scheduling order. The
+  top-level tests call it at the falling clock edge.
