@@ -9,7 +9,7 @@ timing cannot move. Responses are compacted in a MISR or compared bit by
 bit, and results come back in registers, through one interrupt and in a fail
 log in memory.
 
-This is release 1.3 of the block. Its ID register reads 0x53474913, and
+This is release 1.4 of the block. Its ID register reads 0x53474914, and
 the release number is in the register's MAJOR and MINOR fields. Release 1.1
 added the control of compressed cores, whose wrappers hold a linear
 decompressor and an XOR compactor. Release 1.2 added the dispatch of memory
@@ -18,10 +18,13 @@ for it with POLL, judges its status and collects its repair data to the
 log in memory. Release 1.3 adds a CRC-32 check of each program before it
 runs: a channel with CRC checking on reads its whole program in a new state,
 VERIFY, that holds no power weight and touches no core, compares it with
-PROG_CRC, and checks the run's own reading again at END.
+PROG_CRC, and checks the run's own reading again at END. Release 1.4
+protects every line of the prefetch rings with a SECDED code: a flipped bit
+in a stored line is corrected and counted, and an uncorrectable line never
+reaches the interpreter and ends its job with ECC_ERROR.
 
-The maintenance of release 1.2 changed four behaviours, which release 1.3
-keeps.
+The maintenance of release 1.2 changed four behaviours, which releases 1.3
+and 1.4 keep.
 A SHIFT or LOS capture that is late behind a pattern boundary now waits at
 the boundary, counted in BWAIT_COUNT, where it used to end the job in
 UNDERRUN. A run of PATTERNs queued on its own no longer takes the place of a
@@ -100,6 +103,15 @@ the decode at dispatch, and when a SHIFT is near the program end.
   between the pass and the run yields no verdict. A timed job verifies
   VERIFY_LEAD cycles ahead of its preparation, and the specification bounds
   the pass time. PROG_CRC, VERIFY_LEAD and CRC_RESULT per channel.
+- Ring ECC: a Hsiao (72,64) code on each 64-bit half of every ring line,
+  with the check bits in a RAM beside each bank, encoded and checked
+  without adding a cycle to the fetch path. A corrected line is counted and
+  posts ECC_CORRECTED with the job's outcome. An uncorrectable line stops
+  its channel's reads and aborts the job with ECC_ERROR before any of its
+  words is decoded. Global counters of corrected and uncorrectable lines,
+  the latest event (bank, row, syndromes), and ECC_INJECT, which flips one
+  or two bits of one codeword in a channel's next written line so that
+  software can check the mechanism at key-on.
 
 The specification is [doc/interface.rst](doc/interface.rst), the C register
 header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
