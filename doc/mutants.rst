@@ -189,6 +189,21 @@ it exercises the interpreter's CRC in VERIFY and in RUN. The CRC unit keeps
 its own ``crc_random`` and the scheduler its ``sched_random``, whose model
 covers the VERIFY entries and exits.
 
+The fifth draw (seed ``sweetgum-5``, rows M051 to M058) took 8 of the 99
+candidate lines that release 1.4 added or changed for the ring ECC in the
+encoder and decoder, the read port, the prefetch banks, rings and buffer,
+the register files, the isolation controller and the scheduler, 4 control
+and 4 data. Three lines fell in ``sgi_regs``, two each in ``sgi_axi_rd``
+and ``sgi_prefetch_chan`` and one in ``sgi_prefetch``. Before the table was
+committed, the test of each row on ECC logic was set by hand to the ECC
+test of its unit, because the units' random tests never make an ECC error
+or arm an injection: ``regs_ecc`` for M051 and M058, ``fetch_ecc_double``,
+``fetch_ecc_inject``, ``fetch_ecc_banks`` and ``fetch_ecc_single`` for the
+fetch path. M053, a bound of LOG_CTRL's SIZE_LOG2 check, kept
+``regs_random`` and survived it: the test passes with the mutant, which
+refuses every LOG_CTRL write of a valid size. ``top_reg_map`` kills it and
+is now its test.
+
 Three rows of earlier draws (M014, M034 and M036) sit on a line that now
 has two copies in its file, and their line numbers were moved to the copy
 they were drawn from, because the runner follows a moved line to its
