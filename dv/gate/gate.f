@@ -1,4 +1,5 @@
 +incdir+.
++define+SGI_GATE
 +incdir+../../rtl
 +incdir+../tb
 ../../rtl/sgi_pkg.sv

@@ -1,4 +1,5 @@
 +incdir+.
++define+SGI_GATE
 +define+SGI_SMALL
 +incdir+../../rtl
 +incdir+../tb

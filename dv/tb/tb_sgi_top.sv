@@ -130,13 +130,21 @@ module tb_sgi_top;
     initial sgi_tb_pkg::wrap_vifs[c] = wrap;
   end
 
-  // Reach the RAM models of the prefetch banks by bank number
+  // Reach the RAM models of the prefetch banks by bank number. A synthesized
+  // netlist keeps no RAM model, so a gate-level run refuses every call.
+`ifdef SGI_GATE
+`define TB_RAM(b, check, call) \
+    b: $error("tb: the netlist has no RAM model to reach");
+`define TB_RAM_COUNT(b, check, call) \
+    b: begin $error("tb: the netlist has no RAM model to reach"); return 0; end
+`else
 `define TB_RAM(b, check, call) \
     b: if (check) dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_check_ram.call(row, mask[31:0]); \
        else dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_ram.call(row, mask);
 `define TB_RAM_COUNT(b, check, call) \
     b: return check ? dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_check_ram.call \
                     : dut.u_fetch.u_prefetch.g_bank[b].u_bank.u_ram.call;
+`endif
 
   function automatic void ram_flip_stored(int bank, bit check, int row, bit [127:0] mask);
     case (bank)
