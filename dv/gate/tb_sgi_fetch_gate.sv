@@ -33,34 +33,49 @@ module tb_sgi_fetch_gate;
   logic          [             1:0]                 rresp;
   logic                                             rlast;
 
+  ecc_inject_t                                      ecc_inject;
+  logic                                             inject_applied;
+  ecc_event_t    [   NUM_BANKS-1:0]                 ecc_event;
+  logic          [   NUM_BANKS-1:0]                 event_flags;
+
   int                                               errors;
   int                                               checks;
 
   sgi_fetch dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .chan_cfg_i     (chan_cfg),
-      .ctl_i          (ctl),
-      .status_o       (status),
-      .line_valid_o   (line_valid),
-      .line_data_o    (line_data),
-      .line_ready_i   (line_ready),
-      .m_axi_arvalid_o(arvalid),
-      .m_axi_arready_i(arready),
-      .m_axi_arid_o   (arid),
-      .m_axi_araddr_o (araddr),
-      .m_axi_arlen_o  (arlen),
-      .m_axi_arsize_o (arsize),
-      .m_axi_arburst_o(arburst),
-      .m_axi_arcache_o(arcache),
-      .m_axi_arprot_o (arprot),
-      .m_axi_rvalid_i (rvalid),
-      .m_axi_rready_o (rready),
-      .m_axi_rid_i    (rid),
-      .m_axi_rdata_i  (rdata),
-      .m_axi_rresp_i  (rresp),
-      .m_axi_rlast_i  (rlast)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .chan_cfg_i          (chan_cfg),
+      .ctl_i               (ctl),
+      .status_o            (status),
+      .line_valid_o        (line_valid),
+      .line_data_o         (line_data),
+      .line_ready_i        (line_ready),
+      .m_axi_arvalid_o     (arvalid),
+      .m_axi_arready_i     (arready),
+      .m_axi_arid_o        (arid),
+      .m_axi_araddr_o      (araddr),
+      .m_axi_arlen_o       (arlen),
+      .m_axi_arsize_o      (arsize),
+      .m_axi_arburst_o     (arburst),
+      .m_axi_arcache_o     (arcache),
+      .m_axi_arprot_o      (arprot),
+      .m_axi_rvalid_i      (rvalid),
+      .m_axi_rready_o      (rready),
+      .m_axi_rid_i         (rid),
+      .m_axi_rdata_i       (rdata),
+      .m_axi_rresp_i       (rresp),
+      .m_axi_rlast_i       (rlast),
+      .ecc_inject_i        (ecc_inject),
+      .ecc_inject_applied_o(inject_applied),
+      .ecc_event_o         (ecc_event)
   );
+
+  // Event flags are controls, rows and syndromes are read only beside them
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      event_flags[b] = ecc_event[b].corrected || ecc_event[b].uncorrectable;
+    end
+  end
 
   `include "gate_checks.svh"
 
@@ -79,6 +94,8 @@ module tb_sgi_fetch_gate;
     check_control("line_valid_o", 512'(line_valid));
     check_control("m_axi_arvalid_o", 512'(arvalid));
     check_control("m_axi_rready_o", 512'(rready));
+    check_control("ecc_inject_applied_o", 512'(inject_applied));
+    check_control("ecc_event_o flags", 512'(event_flags));
   endtask
 
   // Count unknown bits of the outputs that are read only beside a valid
@@ -103,6 +120,7 @@ module tb_sgi_fetch_gate;
     rdata      = '0;
     rresp      = '0;
     rlast      = 1'b0;
+    ecc_inject = '0;
     errors     = 0;
     checks     = 0;
     $display("gate: reset asserted, every register starts unknown");
@@ -113,6 +131,8 @@ module tb_sgi_fetch_gate;
     check_low("line_valid_o", 64'(line_valid));
     check_low("m_axi_arvalid_o", 64'(arvalid));
     check_low("m_axi_rready_o", 64'(rready));
+    check_low("ecc_inject_applied_o", 64'(inject_applied));
+    check_low("ecc_event_o flags", 64'(event_flags));
     $display("gate: %0d unknown or active control values in reset", errors);
 
     release_and_check();
