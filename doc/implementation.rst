@@ -15,7 +15,7 @@ Blocks
 ======
 
 ``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
-about 697,000 cells the full build is far past 40,000 cells, the size above
+about 703,000 cells the full build is far past 40,000 cells, the size above
 which a design is laid out at reduced size or unit by unit. ``make pnr``
 therefore lays out three blocks instead, the small top at reduced size and
 two units at full size, each from the same configuration and constraints.
@@ -32,10 +32,13 @@ Block     Top module      Sources                       Contains
                                                         flip-flops, no macro
 ``fetch`` ``sgi_fetch``   ``rtl/sgi.f``                 The full fetch path:
                                                         read manager,
-                                                        sixteen rings and the
+                                                        sixteen rings, the
                                                         four
                                                         ``fakeram_256x128``
-                                                        macros
+                                                        data macros and the
+                                                        four
+                                                        ``fakeram7_256x32``
+                                                        check-bit macros
 ``chan``  ``sgi_chan``    ``rtl/sgi.f``,                One full-size
           (``CHANNEL`` 5) ``VERILOG_TOP_PARAMS``        channel: 32 lanes
                                                         and the full queue
@@ -89,14 +92,14 @@ A block passes ``make pnr`` only if all of these hold:
   DRC violation;
 * the worst setup and hold slack is not negative at either corner, and no
   setup or hold violation is left;
-* the block places exactly its RAM macros (four in ``fetch``, none in the
+* the block places exactly its RAM macros (eight in ``fetch``, none in the
   others), with no cell inside a macro halo;
 * the routed netlist is proved equal to the RTL.
 
 The result line of a block reads as follows::
 
-  pnr: fetch: pass, 73,166 cells, 9,215 um2, utilization 43.6%, 4 macros,
-  setup +554.0 ps (WC), hold +10.1 ps (BC), DRC 0, unrouted 0, equivalence pass
+  pnr: fetch: pass, 80,345 cells, 10,023 um2, utilization 43.8%, 8 macros,
+  setup +970.2 ps (WC), hold +14.1 ps (BC), DRC 0, unrouted 0, equivalence pass
 
 You can change these make variables:
 
@@ -151,13 +154,14 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       696,692                  ``synth``
-Cell area                                   110,912 um2, 46% in      ``synth``
+Cells                                       703,154                  ``synth``
+Cell area                                   113,053 um2, 46% in      ``synth``
                                             registers
-Flip-flops                                  163,669                  ``synth``
+Flip-flops                                  164,175                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +14.2 ps                 ``synth``
-Worst setup slack, path report              +104.5 ps                ``synth``
+RAM macros (``fakeram7_256x32``)            4                        ``synth``
+Worst setup slack, synthesis estimate       +19.0 ps                 ``synth``
+Worst setup slack, path report              +49.5 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
@@ -166,18 +170,24 @@ worst paths of the estimate, are these:
 =========== ================================ ================================== ========= =========
 Report      Start                            End                                Slack     Target
 =========== ================================ ================================== ========= =========
-Estimate    ``u_sched.timer_lo_q[0]``        ``u_interp.line_index_q[20]`` of   +14.2 ps  ``synth``
-                                             channel 10
-Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +25.5 ps  ``synth``
-Path report ``u_interp.u_out.u_step_fifo``   ``u_wport.credit_q[11]`` of the    +104.5 ps ``synth``
-            of channel 0                     same channel
+Estimate    ``u_regs.wdata_q[4]``            ``pslverr_o``                      +19.0 ps  ``synth``
+Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +34.7 ps  ``synth``
+Path report ``u_interp.u_out.u_step_fifo``   ``u_wport.credit_q[11]`` of the    +49.5 ps  ``synth``
+            of channel 4                     same channel
 =========== ================================ ================================== ========= =========
 
-The scheduler path runs from the timer through the timed entry compare of
-VERIFY and the exit of a pass, which flushes the interpreter's line intake.
 The register path is the refusal decision of an APB write, which reaches
-``pslverr_o`` through the output delay of the port budget. The port engine
+``pslverr_o`` through the output delay of the port budget. The fail log
+path is its reserved count behind the write error state. The port engine
 path runs from the step queue's read pointer into the release credit count.
+On the first synthesis of release 1.4 the path report was -5.4 ps, and
+after a first fix -79.6 ps, on paths from a START_TIME write through the
+timed entry compares of the scheduler into its start time registers and
+into the interpreter's line index. Synthesis had mapped the magnitude
+compares of the timer and START_TIME to ripple chains behind the write
+select, and the line index step to a ripple increment behind the late line
+pop. Each compare is now the carry out of a subtraction in a prefix tree,
+and the line index takes a sum formed ahead of the pop.
 On the first synthesis of release 1.3 the path report was -47.1 ps on the
 start time advance of the scheduler, a 64-bit prefix add. The advance now
 adds the low half alone and selects the high half or the high half plus
@@ -213,45 +223,45 @@ Layout blocks
 -------------
 
 The figures below are of one ``make pnr`` run on 4 threads, beside a
-coverage run and a mutant run on the same machine. It took 19.7 minutes in
-all, synthesis and equivalence checks included.
+coverage run and a full test run on the same machine. It took 18 minutes
+in all, synthesis and equivalence checks included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       108,080      55,747       31,721       ``pnr``
-Worst setup slack after synthesis,          +64.0 ps     +9.7 ps      +145.6 ps    ``pnr``
+Cells after synthesis                       110,950      59,857       31,418       ``pnr``
+Worst setup slack after synthesis,          +180.4 ps    +143.8 ps    +8.6 ps      ``pnr``
 estimate
-Worst setup slack after synthesis, path     +170.2 ps    -213.1 ps    -29.8 ps     ``pnr``
+Worst setup slack after synthesis, path     +210.9 ps    +507.3 ps    -150.7 ps    ``pnr``
 report
-Standard cells placed (no fill)             121,962      73,166       36,648       ``pnr``
-Standard cell area                          17,431 um2   9,215 um2    5,279 um2    ``pnr``
+Standard cells placed (no fill)             125,595      80,345       36,150       ``pnr``
+Standard cell area                          17,864 um2   10,023 um2   5,259 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
-Macro area                                  0            5,618 um2    0            ``pnr``
+RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
+Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    41,886 um2   34,846 um2   12,782 um2   ``pnr``
-Utilization                                 42.5%        43.6%        42.9%        ``pnr``
-Nets                                        119,573      74,319       36,433       ``pnr``
+Die area                                    42,900 um2   39,739 um2   12,772 um2   ``pnr``
+Utilization                                 42.5%        43.8%        42.8%        ``pnr``
+Nets                                        123,371      81,850       35,964       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +835.9 ps    +554.0 ps    +522.7 ps    ``pnr``
-Worst hold slack (WC)                       +63.2 ps     +56.4 ps     +55.0 ps     ``pnr``
-Worst setup slack (BC)                      +1347.6 ps   +1254.2 ps   +579.4 ps    ``pnr``
-Worst hold slack (BC)                       +23.1 ps     +10.1 ps     +28.7 ps     ``pnr``
+Worst setup slack (WC)                      +864.6 ps    +970.2 ps    +512.1 ps    ``pnr``
+Worst hold slack (WC)                       +61.9 ps     +59.9 ps     +49.5 ps     ``pnr``
+Worst setup slack (BC)                      +1362.7 ps   +1384.7 ps   +576.7 ps    ``pnr``
+Worst hold slack (BC)                       +27.5 ps     +14.1 ps     +26.7 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     355 s        208 s        204 s        ``pnr``
+Layout time, flow alone                     399 s        242 s        120 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is
-pessimistic. Its worst endpoints in the fetch path (a ring's count of lines
-left, ``left_q``, from the channel control inputs) and in the channel (the
-interpreter's release queue, from the committed line count of the fetch
-status input, through the start rule of a PATTERN released in its decode
-cycle) meet the clock with room to spare after routing. Both start at an
-input port, whose input delay is 40% of the period.
+pessimistic. Its worst endpoint in the channel (the interpreter's release
+queue, from the committed line count of the fetch status input, through the
+start rule of a PATTERN released in its decode cycle) meets the clock with
+room to spare after routing. It starts at an input port, whose input delay
+is 40% of the period.
 
 The equivalence check of the small top is split at the output of the
 reset synchronizer, because the checker's rule on glitch-free resets
@@ -277,14 +287,14 @@ Reset from unknown state, full build        Passed, 1,105 checks, no ``gate``
                                             cycles after
 Reset from unknown state, small top         Passed, 1,105 checks, as ``gate``
 (``tb_sgi_gate``)                           above
-Reset from unknown state, fetch path        Passed, 263 checks, as   ``gate``
+Reset from unknown state, fetch path        Passed, 395 checks, as   ``gate``
 (``tb_sgi_fetch_gate``)                     above, valids and RREADY
                                             low in reset
-Reset from unknown state, channel           Passed, 1,306 checks, as ``gate``
+Reset from unknown state, channel           Passed, 1,371 checks, as ``gate``
 (``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
                                             asserted and no request
                                             in reset
-Top-level test ``main_path`` on the full    Passed, 761 checks, no   ``gate``
+Top-level test ``main_path`` on the full    Passed, 617 checks, no   ``gate``
 build's netlist                             error
 =========================================== ======================== =========
 
@@ -296,7 +306,8 @@ Block     Control outputs
 ========= ====================================================================
 Top       APB ready, interrupt, AXI valids and readies, wrapper clocks,
           resets, strobes and decompressor controls, OCC and PRM requests
-Fetch     Fetch status of every channel, line valids, ARVALID, RREADY
+Fetch     Fetch status of every channel, line valids, ARVALID, RREADY, the
+          injection pulse and the ECC event flags of every bank
 Channel   State, drain entry, fetch control, line ready, both record valids,
           job end valid, cause pulses, job start, wrapper clock, reset,
           strobes and decompressor control, OCC and PRM requests
