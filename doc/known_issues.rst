@@ -383,8 +383,9 @@ Implementation
   the ring ECC ahead of the count in the fetch status. The fetch path's
   path report, -213.1 ps in release 1.3, is now +507.3 ps.
 * The full build meets the clock in synthesis by +19.0 ps in the estimate
-  and +49.5 ps in the path report (``make synth``). These margins moved by
-  up to 100 ps between runs of release 1.4 when unrelated RTL changed.
+  and +49.5 ps in the path report (``make synth``). Two earlier syntheses
+  of release 1.4 gave -5.4 ps and -79.6 ps in the path report, before the
+  two RTL fixes that the implementation document describes.
 
 POLL and the collect hold
 -------------------------
