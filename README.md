@@ -141,32 +141,34 @@ the make target named with it.
 | Sustained delivery, 8 channels, 16 lanes, WRCK = clk/2, read latency 100 to 300 | 100% of the programmed rate over 20,000 cycles, no pause inside a pattern | at least 95% | `make test` (`top_delivery`) |
 | Delivery of running channels while eight more make their first fills | 100% | at least 95% | `make test` (`top_r2_fill_starve`) |
 | Delivery of the eight channels of `top_delivery` beside four channels verifying long programs | 100%, no pause inside a pattern | at least 95% | `make test` (`top_crc_delivery`) |
+| Uncorrectable ring line in RUN to WRSTN asserted | 4 cycles after the line's RAM read, no shift period of that line at the pins | at most 64 cycles (abort latency) | `make test` (`top_ecc_double`) |
+| Single-bit errors in random stored lines of running jobs | pins, verdict, signature and fail log as without errors; every corrected line counted | corrected, counted | `make test` (`top_ecc_single`, `top_ecc_banks`) |
 | Two periodic weight-8 jobs under a budget of 10, one verifying a 525-line program each period | both ran at every START_TIME in 3 periods, the pass ending 1,402 to 1,804 cycles inside its bound | every occurrence runs | `make test` (`top_crc_budget`) |
 | First fill and pass beside twelve channels running above the bus rate | fill 559 cycles (bound 1,550), pass of 614 lines 3,372 cycles (bound 8,803); running channels held at most 12 read IDs | within the specification's bound | `make test` (`top_crc_reserve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
-| Tests | 247 of the 247 tests of the list pass, among them the 36 unit and top-level tests of the program CRC check | all | `make test` |
+| Tests | 287 of the 287 tests of the list pass, among them the 40 unit and top-level tests of the ring ECC | all | `make test` |
 | RTL line and branch coverage | 100% of 2,434 lines and 100% of 707 branches after 10 listed exclusions (6 of them the CRC unit's functions that run only at elaboration); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, a DATA record logged behind a dropped fail record and the VERIFY entries, exits and same-cycle pairs among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 43 of 48, 3 proved equivalent, 2 waived with their reasons (M031, M042); the six rows drawn from the lines of release 1.3 all killed; M008 and M015 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on release 1.3 | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 696,692 cells, 4 RAM macros; worst slack +14.2 ps in the estimate and +104.5 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 121,962 cells, 17,431 um2, 42.5% utilization, no macro; worst setup +835.9 ps (WC), worst hold +23.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of the fetch path at full size (`fetch`), both corners | 73,166 cells, 9,215 um2, 43.6% utilization, 4 RAM macros placed with their halos and on the power grid; worst setup +554.0 ps (WC), worst hold +10.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,648 cells, 5,279 um2, 42.9% utilization, no macro; worst setup +522.7 ps (WC), worst hold +28.7 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block; `main_path` passes on the full build's netlist | known, passes | `make gate` |
+| Synthesis of the full build at 3125 ps, slow corner | 703,154 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +19.0 ps in the estimate and +49.5 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 125,595 cells, 17,864 um2, 42.5% utilization, no macro; worst setup +864.6 ps (WC), worst hold +27.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the fetch path at full size (`fetch`), both corners | 80,345 cells, 10,023 um2, 43.8% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +970.2 ps (WC), worst hold +14.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,150 cells, 5,259 um2, 42.8% utilization, no macro; worst setup +512.1 ps (WC), worst hold +26.7 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
-file: the small top at reduced size, and the fetch path with its four RAM
+file: the small top at reduced size, and the fetch path with its eight RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 697,000 cells it is far past 40,000 cells, the size above which a
+At about 703,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 19.7
-minutes on 3 threads beside a coverage run and a mutant run, and `make gate` took 36 seconds
-on the netlists that `make synth` and `make pnr` leave.
+are therefore laid out only at the small build's size. `make pnr` took 18
+minutes on 4 threads beside a coverage run and a test run, and `make gate`
+took under a minute on the netlists that `make synth` and `make pnr` leave.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
