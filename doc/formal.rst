@@ -48,7 +48,11 @@ WAIT, and the CRC result, its match and the read error of each pass are free
 inputs. A pass can therefore end at any time with a match, a mismatch, a
 read error, an ABORT or a miss, and a timed job can stay in VERIFY until its
 lead time. Channels in VERIFY sit beside channels that hold weight, and the
-bound holds in every such cycle.
+bound holds in every such cycle. The uncorrectable line of a pass (release
+1.4) is a free input too, so a pass can also end with ECC_ERROR. The
+register file's ring ECC inputs (events, the injection pulse and the
+corrections of each channel) are tied to zero, because they reach no
+scheduling decision, and ECC_INJECT is still written by free host accesses.
 
 Stimulus order
 ==============
@@ -99,7 +103,8 @@ rule, and it is also proved low in every cycle in which WRSTN is low, which
 includes the cycle after every abort cycle. The isolation controller, port engine and
 capture sequencer are connected as in ``sgi_chan``. The scheduler, fetch,
 interpreter, response side, PRM and OCC inputs are free, the POLL
-parameters and the response queue's free count included, except that
+parameters, the response queue's free count and the fetch path's ECC error
+included, except that
 admission, dispatch and a miss come only in the states in which the
 scheduler gives them.
 

@@ -149,10 +149,10 @@ the make target named with it.
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
 | Tests | 287 of the 287 tests of the list pass, among them the 40 unit and top-level tests of the ring ECC | all | `make test` |
-| RTL line and branch coverage | 100% of 2,434 lines and 100% of 707 branches after 10 listed exclusions (6 of them the CRC unit's functions that run only at elaboration); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, a DATA record logged behind a dropped fail record and the VERIFY entries, exits and same-cycle pairs among them | 90%, every bin | `make coverage` |
+| RTL line and branch coverage | 100% of 2,621 lines and 100% of 751 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, and the ring ECC bins (corrected data and check bits, uncorrectable lines in VERIFY and RUN, several banks in one cycle, one and two injected positions) among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 43 of 48, 3 proved equivalent, 2 waived with their reasons (M031, M042); the six rows drawn from the lines of release 1.3 all killed; M008 and M015 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
-| Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on release 1.3 | every detected fault | `make faults` |
+| Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on releases 1.3 and 1.4 | every detected fault | `make faults` |
 | Read protocol models | no error in either model | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 703,154 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +19.0 ps in the estimate and +49.5 ps in the path report | no negative slack | `make synth` |
 | Layout of the small top (`top`: two channels of four lanes), both corners | 125,595 cells, 17,864 um2, 42.5% utilization, no macro; worst setup +864.6 ps (WC), worst hold +27.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
