@@ -463,8 +463,10 @@ These points are left open by the program CRC check of release 1.3.
   specification allows this for a program beyond the delivery figures, and
   the test checks only the outcome of such a job.
 * The Murphi models of the read protocol still model FILL_SLOTS as a cap on
-  the slots of first fills, not as the reserve of release 1.3, and
-  ``make model`` was not run for this release.
+  the slots of first fills, not as the reserve of release 1.3, and they do
+  not model the ring ECC of release 1.4 or its commit rule. ``make model``
+  was run again on release 1.4 and passes, but only for what the models
+  hold.
 
 Ring ECC
 --------
