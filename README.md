@@ -127,7 +127,8 @@ make faults             # every kyupy-detected fault of the gate-level cores
 ```
 
 `make test` runs every test of `dv/tests/tests.list` in parallel and ends
-with a line `N passed, N failed`. The commands of the simulator, the
+with a line `N passed, N failed`. CI (`.ci/run`) runs the six checks of the
+first line, with `make formal` started beside the other five. The commands of the simulator, the
 synthesis and layout tools and the equivalence checker live in
 [tools/](tools/README.rst), which also gives their versions.
 
