@@ -211,7 +211,10 @@ nearest copy. Release 1.3 added lines to ``sgi_interp.sv`` ahead of both
 copies of M034's line, which left the reset copy nearest to the old number.
 The runner then mutated the reset value of PC, which every job start
 overwrites, and the row survived. Its line number was moved again, to the
-copy in the job start branch (line 772).
+copy in the job start branch (line 772). Release 1.4 added lines to
+``sgi_interp.sv`` between the two copies, which again left the reset copy
+nearest, and the row survived the first run of release 1.4 in the same way.
+It now names the job start copy at line 778, where it is killed.
 
 M008, an add of the fail log's reserved count, left the table because its
 line is gone: the reserved count now flips bits through carries taken from
