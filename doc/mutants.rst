@@ -220,7 +220,11 @@ M008, an add of the fail log's reserved count, left the table because its
 line is gone: the reserved count now flips bits through carries taken from
 the registered count, to meet the clock. M015, an index of the read port's fill-slot count, left
 the table for the same reason: release 1.3 removed that count from
-``sgi_axi_rd``, and the runner reports the row as LINE GONE.
+``sgi_axi_rd``, and the runner reports the row as LINE GONE. M030, a
+constant of the scheduler's compare of the timer's high half plus one with
+START_TIME, left the table in release 1.4 for the same reason: each
+magnitude compare of ``sgi_sched_time`` is now the carry out of a prefix
+subtraction, to meet the clock, and the old line is gone.
 
 The table below gives one ``make mutants`` run of release 1.3 (48 rows, 4
 jobs), made on a machine shared with other jobs, and a run of M022 alone
