@@ -226,23 +226,21 @@ START_TIME, left the table in release 1.4 for the same reason: each
 magnitude compare of ``sgi_sched_time`` is now the carry out of a prefix
 subtraction, to meet the clock, and the old line is gone.
 
-The table below gives one ``make mutants`` run of release 1.3 (48 rows, 4
-jobs), made on a machine shared with other jobs, and a run of M022 alone
-after the runner proved the CRC unit's state with ABC.
+The table below gives one ``make mutants`` run of release 1.4 (56 rows, 5
+jobs), made on a machine shared with a layout and a proof run, and a run of
+M034 alone after its line number was moved to its job start copy. The full
+run also reported M030 as LINE GONE, and that row then left the table, so
+the table holds 55 rows.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
-KILLED     43    by the named unit test, the six rows of the
-                 fourth draw among them
+KILLED     50    by the named test, the eight rows of the fifth
+                 draw among them, and M034 in its own run
 EQUIVALENT 3     M006, M022 and M037, each a default assignment
                  that is overridden on every path where it could
-                 be seen. In the full run the proof of M022 ran
-                 out of the runner's 1800 s on the partition of
-                 the CRC unit's state, which release 1.3 placed
-                 inside ``sgi_interp``. With that partition proved
-                 by ABC, M022 was proved equivalent in its own
-                 run
+                 be seen, proved by eqy (M022 with the CRC unit's
+                 state partition proved by ABC)
 waived     2     M031, a guard of the interpreter's direct release
                  that is always true while it decodes, which the
                  assertion ``reads_committed_a`` checks; eqy cannot
