@@ -202,20 +202,22 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of the ``make formal`` run of release 1.3 in the
-checks of ``.ci/run`` on a clean clone, on 8 cores, with the four proofs
-run side by side and nothing else on the machine. An earlier run on a
-machine shared with a mutant run took 834, 514, 133 and 18 s. Release 1.2
-took 313, 138, 23 and 3 s with nothing else on the machine, and release 1.1
-took 997, 441, 123 and 48 s beside a coverage run.
+These are the results of the ``make formal`` run of release 1.4, with the
+four proofs side by side on 8 cores beside a coverage run and a mutant run.
+The budget proof alone, beside one other proof, took 608 s. Release 1.3
+took 484, 238, 31 and 4 s in the checks of ``.ci/run`` with nothing else
+on the machine. The budget proof got slower in release 1.4 when the
+scheduler's compares of the timer with START_TIME became prefix
+subtractions to meet the clock: with the plain compares it took 391 s in
+the same conditions as the 608 s.
 
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      484 s
-order        pass      238 s
-order_timing pass      31 s
-strobe       pass      4 s
+budget       pass      1,223 s
+order        pass      184 s
+order_timing pass      49 s
+strobe       pass      3 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain
