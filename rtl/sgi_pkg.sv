@@ -101,7 +101,7 @@ package sgi_pkg;
   // Block identity and release
   localparam logic [23:0] ID_BLOCK = 24'h53_4749;
   localparam logic [3:0] ID_MAJOR = 4'd1;
-  localparam logic [3:0] ID_MINOR = 4'd4;
+  localparam logic [3:0] ID_MINOR = 4'd5;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // Channel lifecycle, as seen in STATUS.STATE
@@ -328,6 +328,7 @@ package sgi_pkg;
     logic [LEVEL_W-1:0]    start_level;
     logic [15:0]           log_cap;
     logic                  crc_en;
+    logic                  self_test;       // MODE.SELF_TEST: port looped back, no handshakes
     logic [31:0]           prog_crc;
     logic [31:0]           verify_lead;
   } chan_cfg_t;
