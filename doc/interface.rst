@@ -14,7 +14,9 @@ the log. A channel can also check its program against an expected CRC-32
 before the job holds any power weight or touches the core, and again as the
 program runs. Every line of the prefetch rings is stored with a SECDED
 code, so one flipped bit in a stored line is corrected and two are
-detected before the line is used.
+detected before the line is used. A channel can also test its own response
+path, with its wrapper port looped back inside the block, while the core
+stays in mission mode.
 
 This document specifies everything that can be seen at the ports and in the
 registers. It is the reference for verification: the reference model and the
@@ -202,7 +204,7 @@ Global page
 ====== ============== ====== =========== ============================================
 Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ============================================
-0x000  ID             RO     0x53474914  [3:0] MINOR, [7:4] MAJOR release number,
+0x000  ID             RO     0x53474915  [3:0] MINOR, [7:4] MAJOR release number,
                                          [31:8] block identity 0x534749 ("SGI")
 0x004  CONFIG         RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
                                          [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
@@ -228,7 +230,7 @@ Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ============================================
 
 ID tells software which block and which release it talks to. This document
-specifies release 1.4, so ID reads 0x53474914 (MAJOR 1, MINOR 4).
+specifies release 1.5, so ID reads 0x53474915 (MAJOR 1, MINOR 5).
 
 The timer is 64 bits wide. It is zero in the first cycle after reset and
 counts every cycle. A read of TIMER_LO returns the timer value of the first
@@ -254,7 +256,8 @@ Offset Name             Access Reset     Fields
 0x14   PROG_BASE_HI     RW     0         [7:0] program base, bits 39:32
 0x18   PROG_LEN         RW     0         [23:2] program length in bytes
 0x1C   MODE             RW     0         [1:0] resolution: 0 core, 1 pattern, 2 bit;
-                                         3 acts as core; [4] CRC_EN
+                                         3 acts as core; [4] CRC_EN,
+                                         [5] SELF_TEST
 0x20   POWER            RW     0         [7:0] WEIGHT, [19:16] PRIORITY
 0x24   START_TIME_LO    RW     0         [31:0] start time, low half
 0x28   START_TIME_HI    RW     0         [31:0] start time, high half
@@ -401,6 +404,10 @@ DRAIN    WRSTN asserted, weight released, waits to finish     capture handshake 
 RELEASE  isolate and quiesce requests dropped in turn         both acknowledges low
 ======== ==================================================== =============================
 
+A self-test job passes through the same states without a PRM handshake,
+keeps WRSTN asserted in ARMED and RUN, and spends exactly one cycle in
+RELEASE (see `Lifecycle of a self-test job`_).
+
 Starting a job
 --------------
 
@@ -448,6 +455,9 @@ and at most one job is admitted per cycle.
 * No job is admitted in the cycle in which BUDGET is written. A head whose
   weight exceeds BUDGET can still be dropped in that cycle.
 
+A WEIGHT of zero is allowed and always fits, so such a head never waits for
+weight to be released.
+
 A job can be admitted in its first cycle in WAIT and then shows PREP from
 the next cycle, so STATUS may never show it in WAIT. A job that leaves WAIT
 without admission, or leaves VERIFY other than by a match, is posted in the
@@ -475,7 +485,9 @@ In PREP three things run at once.
 * The interpreter decodes ahead until the first timed step and its data are
   queued.
 
-The channel enters ARMED when all three are done.
+The channel enters ARMED when all three are done. A self-test job makes no
+PRM handshake, so its PREP ends as soon as the first fill and the decode are
+done.
 
 Dispatch and start timing
 -------------------------
@@ -535,8 +547,9 @@ has closed, every response has been compacted and compared, and every fail
 record of the job that was accepted by the log has been acknowledged by a B
 response. It then enters RELEASE, drops the isolate request, waits for its
 acknowledge to fall, drops the quiesce request and waits for that
-acknowledge to fall. In the cycle after that the outcome is posted: STATUS,
-END_STAMP, the verdict and the CAUSE bits. STATUS shows IDLE from the cycle
+acknowledge to fall. A self-test job has no request to drop, so its
+RELEASE lasts exactly one cycle. In the cycle after RELEASE the outcome is
+posted: STATUS, END_STAMP, the verdict and the CAUSE bits. STATUS shows IDLE from the cycle
 after the posting, together with the outcome. So when software sees DONE,
 every fail record of the job is in memory and the core has been handed
 back. DRAIN ends only after two cycles in a row in which nothing is left to
@@ -555,7 +568,9 @@ A job is aborted by a write of CTRL.ABORT, a PRM handshake timeout, the loss
 of isolation, a bus error on a program read, an illegal instruction, a
 program that runs past PROG_LEN, an at-speed capture timeout, an underrun,
 a POLL that reaches its attempt limit (POLL_TIMEOUT), a CRC mismatch
-(CRC_ERROR) or an uncorrectable ring line (ECC_ERROR).
+(CRC_ERROR) or an uncorrectable ring line (ECC_ERROR). A self-test job
+never has a PRM handshake timeout, a loss of isolation or an at-speed capture
+timeout, and every other cause applies to it.
 
 ============ ===================================================================
 State        Effect of an abort
@@ -673,7 +688,8 @@ request back counts against it. The isolate wait starts in the cycle after
 the quiesce acknowledge is seen. A wait whose first cycle is w times out in
 cycle w + HS_TIMEOUT, and an acknowledge seen in that cycle is late. A wait
 that runs out aborts the job with QUIESCE_TIMEOUT or ISOLATE_TIMEOUT. The handshake itself goes
-on, so a late acknowledge is still taken, and dropped in RELEASE.
+on, so a late acknowledge is still taken, and dropped in RELEASE. A
+self-test job raises neither request and ignores both acknowledges.
 
 If ``prm_quiesce_ack_i`` or ``prm_isolate_ack_i`` falls while its request is
 high and after it was seen high, the job is aborted with ISOLATION_LOST.
@@ -695,7 +711,9 @@ A strobe output of a channel is high only in a cycle that follows a cycle in
 which both ``prm_isolate_req_o`` and ``prm_isolate_ack_i`` of that channel
 were high. No strobe therefore reaches a core whose isolation is not
 acknowledged. This is one of the block's proved invariants. Every bit of
-``dcmp_o`` is gated in the same way, and the proof covers it too.
+``dcmp_o`` is gated in the same way, and the proof covers it too. A
+self-test job is never isolated, so the same gating keeps its strobes and
+``dcmp_o`` low at the pins.
 
 OCC
 ---
@@ -1529,6 +1547,211 @@ LOG_CAP counts the records of the job, of both kinds, accepted into the
 staging register. A LOG_RPTR write frees ring places from the cycle after it
 takes effect. The writer fills in the CHANNEL field of every record.
 
+Compare self-test
+=================
+
+A self-test job checks the channel's own response path while the core
+keeps running in mission mode. The port engine runs the program as in any
+job, but every response it samples is the stimulus it drove in the same
+shift period, looped back inside the block. The wrapper is not touched,
+because the channel is never isolated. Because the response is known exactly,
+a program whose expected data differs from its stimulus in chosen bits
+fails in exactly those bits, after masking, in every resolution. Software
+then checks that the sampling, the MISR, the compare, the fail records and
+the log give that answer and no other.
+
+You select self-test with MODE.SELF_TEST. It is a set-up bit like CRC_EN,
+so it can be written only while the channel is IDLE and it holds for the
+whole job. It combines with every resolution and with CRC_EN.
+
+What a self-test job does
+-------------------------
+
+A self-test job is started queued, timed or periodic, scheduled, admitted
+against the budget, fetched (with its pass when CRC_EN is set), decoded and
+run exactly as any other job. These are the only differences.
+
+#. No PRM handshake is made. ``prm_quiesce_req_o`` and
+   ``prm_isolate_req_o`` stay low for the whole job, and
+   ``prm_quiesce_ack_i`` and ``prm_isolate_ack_i`` are ignored, whatever
+   they do. ``wrstn_o`` stays low for the whole job. The channel is never
+   isolated, so the gating of `Strobe gating`_ keeps WRCK, SelectWIR,
+   ShiftWR, CaptureWR, UpdateWR, ``occ_req_o`` and every bit of ``dcmp_o``
+   low at the pins.
+#. No OCC request is raised. An at-speed capture step runs its window for
+   its programmed length, and the next step begins when the window ends.
+   The DRAIN wait for the capture handshake is met at once.
+   ``occ_pulses_o``, ``occ_spacing_o`` and ``occ_los_o`` are loaded only
+   with a request, so they keep their values.
+#. Every sampled response is looped back as `Loopback`_ gives, and
+   ``wso_i`` and ``wpo_i`` are ignored.
+
+WSI and WPI are driven as in any job, with the stimulus, fill and launch
+values of `Timing schedule`_. The wrapper ignores them, because it sees no
+WRCK. The timing schedule, the pattern boundaries, the collect hold, the
+MISR, the compare, the fail and DATA records, the log, the verdict,
+FAIL_COUNT, the signature, STATUS and every other register behave as for
+any job.
+
+A self-test job draws no test power from the core, so you can give it a
+WEIGHT of zero.
+
+Loopback
+--------
+
+The response of shift period p is taken at the usual sample point, in
+cycle k = L − 1 of the period. It is the stimulus that the block drives in
+period p, which is the value that ``wsi_o`` or ``wpi_o`` shows in that
+cycle.
+
+=================== ===========================================================
+Step                Response
+=================== ===========================================================
+serial SHIFT        lane 0 is the WSI bit of the period
+parallel SHIFT at   lanes 0 to W − 1 are the W lanes of WPI of the period, and
+width W             lanes W and above are zero
+POLL attempt        shift bit j is FILL[j mod 32], the bit driven for it
+=================== ===========================================================
+
+The stimulus of a SHIFT period is its streamed record or its fill value,
+so every response is known from the program alone.
+
+The response R of a POLL attempt is therefore FILL with every bit at or
+above min(N × W, 32) cleared, the same in every attempt. A POLL matches in
+its first attempt when (R ⊕ EXPECT) ∧ ¬MASK is zero, and otherwise it
+times out after LIMIT attempts with POLL_TIMEOUT. COLLECT packs the
+looped-back bits into DATA records, numbered as `Collected data`_ gives.
+
+Causes in a self-test job
+-------------------------
+
+A self-test job can end with every outcome and cause of a normal job except
+these four, which need the PRM or the OCC:
+
+================= ==============================================
+Cause             Why it cannot occur
+================= ==============================================
+CAPTURE_TIMEOUT   no OCC request is raised
+QUIESCE_TIMEOUT   no quiesce request is raised
+ISOLATE_TIMEOUT   no isolate request is raised
+ISOLATION_LOST    the PRM acknowledges are ignored
+================= ==============================================
+
+HOST_ABORT, START_MISSED, WEIGHT_ERROR, BUS_ERROR, ILLEGAL_INSTR,
+LENGTH_ERROR, UNDERRUN, POLL_TIMEOUT, CRC_ERROR and ECC_ERROR abort it as
+they abort any job, and DONE, FAIL, LOG_TRUNCATED, LOG_ERROR and
+ECC_CORRECTED are posted with its outcome. RELEASE_TIMEOUT can come only
+from the DRAIN wait, which HS_TIMEOUT still limits, because RELEASE has
+nothing to wait for. A self-test job therefore posts RELEASE_TIMEOUT at most
+once. No cause is added for self-test.
+
+Lifecycle of a self-test job
+----------------------------
+
+The job passes through the usual states with this timing.
+
+======== =====================================================================
+State    In a self-test job
+======== =====================================================================
+PREP     weight counted, first fill and decode run, no PRM handshake and no
+         isolation wait; the channel enters ARMED in the cycle after the
+         first cycle in which the first fill is complete and the first timed
+         step and its data are queued
+ARMED    dispatch as in any job
+RUN      the first step begins T_START = 4 cycles after the dispatch cycle,
+         although no strobe shows it at the pins
+DRAIN    as in any job, with the capture handshake already closed
+RELEASE  exactly one cycle; the outcome is posted in the next cycle
+======== =====================================================================
+
+START_MISSED, aborts in every state and the events of `Events that meet in
+one cycle`_ are handled as in any job.
+
+Building a known-answer self-test
+---------------------------------
+
+You write a self-test program as you would write a program for a core, with
+one difference: you know every response in advance, because it is the
+stimulus of the same cycle. Set up the channel as for any job, with
+MODE.SELF_TEST set, the resolution you want to test in MODE[1:0], the log
+enabled, and LOG_CAP and the log ring large enough for every record the
+program makes. Then start the job queued, timed or periodic.
+
+A program that exercises the whole response path contains the following.
+
+* Stimulus. Stream the stimulus (STIM = 0) so that every lane below W takes
+  both values. Cover the serial port and the parallel widths that your cores
+  use, MAX_PORT_W included.
+* Chosen mismatches. In bit mode, stream expected data equal to the stimulus
+  except in the bits where you want a failure. Flip every lane below W at
+  least once with stimulus 0 and expected 1, and at least once with
+  stimulus 1 and expected 0, so that a compare lane stuck at either value
+  is found.
+* Masked mismatches. Place further mismatches in masked lanes under each
+  kind of mask: the static mask (MASK instruction and MASK mode 1), a
+  streamed mask (mode 2) and mode 3, which masks every lane. A good block
+  reports none of them. Put unmasked mismatches in other lanes of the same cycles, so
+  that a mask that masks too much is found as well.
+* Fully masked cycles. Include cycles in which every lane is masked, by
+  mode 3 or by a streamed mask of all ones. They count no failure and still
+  advance the MISR with zero.
+* A signature check. Load the MISR with taps and a seed of your choice, and
+  choose them so that every bit of the taps and of the signature takes part.
+  Check the signature with CHECK against the value you computed. In core
+  mode this CHECK decides the verdict. In pattern mode place a CHECK at the
+  end of each pattern, and give one of them an expected value that you
+  changed on purpose, so that one PATTERN record is expected.
+* POLL. Give a POLL an EXPECT equal to R in the compared bits and expect it
+  to match in its first attempt, with POLL_ATTEMPTS 1 and POLL_RESP equal
+  to R. A POLL whose EXPECT differs in a compared bit ends the job with
+  POLL_TIMEOUT after LIMIT attempts, so test it in a job of its own.
+* COLLECT. A SHIFT with COLLECT = 1 writes its stimulus bits to the log as
+  DATA records, which exercises the collect path, the staging and the
+  collect hold.
+
+You compute the answer by running the rules of `Response compaction and
+diagnosis`_ over the program, with the response r of every sampled cycle set
+to its stimulus as `Loopback`_ gives. For each response cycle, with m its
+effective mask and e its expected data, the failing lanes are
+f = (r ⊕ e) ∧ ¬m. The answer is:
+
+* the signature, by the MISR update with r, from the taps and seed of each
+  MISR instruction and the reloads of pattern mode;
+* one failure and one BIT fail record (its pattern index, its shift cycle,
+  f and r) for each cycle with streamed expected data and f not zero, in bit
+  mode;
+* one failure for each CHECK whose expected value differs from the
+  signature, and in pattern mode its PATTERN record with the signature
+  before the reload;
+* the DATA records of every collected SHIFT;
+* the verdict FAIL if the answer has any failure, and PASS otherwise.
+
+Then judge the job by these results.
+
+================== ==========================================================
+Result             Expected
+================== ==========================================================
+STATUS             OUTCOME DONE, the verdict of the answer, cause DONE and
+                   TRUNCATED clear
+CAUSE              DONE of the job, and FAIL when the verdict is FAIL
+FAIL_COUNT         the failures of the answer
+SIG_LO, SIG_HI     the final signature of the answer
+OVERFLOW_COUNT     zero
+log                the records of the answer, in order, each with the
+                   channel's number
+POLL_ATTEMPTS,     1 and R of the latest POLL
+POLL_RESP
+================== ==========================================================
+
+Note that a good self-test with chosen mismatches ends with verdict FAIL.
+What shows a good response path is that every result equals the answer.
+A difference points to the part at fault. A chosen mismatch that is
+missing in one lane points to a stuck compare lane, a masked mismatch that
+is reported to a mask that masks too little, a missing unmasked mismatch
+beside a masked one to a mask that masks too much, a wrong signature with
+correct fail records to the MISR, and a record that is missing while
+FAIL_COUNT is right to the fail log.
+
 Memory reads and reordering
 ===========================
 
@@ -1851,7 +2074,9 @@ spacing code is passed as the program gives it, and its unit is the OCC's.
 You choose the window from the OCC's figures, so that its latency to the
 first pulse, the pulse train at the largest spacing code that your programs
 use and both edges of the acknowledge fit in it. A window too short ends in
-CAPTURE_TIMEOUT, and the OCC must then still complete the handshake.
+CAPTURE_TIMEOUT, and the OCC must then still complete the handshake. A
+self-test job raises no request, and its at-speed step simply runs the
+window for its programmed length without CAPTURE_TIMEOUT.
 
 Launch-off-capture
 ------------------
