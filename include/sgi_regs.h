@@ -6,7 +6,7 @@
 #include <stdint.h>
 
 /* Block identity */
-#define SGI_ID_VALUE 0x53474914u
+#define SGI_ID_VALUE 0x53474915u
 #define SGI_ID_BLOCK(v) (((uint32_t)(v) >> 8) & 0xFFFFFFu)
 #define SGI_ID_MAJOR(v) (((uint32_t)(v) >> 4) & 0xFu)
 #define SGI_ID_MINOR(v) ((uint32_t)(v) & 0xFu)
@@ -235,6 +235,8 @@
 #define SGI_MODE_BIT 2u
 #define SGI_MODE_CRC_EN_SHIFT 4u
 #define SGI_MODE_CRC_EN_MASK 0x00000010u
+#define SGI_MODE_SELF_TEST_SHIFT 5u
+#define SGI_MODE_SELF_TEST_MASK 0x00000020u
 
 /* POWER */
 #define SGI_POWER_WEIGHT_SHIFT 0u
