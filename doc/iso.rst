@@ -19,6 +19,7 @@ Ports
 Port                Dir   Type         Use
 =================== ===== ============ ================================================
 hs_timeout_i        in    24 bits      HS_TIMEOUT register
+self_test_i         in    1            level, MODE.SELF_TEST, stable for the whole job
 admit_i             in    1            pulse, scheduler admits the job (IDLE only)
 dispatch_i          in    1            pulse, start of the job (ARMED only)
 missed_i            in    1            pulse, start time missed (PREP or ARMED only)
@@ -115,6 +116,23 @@ A queued job is dispatched by the scheduler in its first ARMED cycle, so
 s = r + 1 and the port engine sees ``run_start_o`` in cycle r + 2. The DRAIN
 wait ignores idle cycles before the channel entered DRAIN, so d is at least
 e + 2. The verdict in ``job_end_o`` is ``verdict_i`` of cycle y.
+
+Self-test jobs
+==============
+
+With ``self_test_i`` high the controller runs the job without the PRM.
+Neither request is raised, the acknowledges are ignored, and
+``isolated_o`` and ``wrstn_o`` stay low from admission to the posting, so
+the port engine and the capture sequencer keep every strobe and
+``dcmp_o`` gated off. PREP enters ARMED in the cycle after the first cycle
+with ``first_fill_done_i`` and ``interp_ready_i`` both high. Dispatch, RUN
+and DRAIN follow the normal sequence, and the drain wait keeps its timeout.
+RELEASE lasts exactly one cycle, d + 1, and IDLE and ``job_end_o.valid``
+follow in cycle d + 2 with ``verdict_i`` of cycle d + 1. The quiesce,
+isolate and release waits are never started, so QUIESCE_TIMEOUT,
+ISOLATE_TIMEOUT and ISOLATION_LOST cannot be raised, and RELEASE_TIMEOUT
+can come only from the drain wait. The level is a set-up bit, so it cannot
+change while a job is under way.
 
 Handshakes
 ==========
