@@ -57,6 +57,8 @@ Port                  Dir   Use
                             but that of a boundary before run start
 ``isolated_i``        in    ANDed into the D input of every strobe flop and
                             of ``dcmp_o``
+``self_test_i``       in    level, MODE.SELF_TEST of the job; selects the
+                            loopback, also an input of ``sgi_capseq``
 ``job_abort_i``       in    the isolation controller's abort cycle, which
                             clears ``dcmp_o`` on the edge that ends it
 ``step_ready_o``      out   pop of the step queue head
@@ -162,6 +164,21 @@ Field                                            Value
 ================================================ ==================================
 
 A POLL sends no beat.
+
+Loopback
+--------
+
+With ``self_test_i`` high the sample flag takes the engine's own stimulus
+instead of the wrapper's outputs, on the same edge. In a serial step the
+sample is the WSI output flop in lane 0, and in a parallel step it is the
+WPI output flops with the lanes at or above the width cleared, so every
+response equals the stimulus of its own period. ``wso_i`` and ``wpo_i`` are
+not used. The engine passes the level to ``sgi_wport_poll``, whose lane
+register takes the same looped-back lanes during a POLL's shift part, and
+the POLL compare, ``poll_resp_o`` and the collect hold work unchanged on
+them. The strobe and ``dcmp_o`` gating is untouched. The isolation
+controller holds ``isolated_i`` low for the whole job, so WSI and WPI are
+the only outputs that move at the pins.
 
 POLL
 ----
@@ -345,6 +362,12 @@ A request is not raised at all for a window whose step starts while the
 acknowledge is still high, or while an earlier handshake is still open.
 Such a window times out. The pulse count, spacing and LOS flag are loaded
 when the request is raised and held until the next one.
+
+With ``self_test_i`` high ``sgi_capseq`` raises no request and never pulses
+``timeout_o``, and ``idle_o`` stays high, so DRAIN finds the handshake
+closed. ``occ_ack_i`` is ignored, and the pulse count, spacing and LOS flag
+keep the values of the last request. The port engine still times the
+window, so an at-speed step lasts its programmed length.
 
 Checks
 ======
