@@ -1752,6 +1752,52 @@ beside a masked one to a mask that masks too much, a wrong signature with
 correct fail records to the MISR, and a record that is missing while
 FAIL_COUNT is right to the fail log.
 
+Self-test example
+-----------------
+
+This bit-mode program (MODE = 0x22) shifts four cycles on two parallel lanes
+at D = 2. Each record streams stimulus, expected data and a mask, two bits
+each, in bits 1:0, 3:2 and 5:4.
+
+====== ============ ================================================
+Offset Word         Meaning
+====== ============ ================================================
+0x00   0x0100_0121  PORT W = 2, PAR = 1, D = 2
+0x04   0x3000_0000  MISR
+0x08   0x0000_001B  taps low
+0x0C   0x0000_0000  taps high
+0x10   0x0000_0001  seed low
+0x14   0x8000_0000  seed high
+0x18   0x1000_001A  SHIFT, STIM streamed, EXP = 1, MASK mode 2, RSP = 1
+0x1C   0x0000_0004  N = 4
+0x20   0x00CC_4589  four records of 6 bits
+0x24   0x3100_0000  CHECK
+0x28   0x0000_00C8  expected signature low
+0x2C   0x0000_0000  expected signature high
+0x30   0x3F00_0000  END
+====== ============ ================================================
+
+PROG_LEN is 0x34. The records and the answer, with lane 1 written first:
+
+===== ========= ======== ==== ============= ========== =====================
+Cycle Stimulus  Expected Mask Failing lanes r ∧ ¬m     Signature after
+      (= r)     e        m    f                        the cycle
+===== ========= ======== ==== ============= ========== =====================
+0     01        10       00   11            01         0x0000_0000_0000_0018
+1     10        01       01   10            10         0x0000_0000_0000_0032
+2     00        01       00   01            00         0x0000_0000_0000_0064
+3     11        00       11   00            00         0x0000_0000_0000_00C8
+===== ========= ======== ==== ============= ========== =====================
+
+Lane 0 fails with stimulus 1 in cycle 0 and with stimulus 0 in cycle 2, and
+lane 1 with stimulus 0 in cycle 0 and with stimulus 1 in cycle 1. The
+mismatch of lane 0 in cycle 1 is masked, and cycle 3 is fully masked. The
+seed has bit 63 set, so the first update folds in the taps. The CHECK
+matches, so the job ends DONE with verdict FAIL, FAIL_COUNT 3 and SIG
+0x0000_0000_0000_00C8. The log holds three BIT records (KIND 2, PATTERN 0,
+COUNT 0) with POSITION 0, 1 and 2, failing lanes 0b11, 0b10 and 0b01 in
+bits 95:64, and responses 0b01, 0b10 and 0b00 in bits 127:96.
+
 Memory reads and reordering
 ===========================
 
