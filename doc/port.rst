@@ -175,8 +175,7 @@ WPI output flops with the lanes at or above the width cleared, so every
 response equals the stimulus of its own period. ``wso_i`` and ``wpo_i`` are
 not used. The engine passes the level to ``sgi_wport_poll``, whose lane
 register takes the same looped-back lanes during a POLL's shift part, and
-the POLL compare, ``poll_resp_o`` and the collect hold work unchanged on
-them. The strobe and ``dcmp_o`` gating is untouched. The isolation
+the POLL compare and ``poll_resp_o`` work unchanged on them. The strobe and ``dcmp_o`` gating is untouched. The isolation
 controller holds ``isolated_i`` low for the whole job, so WSI and WPI are
 the only outputs that move at the pins.
 
