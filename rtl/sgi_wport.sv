@@ -13,6 +13,7 @@ module sgi_wport
     input logic run_i,
     input logic start_i,
     input logic isolated_i,
+    input logic self_test_i,
     input logic job_abort_i,
 
     // Steps and shift records from the interpreter

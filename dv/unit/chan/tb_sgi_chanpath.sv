@@ -37,6 +37,7 @@ module tb_sgi_chanpath;
   logic                       run;
   logic                       start;
   logic                       isolated;
+  logic                       self_test;
   logic                       abort_now;
   logic                       job_abort;
   logic                       wrck;
@@ -113,6 +114,7 @@ module tb_sgi_chanpath;
       .run_i            (run),
       .start_i          (start),
       .isolated_i       (isolated),
+      .self_test_i      (self_test),
       .job_abort_i      (job_abort),
       .step_valid_i     (step_valid),
       .step_i           (step),
@@ -1157,6 +1159,7 @@ module tb_sgi_chanpath;
     run              = 1'b0;
     start            = 1'b0;
     isolated         = 1'b0;
+    self_test        = 1'b0;
     abort_now        = 1'b0;
     wso              = 1'b0;
     wpo              = '0;

@@ -50,6 +50,7 @@ module tb_sgi_port;
   logic                   run;
   logic                   start;
   logic                   isolated;
+  logic                   self_test;
   logic                   abort_now;
   logic                   job_abort;
   logic                   step_valid;
@@ -101,6 +102,7 @@ module tb_sgi_port;
       .run_i            (run),
       .start_i          (start),
       .isolated_i       (isolated),
+      .self_test_i      (self_test),
       .job_abort_i      (job_abort),
       .step_valid_i     (step_valid),
       .step_i           (step),
@@ -1741,6 +1743,7 @@ module tb_sgi_port;
     run            = 1'b0;
     start          = 1'b0;
     isolated       = 1'b0;
+    self_test      = 1'b0;
     abort_now      = 1'b0;
     step_valid     = 1'b0;
     step           = '0;
