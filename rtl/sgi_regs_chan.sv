@@ -80,6 +80,7 @@ module sgi_regs_chan
 
   // MODE bits
   localparam int unsigned ModeCrcEn = 4;
+  localparam int unsigned ModeSelfTest = 5;
 
   // CTRL bits
   localparam int unsigned CtrlStart = 0;
@@ -99,6 +100,7 @@ module sgi_regs_chan
   logic       [ LEVEL_W-1:0] start_level_q;
   logic       [        15:0] log_cap_q;
   logic                      crc_en_q;
+  logic                      self_test_q;
   logic       [        31:0] prog_crc_q;
   logic       [        31:0] verify_lead_q;
 
@@ -202,6 +204,7 @@ module sgi_regs_chan
       start_level_q  <= START_LEVEL_RESET;
       log_cap_q      <= 16'hFFFF;
       crc_en_q       <= 1'b0;
+      self_test_q    <= 1'b0;
       prog_crc_q     <= '0;
       verify_lead_q  <= '0;
     end else if (accept) begin
@@ -210,8 +213,9 @@ module sgi_regs_chan
         WordProgBaseHi:  prog_base_hi_q <= write_data_i[7:0];
         WordProgLen:     prog_len_q <= write_data_i[23:2];
         WordMode: begin
-          mode_q   <= write_data_i[1:0];
-          crc_en_q <= write_data_i[ModeCrcEn];
+          mode_q      <= write_data_i[1:0];
+          crc_en_q    <= write_data_i[ModeCrcEn];
+          self_test_q <= write_data_i[ModeSelfTest];
         end
         WordPower: begin
           weight_q   <= write_data_i[WEIGHT_W-1:0];
@@ -369,8 +373,9 @@ module sgi_regs_chan
       WordProgBaseHi:    read_data_o = 32'(prog_base_hi_q);
       WordProgLen:       read_data_o = 32'({prog_len_q, 2'b00});
       WordMode: begin
-        read_data_o[1:0]       = mode_q;
-        read_data_o[ModeCrcEn] = crc_en_q;
+        read_data_o[1:0]          = mode_q;
+        read_data_o[ModeCrcEn]    = crc_en_q;
+        read_data_o[ModeSelfTest] = self_test_q;
       end
       WordPower: begin
         read_data_o[WEIGHT_W-1:0] = weight_q;
@@ -418,6 +423,7 @@ module sgi_regs_chan
     cfg_o.start_level    = start_level_q;
     cfg_o.log_cap        = log_cap_q;
     cfg_o.crc_en         = crc_en_q;
+    cfg_o.self_test      = self_test_q;
     cfg_o.prog_crc       = prog_crc_q;
     cfg_o.verify_lead    = verify_lead_q;
   end
@@ -428,7 +434,8 @@ module sgi_regs_chan
   `SGI_ASSERT(start_when_idle_a, start_o |-> idle)
   `SGI_ASSERT(one_end_a, !(sched_end_i.valid && chan_end_i.valid))
   `SGI_ASSERT(setup_stable_a, !idle && !$past(idle) |-> $stable(cfg_o.weight) && $stable
-                              (cfg_o.priority_level) && $stable(cfg_o.prog_base))
+                              (cfg_o.priority_level) && $stable(cfg_o.prog_base) && $stable
+                              (cfg_o.self_test))
   `SGI_ASSERT_KNOWN(start_known_a, start_o)
   `SGI_ASSERT_KNOWN(abort_known_a, abort_o)
 

@@ -78,6 +78,7 @@ class regs_model;
   bit [         5:0] start_level   [NUM_CHANNELS];
   bit [        15:0] log_cap       [NUM_CHANNELS];
   bit                crc_en        [NUM_CHANNELS];
+  bit                self_test     [NUM_CHANNELS];
   bit [        31:0] prog_crc      [NUM_CHANNELS];
   bit [        31:0] verify_lead   [NUM_CHANNELS];
   bit [         1:0] outcome       [NUM_CHANNELS];
@@ -144,6 +145,7 @@ class regs_model;
       start_level[c]    = (START_LEVEL_MAX < 24) ? START_LEVEL_MAX : 24;
       log_cap[c]        = 16'hFFFF;
       crc_en[c]         = 0;
+      self_test[c]      = 0;
       prog_crc[c]       = 0;
       verify_lead[c]    = 0;
       outcome[c]        = 0;
@@ -182,7 +184,7 @@ class regs_model;
     offset = int'(addr & 8'hFF);
     if (page == 0) begin
       case (offset)
-        'h00: return 32'h5347_4914;
+        'h00: return 32'h5347_4915;
         'h04: return {8'(MAX_PORT_W), 8'(NUM_SLOTS), 8'(RING_LINES), 8'(NUM_CHANNELS)};
         'h08: return 32'(budget);
         'h0C: return 32'(side.admitted);
@@ -223,7 +225,7 @@ class regs_model;
       'h10: return {prog_base_lo[c][31:2], 2'b0};
       'h14: return 32'(prog_base_hi[c]);
       'h18: return prog_len[c] & 32'h00FF_FFFC;
-      'h1C: return {27'b0, crc_en[c], 2'b0, mode[c]};
+      'h1C: return {26'b0, self_test[c], crc_en[c], 2'b0, mode[c]};
       'h20: return {12'b0, priority_level[c], 8'b0, weight[c]};
       'h24: return side.start_time[c][31:0];
       'h28: return side.start_time[c][63:32];
@@ -444,8 +446,9 @@ class regs_model;
         'h14:    prog_base_hi[ch] = t.wdata[7:0];
         'h18:    prog_len[ch] = t.wdata;
         'h1C: begin
-          mode[ch]   = t.wdata[1:0];
-          crc_en[ch] = t.wdata[4];
+          mode[ch]      = t.wdata[1:0];
+          crc_en[ch]    = t.wdata[4];
+          self_test[ch] = t.wdata[5];
         end
         'h20: begin
           weight[ch]         = t.wdata[7:0];

@@ -394,7 +394,8 @@ package regs_tb_pkg;
             cfg.timed_en !== model.timed_en[c] || cfg.periodic !== model.periodic[c] ||
             cfg.start_time !== model.start_time[c] || cfg.period !== model.period[c] ||
             cfg.start_level !== model.start_level[c] || cfg.log_cap !== model.log_cap[c] ||
-            cfg.crc_en !== model.crc_en[c] || cfg.prog_crc !== model.prog_crc[c] ||
+            cfg.crc_en !== model.crc_en[c] || cfg.self_test !== model.self_test[c] ||
+            cfg.prog_crc !== model.prog_crc[c] ||
             cfg.verify_lead !== model.verify_lead[c]) begin
           fail($sformatf("channel %0d set-up differs from the model", c));
         end
@@ -454,6 +455,8 @@ package regs_tb_pkg;
           end
           if (offset >= 'h74 && offset <= 'h78 && !expected.pslverr) hits["crc_setup_written"]++;
           if (offset == 'h1C && current.wdata[4] && !expected.pslverr) hits["crc_en_written"]++;
+          if (offset == 'h1C && current.wdata[5])
+            hits[expected.pslverr ? "self_test_refused" : "self_test_written"]++;
           if (offset == 'h30 && current.wdata[5:0] > START_LEVEL_MAX) hits["start_level_refused"]++;
         end
         if (!current.write && current.addr == 'h1C) hits["timer_hi_read"]++;
@@ -620,7 +623,7 @@ package regs_tb_pkg;
       job_end_t        poll_end;
       quiet = 1;
       $display("[%0t] ID, POLL_ATTEMPTS, POLL_RESP, HOLD_COUNT and POLL_TIMEOUT", $time);
-      expect_read('h000, 32'h5347_4914, "ID");
+      expect_read('h000, 32'h5347_4915, "ID");
 
       // Read zero from every channel after reset, and ignore writes
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -714,7 +717,7 @@ package regs_tb_pkg;
         expect_read(page | 'h78, 0, $sformatf("ch%0d VERIFY_LEAD after reset", c));
         expect_read(page | 'h7C, 0, $sformatf("ch%0d CRC_RESULT after reset", c));
         expect_write(page | 'h1C, 32'hFFFF_FFFF, "MODE");
-        expect_read(page | 'h1C, 32'h0000_0013, $sformatf("ch%0d MODE with every bit written", c));
+        expect_read(page | 'h1C, 32'h0000_0033, $sformatf("ch%0d MODE with every bit written", c));
         expect_write(page | 'h1C, 32'h0000_0011, "MODE");
         expect_read(page | 'h1C, 32'h0000_0011, $sformatf("ch%0d MODE with CRC_EN", c));
         expect_write(page | 'h74, 32'hCBF4_3926 ^ 32'(c), "PROG_CRC");
@@ -797,6 +800,68 @@ package regs_tb_pkg;
       quiet = 0;
     endtask
 
+    // Check the channel set-up that the register file passes on
+    function void check_mode_cfg(int c, bit self_test, bit crc_en, bit [1:0] mode, string what);
+      checks++;
+      if (vif.chan_cfg[c].self_test !== self_test || vif.chan_cfg[c].crc_en !== crc_en ||
+          vif.chan_cfg[c].mode !== resolution_e'(mode))
+        fail($sformatf("ch%0d %s: self_test %b crc_en %b mode %0d, expected %b %b %0d", c, what,
+                       vif.chan_cfg[c].self_test, vif.chan_cfg[c].crc_en, vif.chan_cfg[c].mode,
+                       self_test, crc_en, mode));
+    endfunction
+
+    // MODE.SELF_TEST, values from the map
+    task automatic self_test_registers();
+      chan_state_e busy[$];
+      quiet = 1;
+      busy  = '{CH_WAIT, CH_VERIFY, CH_PREP, CH_ARMED, CH_RUN, CH_DRAIN, CH_RELEASE};
+      $display("[%0t] MODE.SELF_TEST", $time);
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+
+        // Write the bit alone and beside the other MODE fields
+        expect_read(page | 'h1C, 0, $sformatf("ch%0d MODE before SELF_TEST", c));
+        check_mode_cfg(c, 0, 0, 0, "before SELF_TEST");
+        expect_write(page | 'h1C, 32'h0000_0020, "MODE");
+        expect_read(page | 'h1C, 32'h0000_0020, $sformatf("ch%0d MODE with SELF_TEST", c));
+        check_mode_cfg(c, 1, 0, 0, "SELF_TEST alone");
+        expect_write(page | 'h1C, 32'h0000_0032, "MODE");
+        expect_read(page | 'h1C, 32'h0000_0032, $sformatf("ch%0d MODE with SELF_TEST and CRC_EN", c));
+        check_mode_cfg(c, 1, 1, 2, "SELF_TEST with CRC_EN in bit mode");
+        expect_write(page | 'h1C, 32'hFFFF_FFD1, "MODE");
+        expect_read(page | 'h1C, 32'h0000_0011, $sformatf("ch%0d MODE with SELF_TEST cleared", c));
+        check_mode_cfg(c, 0, 1, 1, "SELF_TEST cleared");
+        expect_write(page | 'h1C, 32'h0000_0021, "MODE");
+
+        // Refuse a change in every state but IDLE, in both directions, and keep the bit
+        foreach (busy[i]) begin
+          side.state[c] = busy[i];
+          side.below_verify[c] = CH_IDLE;
+          expect_refused(page | 'h1C, 0, $sformatf("MODE clear in %s", busy[i].name()));
+          expect_refused(page | 'h1C, 32'h0000_0001, $sformatf("MODE keeping the mode in %s",
+                                                               busy[i].name()));
+          expect_read(page | 'h1C, 32'h0000_0021, $sformatf("ch%0d MODE kept in %s", c,
+                                                            busy[i].name()));
+          check_mode_cfg(c, 1, 0, 1, $sformatf("SELF_TEST kept in %s", busy[i].name()));
+          side.state[c] = CH_IDLE;
+          expect_write(page | 'h1C, 32'h0000_0001, "MODE");
+          side.state[c] = busy[i];
+          expect_refused(page | 'h1C, 32'h0000_0021, $sformatf("MODE set in %s", busy[i].name()));
+          expect_read(page | 'h1C, 32'h0000_0001, $sformatf("ch%0d MODE left clear in %s", c,
+                                                            busy[i].name()));
+          check_mode_cfg(c, 0, 0, 1, $sformatf("SELF_TEST left clear in %s", busy[i].name()));
+          side.state[c] = CH_IDLE;
+          expect_write(page | 'h1C, 32'h0000_0021, "MODE");
+        end
+
+        // Clear the bit once the channel is back in IDLE
+        expect_write(page | 'h1C, 0, "MODE");
+        expect_read(page | 'h1C, 0, $sformatf("ch%0d MODE after SELF_TEST", c));
+        check_mode_cfg(c, 0, 0, 0, "after SELF_TEST");
+      end
+      quiet = 0;
+    endtask
+
     // Row and syndrome of a directed line in bank b
     function bit [BANK_ROW_W-1:0] ecc_row(int b);
       return BANK_ROW_W'(8'h35 + 8'(b * 61));
@@ -858,7 +923,7 @@ package regs_tb_pkg;
       quiet     = 1;
       all_banks = '1;
       $display("[%0t] ECC_CORR_COUNT, ECC_ERR_COUNT, ECC_EVENT and ECC_INJECT", $time);
-      expect_read('h000, 32'h5347_4914, "ID");
+      expect_read('h000, 32'h5347_4915, "ID");
       expect_read('h048, 0, "ECC_CORR_COUNT after reset");
       expect_read('h04C, 0, "ECC_ERR_COUNT after reset");
       expect_read('h050, 0, "ECC_EVENT after reset");
@@ -1149,6 +1214,7 @@ module tb_sgi_regs;
     #1 vif.rst_n = 1;
     bench.poll_registers();
     bench.crc_registers();
+    bench.self_test_registers();
     bench.ecc_registers();
     bench.ecc_causes();
     bench.quiet = 1;
@@ -1196,6 +1262,8 @@ module tb_sgi_regs;
         "crc_setup_refused",
         "crc_setup_written",
         "crc_en_written",
+        "self_test_written",
+        "self_test_refused",
         "crc_error_written",
         "crc_result_read",
         "irq_from_crc_error",
