@@ -8,6 +8,7 @@ module sgi_iso
     input logic        clk_i,
     input logic        rst_ni,
     input logic [23:0] hs_timeout_i,
+    input logic        self_test_i,
 
     // Scheduler
     input logic admit_i,
@@ -147,7 +148,8 @@ module sgi_iso
 
   // Time the PREP handshakes
   assign wait_expired = (wait_count_q == '0);
-  assign quiesce_timeout = (state_q == ISO_PREP) && !quiesce_acked_q && wait_expired;
+  assign quiesce_timeout = (state_q == ISO_PREP) && !self_test_i && !quiesce_acked_q
+                           && wait_expired;
   assign isolate_timeout = (state_q == ISO_PREP) && quiesce_acked_q && !isolate_acked_q
                            && wait_expired;
 
@@ -227,7 +229,7 @@ module sgi_iso
       ISO_PREP: begin
         if (job_exit) begin
           state_d = ISO_DRAIN;
-        end else if (isolated_q && first_fill_done_i && interp_ready_i) begin
+        end else if ((isolated_q || self_test_i) && first_fill_done_i && interp_ready_i) begin
           state_d = ISO_ARMED;
         end
       end
@@ -243,9 +245,12 @@ module sgi_iso
           state_d = ISO_DRAIN;
         end
       end
+      // A self-test job has no request to drop, so its RELEASE is the one cycle of the
+      // quiesce release. Checking the isolate request as well keeps the release order even if
+      // the set-up bit were to change in mid-job.
       ISO_DRAIN: begin
         if (drain_done) begin
-          state_d = ISO_RELEASE_ISOLATE;
+          state_d = (self_test_i && !isolate_req_q) ? ISO_RELEASE_QUIESCE : ISO_RELEASE_ISOLATE;
         end
       end
       ISO_RELEASE_ISOLATE: begin
@@ -283,7 +288,8 @@ module sgi_iso
       quiesce_req_d = !(quiesce_acked && (((state_q == ISO_RELEASE_ISOLATE) && isolate_released)
                                           || (state_q == ISO_RELEASE_QUIESCE)));
     end else begin
-      quiesce_req_d = (admit || ((state_q == ISO_PREP) && !job_exit)) && !prm_quiesce_ack_i;
+      quiesce_req_d = (admit || ((state_q == ISO_PREP) && !job_exit)) && !self_test_i
+                      && !prm_quiesce_ack_i;
     end
   end
 
@@ -301,10 +307,10 @@ module sgi_iso
                      || ((state_q == ISO_PREP) && quiesce_seen && !quiesce_acked_q)
                      || ((state_q == ISO_RELEASE_ISOLATE) && isolate_released);
 
-  // Post RELEASE_TIMEOUT once per wait
-  assign release_timeout = ((state_q == ISO_DRAIN) || (state_q == ISO_RELEASE_ISOLATE)
-                            || (state_q == ISO_RELEASE_QUIESCE)) && wait_expired
-                           && !release_posted_q;
+  // Post RELEASE_TIMEOUT once per wait. The RELEASE cycle of a self-test job is no wait.
+  assign release_timeout = ((state_q == ISO_DRAIN) || (((state_q == ISO_RELEASE_ISOLATE)
+                            || (state_q == ISO_RELEASE_QUIESCE)) && !self_test_i))
+                           && wait_expired && !release_posted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,8 +453,18 @@ module sgi_iso
   `SGI_ASSERT(wrstn_isolated_a, wrstn_o |-> $past(prm_isolate_req_o && prm_isolate_ack_i))
   `SGI_ASSERT(wrstn_state_a, wrstn_o |-> state_o inside {CH_PREP, CH_ARMED, CH_RUN})
   `SGI_ASSERT(run_state_a, run_o == (state_o == CH_RUN))
-  `SGI_ASSERT(run_wrstn_a, run_o |-> wrstn_o)
-  `SGI_ASSERT(armed_wrstn_a, state_o == CH_ARMED |-> wrstn_o)
+  `SGI_ASSERT(run_wrstn_a, run_o && !self_test_i |-> wrstn_o)
+  `SGI_ASSERT(armed_wrstn_a, state_o == CH_ARMED && !self_test_i |-> wrstn_o)
+
+  // Check that a self-test job holds its set-up, makes no PRM request, keeps the wrapper in
+  // reset and releases in one cycle
+  `SGI_ASSERT(self_test_stable_a, state_o != CH_IDLE |-> $stable(self_test_i))
+  `SGI_ASSERT(
+      self_test_quiet_a,
+      self_test_i && state_o != CH_IDLE |-> !prm_quiesce_req_o && !prm_isolate_req_o && !wrstn_o && !isolated_o)
+  `SGI_ASSERT(self_test_release_a, self_test_i && state_o == CH_RELEASE |=> state_o == CH_IDLE)
+  `SGI_ASSERT(self_test_causes_a,
+              self_test_i |-> !(quiesce_timeout || isolate_timeout || quiesce_lost || isolate_lost))
 
   // Check exits and state order
   `SGI_ASSERT(abort_latency_a, abort |=> state_o == CH_DRAIN && !wrstn_o && !run_o && job_exit_o)

@@ -7,6 +7,7 @@ interface iso_if (
 
   logic               rst_n;
   logic        [23:0] hs_timeout;
+  logic               self_test;
   logic               admit;
   logic               dispatch;
   logic               missed;
@@ -64,6 +65,7 @@ package iso_tb_pkg;
     bit          quiesce_ack;
     bit          isolate_ack;
     int unsigned timeout;
+    bit          self_test;
   } iso_in_t;
 
   // Outputs of one cycle
@@ -90,7 +92,8 @@ package iso_tb_pkg;
     PRM_LATE,
     PRM_LOSE,
     PRM_STALE,
-    PRM_SLOW_FALL
+    PRM_SLOW_FALL,
+    PRM_WILD
   } prm_mode_e;
 
   typedef enum int {
@@ -202,7 +205,7 @@ package iso_tb_pkg;
         if (in.ecc_error) causes[CAUSE_ECC_ERROR] = 1'b1;
         if (in.port_abort) causes[in.port_cause] = 1'b1;
         if (in.cap_timeout) causes[CAUSE_CAPTURE_TIMEOUT] = 1'b1;
-        if (out.state == CH_PREP && now >= deadline) begin
+        if (out.state == CH_PREP && now >= deadline && !in.self_test) begin
           if (!quiesce_acked) begin
             causes[CAUSE_QUIESCE_TIMEOUT] = 1'b1;
           end else if (!isolate_acked) begin
@@ -218,8 +221,9 @@ package iso_tb_pkg;
       finish = (out.state == CH_RUN) && in.port_end && !aborting;
       leave = aborting || finish;
 
-      // A DRAIN or RELEASE wait past its limit posts once
-      if (out.state inside {CH_DRAIN, CH_RELEASE} && now >= deadline && !posted) begin
+      // A DRAIN or RELEASE wait past its limit posts once. A self-test job waits only in DRAIN.
+      if ((out.state == CH_DRAIN || (out.state == CH_RELEASE && !in.self_test))
+          && now >= deadline && !posted) begin
         n.release_post = 1'b1;
         posted         = 1'b1;
         posted_now     = 1'b1;
@@ -237,14 +241,14 @@ package iso_tb_pkg;
           if (in.admit) begin
             n.state       = CH_PREP;
             n.job_start   = 1'b1;
-            n.quiesce_req = !in.quiesce_ack;
-            held_quiesce  = in.quiesce_ack;
+            n.quiesce_req = !in.self_test && !in.quiesce_ack;
+            held_quiesce  = !in.self_test && in.quiesce_ack;
             deadline      = now + 1 + longint'(in.timeout);
           end
         end
         CH_PREP: begin
           if (!leave) begin
-            if (!out.quiesce_req && !in.quiesce_ack) begin
+            if (!in.self_test && !out.quiesce_req && !in.quiesce_ack) begin
               n.quiesce_req = 1'b1;
             end
             if ((quiesce_acked || quiesce_seen) && !out.isolate_req) begin
@@ -257,7 +261,7 @@ package iso_tb_pkg;
             if (quiesce_seen && !quiesce_acked) begin
               deadline = now + 1 + longint'(in.timeout);
             end
-            if (out.isolated && in.fill_done && in.interp_ready) begin
+            if ((out.isolated || in.self_test) && in.fill_done && in.interp_ready) begin
               n.state = CH_ARMED;
             end
           end
@@ -274,7 +278,7 @@ package iso_tb_pkg;
           ready = in.cap_idle && in.rsp_idle && !in.log_pending;
           if (ready && drain_prev) begin
             n.state           = CH_RELEASE;
-            releasing_isolate = 1'b1;
+            releasing_isolate = !in.self_test;
             deadline          = now + 1 + longint'(in.timeout);
             posted            = 1'b0;
             if (out.isolate_req && (isolate_acked || isolate_seen)) begin
@@ -397,6 +401,10 @@ package iso_tb_pkg;
 
     // Next acknowledge from the request seen this cycle
     function void tick(bit req, int unsigned release_cycles);
+      if (mode == PRM_WILD) begin
+        if ($urandom_range(2) == 0) ack = !ack;
+        return;
+      end
       if (mode == PRM_STALE) begin
         if (hold > 0) begin
           hold--;
@@ -447,6 +455,8 @@ package iso_tb_pkg;
     rand int unsigned dispatch_delay;
     rand int unsigned run_cycles;
     rand bit          fail;
+    rand bit          self_test;
+    int unsigned      self_test_percent;
     rand prm_mode_e   quiesce_mode;
     rand prm_mode_e   isolate_mode;
     rand int unsigned quiesce_rise;
@@ -484,7 +494,15 @@ package iso_tb_pkg;
         [100 : 200] :/ 3
       };
     }
+    constraint c_self_test {
+      self_test dist {
+        1'b1 := self_test_percent,
+        1'b0 := 100 - self_test_percent
+      };
+    }
     constraint c_prm {
+      quiesce_mode != PRM_WILD;
+      isolate_mode != PRM_WILD;
       quiesce_mode dist {
         PRM_NORMAL := 12,
         PRM_NEVER := 1,
@@ -590,6 +608,7 @@ package iso_tb_pkg;
     bit            isolate_high_seen;
     bit            abort_input_prev;
     bit            in_reset_prev;
+    bit            release_prev;
 
     // Coverage
     int unsigned   jobs;
@@ -613,6 +632,22 @@ package iso_tb_pkg;
     int unsigned   late_quiesce;
     int unsigned   late_isolate;
     int unsigned   cycles_checked;
+
+    // Coverage of self-test jobs
+    int unsigned   st_jobs;
+    int unsigned   st_exit_by_cause       [NUM_CAUSES];
+    int unsigned   st_exit_by_state       [         8];
+    int unsigned   st_injected_by_state   [         8];
+    int unsigned   st_done_pass;
+    int unsigned   st_done_fail;
+    int unsigned   st_drain_timeout;
+    int unsigned   st_prep_past_timeout;
+    int unsigned   st_ack_changes;
+    int unsigned   st_ack_fell_live;
+    int unsigned   st_ack_high_release;
+    bit            cov_quiesce_ack;
+    bit            self_test_focus;
+    bit            cov_isolate_ack;
 
     function new(virtual iso_if vif);
       this.vif = vif;
@@ -651,6 +686,7 @@ package iso_tb_pkg;
       in.quiesce_ack  = vif.quiesce_ack;
       in.isolate_ack  = vif.isolate_ack;
       in.timeout      = vif.hs_timeout;
+      in.self_test    = vif.self_test;
       return in;
     endfunction
 
@@ -738,6 +774,13 @@ package iso_tb_pkg;
       end
       if (vif.wrstn && !(model.out.isolated && live)) fail("WRSTN released without isolation");
       if (vif.isolate_req && !vif.quiesce_req) fail("isolate request without quiesce request");
+
+      // A self-test job keeps the PRM and the wrapper out of it and releases in one cycle
+      if (!in_reset && vif.self_test && vif.state != CH_IDLE) begin
+        if (vif.quiesce_req || vif.isolate_req) fail("PRM request in a self-test job");
+        if (vif.wrstn || vif.isolated) fail("WRSTN released or isolated in a self-test job");
+        if (vif.state == CH_RELEASE && release_prev) fail("self-test RELEASE longer than one cycle");
+      end
       if (vif.state == CH_IDLE && (vif.quiesce_req || vif.isolate_req))
         fail("request high in IDLE");
 
@@ -755,9 +798,13 @@ package iso_tb_pkg;
                              || vif.cap_timeout
                              || (vif.missed && vif.state != CH_RUN));
       in_reset_prev = in_reset;
+      release_prev  = !in_reset && (vif.state == CH_RELEASE);
     endfunction
 
-    function void note_coverage(iso_in_t in);
+    function void note_coverage(iso_in_t in, chan_state_e prior);
+      if (in.self_test) note_self_test(in, prior);
+      cov_quiesce_ack = in.quiesce_ack;
+      cov_isolate_ack = in.isolate_ack;
       if (model.exited) begin
         exit_by_cause[int'(model.cause)]++;
         exit_by_state[int'(model.exit_state)]++;
@@ -778,6 +825,33 @@ package iso_tb_pkg;
         if (model.out.verdict == VERDICT_FAIL) done_fail++;
         else done_pass++;
       end
+    endfunction
+
+    // Self-test jobs: exits, acknowledges that would have mattered, and waits that cannot time out
+    function void note_self_test(iso_in_t in, chan_state_e prior);
+      bit live;
+      live = prior inside {CH_PREP, CH_ARMED, CH_RUN};
+      if (model.exited) begin
+        st_exit_by_cause[int'(model.cause)]++;
+        st_exit_by_state[int'(model.exit_state)]++;
+      end
+      if (model.out.end_valid) begin
+        st_jobs++;
+        if (model.out.outcome == OUT_DONE) begin
+          if (model.out.verdict == VERDICT_FAIL) st_done_fail++;
+          else st_done_pass++;
+        end
+      end
+      if (model.posted_now && model.posted_wait == WAIT_DRAIN) st_drain_timeout++;
+
+      // PREP outlived the quiesce wait of a normal job and still armed
+      if (prior == CH_PREP && model.out.state == CH_ARMED && now >= model.deadline)
+        st_prep_past_timeout++;
+      if (prior != CH_IDLE && (in.quiesce_ack != cov_quiesce_ack || in.isolate_ack != cov_isolate_ack))
+        st_ack_changes++;
+      if (live && ((cov_quiesce_ack && !in.quiesce_ack) || (cov_isolate_ack && !in.isolate_ack)))
+        st_ack_fell_live++;
+      if (prior == CH_RELEASE && (in.quiesce_ack || in.isolate_ack)) st_ack_high_release++;
     endfunction
 
     // Idle values of every input
@@ -816,6 +890,7 @@ package iso_tb_pkg;
       kind = plan.abort_kind;
       if (kind == ABORT_MISSED && !(st inside {CH_PREP, CH_ARMED})) kind = ABORT_HOST;
       injected_by_state[st]++;
+      if (plan.self_test) st_injected_by_state[st]++;
       case (kind)
         ABORT_HOST:    vif.host_abort = 1'b1;
         ABORT_MISSED:  vif.missed = 1'b1;
@@ -829,7 +904,7 @@ package iso_tb_pkg;
         ABORT_MULTI: begin
           vif.bus_error        = 1'($urandom_range(1));
           vif.ecc_error        = 1'($urandom_range(1));
-          vif.cap_timeout      = 1'($urandom_range(1));
+          vif.cap_timeout      = !plan.self_test && ($urandom_range(1) == 1);
           vif.port_abort       = 1'b1;
           vif.port_abort_cause = port_cause_of($urandom_range(4));
           vif.host_abort       = ($urandom_range(3) == 0);
@@ -854,6 +929,18 @@ package iso_tb_pkg;
       if (plan.isolate_mode == PRM_SLOW_FALL)
         plan.isolate_fall = plan.timeout + 1 + $urandom_range(8);
       if (plan.abort_state == 2 && $urandom_range(3) == 0) plan.abort_delay = plan.run_cycles;
+
+      // In a self-test job the acknowledges mostly toggle at random, and the capture
+      // sequencer raises no timeout
+      if (plan.self_test) begin
+        if ($urandom_range(2) != 0) plan.quiesce_mode = PRM_WILD;
+        if ($urandom_range(2) != 0) plan.isolate_mode = PRM_WILD;
+        if (plan.abort_kind == ABORT_CAPTURE) plan.abort_kind = ABORT_HOST;
+      end
+
+      // Let an acknowledge left toggling by a self-test job settle before a normal job
+      if (quiesce.mode == PRM_WILD) quiesce.mode = PRM_NORMAL;
+      if (isolate.mode == PRM_WILD) isolate.mode = PRM_NORMAL;
       job_active     = 1'b0;
       idle_cycles    = 0;
       job_cycles     = 0;
@@ -861,6 +948,7 @@ package iso_tb_pkg;
       release_cycles = 0;
       glitch_cycle   = $urandom_range(1, 12);
       vif.verdict    = plan.fail ? VERDICT_FAIL : VERDICT_PASS;
+      vif.self_test  = plan.self_test;
       if (plan.timeout_change == 1'b0) vif.hs_timeout = 24'(plan.timeout);
     endfunction
 
@@ -963,8 +1051,9 @@ package iso_tb_pkg;
     endtask
 
     task automatic run(int unsigned job_count);
-      iso_in_t in;
-      bit      in_reset;
+      iso_in_t     in;
+      bit          in_reset;
+      chan_state_e prior;
       vif.rst_n       = 1'b0;
       vif.quiesce_ack = 1'b0;
       vif.isolate_ack = 1'b0;
@@ -986,8 +1075,9 @@ package iso_tb_pkg;
           model.reset();
         end else begin
           compare();
+          prior = model.out.state;
           model.step(in, now);
-          note_coverage(in);
+          note_coverage(in, prior);
         end
         if (model.out.end_valid) jobs++;
 
@@ -1043,6 +1133,24 @@ package iso_tb_pkg;
       $display("iso: ECC_ERROR exits from PREP %0d, ARMED %0d, RUN %0d, outranked by a lower code %0d",
                ecc_exit_by_state[CH_PREP], ecc_exit_by_state[CH_ARMED], ecc_exit_by_state[CH_RUN],
                ecc_outranked);
+      $display("iso: self-test jobs %0d, DONE pass %0d, fail %0d, exits from PREP %0d, ARMED %0d, RUN %0d",
+               st_jobs, st_done_pass, st_done_fail, st_exit_by_state[CH_PREP],
+               st_exit_by_state[CH_ARMED], st_exit_by_state[CH_RUN]);
+      for (int c = 1; c < NUM_CAUSES; c++) begin
+        if (st_exit_by_cause[c] != 0) begin
+          cause = cause_e'(c);
+          $display("iso: self-test exits by %s: %0d", cause.name(), st_exit_by_cause[c]);
+        end
+      end
+      $display(
+          "iso: self-test aborts injected in IDLE %0d, PREP %0d, ARMED %0d, RUN %0d, DRAIN %0d, RELEASE %0d",
+          st_injected_by_state[CH_IDLE], st_injected_by_state[CH_PREP],
+          st_injected_by_state[CH_ARMED], st_injected_by_state[CH_RUN],
+          st_injected_by_state[CH_DRAIN], st_injected_by_state[CH_RELEASE]);
+      $display(
+          "iso: self-test DRAIN timeouts %0d, armed after the quiesce wait %0d, acknowledge changes %0d, falls %0d, high in RELEASE %0d",
+          st_drain_timeout, st_prep_past_timeout, st_ack_changes, st_ack_fell_live,
+          st_ack_high_release);
 
       // Demand every scenario the test exists for
       foreach (exit_by_cause[c]) begin
@@ -1075,6 +1183,33 @@ package iso_tb_pkg;
         ok = 1'b0;
         $error("too few ECC_ERROR exits from PREP, ARMED or RUN, or too few outranked");
       end
+      // Demand every cause that a self-test job can end with, and the waits it must not time out
+      if (self_test_focus) begin
+        foreach (st_exit_by_cause[c]) begin
+          if (c inside {CAUSE_HOST_ABORT, CAUSE_START_MISSED, CAUSE_BUS_ERROR, CAUSE_ILLEGAL_INSTR,
+                        CAUSE_LENGTH_ERROR, CAUSE_UNDERRUN, CAUSE_POLL_TIMEOUT, CAUSE_CRC_ERROR,
+                        CAUSE_ECC_ERROR}
+              && st_exit_by_cause[c] < 2) begin
+            ok    = 1'b0;
+            cause = cause_e'(c);
+            $error("too few self-test exits by %s", cause.name());
+          end
+        end
+        foreach (st_injected_by_state[s]) begin
+          if (s inside {CH_PREP, CH_ARMED, CH_RUN, CH_DRAIN, CH_RELEASE}
+              && st_injected_by_state[s] < 3) begin
+            ok    = 1'b0;
+            state = chan_state_e'(s);
+            $error("too few aborts injected in %s of a self-test job", state.name());
+          end
+        end
+        if (st_done_pass < 5 || st_done_fail < 5 || st_drain_timeout < 3
+            || st_prep_past_timeout < 3 || st_ack_changes < 100 || st_ack_fell_live < 20
+            || st_ack_high_release < 3) begin
+          ok = 1'b0;
+          $error("too little self-test traffic for a verdict");
+        end
+      end
       if (done_pass < 10 || done_fail < 10 || multi_cause < 5 || abort_at_end < 2
           || poll_timeout_in_run < 3 || poll_timeout_outranked < 2
           || late_quiesce < 2 || late_isolate < 2 || quiesce_held_back < 5 || isolate_held_back < 5
@@ -1103,6 +1238,7 @@ module tb_sgi_iso;
       .clk_i             (clk),
       .rst_ni            (bus.rst_n),
       .hs_timeout_i      (bus.hs_timeout),
+      .self_test_i       (bus.self_test),
       .admit_i           (bus.admit),
       .dispatch_i        (bus.dispatch),
       .missed_i          (bus.missed),
@@ -1148,6 +1284,10 @@ module tb_sgi_iso;
     int unsigned jobs;
     env = new(bus);
     env.ecc_focus = $test$plusargs("ECC");
+
+    // Make most jobs self-test jobs with +SELF_TEST, and none without
+    env.self_test_focus = $test$plusargs("SELF_TEST");
+    env.plan.self_test_percent = env.self_test_focus ? 70 : 0;
     if (!$value$plusargs("JOBS=%d", jobs)) begin
       jobs = JOBS;
     end
