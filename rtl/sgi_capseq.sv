@@ -11,6 +11,7 @@ module sgi_capseq
     // Channel control
     input logic isolated_i,
     input logic run_i,
+    input logic self_test_i,
 
     // At-speed step from the port engine
     input logic                start_i,
@@ -81,7 +82,8 @@ module sgi_capseq
     end
   end
 
-  // Time the window; a handshake counts only if this window raised it
+  // Time the window; a handshake counts only if this window raised it. A self-test job has no
+  // clock controller to wait for, so its window runs out without a timeout.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_q  <= '0;
@@ -89,7 +91,7 @@ module sgi_capseq
       closed_q  <= 1'b0;
       timeout_q <= 1'b0;
     end else begin
-      timeout_q <= run_i && window_last && !closed_q && !(owned_q && close);
+      timeout_q <= run_i && !self_test_i && window_last && !closed_q && !(owned_q && close);
       if (!run_i) begin
         window_q <= '0;
         owned_q  <= 1'b0;
@@ -118,7 +120,7 @@ module sgi_capseq
 
   // Four-phase rules
   `SGI_ASSERT_KNOWN(ack_known_a, occ_ack_i)
-  `SGI_ASSERT_KNOWN(control_known_a, {start_i, run_i, isolated_i})
+  `SGI_ASSERT_KNOWN(control_known_a, {start_i, run_i, isolated_i, self_test_i})
   `SGI_ASSERT(raise_after_low_ack_a, $rose(occ_req_o) |-> !$past(occ_ack_i))
   `SGI_ASSERT(hold_until_ack_a, $fell(occ_req_o) |-> $past(occ_ack_i) || !$past(isolated_i))
   `SGI_ASSERT(drop_after_ack_a, occ_req_o && occ_ack_i |=> !occ_req_o)
@@ -128,6 +130,10 @@ module sgi_capseq
   `SGI_ASSERT(window_length_a, start_i |-> window_i >= WINDOW_W'(4))
   `SGI_ASSERT(timeout_pulse_a, timeout_o |=> !timeout_o)
   `SGI_ASSERT(not_both_phases_a, !(req_q && fall_wait_q))
+
+  // No handshake and no timeout in a self-test job
+  `SGI_ASSERT(self_test_isolated_a, self_test_i && run_i |-> !isolated_i)
+  `SGI_ASSERT(self_test_quiet_a, self_test_i && run_i |-> !occ_req_o && !timeout_o && idle_o)
 
 `ifdef FORMAL
   // No request without isolation in the cycle before
