@@ -217,6 +217,9 @@ module sgi_wport
   logic                          poll_out_q;
   logic                          held_out_q;
   logic      [       PORT_W-1:0] lane_enable;
+  logic                          resp_serial;
+  logic      [       PORT_W-1:0] resp_parallel;
+  logic      [       PORT_W-1:0] sample_lanes;
 
   // Period record kept for the response beat
   logic      [       PORT_W-1:0] period_expect_q;
@@ -763,6 +766,13 @@ module sgi_wport
     end
   end
 
+  // Loop the driven lanes back in a self-test job. The data outputs carry no
+  // isolation gating, so the registered WSI and WPI are the stimulus of the
+  // period up to the sample edge.
+  assign resp_serial = self_test_i ? wsi_q : wso_i;
+  assign resp_parallel = self_test_i ? wpi_q : wpo_i;
+  assign sample_lanes = period_parallel_q ? (resp_parallel & period_lanes_q) : PORT_W'(resp_serial);
+
   // Sample the response on the edge on which WRCK rises
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -774,7 +784,7 @@ module sgi_wport
 
   always_ff @(posedge clk_i) begin
     if (sample_q) begin
-      beat_q.resp         <= period_parallel_q ? (wpo_i & period_lanes_q) : PORT_W'(wso_i);
+      beat_q.resp         <= sample_lanes;
       beat_q.expect_bits  <= period_expect_q;
       beat_q.mask         <= period_mask_q;
       beat_q.expect_valid <= period_expect_valid_q;
@@ -840,27 +850,27 @@ module sgi_wport
   end
 
   sgi_wport_poll u_poll (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_start_i(job_start_i),
-      .take_i     (poll_taken),
-      .param_i    (poll_param_i),
-      .interval_o (poll_interval),
-      .limit_o    (poll_limit),
-      .update_o   (poll_update),
-      .attempt_i  (poll_attempt),
-      .load_i     (poll_load),
-      .sample_i   (poll_sample_q),
-      .publish_i  (poll_publish),
-      .width_i    (cfg_q.width),
-      .lanes_i    (lane_enable),
-      .parallel_i (cfg_q.parallel),
-      .wso_i      (wso_i),
-      .wpo_i      (wpo_i),
-      .fill_o     (poll_fill),
-      .match_o    (poll_match),
-      .busy_o     (poll_busy),
-      .resp_o     (poll_resp_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_start_i    (job_start_i),
+      .take_i         (poll_taken),
+      .param_i        (poll_param_i),
+      .interval_o     (poll_interval),
+      .limit_o        (poll_limit),
+      .update_o       (poll_update),
+      .attempt_i      (poll_attempt),
+      .load_i         (poll_load),
+      .sample_i       (poll_sample_q),
+      .publish_i      (poll_publish),
+      .width_i        (cfg_q.width),
+      .lanes_i        (lane_enable),
+      .parallel_i     (cfg_q.parallel),
+      .resp_serial_i  (resp_serial),
+      .resp_parallel_i(resp_parallel),
+      .fill_o         (poll_fill),
+      .match_o        (poll_match),
+      .busy_o         (poll_busy),
+      .resp_o         (poll_resp_o)
   );
 
   assign dcmp_o          = dcmp_q;
@@ -908,6 +918,35 @@ module sgi_wport
       gated_q <= go && cand_record_gate;
     end
   end
+
+  // Self-test: the stimulus of each period and POLL shift, and the cycles
+  // in which the data lanes follow the schedule
+  logic [PORT_W-1:0] loop_stim_q;
+  logic [PORT_W-1:0] loop_expect;
+  logic [PORT_W-1:0] poll_stim_q;
+  logic [PORT_W-1:0] poll_loop;
+  logic              loop_free_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load_stim && (seq_q == SEQ_SHIFT)) begin
+      loop_stim_q <= rec_q.stim;
+    end
+    if (poll_load) begin
+      poll_stim_q <= cfg_q.parallel ? (poll_fill & lane_enable) : PORT_W'(poll_fill[0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_free_q <= 1'b0;
+    end else begin
+      loop_free_q <= !park && self_test_i
+                  && (wrck_step || timed_step || (seq_q == SEQ_WAIT) || (seq_q == SEQ_GAP));
+    end
+  end
+
+  assign loop_expect = period_parallel_q ? (loop_stim_q & period_lanes_q) : PORT_W'(loop_stim_q[0]);
+  assign poll_loop = cfg_q.parallel ? (resp_parallel & lane_enable) : PORT_W'(resp_serial);
 
   // A POLL has matched, in the sequencer and on the outputs
   logic poll_matched_q;
@@ -1056,6 +1095,25 @@ module sgi_wport
                               && ($stable(dcmp_o) || ((dcmp_o == '0) && $past(job_abort_i))))
   `SGI_ASSERT(queue_no_overflow_a, run_i |-> committed_q <= rsp_free_i)
   `SGI_COVER(hold_c, held_out_q)
+
+  // Self-test: each response is the stimulus of its own period, and the
+  // pins carry no strobe. The level is a set-up bit, so one cycle of it in
+  // the past is enough to cover the output flops.
+  `SGI_ASSERT_KNOWN(self_test_known_a, self_test_i)
+  `SGI_ASSERT(loop_beat_a, sample_q && self_test_i |=> beat_valid_o && (beat_o.resp == $past
+                           (loop_expect)))
+  `SGI_ASSERT(loop_poll_a, poll_sample_q && self_test_i |-> poll_loop == poll_stim_q)
+  `SGI_ASSERT(loop_no_isolation_a, self_test_i |-> !isolated_i)
+  `SGI_ASSERT(
+      loop_pins_low_a,
+      self_test_i && $past(self_test_i)
+      |-> !(wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o) && (dcmp_o == '0))
+  `SGI_ASSERT(loop_data_on_fall_a, loop_free_q && $past(loop_free_q) && $changed({wsi_o, wpi_o})
+                                   |-> phase_start_q)
+  `SGI_ASSERT(loop_held_a, loop_free_q && $past(loop_free_q) && held_out_q |-> $stable
+                           ({wsi_o, wpi_o}))
+  `SGI_COVER(loop_beat_c, beat_valid_o && self_test_i && period_parallel_q)
+  `SGI_COVER(loop_poll_c, poll_sample_q && self_test_i)
 
 `ifdef FORMAL
   // No strobe without isolation in the cycle before

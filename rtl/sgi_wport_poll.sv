@@ -25,9 +25,9 @@ module sgi_wport_poll
     input logic [ PORT_W-1:0] lanes_i,
     input logic               parallel_i,
 
-    // Wrapper responses
-    input logic              wso_i,
-    input logic [PORT_W-1:0] wpo_i,
+    // Responses from the wrapper, or the driven lanes in self-test
+    input logic              resp_serial_i,
+    input logic [PORT_W-1:0] resp_parallel_i,
 
     output logic [PORT_W-1:0] fill_o,
     output logic              match_o,
@@ -82,7 +82,7 @@ module sgi_wport_poll
 
   always_ff @(posedge clk_i) begin
     if (sample_i) begin
-      resp_q <= parallel_i ? (wpo_i & lanes_i) : PORT_W'(wso_i);
+      resp_q <= parallel_i ? (resp_parallel_i & lanes_i) : PORT_W'(resp_serial_i);
     end
   end
 
