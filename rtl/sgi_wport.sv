@@ -919,8 +919,7 @@ module sgi_wport
     end
   end
 
-  // Self-test: the stimulus of each period and POLL shift, and the cycles
-  // in which the data lanes follow the schedule
+  // Keep the stimulus of each period and POLL shift for the self-test checks
   logic [PORT_W-1:0] loop_stim_q;
   logic [PORT_W-1:0] loop_expect;
   logic [PORT_W-1:0] poll_stim_q;
@@ -1096,9 +1095,8 @@ module sgi_wport
   `SGI_ASSERT(queue_no_overflow_a, run_i |-> committed_q <= rsp_free_i)
   `SGI_COVER(hold_c, held_out_q)
 
-  // Self-test: each response is the stimulus of its own period, and the
-  // pins carry no strobe. The level is a set-up bit, so one cycle of it in
-  // the past is enough to cover the output flops.
+  // Check the loopback and the quiet pins in self-test. The level is a
+  // set-up bit, so one cycle of it in the past covers the output flops.
   `SGI_ASSERT_KNOWN(self_test_known_a, self_test_i)
   `SGI_ASSERT(loop_beat_a, sample_q && self_test_i |=> beat_valid_o && (beat_o.resp == $past
                            (loop_expect)))

@@ -71,6 +71,7 @@ typedef struct packed {
   logic                     respond;
   logic                     collect;
   logic                     last;
+  logic [PORT_W-1:0]        stim;
 } port_sample_t;
 
 // A POLL response sample: its cycle, the attempt's first cycle and the shift bit of lane 0
@@ -133,6 +134,9 @@ class port_job;
   int             wir_length;
   logic    [31:0] wir_expect;
 
+  // Loop the port back and keep isolation low
+  bit             self_test;
+
   // POLL parameters in step order, and the status register of a BIST engine
   // that the wrapper captures: status_value[i] from cycle status_from[i] on
   poll_param_t    polls          [$];
@@ -159,6 +163,7 @@ class port_job;
     this.bist_width     = 0;
     this.queue_init     = 0;
     this.hold_slack     = 0;
+    this.self_test      = 1'b0;
   endfunction
 
   // Value of the BIST status register in a cycle
@@ -198,8 +203,8 @@ class port_job;
 
   // List the job for a failure report
   function void show();
-    $display("job %s: start %0d, abort %0d, isolation drop %0d, ack high until %0d", name,
-             start_at, abort_at, iso_drop_at, ack_high_until);
+    $display("job %s: start %0d, abort %0d, isolation drop %0d, ack high until %0d, self-test %0d",
+             name, start_at, abort_at, iso_drop_at, ack_high_until, self_test);
     foreach (steps[i]) begin
       $display(
           "  step %0d at %0d: %s par %0d w %0d d %0d sel %0d dcmp %h/%h count %0d rsp %0d los %0d window %0d",
@@ -265,6 +270,11 @@ class port_model;
   int unsigned  held_seen;
   int unsigned  collect_beats;
   int unsigned  poll_checks;
+  int unsigned  loop_beats;
+  int unsigned  loop_lanes_cut;
+  int unsigned  loop_polls;
+  int unsigned  loop_pin_cycles;
+  int unsigned  loop_windows;
   bit           divides_seen    [      17];
   bit           widths_seen     [PORT_W+1];
 
@@ -342,6 +352,7 @@ class port_model;
     int                        width;
     int                        shift_bits;
     logic         [      31:0] result;
+    logic         [      31:0] loop_result;
     logic         [      31:0] capture_status;
     logic         [      31:0] bits_mask;
     port_poll_sample_t         poll_sample;
@@ -505,6 +516,7 @@ class port_model;
                 sample.respond      = step.respond;
                 sample.collect      = step.collect;
                 sample.last         = (p == int'(step.count) - 1);
+                sample.stim         = rec.stim;
                 samples.push_back(sample);
               end
             end
@@ -532,6 +544,7 @@ class port_model;
             attempt_at[t] = attempt;
             if (counting) attempts_seen++;
             first = t;
+            loop_result = '0;
 
             // Capture, with the status loaded where WRCK rises
             for (int j = 0; j < divide; j++) begin
@@ -552,6 +565,7 @@ class port_model;
               value = '0;
               for (int lane = 0; lane < width; lane++) begin
                 value[lane] = param.fill[(p*width+lane)%32];
+                if (p * width + lane < 32) loop_result[p*width+lane] = value[lane];
               end
               if (step.port.parallel) begin
                 wpi = value & port_lanes(6'd32);
@@ -597,7 +611,7 @@ class port_model;
             end
 
             // Decision gap; the response shows from its first cycle
-            result = capture_status & bits_mask;
+            result = job.self_test ? loop_result : (capture_status & bits_mask);
             resp_at[t] = result;
             for (int j = 0; j < int'(G_POLL); j++) begin
               reach(t + j, select_wir, wsi, wpi, dcmp_level);
@@ -795,6 +809,13 @@ class port_model;
       end
       cap_expected[first-1] = 1'b1;
       window_at[first-1] = windows[w];
+
+      // Expect no request and no timeout in a self-test window
+      if (job.self_test) begin
+        loop_windows++;
+        windows_checked++;
+        continue;
+      end
       // A handshake that closes in the cycle before the window counts as closed
       raised = trace[first-1].run && trace[first-1].isolated && !trace[first-1].ack
             && (!open_at.exists(first - 1) || close_at.exists(first - 1));
@@ -848,8 +869,14 @@ class port_model;
       sample = poll_samples[i];
       if (!traced.exists(sample.attempt_at)) traced[sample.attempt_at] = '0;
       if (int'(sample.cycle) >= last || int'(sample.base) >= 32) continue;
-      lanes_value = sample.parallel ? (trace[sample.cycle].wpo & port_lanes(sample.width)) :
-          PORT_W'(trace[sample.cycle].wso);
+      if (job.self_test) begin
+        lanes_value = sample.parallel ? (trace[sample.cycle].wpi & port_lanes(sample.width)) :
+            PORT_W'(trace[sample.cycle].wsi);
+        loop_polls++;
+      end else begin
+        lanes_value = sample.parallel ? (trace[sample.cycle].wpo & port_lanes(sample.width)) :
+            PORT_W'(trace[sample.cycle].wso);
+      end
       traced[sample.attempt_at] |= POLL_W'(lanes_value) << sample.base;
     end
     foreach (resp_at[gap]) begin
@@ -896,6 +923,17 @@ class port_model;
       if (now.selectwir !== want)
         fail($sformatf("%s cycle %0d: selectwir %b, expected %b", job.name, c, now.selectwir, want
              ));
+
+      // Check that a self-test job moves no strobe, dcmp_o or clock request
+      if (job.self_test) begin
+        if ({now.wrck, now.selectwir, now.shiftwr, now.capturewr, now.updatewr} !== '0
+            || now.dcmp !== '0 || now.occ_req !== 1'b0 || now.timeout !== 1'b0) begin
+          fail($sformatf("%s cycle %0d: self-test pins wrck %b sel %b shift %b capture %b update %b dcmp %h occ_req %b timeout %b",
+                         job.name, c, now.wrck, now.selectwir, now.shiftwr, now.capturewr,
+                         now.updatewr, now.dcmp, now.occ_req, now.timeout));
+        end
+        loop_pin_cycles++;
+      end
 
       // Decompressor control, gated like the strobes and cleared after an abort cycle
       want_dcmp = (iso_before && c <= abort_cycle) ? entry.dcmp : '0;
@@ -983,8 +1021,15 @@ class port_model;
         port_sample_t sample;
         beat_t        beat;
         sample = samples[sample_index];
-        beat.resp = sample.parallel ? (trace[c-1].wpo & port_lanes(sample.width)) :
-            PORT_W'(trace[c-1].wso);
+        if (job.self_test) begin
+          beat.resp = sample.parallel ? (sample.stim & port_lanes(sample.width)) :
+              PORT_W'(sample.stim[0]);
+          loop_beats++;
+          if (sample.parallel && (sample.stim & ~port_lanes(sample.width)) != '0) loop_lanes_cut++;
+        end else begin
+          beat.resp = sample.parallel ? (trace[c-1].wpo & port_lanes(sample.width)) :
+              PORT_W'(trace[c-1].wso);
+        end
         beat.expect_bits = sample.expect_bits;
         beat.mask = sample.mask;
         beat.expect_valid = sample.expect_valid;

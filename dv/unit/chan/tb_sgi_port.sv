@@ -408,7 +408,8 @@ module tb_sgi_port;
       job_start <= (cycle == 0);
       start <= (cycle == job.start_at) && !dispatch_cancelled;
       run <= run_next;
-      isolated <= iso_next;
+      isolated <= iso_next && !job.self_test;
+      self_test <= job.self_test;
       abort_now <= (cycle == job.abort_at) || (job.iso_drop_at >= 0 && cycle == job.iso_drop_at + 1)
                    || (cycle >= limit);
       release_pulse <= (release_index < job.releases.size())
@@ -554,8 +555,21 @@ module tb_sgi_port;
       job.show();
     end
 
+    // Check that a self-test job leaves the wrapper untouched
+    if (job.self_test) begin
+      wrapper = new(job.wir_length);
+      wrapper.watch(trace);
+      if (wrapper.taken.size() != 0 || wrapper.wir !== '0) begin
+        $error("%s: the wrapper took %0d shift values and holds WIR %h in self-test", job.name,
+               wrapper.taken.size(), wrapper.wir);
+        job.show();
+        wrapper_errors++;
+      end
+      model.wrapper_checks++;
+    end
+
     // Wrapper view of a job that ran to END with isolation held
-    if (model.stop_is_end && run_low >= model.stop_at
+    if (!job.self_test && model.stop_is_end && run_low >= model.stop_at
         && (job.iso_drop_at < 0 || job.iso_drop_at > model.stop_at)) begin
       wrapper = new(job.wir_length);
       wrapper.watch(trace);
@@ -1560,6 +1574,11 @@ module tb_sgi_port;
     mask       = ~($urandom() & $urandom() & bits_mask);
     param = make_poll($urandom(), $urandom(), mask, $urandom_range(6), $urandom_range(5, 1),
                       $urandom_range(1));
+
+    // Let half the self-test POLLs expect their own fill, which then matches
+    if (job.self_test && $urandom_range(1) == 0) begin
+      param.expect_bits = (param.fill & bits_mask) ^ ($urandom() & mask);
+    end
     add_poll(job, cfg, count, param, pattern);
     for (int i = 0; i < 3; i++) begin
       set_status(job, estimate + $urandom_range(80), ($urandom_range(1) == 0) ? $urandom() :
@@ -1569,9 +1588,233 @@ module tb_sgi_port;
         * (attempt_length(int'(cfg.div), count, param.update) + int'(param.interval));
   endfunction
 
+  // Fill every stimulus lane, so that the lanes at or above the width must
+  // be cut from the looped-back response
+  function automatic record_t loop_rec(port_cfg_t cfg);
+    record_t result;
+    result = random_rec(cfg, $urandom_range(3), $urandom_range(1));
+    result.stim = $urandom();
+    return result;
+  endfunction
+
+  function automatic void add_loop_shift(port_job job, port_cfg_t cfg, int count, bit respond,
+                                         int pattern, bit collect = 1'b0);
+    job.add_step(make_shift(cfg, count, respond, pattern, collect));
+    for (int i = 0; i < count; i++) begin
+      job.add_rec(loop_rec(cfg));
+    end
+  endfunction
+
+  function automatic port_job loop_job(string name);
+    port_job job;
+    job           = new({"self-test ", name});
+    job.self_test = 1'b1;
+    return job;
+  endfunction
+
+  // Report a self-test job whose beats fall short of its sampled periods
+  function automatic void expect_loop_beats(port_job job, int unsigned beats_before, int want);
+    if (model.loop_beats - beats_before != want) begin
+      $error("%s: %0d looped-back beats, expected %0d", job.name, model.loop_beats - beats_before,
+             want);
+      model.errors++;
+    end
+  endfunction
+
+  // Loop back serial shifts at every divide, between the other step kinds
+  task automatic test_selftest_serial();
+    port_job     job;
+    port_cfg_t   cfg;
+    int unsigned beats_before;
+    for (int divide = 2; divide <= 16; divide++) begin
+      job = loop_job($sformatf("serial divide %0d", divide));
+      cfg = make_cfg(1'b0, 1, divide, 1'b0, 4'b0110, 4'b1001);
+      job.add_step(make_step(STEP_IDLE, cfg, 2));
+      add_loop_shift(job, cfg, 3, 1'b1, 0);
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      job.add_step(make_step(STEP_UPDATE, cfg));
+      cfg.select_wir = 1'b1;
+      add_loop_shift(job, cfg, 5, 1'b1, 0);
+      job.add_step(make_step(STEP_UPDATE, cfg));
+      cfg.select_wir = 1'b0;
+      add_loop_shift(job, cfg, 2, 1'b0, 1);
+      job.add_step(make_step(STEP_IDLE, cfg, 1));
+      add_loop_shift(job, cfg, 4, 1'b1, 1);
+      job.add_step(make_step(STEP_END, cfg));
+      beats_before = model.loop_beats;
+      run_job(job);
+      expect_loop_beats(job, beats_before, 12);
+    end
+  endtask
+
+  // Loop back 1, 16 and 32 lanes and every width of the build, then a
+  // serial step behind the parallel ones
+  task automatic test_selftest_parallel();
+    port_job     job;
+    port_cfg_t   cfg;
+    int          widths [$];
+    int          first;
+    int          second;
+    int unsigned beats_before;
+    widths = '{1, 16, 32};
+    for (int width = 1; width <= MAX_PORT_W; width++) widths.push_back(width);
+    foreach (widths[i]) begin
+      job    = loop_job($sformatf("parallel width %0d", widths[i]));
+      cfg    = make_cfg(1'b1, widths[i], $urandom_range(6, 2), 1'b0);
+      first  = $urandom_range(7, 1);
+      second = $urandom_range(5, 1);
+      add_loop_shift(job, cfg, first, 1'b1, widths[i]);
+      job.add_step(make_step(STEP_CAPTURE, cfg));
+      add_loop_shift(job, cfg, second, 1'b1, widths[i]);
+      cfg = make_cfg(1'b0, 1, $urandom_range(5, 2), 1'b0);
+      add_loop_shift(job, cfg, 3, 1'b1, widths[i]);
+      job.add_step(make_step(STEP_END, cfg));
+      beats_before = model.loop_beats;
+      run_job(job);
+      expect_loop_beats(job, beats_before, first + second + 3);
+    end
+  endtask
+
+  // Run self-test POLLs. One that expects its own fill matches on attempt 1,
+  // and one that differs in a compared bit times out. The status behind the
+  // wrapper is set the other way round, so a response taken from the wrapper
+  // gives the opposite outcome.
+  task automatic test_selftest_poll();
+    port_job     job;
+    port_cfg_t   cfg;
+    poll_param_t param;
+    int          divides [3] = '{2, 3, 7};
+    int          widths  [3];
+    int          counts  [2];
+    int          first;
+    int          length;
+    int          shift_bits;
+    int          flip;
+    int          interval;
+    logic [31:0] bits_mask;
+    logic [31:0] own;
+    widths = '{1, 3, MAX_PORT_W};
+    foreach (divides[d]) begin
+      foreach (widths[w]) begin
+        counts = '{5, 36 / widths[w] + 2};
+        foreach (counts[n]) begin
+          for (int update = 0; update < 2; update++) begin
+            for (int match = 0; match < 2; match++) begin
+              job = loop_job($sformatf("poll divide %0d width %0d count %0d update %0d match %0d",
+                                       divides[d], widths[w], counts[n], update, match));
+              cfg = make_cfg(widths[w] > 1, widths[w], divides[d], 1'b1, 4'b0011, 4'b1100);
+              shift_bits = counts[n] * int'(cfg.width);
+              bits_mask = (shift_bits >= 32) ? '1 : ((32'd1 << shift_bits) - 1);
+              interval = (update == 0) ? 0 : 2;
+              param = make_poll($urandom(), '0, $urandom() & $urandom() & ~32'd1, interval, 3,
+                                update);
+
+              // Expect the looped-back fill, with the masked bits scrambled
+              own = (param.fill & bits_mask) ^ ($urandom() & param.mask);
+              do flip = $urandom_range(shift_bits > 32 ? 31 : shift_bits - 1);
+              while (param.mask[flip]);
+              param.expect_bits = match ? own : (own ^ (32'd1 << flip));
+              set_status(job, 0, match ? ~own : (own ^ (32'd1 << flip)));
+
+              job.add_step(make_step(STEP_IDLE, cfg, 2));
+              add_poll(job, cfg, counts[n], param);
+              cfg.select_wir = 1'b0;
+              add_loop_shift(job, cfg, 2, 1'b1, 0);
+              job.add_step(make_step(STEP_END, cfg));
+              run_job(job);
+
+              first  = job.start_at + 3 + 2;
+              length = attempt_length(divides[d], counts[n], update);
+              if (match) begin
+                expect_poll(job, 0, first, 1, first + length);
+              end else begin
+                expect_poll(job, 0, first, 3, first + 3 * length + 2 * interval);
+                if (model.stop_cause != CAUSE_POLL_TIMEOUT) begin
+                  $error("%s: stops with cause %0d, expected POLL_TIMEOUT", job.name,
+                         model.stop_cause);
+                  model.errors++;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Hold collecting self-test SHIFTs behind a full response queue
+  task automatic test_selftest_collect();
+    port_job     job;
+    port_cfg_t   cfg;
+    int          divides [3] = '{2, 3, 5};
+    int unsigned held_before;
+    int unsigned beats_before;
+    foreach (divides[d]) begin
+      for (int parallel = 0; parallel < 2; parallel++) begin
+        for (int respond = 0; respond < 2; respond++) begin
+          job = loop_job($sformatf("collect divide %0d parallel %0d rsp %0d", divides[d],
+                                   parallel, respond));
+          cfg = make_cfg(parallel, MAX_PORT_W - 1, divides[d], 1'b0);
+          add_loop_shift(job, cfg, 6, respond, 0, 1'b1);
+          job.add_step(make_step(STEP_CAPTURE, cfg));
+          add_loop_shift(job, cfg, 20, 1'b0, 1, 1'b1);
+          job.add_step(make_step(STEP_END, cfg));
+          job.queue_init = RSP_QUEUE_DEPTH;
+          job.pop_stop_from.push_back(0);
+          job.pop_stop_to.push_back(job.start_at + 7);
+          job.pop_stop_from.push_back(job.start_at + 40);
+          job.pop_stop_to.push_back(job.start_at + 70);
+          job.hold_slack = 200;
+          held_before = model.held_seen;
+          beats_before      = model.loop_beats;
+          run_job(job);
+          expect_loop_beats(job, beats_before, 26);
+          if (model.held_seen == held_before) begin
+            $error("%s: no held cycle", job.name);
+            model.errors++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Run self-test at-speed windows for their full length without a request,
+  // with the next step right behind each
+  task automatic test_selftest_atspeed();
+    port_job   job;
+    port_cfg_t cfg;
+    int        windows [3] = '{4, 7, 20};
+    int        finish;
+    for (int divide = 2; divide <= 3; divide++) begin
+      foreach (windows[w]) begin
+        for (int los = 0; los < 2; los++) begin
+          job = loop_job($sformatf("atspeed divide %0d window %0d los %0d", divide, windows[w],
+                                   los));
+          cfg = make_cfg(los && divide == 3, 5, divide, 1'b0, 4'b0001, 4'b0110);
+          job.add_step(make_step(STEP_IDLE, cfg, 1));
+          add_loop_shift(job, cfg, 2, 1'b1, 0);
+          add_atspeed(job, cfg, windows[w], los, 2, 2, 0);
+          if (los) job.recs[$].stim = $urandom();
+          add_loop_shift(job, cfg, 3, 1'b1, 0);
+          job.add_step(make_step(STEP_CAPTURE, cfg));
+          add_atspeed(job, cfg, windows[w] + 1, !los, 2, 2, 0);
+          job.add_step(make_step(STEP_END, cfg));
+          run_job(job);
+          finish = job.start_at + 3 + 1 + 2 * divide + windows[w] + 3 * divide + divide
+              + windows[w] + 1;
+          if (!model.stop_is_end || model.stop_at != finish) begin
+            $error("%s: ends in cycle %0d, expected END in cycle %0d", job.name, model.stop_at,
+                   finish);
+            model.errors++;
+          end
+        end
+      end
+    end
+  endtask
+
   // Constrained-random jobs; the extended ones add POLL steps, collecting
   // SHIFTs and stopped pops of the response queue
-  task automatic test_random(int count, bit extended = 1'b0);
+  task automatic test_random(int count, bit extended = 1'b0, bit loop = 1'b0);
     port_job   job;
     port_knobs knobs;
     port_cfg_t cfg;
@@ -1598,7 +1841,8 @@ module tb_sgi_port;
         $error("knob randomize failed");
         model.errors++;
       end
-      job            = new($sformatf("random %0d", n));
+      job            = new($sformatf("%srandom %0d", loop ? "self-test " : "", n));
+      job.self_test  = loop;
       job.start_at   = $urandom_range(14, 6);
       cfg            = random_cfg(knobs.parallel_percent, knobs.max_divide);
       estimate       = job.start_at + 3;
@@ -1700,7 +1944,7 @@ module tb_sgi_port;
           15
       ))
         0, 1: job.abort_at = $urandom_range(estimate + 4, job.start_at);
-        2: job.iso_drop_at = $urandom_range(estimate, job.start_at + 3);
+        2: if (!loop) job.iso_drop_at = $urandom_range(estimate, job.start_at + 3);
         3:
         if (job.recs.size() > 0) begin
           int index;
@@ -1723,6 +1967,12 @@ module tb_sgi_port;
       run_job(job);
     end
   endtask
+
+  // Run a set when it is named, with every self-test set, or with all sets
+  function automatic bit selected(string test_name, string set_name);
+    return (test_name == "all") || (test_name == set_name)
+        || ((test_name == "selftest") && (set_name.substr(0, 8) == "selftest_"));
+  endfunction
 
   initial begin
     string       test_name;
@@ -1819,6 +2069,30 @@ module tb_sgi_port;
       test_random(random_jobs, 1'b1);
       $display("poll_random: %0d jobs so far, %0d errors", jobs_run, model.errors);
     end
+    if (selected(test_name, "selftest_serial")) begin
+      test_selftest_serial();
+      $display("selftest_serial: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (selected(test_name, "selftest_parallel")) begin
+      test_selftest_parallel();
+      $display("selftest_parallel: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (selected(test_name, "selftest_poll")) begin
+      test_selftest_poll();
+      $display("selftest_poll: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (selected(test_name, "selftest_collect")) begin
+      test_selftest_collect();
+      $display("selftest_collect: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (selected(test_name, "selftest_atspeed")) begin
+      test_selftest_atspeed();
+      $display("selftest_atspeed: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (selected(test_name, "selftest_random")) begin
+      test_random(random_jobs, 1'b1, 1'b1);
+      $display("selftest_random: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
 
     // Require that the checks saw what they are for
     covered = (jobs_run > 0) && (model.cycles_checked > 0);
@@ -1853,6 +2127,21 @@ module tb_sgi_port;
       covered &= model.follow_cycles > 100 && model.dcmp_wait_cycles > 10
           && model.dcmp_abort_drops > 10;
     end
+    if (selected(test_name, "selftest_serial")) begin
+      covered &= model.loop_beats >= 15 * 12 && model.loop_pin_cycles > 1000;
+    end
+    if (selected(test_name, "selftest_parallel")) covered &= model.loop_lanes_cut > 10;
+    if (selected(test_name, "selftest_poll")) begin
+      covered &= model.poll_matches >= 36 && model.poll_timeouts >= 36 && model.loop_polls > 1000;
+    end
+    if (selected(test_name, "selftest_collect")) begin
+      covered &= model.held_seen > 50 && model.collect_beats >= 12 * 26;
+    end
+    if (selected(test_name, "selftest_atspeed")) covered &= model.loop_windows >= 24;
+    if (selected(test_name, "selftest_random")) begin
+      covered &= model.loop_beats > 500 && model.loop_windows > 10 && model.polls_seen > 50
+          && model.poll_matches > 10 && model.held_seen > 50;
+    end
 
     $display("tb_sgi_port: %0d jobs, %0d cycles, %0d beats, %0d windows, %0d timeouts", jobs_run,
              model.cycles_checked, model.beats_checked, model.windows_checked, model.timeouts_seen);
@@ -1867,6 +2156,10 @@ module tb_sgi_port;
         "tb_sgi_port: %0d POLL steps, %0d attempts, %0d matches, %0d timeouts, %0d held cycles, %0d collected beats",
         model.polls_seen, model.attempts_seen, model.poll_matches, model.poll_timeouts,
         model.held_seen, model.collect_beats);
+    $display(
+        "tb_sgi_port: self-test %0d beats, %0d with lanes cut, %0d POLL samples, %0d windows, %0d pin cycles",
+        model.loop_beats, model.loop_lanes_cut, model.loop_polls, model.loop_windows,
+        model.loop_pin_cycles);
     if (!covered) begin
       $error("too little seen for a verdict");
     end
