@@ -234,6 +234,9 @@ module tb_sgi_chanpath;
   // Steps behind a boundary planned from the interpreter's times
   int unsigned late_steps;
 
+  // Run jobs in self-test, looped back and never isolated
+  bit          loop_mode;
+
   // PATTERN decode seen in mid-cycle
   logic        rel_push_mid;
 
@@ -464,7 +467,8 @@ module tb_sgi_chanpath;
       committed <= PROG_LINES_W'(commit_count);
       run <= run_next;
       start <= (cycle == start_at);
-      isolated <= (cycle >= 2) && (drain_done < 0);
+      isolated <= (cycle >= 2) && (drain_done < 0) && !loop_mode;
+      self_test <= loop_mode;
       abort_now <= (cycle >= limit);
       line_valid <= (cycle >= 1) && (flush_at < 0 || cycle < flush_at) && (line_index < lines)
           && (line_index < commit_count) && ($urandom_range(
@@ -670,8 +674,9 @@ module tb_sgi_chanpath;
     end
 
     // Wrapper outputs cycle by cycle against the schedule
-    job          = new(name);
-    job.start_at = start_at;
+    job           = new(name);
+    job.start_at  = start_at;
+    job.self_test = loop_mode;
     foreach (prog.steps[i]) job.add_step(prog.steps[i], 1);
     foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
     if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
@@ -733,6 +738,27 @@ module tb_sgi_chanpath;
       if ((width * 3) % 32 != 0) straddles++;
       run_program(prog, 1'b0, $sformatf("width %0d", width));
     end
+  endtask
+
+  // Run every width and then random programs in self-test
+  task automatic test_selftest(int programs);
+    chan_program prog;
+    sgi_budget   budget;
+    loop_mode = 1'b1;
+    test_widths();
+    for (int n = 0; n < programs; n++) begin
+      do begin
+        prog   = random_program(n, MAX_PORT_W);
+        budget = budget_judge(prog, SGI_BUDGET_LATEST_LEAD);
+        if (!budget_within(budget)) over_budget_drawn++;
+      end while (!budget_within(budget));
+      run_program(prog, $urandom_range(3) == 0, $sformatf("self-test random %0d", n));
+      if (n % 50 == 49) begin
+        $display("selftest: %0d programs so far, %0d errors", jobs_run,
+                 model.errors + stream_errors);
+      end
+    end
+    loop_mode = 1'b0;
   endtask
 
   // Every illegal form and cuts through every kind of word
@@ -1145,6 +1171,7 @@ module tb_sgi_chanpath;
     full_rate        = 1'b0;
     spec_release     = 1'b0;
     budget_plan      = 1'b0;
+    loop_mode        = 1'b0;
 
     rst_n            = 1'b0;
     job_start        = 1'b0;
@@ -1186,6 +1213,10 @@ module tb_sgi_chanpath;
       test_dcmp();
       $display("dcmp: %0d programs so far, %0d errors", jobs_run,
                model.errors + stream_errors + fold_errors);
+    end
+    if (test_name == "selftest") begin
+      test_selftest(programs);
+      $display("selftest: %0d programs so far, %0d errors", jobs_run, model.errors + stream_errors);
     end
     if (test_name == "lone_bounds") test_lone_bounds();
     if (test_name == "lone_long") test_lone_long();
@@ -1244,6 +1275,11 @@ module tb_sgi_chanpath;
       covered &= past_built == programs / 4 && past_waiting == past_built;
     end
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
+    if (test_name == "selftest") begin
+      for (int w = 1; w <= MAX_PORT_W; w++) covered &= widths_run[w];
+      covered &= model.loop_beats > 1000 && model.loop_lanes_cut > 100
+          && model.loop_pin_cycles > 10000 && model.loop_windows > 10 && model.ends_seen > 20;
+    end
     if (test_name == "all" || test_name == "random") covered &= model.dcmp_cycles > 100;
     if (test_name == "all" || test_name == "dcmp") begin
       covered &= model.follow_cycles > 50 && model.dcmp_wait_cycles > 0
@@ -1278,6 +1314,8 @@ module tb_sgi_chanpath;
         model.dcmp_cycles, model.follow_cycles, model.dcmp_wait_cycles, model.dcmp_abort_drops);
     $display("tb_sgi_chanpath: %0d entries with folded boundaries, up to %0d in one", folds_seen,
              largest_fold);
+    $display("tb_sgi_chanpath: self-test %0d beats, %0d with lanes cut, %0d windows, %0d pin cycles",
+             model.loop_beats, model.loop_lanes_cut, model.loop_windows, model.loop_pin_cycles);
     if (!covered) $error("too little seen for a verdict");
     if (model.errors == 0 && stream_errors == 0 && fold_errors == 0 && budget_errors == 0 && covered) begin
       $display("TEST PASSED");
