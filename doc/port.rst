@@ -173,11 +173,21 @@ instead of the wrapper's outputs, on the same edge. In a serial step the
 sample is the WSI output flop in lane 0, and in a parallel step it is the
 WPI output flops with the lanes at or above the width cleared, so every
 response equals the stimulus of its own period. ``wso_i`` and ``wpo_i`` are
-not used. The engine passes the level to ``sgi_wport_poll``, whose lane
-register takes the same looped-back lanes during a POLL's shift part, and
-the POLL compare and ``poll_resp_o`` work unchanged on them. The strobe and ``dcmp_o`` gating is untouched. The isolation
-controller holds ``isolated_i`` low for the whole job, so WSI and WPI are
-the only outputs that move at the pins.
+not used. The engine selects the looped-back lanes once and gives them to
+``sgi_wport_poll`` in place of ``wso_i`` and ``wpo_i`` (its inputs
+``resp_serial_i`` and ``resp_parallel_i``), so its lane register takes the
+same values during a POLL's shift part, and the POLL compare and
+``poll_resp_o`` work unchanged on them. The strobe and ``dcmp_o`` gating is
+untouched. The isolation controller holds ``isolated_i`` low for the whole
+job, so WSI and WPI are the only outputs that move at the pins.
+
+The WSI and WPI flops are loaded in ``k`` = 0 and change next in ``k`` = 0
+of the following period, or hold through a collect hold, so they still carry
+the period's stimulus on the sample edge at ``k`` = *L* − 1 for every divide.
+WPI drives every record lane below MAX_PORT_W, so the lanes at or above the
+width are cleared from the looped-back sample, as from ``wpo_i``. No state
+of the sequencer, the intake, the hold or the POLL datapath reads
+``isolated_i``, so the schedule of a self-test job is that of any job.
 
 POLL
 ----
@@ -385,6 +395,26 @@ capture and must find that record in its register in its first cycle
 each unit also states the gating invariant as an immediate assertion: no
 strobe is high unless ``isolated_i`` was high in the cycle before.
 
+In a self-test job the port engine also checks the loopback.
+
+========================== ==========================================================
+Assertion                  Property
+========================== ==========================================================
+``loop_beat_a``            the beat of each sampled period carries the stimulus of
+                           that period's record, with the lanes at or above *W*
+                           cleared, or its bit 0 in a serial step
+``loop_poll_a``            each POLL sample takes the fill lanes driven in its period
+``loop_no_isolation_a``    ``isolated_i`` stays low while ``self_test_i`` is high
+``loop_pins_low_a``        every strobe and ``dcmp_o`` stay low at the pins
+``loop_data_on_fall_a``    WSI and WPI change only in ``k`` = 0 or in a step's first
+                           cycle, as in a normal job
+``loop_held_a``            WSI and WPI hold through a collect hold
+========================== ==========================================================
+
+The stimulus copies these assertions compare with are kept apart from the
+output flops, from the record register and the POLL fill, so a sample taken
+from the wrong cycle fails them.
+
 The unit testbench ``dv/unit/chan/tb_sgi_port.sv`` drives both units from
 step and record queues and compares every output in every cycle with a
 cycle model written from the timing schedule. It also replays the wrapper
@@ -435,7 +465,30 @@ Set                   Content
 ``random``            constrained-random jobs (``+JOBS=``), with all the faults above
 ``poll_random``       the random jobs with POLL steps, collecting SHIFTs and stopped
                       pops of the response queue added
+``selftest_serial``   self-test serial SHIFTs at every divide from 2 to 16, between
+                      CAPTURE, UPDATE, IDLE and WIR steps
+``selftest_parallel`` self-test parallel SHIFTs at 1, 16 and 32 lanes and at every width
+                      of the build, with stimulus in every lane, then a serial SHIFT
+``selftest_poll``     self-test POLLs at divides 2, 3 and 7 and widths 1, 3 and
+                      MAX_PORT_W, over fewer and more than 32 shift bits, with and
+                      without update, that expect their own fill and match on attempt
+                      1, or differ in one compared bit and time out after 3
+``selftest_collect``  self-test collecting SHIFTs, serial and parallel, held by a full
+                      response queue at divides 2, 3 and 5
+``selftest_atspeed``  self-test LOC and LOS windows of 4, 7 and 20 cycles, each followed
+                      by a sampled SHIFT, and a second window one cycle longer, at
+                      divides 2 and 3
+``selftest_random``   the ``poll_random`` jobs in self-test, without isolation loss
+``selftest``          every ``selftest_`` set
 ===================== ====================================================================
+
+In a self-test job the testbench holds ``isolated_i`` low, drives ``wso_i``,
+``wpo_i`` and the BIST status as in any job, and takes the expected response
+of each beat from the period's record and that of each POLL from its fill.
+A POLL's status is set to give the opposite outcome, so an engine that
+samples the wrapper fails. Every cycle must show every strobe, ``dcmp_o``,
+the OCC request and the capture timeout low, and the behavioural wrapper
+must take no shift value.
 
 The joint testbench ``dv/unit/chan/tb_sgi_chanpath.sv`` runs programs
 through ``sgi_interp``, ``sgi_wport`` and ``sgi_capseq`` together. It
@@ -448,7 +501,8 @@ pattern is released only once its start rule holds, the program counter at
 the end, and every wrapper output in every cycle through the same cycle
 model. Its sets are ``widths`` (every width, with records straddling words
 and lines), ``errors`` (every illegal form, and the program cut at every
-word), ``folds`` and ``random``. The ``folds`` set runs 2, 3, 8 and 12
+word), ``folds``, ``random`` and ``selftest`` (the ``widths`` programs and
+random programs, run in self-test). The ``folds`` set runs 2, 3, 8 and 12
 PATTERN instructions in a row, right behind IDLE 1, CAPTURE at divide 2 or
 a one-cycle SHIFT at divide 2, and at job start, and checks that the
 schedule and BWAIT_COUNT show no wait. It also holds a line back so that
