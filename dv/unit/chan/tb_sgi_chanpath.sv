@@ -157,6 +157,7 @@ module tb_sgi_chanpath;
       .rst_ni       (rst_n),
       .isolated_i   (isolated),
       .run_i        (run),
+      .self_test_i  (self_test),
       .start_i      (cap_start),
       .pulses_i     (cap_pulses),
       .spacing_i    (cap_spacing),
