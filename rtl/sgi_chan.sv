@@ -130,6 +130,7 @@ module sgi_chan
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .hs_timeout_i      (glob_cfg_i.hs_timeout),
+      .self_test_i       (cfg_i.self_test),
       .admit_i           (admit_i),
       .dispatch_i        (dispatch_i),
       .missed_i          (missed_i),
@@ -231,6 +232,7 @@ module sgi_chan
       .run_i            (run),
       .start_i          (run_start),
       .isolated_i       (isolated),
+      .self_test_i      (cfg_i.self_test),
       .job_abort_i      (job_abort),
       .step_valid_i     (step_valid),
       .step_i           (step),
@@ -273,6 +275,7 @@ module sgi_chan
       .rst_ni       (rst_ni),
       .isolated_i   (isolated),
       .run_i        (run),
+      .self_test_i  (cfg_i.self_test),
       .start_i      (cap_start),
       .pulses_i     (cap_pulses),
       .spacing_i    (cap_spacing),
@@ -339,6 +342,13 @@ module sgi_chan
       verify_i |-> !(prm_quiesce_req_o || prm_isolate_req_o || wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o || occ_req_o || (dcmp_o != '0)))
   `SGI_ASSERT(verify_iso_idle_a, verify_i |-> (state_o == CH_IDLE))
   `SGI_ASSERT(verify_apart_a, !((verify_start_i || verify_exit_i) && (job_start || job_exit)))
+
+  // Keep a self-test job off the power and reset manager, the clock controller and the wrapper
+  `SGI_ASSERT(
+      self_test_quiet_a,
+      cfg_i.self_test && (state_o != CH_IDLE) |-> !(prm_quiesce_req_o || prm_isolate_req_o || occ_req_o || wrck_o || selectwir_o || shiftwr_o || capturewr_o || updatewr_o || (dcmp_o != '0)))
+  `SGI_ASSERT(self_test_wrstn_a, cfg_i.self_test && (state_o != CH_IDLE) |-> !wrstn_o)
+  `SGI_ASSERT(self_test_no_timeout_a, cfg_i.self_test |-> !cap_timeout)
 
   // Decompressor control at rest outside RUN and from the first cycle of wrapper reset
   `SGI_ASSERT(dcmp_run_a, !run |-> (dcmp_o == '0))
