@@ -7,6 +7,9 @@ module strobe_harness
     input logic        rst_ni,
     input logic [23:0] hs_timeout_i,
 
+    // Set-up bit left free, so the proof also covers a level that moves in mid-job
+    input logic self_test_i,
+
     // Scheduler
     input logic admit_i,
     input logic dispatch_i,
@@ -89,6 +92,7 @@ module strobe_harness
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .hs_timeout_i      (hs_timeout_i),
+      .self_test_i       (self_test_i),
       .admit_i           (admit_i),
       .dispatch_i        (dispatch_i),
       .missed_i          (missed_i),
@@ -130,6 +134,7 @@ module strobe_harness
       .run_i            (run),
       .start_i          (run_start),
       .isolated_i       (isolated),
+      .self_test_i      (self_test_i),
       .job_abort_i      (job_abort),
       .step_valid_i     (step_valid_i),
       .step_i           (step_i),
@@ -172,6 +177,7 @@ module strobe_harness
       .rst_ni       (rst_ni),
       .isolated_i   (isolated),
       .run_i        (run),
+      .self_test_i  (self_test_i),
       .start_i      (cap_start),
       .pulses_i     (cap_pulses),
       .spacing_i    (cap_spacing),
