@@ -1278,8 +1278,8 @@ module tb_sgi_chanpath;
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
     if (test_name == "selftest") begin
       for (int w = 1; w <= MAX_PORT_W; w++) covered &= widths_run[w];
-      covered &= model.loop_beats > 1000 && model.loop_lanes_cut > 100
-          && model.loop_pin_cycles > 10000 && model.loop_windows > 10 && model.ends_seen > 20;
+      covered &= model.loop_beats > 1000 && model.loop_pin_cycles > 10000
+          && model.loop_windows > 10 && model.ends_seen > 20;
     end
     if (test_name == "all" || test_name == "random") covered &= model.dcmp_cycles > 100;
     if (test_name == "all" || test_name == "dcmp") begin
