@@ -16,7 +16,7 @@ localparam int TB_START_LEVEL_MAX = 48;
 `endif
 
 // ID of release 1.4
-localparam bit [31:0] TB_ID_VALUE = 32'h5347_4914;
+localparam bit [31:0] TB_ID_VALUE = 32'h5347_4915;
 
 // Decision gap of every POLL attempt
 localparam int TB_G_POLL = 4;
@@ -75,6 +75,9 @@ typedef bit [TB_NUM_CAUSES-1:0] tb_cause_vec_t;
 
 // MODE bit that turns on the program CRC check
 localparam bit [31:0] MODE_CRC_EN = 32'h10;
+
+// MODE bit that loops the port back for a compare self-test
+localparam bit [31:0] MODE_SELF_TEST = 32'h20;
 
 typedef enum int {
   RES_CORE_MODE    = 0,

@@ -371,7 +371,7 @@ class sgi_test_ecc extends sgi_test_base;
     bit [31:0] value;
     bit [31:0] bad                   [$];
     int        c = urand(0, NCH - 1);
-    env.expect_reg(A_ID, 32'h5347_4914, "ID");
+    env.expect_reg(A_ID, TB_ID_VALUE, "ID");
     env.expect_reg(A_ECC_CORR_COUNT, 0, "ECC_CORR_COUNT after reset");
     env.expect_reg(A_ECC_ERR_COUNT, 0, "ECC_ERR_COUNT after reset");
     env.expect_reg(A_ECC_EVENT, 0, "ECC_EVENT after reset");

@@ -30,7 +30,7 @@ class sgi_test_regs extends sgi_test_base;
         '{R_PROG_BASE_LO, 0, 32'hFFFF_FFFC, "PROG_BASE_LO"},
         '{R_PROG_BASE_HI, 0, 32'h0000_00FF, "PROG_BASE_HI"},
         '{R_PROG_LEN, 0, 32'h00FF_FFFC, "PROG_LEN"},
-        '{R_MODE, 0, 32'h0000_0013, "MODE"},
+        '{R_MODE, 0, 32'h0000_0033, "MODE"},
         '{R_POWER, 0, 32'h000F_00FF, "POWER"},
         '{R_START_TIME_LO, 0, 32'hFFFF_FFFF, "START_TIME_LO"},
         '{R_START_TIME_HI, 0, 32'hFFFF_FFFF, "START_TIME_HI"},
@@ -99,7 +99,7 @@ class sgi_test_regs extends sgi_test_base;
     if (is_global) begin
       if (offset == 8'h38) value = (value & 32'h1) | (32'(urand(4, 20)) << 8);
     end else begin
-      if (offset == R_MODE) value = urand(0, 2) | (chance(50) ? MODE_CRC_EN : 0);
+      if (offset == R_MODE) value = urand(0, 2) | (chance(50) ? MODE_CRC_EN : 0) | (chance(50) ? MODE_SELF_TEST : 0);
       if (offset == R_START_LEVEL) value = urand(0, TB_START_LEVEL_MAX);
       if (offset == R_CTRL) value = value & CTRL_PERIODIC;
     end
