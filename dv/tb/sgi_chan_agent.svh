@@ -257,6 +257,9 @@ class sgi_chan_agent;
   int                        falls_in_update;
   // Protocol checks are off after an abort until the next job
   bit                        relaxed;
+  // PRM of a core in mission mode: 0 follows the requests, 1 toggles both acknowledges on its
+  // own, 2 holds both high. Only for jobs that never ask the PRM.
+  int                        mission_acks;
   // PRM state, posedge side
   bit                        isolate_seen_low_after_drop;
   bit                        p_qreq;
@@ -405,8 +408,17 @@ class sgi_chan_agent;
     q_fell = quiesce.tick(qreq, n);
     i_fell = isolate.tick(ireq, n);
     if (occ.cycle(n, vif, wrapper, relaxed)) occ_pulses_applied++;
-    vif.quiesce_ack <= quiesce.ack;
-    vif.isolate_ack <= isolate.ack;
+    // Drive the mission-mode acknowledges when a test asks for them
+    if (mission_acks == 0) begin
+      vif.quiesce_ack <= quiesce.ack;
+      vif.isolate_ack <= isolate.ack;
+    end else if (mission_acks == 1) begin
+      vif.quiesce_ack <= ((n / 3) % 2) == 1;
+      vif.isolate_ack <= ((n / 5) % 2) == 0;
+    end else begin
+      vif.quiesce_ack <= 1'b1;
+      vif.isolate_ack <= 1'b1;
+    end
     vif.occ_ack <= occ.ack;
     p_qreq = qreq;
     p_ireq = ireq;

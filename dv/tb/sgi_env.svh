@@ -342,7 +342,8 @@ class sgi_env;
     chan_wr(c, R_PROG_BASE_LO, job.base[31:0] & 32'hFFFF_FFFC);
     chan_wr(c, R_PROG_BASE_HI, 32'(job.base[39:32]));
     chan_wr(c, R_PROG_LEN, 32'(job.prog_len));
-    chan_wr(c, R_MODE, 32'(job.mode) | (job.crc_en ? MODE_CRC_EN : 0));
+    chan_wr(c, R_MODE, 32'(job.mode) | (job.crc_en ? MODE_CRC_EN : 0) |
+                          (job.self_test ? MODE_SELF_TEST : 0));
     if (job.crc_en) begin
       chan_wr(c, R_PROG_CRC, job.prog_crc);
       chan_wr(c, R_VERIFY_LEAD, job.verify_lead);
@@ -488,9 +489,13 @@ class sgi_env;
     job.predict();
     job.dispatch_cycle = cycle_of(longint'(job.start_stamp));
     job.dispatched = job.dispatch_cycle > job.start_cycle;
-    job.post_cycle = find_post_cycle(job);
+    job.post_cycle = job.self_test ? irq_post_cycle(job) : find_post_cycle(job);
     if (job.crc_en && !job.dispatched) check_verify_exit(job);
-    if (job.dispatched && !job.skip_pins) replayer.replay(job);
+    if (job.self_test) begin
+      check_self_test_pins(job);
+      check_self_test_data(job);
+    end
+    if (job.dispatched && !job.skip_pins && !job.self_test) replayer.replay(job);
     else if (!job.dispatched) check_not_run(job);
     check_outcome(job);
     coverage.sample_job(job);
@@ -519,6 +524,94 @@ class sgi_env;
       end
     end
     if (irq_rise >= 0) job.post_cycle = irq_rise - 2;
+  endfunction
+
+  // Posting cycle of a job without a PRM release: irq_o rises two cycles after it, when the
+  // cause is enabled and no other channel holds irq_o high
+  function longint irq_post_cycle(sgi_job job);
+    if ((job.cause_en & ~job.allow_extra) == 0) return -1;
+    for (longint cycle = job.start_cycle + 1; cycle <= last_cycle(); cycle++) begin
+      if (irq_at(cycle) && !irq_at(cycle - 1)) return cycle - 2;
+    end
+    return -1;
+  endfunction
+
+  // Self-test pins: no PRM or OCC request, WRSTN asserted, strobes and dcmp_o low
+  function void check_self_test_pins(sgi_job job);
+    longint last = job.post_cycle >= 0 ? job.post_cycle + 2 : last_cycle();
+    tb_frame_t previous = frame(job.channel, job.start_cycle);
+    for (longint cycle = job.start_cycle; cycle <= last; cycle++) begin
+      tb_frame_t f = frame(job.channel, cycle);
+      if ({f.qreq, f.ireq, f.occ_req, f.wrstn, f.wrck, f.sel, f.shift, f.capt, f.upd, f.dcmp} !==
+          '0) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "self-test cycle %0d (START_STAMP %+0d): qreq %b ireq %b occ %b wrstn %b wrck %b sel %b shift %b capt %b upd %b dcmp %h, all expected low",
+                         cycle,
+                         cycle - job.dispatch_cycle,
+                         f.qreq,
+                         f.ireq,
+                         f.occ_req,
+                         f.wrstn,
+                         f.wrck,
+                         f.sel,
+                         f.shift,
+                         f.capt,
+                         f.upd,
+                         f.dcmp
+                         ));
+        job.pin_mismatches++;
+        return;
+      end
+      if (f.wsi !== previous.wsi || f.wpi !== previous.wpi) job.data_moves++;
+      previous = f;
+      job.pin_cycles_checked++;
+    end
+    sgi_report::check(job.pin_cycles_checked > 0, job.name, "no self-test cycle on the pins");
+  endfunction
+
+  // WSI and WPI of a self-test job follow the schedule from START_STAMP + 4. A boundary wait or
+  // a collect hold moves the schedule by an amount the pins cannot show, so such jobs are left
+  // to their results.
+  function void check_self_test_data(sgi_job job);
+    tb_expect_t e;
+    int         c = job.channel;
+    longint     cyc = job.dispatch_cycle + 4;
+    if (!job.dispatched || job.abort_cycle >= 0 || job.bwait_count != 0 ||
+        job.hold_count != 0 || !(job.cause() inside {CA_DONE, CA_POLL_TIMEOUT})) begin
+      return;
+    end
+
+    // Check nothing moves before the first step
+    for (longint cycle = job.start_cycle + 1; cycle < cyc; cycle++) begin
+      tb_frame_t f = frame(c, cycle);
+      if ({f.wsi, f.wpi} !== '0) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "WSI %b WPI %h in cycle %0d, before the first step at START_STAMP + 4",
+                         f.wsi, f.wpi, cycle));
+        return;
+      end
+    end
+
+    // Walk the timed steps
+    foreach (job.pred.steps[i]) begin
+      sgi_step step = job.pred.steps[i];
+      if (i > job.pred.last_step) break;
+      if (!step.timed()) continue;
+      for (int j = 0; j < step.length(); j++) begin
+        tb_frame_t f = frame(c, cyc + j);
+        sgi_replay::step_frame(step, j, e);
+        if ((e.wsi_care && f.wsi !== e.wsi) || ((f.wpi ^ e.wpi) & e.wpi_care) !== 32'h0) begin
+          sgi_report::fail(job.name, $sformatf(
+                           "cycle %0d (dispatch+%0d), cycle %0d of %s: WSI %b WPI %h, expected WSI %b/%b WPI %h/%h",
+                           cyc + j, cyc + j - job.dispatch_cycle, j, step.describe(), f.wsi, f.wpi,
+                           e.wsi, e.wsi_care, e.wpi, e.wpi_care));
+          job.pin_mismatches++;
+          return;
+        end
+        job.data_cycles_checked++;
+      end
+      cyc += step.length();
+    end
   endfunction
 
   // A job that never dispatched moves no strobe
@@ -625,7 +718,7 @@ class sgi_env;
                         "POLL_ATTEMPTS %0d, expected %0d", job.poll_attempts, exp_attempts));
       sgi_report::check(job.poll_resp == exp_resp, who, $sformatf(
                         "POLL_RESP %h, expected %h", job.poll_resp, exp_resp));
-      if (!job.skip_pins) begin
+      if (!job.skip_pins && !job.self_test) begin
         sgi_report::check(job.hold_count == 32'(job.holds_seen), who, $sformatf(
                           "HOLD_COUNT %0d, collect-hold cycles seen on the pins %0d",
                           job.hold_count,
@@ -644,7 +737,13 @@ class sgi_env;
                         job.truncated()
                         ));
     end
-    if (job.dispatched)
+    // A self-test program held whole in the ring by its first fill never waits at a boundary
+    if (job.dispatched && job.self_test && job.pred.num_lines <= TB_RING_LINES) begin
+      sgi_report::check(job.bwait_count == 0, who, $sformatf(
+                        "BWAIT_COUNT %0d for a self-test program of %0d lines in the ring",
+                        job.bwait_count, job.pred.num_lines));
+    end
+    if (job.dispatched && !job.self_test)
       sgi_report::check(job.bwait_count == 32'(job.waits_seen), who, $sformatf(
                         "BWAIT_COUNT %0d, pattern boundary waits seen on the pins %0d",
                         job.bwait_count,

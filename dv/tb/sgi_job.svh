@@ -62,6 +62,8 @@ class sgi_job;
   bit                [31:0] prog_crc;
   bit                [31:0] verify_lead;
   bit                [31:0] run_words           [$];
+  // MODE.SELF_TEST: responses are the stimulus, and the PRM and OCC are never asked
+  bit                       self_test;
   // The pass of this job reached its result, so CRC_RESULT holds it
   bit                       pass_result         = 1;
   sgi_wrapper_model         wrapper_at_start;
@@ -91,9 +93,15 @@ class sgi_job;
   int                       shift_periods_seen;
   int                       pin_mismatches;
   int                       pin_cycles_checked;
+  // Cycles in which WSI or WPI changed during a self-test job
+  int                       data_moves;
+  // Cycles whose WSI and WPI were compared with the schedule in a self-test job
+  int                       data_cycles_checked;
   int                       effective_cause     = -1;
   bit                       dispatched;
   int                       abort_step          = -1;
+  // STATUS.STATE in which the test aborted the job, when it aimed at one
+  int                       abort_state         = -1;
   // Decompressor control bits seen high and low on matching frames in RUN
   bit                [ 3:0] dcmp_seen_high;
   bit                [ 3:0] dcmp_seen_low;
@@ -159,7 +167,7 @@ class sgi_job;
   function void predict();
     bit [31:0] image[$] = run_words.size() > 0 ? run_words : prog.words;
     pred = sgi_ref_model::predict(image, prog_len, prog.base_offset, channel, mode,
-                                  wrapper_at_start.clone(), crc_en, prog_crc);
+                                  wrapper_at_start.clone(), crc_en, prog_crc, self_test);
 
     // A pass that does not match ends the job in VERIFY
     if (crc_en) begin

@@ -615,7 +615,7 @@ class sgi_ref_model;
   static function sgi_job_prediction predict(bit [31:0] image[$], int prog_len_bytes,
                                              int base_offset, int channel, int mode,
                                              sgi_wrapper_model wrapper, bit crc_en = 0,
-                                             bit [31:0] prog_crc = 0);
+                                             bit [31:0] prog_crc = 0, bit self_test = 0);
     sgi_decoder               decoder = new();
     sgi_job_prediction        result = new();
     bit                       wrck_high = 0;
@@ -662,6 +662,11 @@ class sgi_ref_model;
             int        records_before = result.rsp.records.size();
             if (p > 0) wrapper.fall(1'b0, step.select);
             sampled = step.par ? (wrapper.wpo & low_mask(step.width)) : {31'h0, wrapper.wso};
+
+            // Loop back the stimulus of this period
+            if (self_test) begin
+              sampled = step.par ? (step.stim[p] & low_mask(step.width)) : {31'h0, step.stim[p][0]};
+            end
             if (step.rsp) begin
               bit [31:0] mask;
               case (step.mask_mode)
@@ -718,7 +723,7 @@ class sgi_ref_model;
         SK_IDLE: wrapper.clock_cycles(step.count);
         SK_POLL: begin
           result.has_poll = 1;
-          run_poll(step, wrapper, held_wsi, held_wpi);
+          run_poll(step, wrapper, held_wsi, held_wpi, self_test);
           result.poll_attempts = step.attempt_resp.size();
           result.poll_resp = step.attempt_resp[$];
           poll_timeout = !step.matched;
@@ -737,7 +742,7 @@ class sgi_ref_model;
 
   // Attempts of a POLL until a match or the limit; each ends with WRCK low in its gap
   static function void run_poll(sgi_step step, sgi_wrapper_model wrapper, ref bit held_wsi,
-                                ref bit [31:0] held_wpi);
+                                ref bit [31:0] held_wpi, input bit self_test = 0);
     bit [3:0] dcmp = step.dcmp_value();
     step.attempt_resp.delete();
     step.matched = 0;
@@ -755,6 +760,7 @@ class sgi_ref_model;
         bit [31:0] stim = step.poll_stim(p);
         wrapper.fall(1'b0, step.select);
         sampled = step.par ? (wrapper.wpo & low_mask(step.width)) : {31'h0, wrapper.wso};
+        if (self_test) sampled = stim;
         for (int lane = 0; lane < step.width; lane++) begin
           if (p * step.width + lane < 32) response[p*step.width+lane] = sampled[lane];
         end
