@@ -25,6 +25,27 @@ typedef enum int {
   ECC_MEETS_ABORT
 } tb_ecc_event_e;
 
+// Compare self-test jobs whose outcome agreed with the model
+typedef enum int {
+  SELF_CORE,
+  SELF_PATTERN,
+  SELF_BIT,
+  SELF_SERIAL,
+  SELF_PARALLEL,
+  SELF_WIDE,
+  SELF_POLL_MATCH,
+  SELF_POLL_TIMEOUT,
+  SELF_COLLECT,
+  SELF_LOC,
+  SELF_LOS,
+  SELF_ABORT_PREP,
+  SELF_ABORT_ARMED,
+  SELF_ABORT_RUN,
+  SELF_CRC,
+  SELF_TIMED,
+  SELF_FAIL
+} tb_self_event_e;
+
 class sgi_coverage;
   sgi_env env;
   // Cycles in which AW or W was valid and not ready
@@ -33,6 +54,7 @@ class sgi_coverage;
   int     short_runs;
   int     data_after_drop_jobs;
   bit     ecc_seen[tb_ecc_event_e];
+  bit     self_seen[tb_self_event_e];
 
   covergroup cg_corner with function sample (int corner);
     cp_corner: coverpoint corner {
@@ -157,7 +179,30 @@ class sgi_coverage;
     }
   endgroup
 
+  covergroup cg_self with function sample (int event_kind);
+    cp_event: coverpoint event_kind {
+      bins core = {SELF_CORE};
+      bins pattern = {SELF_PATTERN};
+      bins bit_mode = {SELF_BIT};
+      bins serial = {SELF_SERIAL};
+      bins parallel = {SELF_PARALLEL};
+      bins wide = {SELF_WIDE};
+      bins poll_match = {SELF_POLL_MATCH};
+      bins poll_timeout = {SELF_POLL_TIMEOUT};
+      bins collect = {SELF_COLLECT};
+      bins atspeed_loc = {SELF_LOC};
+      bins atspeed_los = {SELF_LOS};
+      bins abort_prep = {SELF_ABORT_PREP};
+      bins abort_armed = {SELF_ABORT_ARMED};
+      bins abort_run = {SELF_ABORT_RUN};
+      bins crc = {SELF_CRC};
+      bins timed = {SELF_TIMED};
+      bins fail = {SELF_FAIL};
+    }
+  endgroup
+
   function new();
+    cg_self   = new();
     cg_ecc    = new();
     cg_crc    = new();
     cg_crc_pair = new();
@@ -334,6 +379,40 @@ class sgi_coverage;
     sample_runs(job);
     sample_bist(job);
     sample_crc(job);
+    sample_self_test(job);
+  endfunction
+
+  local function void self_hit(tb_self_event_e event_kind);
+    cg_self.sample(int'(event_kind));
+    self_seen[event_kind] = 1;
+  endfunction
+
+  local function void sample_self_test(sgi_job job);
+    int expected = job.expect_cause >= 0 ? job.expect_cause : job.pred.cause;
+    if (!job.self_test || job.cause() != expected || job.pin_mismatches != 0) return;
+    case (job.abort_state)
+      ST_PREP: self_hit(SELF_ABORT_PREP);
+      ST_ARMED: self_hit(SELF_ABORT_ARMED);
+      ST_RUN: self_hit(SELF_ABORT_RUN);
+      default: ;
+    endcase
+    if (job.crc_en) self_hit(SELF_CRC);
+    if (job.timed) self_hit(SELF_TIMED);
+    if (!job.dispatched || job.abort_state >= 0) return;
+    self_hit(job.mode == RES_CORE_MODE ? SELF_CORE :
+             job.mode == RES_PATTERN_MODE ? SELF_PATTERN : SELF_BIT);
+    if (job.verdict() == VD_FAIL) self_hit(SELF_FAIL);
+    foreach (job.pred.steps[i]) begin
+      sgi_step step = job.pred.steps[i];
+      if (i > job.pred.last_step) break;
+      if (step.kind == SK_SHIFT && step.rsp) begin
+        self_hit(step.par ? SELF_PARALLEL : SELF_SERIAL);
+        if (step.width == 32) self_hit(SELF_WIDE);
+      end
+      if (step.kind == SK_SHIFT && step.collect) self_hit(SELF_COLLECT);
+      if (step.kind == SK_ATSPEED) self_hit(step.los ? SELF_LOS : SELF_LOC);
+      if (step.kind == SK_POLL) self_hit(step.matched ? SELF_POLL_MATCH : SELF_POLL_TIMEOUT);
+    end
   endfunction
 
   // Only jobs whose outcome agreed with the model are counted
@@ -402,6 +481,11 @@ class sgi_coverage;
              data_after_drop_jobs);
     $display("COVER %s: CRC entries and exits %0.1f%%, events in one VERIFY cycle %0.1f%%", name,
              cg_crc.get_coverage(), cg_crc_pair.get_coverage());
+    if (self_seen.num() > 0) begin
+      string seen = "";
+      foreach (self_seen[kind]) seen = {seen, " ", kind.name()};
+      $display("COVER %s: self-test %0.1f%%,%s", name, cg_self.get_coverage(), seen);
+    end
     if (ecc_seen.num() > 0) begin
       string seen = "";
       foreach (ecc_seen[kind]) seen = {seen, " ", kind.name()};
