@@ -2,6 +2,7 @@
 
 `include "sgi_tests_crc_load.svh"
 `include "sgi_tests_ecc.svh"
+`include "sgi_tests_selftest.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -79,6 +80,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     "ecc_model", "ecc_regs", "ecc_single", "ecc_double", "ecc_crc", "ecc_banks", "ecc_inject",
         "ecc_dr20", "ecc_abort_meet": begin
       sgi_test_ecc test = new(env, name);
+      return test;
+    end
+    "selftest_known_answer", "selftest_mission", "selftest_abort", "selftest_beside_real",
+        "selftest_timed", "selftest_crc", "selftest_random": begin
+      sgi_test_selftest test = new(env, name);
       return test;
     end
     default: begin

@@ -1,0 +1,641 @@
+// Compare self-test by loopback
+
+// Known-answer program, with its answer worked out from the stimulus alone
+class sgi_selftest_prog;
+  sgi_program        prog;
+  int                mode;
+  int                width;
+  bit                par;
+  bit         [63:0] taps;
+  bit         [63:0] seed;
+  bit         [63:0] sig;
+  bit         [31:0] static_mask;
+  int                fails;
+  int                pattern;
+  int                bit_records;
+  // Fail records of bit resolution: failing lanes and response, in order
+  bit         [31:0] bit_failing  [$];
+  bit         [31:0] bit_resp     [$];
+  int                bit_pattern  [$];
+  int                bit_position [$];
+  int                poll_attempts;
+  bit         [31:0] poll_resp;
+  bit         [31:0] lanes_flipped_high;
+  bit         [31:0] lanes_flipped_low;
+
+  function new(string name, int mode, int width, bit par, int divide);
+    prog = new(name);
+    this.mode = mode;
+    this.width = width;
+    this.par = par;
+    taps = {$urandom(), $urandom()} | 64'h1;
+    seed = {$urandom(), $urandom()};
+    sig = seed;
+    prog.misr(taps, seed);
+    prog.port(width, par, divide);
+  endfunction
+
+  function bit [31:0] lanes();
+    return low_mask(width);
+  endfunction
+
+  function void next_pattern();
+    prog.pattern(pattern);
+    pattern++;
+  endfunction
+
+  // Response of a sampled cycle is its own stimulus
+  local function void beat(bit [31:0] stim, bit [31:0] expv, bit [31:0] mask, int position);
+    bit [31:0] resp = stim & lanes();
+    bit [31:0] care = ~mask & lanes();
+    sig = (sig << 1) ^ (sig[63] ? taps : 64'h0) ^ {32'h0, resp & care};
+    if (mode == RES_BIT_MODE && ((resp ^ expv) & care) != 0) begin
+      fails++;
+      bit_failing.push_back((resp ^ expv) & care);
+      bit_resp.push_back(resp);
+      bit_pattern.push_back(pattern - 1);
+      bit_position.push_back(position);
+    end
+  endfunction
+
+  local function bit [31:0] mask_of(int mask_mode, bit [31:0] streamed);
+    case (mask_mode)
+      0: return 0;
+      1: return static_mask;
+      2: return streamed;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  function void set_mask(bit [31:0] value);
+    static_mask = value;
+    prog.mask(value);
+  endfunction
+
+  // SHIFT whose expected data is the stimulus with the flipped lanes inverted
+  function void shift(int mask_mode, bit [31:0] stim[$], bit [31:0] flips[$], bit [31:0] masks[$],
+                      bit collect = 0);
+    sgi_instr instr = prog.shift(stim.size(), 0, 1, mask_mode, 1, 0, collect);
+    foreach (stim[p]) begin
+      bit [31:0] mask = mask_of(mask_mode, masks[p] & lanes());
+      instr.stim[p] = stim[p] & lanes();
+      instr.expv[p] = (stim[p] ^ flips[p]) & lanes();
+      if (mask_mode == 2) instr.maskv[p] = masks[p] & lanes();
+      lanes_flipped_high |= flips[p] & ~stim[p] & ~mask & lanes();
+      lanes_flipped_low |= flips[p] & stim[p] & ~mask & lanes();
+      beat(stim[p], instr.expv[p], mask, p);
+    end
+  endfunction
+
+  // SHIFT of a fill value against streamed expected data
+  function void fill_shift(int count, bit [31:0] fill, int mask_mode, bit [31:0] flips[$]);
+    sgi_instr instr = prog.shift(count, 1, 1, mask_mode, 1, fill);
+    for (int p = 0; p < count; p++) begin
+      instr.expv[p] = (fill ^ flips[p]) & lanes();
+      beat(fill, instr.expv[p], mask_of(mask_mode, 0), p);
+    end
+  endfunction
+
+  // CHECK against the signature so far, or against its inverse to plant a failure
+  function void check(bit good);
+    void'(prog.check(good ? sig : ~sig));
+    if (!good) fails++;
+    if (mode == RES_PATTERN_MODE) sig = seed;
+  endfunction
+
+  // POLL on its own fill: the response is the fill, cut to the bits shifted
+  function void poll(int count, bit [31:0] fill, bit [31:0] mask, int limit, bit match);
+    int        bits = count * width > 32 ? 32 : count * width;
+    bit [31:0] response = fill & low_mask(bits);
+    bit [31:0] expected = response ^ ($urandom() & mask);
+    if (!match) expected[urand(0, bits - 1)] ^= 1'b1;
+    if (!match) mask &= ~(response ^ expected);
+    void'(prog.poll(count, urand(0, 6), limit, fill, expected, mask));
+    poll_attempts = match ? 1 : limit;
+    poll_resp = response;
+  endfunction
+endclass
+
+class sgi_test_selftest extends sgi_test_base;
+  bit [39:0] ring_base = 40'h0300_0000;
+  int        ring_log2 = 12;
+
+  function new(sgi_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    env.mem.lat_min = 20;
+    env.mem.lat_max = 60;
+    case (name)
+      "selftest_known_answer": test_known_answer();
+      "selftest_mission": test_mission();
+      "selftest_abort": test_abort();
+      "selftest_beside_real": test_beside_real();
+      "selftest_timed": test_timed();
+      "selftest_crc": test_crc();
+      "selftest_random": test_random();
+      default: super.body();
+    endcase
+  endtask
+
+  task automatic setup_log();
+    env.wr(A_LOG_BASE_LO, ring_base[31:0]);
+    env.wr(A_LOG_CTRL, 32'(ring_log2) << 8 | 32'h1);
+    env.mem.ring_base  = ring_base;
+    env.mem.ring_bytes = 16 * (longint'(1) << ring_log2);
+  endtask
+
+  function sgi_job self_job(string job_name, int c, sgi_program prog, int mode);
+    sgi_job job = new_job(job_name, c, prog,
+                          40'h50_0000_0000 + 40'(c) * 40'h10_0000 + 40'(urand(0, 63) * 16), mode);
+    job.self_test = 1;
+    job.cause_en = ALL_CAUSES;
+    return job;
+  endfunction
+
+  // Random stimulus of n cycles
+  function void random_words(int n, ref bit [31:0] values[$]);
+    values.delete();
+    repeat (n) values.push_back($urandom());
+  endfunction
+
+  // Random lanes with about one in four set
+  function bit [31:0] sparse();
+    return $urandom() & $urandom();
+  endfunction
+
+  // Full known-answer program of one resolution and port set-up
+  function sgi_selftest_prog known_answer(string prog_name, int mode, int width, bit par);
+    sgi_selftest_prog kap = new(prog_name, mode, width, par, urand(2, 4));
+    bit        [31:0] stim     [$];
+    bit        [31:0] flips    [$];
+    bit        [31:0] masks    [$];
+    bit        [31:0] all = kap.lanes();
+
+    // Mismatch every lane in both polarities
+    kap.next_pattern();
+    stim = '{32'h0, all};
+    flips = '{all, all};
+    masks = '{0, 0};
+    for (int p = 0; p < 6; p++) begin
+      stim.push_back($urandom());
+      flips.push_back(sparse());
+      masks.push_back(0);
+    end
+    kap.shift(0, stim, flips, masks);
+    kap.check(1);
+
+    // Static mask over a mismatch in every lane
+    kap.next_pattern();
+    kap.set_mask($urandom() & all);
+    random_words(5, stim);
+    flips = '{all, sparse(), all, sparse(), $urandom()};
+    masks = '{0, 0, 0, 0, 0};
+    kap.shift(1, stim, flips, masks);
+
+    // Streamed mask with two fully masked cycles
+    random_words(7, stim);
+    random_words(7, masks);
+    flips.delete();
+    repeat (7) flips.push_back(all);
+    masks[1] = 32'hFFFF_FFFF;
+    masks[4] = 32'hFFFF_FFFF;
+    masks[6] = 0;
+    flips[6] = sparse() | 32'h1;
+    kap.shift(2, stim, flips, masks);
+
+    // Every cycle masked
+    random_words(4, stim);
+    flips = '{all, all, all, all};
+    masks = '{0, 0, 0, 0};
+    kap.shift(3, stim, flips, masks);
+    kap.check(0);
+
+    // Fill stimulus, captures and both at-speed launches
+    kap.next_pattern();
+    flips = '{0, all, 0, sparse()};
+    kap.fill_shift(4, $urandom(), 0, flips);
+    kap.prog.capture();
+    kap.prog.update();
+    kap.prog.atspeed(urand(1, 4), 0, 8'(urand(0, 3)), urand(4, 20));
+    kap.prog.atspeed(urand(1, 4), 1, 8'(urand(0, 3)), urand(4, 20), $urandom());
+    random_words(3, stim);
+    flips = '{sparse(), 0, all};
+    masks = '{0, 0, 0};
+    kap.shift(0, stim, flips, masks);
+    kap.check(1);
+
+    // Collected responses and a POLL that matches on its fill
+    kap.next_pattern();
+    random_words(70 / width + 2, stim);
+    flips.delete();
+    masks.delete();
+    foreach (stim[p]) begin
+      flips.push_back(p % 5 == 2 ? sparse() | 32'h1 : 0);
+      masks.push_back(0);
+    end
+    kap.shift(0, stim, flips, masks, 1);
+    kap.poll(width == 1 ? 20 : 32 / width, $urandom(), sparse(), urand(1, 4), 1);
+    kap.check(1);
+    kap.prog.end_program();
+    kap.prog.pack();
+    return kap;
+  endfunction
+
+  // The model must give the answer that the program was built to have
+  function void check_model_answer(sgi_job job, sgi_selftest_prog kap, int exp_cause = CA_DONE);
+    sgi_job_prediction pred = job.pred;
+    int                record = 0;
+    sgi_report::check(pred.cause == exp_cause, job.name, $sformatf(
+                      "model ends with %s, expected %s", cause_name(pred.cause), cause_name(
+                      exp_cause)));
+    sgi_report::check(pred.rsp.fail_count == kap.fails, job.name, $sformatf(
+                      "model FAIL_COUNT %0d, known answer %0d", pred.rsp.fail_count, kap.fails));
+    if (exp_cause == CA_DONE) begin
+      sgi_report::check(pred.rsp.sig == kap.sig, job.name, $sformatf(
+                        "model signature %h, known answer %h", pred.rsp.sig, kap.sig));
+    end
+    sgi_report::check(pred.poll_attempts == kap.poll_attempts && pred.poll_resp == kap.poll_resp,
+                      job.name, $sformatf(
+                      "model POLL %0d attempts, response %h; known answer %0d, %h",
+                      pred.poll_attempts,
+                      pred.poll_resp,
+                      kap.poll_attempts,
+                      kap.poll_resp
+                      ));
+    foreach (pred.rsp.records[i]) begin
+      bit [127:0] rec = pred.rsp.records[i];
+      if (rec[31:28] != 2) continue;
+      if (record >= kap.bit_failing.size()) begin
+        sgi_report::fail(job.name, $sformatf("model gives bit record %0d beyond the answer", record));
+        break;
+      end
+      sgi_report::check(rec[95:64] == kap.bit_failing[record] && rec[127:96] == kap.bit_resp[record] &&
+                        int'(rec[23:0]) == kap.bit_pattern[record] &&
+                        int'(rec[55:32]) == kap.bit_position[record],
+                        job.name, $sformatf(
+                        "model bit record %0d: %h, known answer pattern %0d cycle %0d failing %h response %h",
+                        record,
+                        rec,
+                        kap.bit_pattern[record],
+                        kap.bit_position[record],
+                        kap.bit_failing[record],
+                        kap.bit_resp[record]
+                        ));
+      record++;
+    end
+    sgi_report::check(record == kap.bit_failing.size(), job.name, $sformatf(
+                      "model gives %0d bit records, known answer %0d", record,
+                      kap.bit_failing.size()));
+  endfunction
+
+  // Run one self-test job alone and check it in full
+  task automatic run_alone(sgi_job job, int max_cycles = 50000);
+    env.start_job(job);
+    env.wait_job(job, max_cycles);
+    env.check_job(job);
+    require(job.post_cycle >= 0, $sformatf("%s: posting cycle found from irq_o", job.name));
+    env.clear_cause(job.channel);
+    if (job.dispatched && job.bwait_count == 0 && job.hold_count == 0 && job.abort_cycle < 0) begin
+      require(job.data_cycles_checked > 0, $sformatf("%s: WSI and WPI compared with the schedule",
+                                                      job.name));
+    end
+  endtask
+
+  task automatic test_known_answer();
+    sgi_job jobs[$];
+    int     widths[4] = '{1, 1, 16, 32};
+    bit     pars[4] = '{0, 1, 1, 1};
+    bit     lanes_high = 1;
+    bit     lanes_low = 1;
+    setup_log();
+
+    // Each resolution on a serial port and 1, 16 and 32 lanes
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int k = 0; k < 4; k++) begin
+        string            job_name = $sformatf("%s_%s%0d", mode == 0 ? "core" : mode == 1 ?
+                                               "pattern" : "bit", pars[k] ? "par" : "ser",
+                                               widths[k]);
+        int               c = urand(0, NCH - 1);
+        sgi_selftest_prog kap = known_answer(job_name, mode, widths[k], pars[k]);
+        sgi_job           job = self_job(job_name, c, kap.prog, mode);
+        sgi_report::info(name, $sformatf("%s on ch%0d", job_name, c));
+        if (k == 2) job.weight = 0;
+        run_alone(job);
+        check_model_answer(job, kap);
+        sgi_report::check(job.verdict() == VD_FAIL, job.name, "known failures did not fail");
+        if (mode == RES_BIT_MODE) begin
+          lanes_high &= kap.lanes_flipped_high == kap.lanes();
+          lanes_low &= kap.lanes_flipped_low == kap.lanes();
+        end
+        jobs.push_back(job);
+      end
+    end
+    require(lanes_high && lanes_low, "an unmasked mismatch in every lane in both polarities");
+
+    // POLL that never sees its expected value
+    begin
+      int               c = urand(0, NCH - 1);
+      int               width = pars[urand(0, 3)] ? 16 : 1;
+      sgi_selftest_prog kap = new("poll_timeout", RES_BIT_MODE, width, width > 1, 2);
+      sgi_job           job;
+      kap.next_pattern();
+      kap.poll(width == 1 ? 24 : 2, $urandom(), sparse(), urand(2, 4), 0);
+      kap.prog.end_program();
+      kap.prog.pack();
+      job = self_job("poll_timeout", c, kap.prog, RES_BIT_MODE);
+      run_alone(job);
+      check_model_answer(job, kap, CA_POLL_TIMEOUT);
+      jobs.push_back(job);
+    end
+    env.check_log(jobs, ring_base, ring_log2, 0, 1);
+    test_window_length();
+    require(env.jobs_checked == 17, "every known-answer job checked");
+  endtask
+
+  // An at-speed window runs its length without a request: two jobs differ only in it
+  task automatic test_window_length();
+    int            c = urand(0, NCH - 1);
+    bit     [31:0] stim[$];
+    bit     [31:0] none[$] = '{0, 0, 0, 0};
+    random_words(4, stim);
+    for (int los = 0; los < 2; los++) begin
+      int     windows[2];
+      longint spans  [2];
+      windows[0] = urand(4, 30);
+      windows[1] = windows[0] + urand(1, 200);
+      for (int k = 0; k < 2; k++) begin
+        sgi_selftest_prog kap = new($sformatf("%s_window%0d", los ? "los" : "loc", k),
+                                    RES_CORE_MODE, 1, 0, 2);
+        sgi_job           job;
+        kap.shift(0, stim, none, none);
+        kap.prog.atspeed(2, los, 8'h2, windows[k], 32'h1);
+        kap.shift(0, stim, none, none);
+        kap.check(1);
+        kap.prog.end_program();
+        kap.prog.pack();
+        job = self_job(kap.prog.name, c, kap.prog, RES_CORE_MODE);
+        run_alone(job);
+        check_model_answer(job, kap);
+        spans[k] = longint'(job.end_stamp - job.start_stamp);
+      end
+      sgi_report::check(spans[1] - spans[0] == windows[1] - windows[0], name, $sformatf(
+                        "%s windows %0d and %0d: jobs of %0d and %0d cycles, difference %0d expected",
+                        los ? "LOS" : "LOC",
+                        windows[0],
+                        windows[1],
+                        spans[0],
+                        spans[1],
+                        windows[1] - windows[0]
+                        ));
+      result($sformatf("%s windows %0d and %0d: jobs of %0d and %0d cycles", los ? "LOS" : "LOC",
+                       windows[0], windows[1], spans[0], spans[1]));
+    end
+  endtask
+
+  // Self-test while the core runs in mission mode and its PRM acknowledges move on their own
+  task automatic test_mission();
+    sgi_job jobs[$];
+    int     c = urand(0, NCH - 1);
+    setup_log();
+    for (int k = 1; k <= 2; k++) begin
+      int               mode = k == 1 ? RES_BIT_MODE : RES_PATTERN_MODE;
+      sgi_selftest_prog kap = known_answer($sformatf("mission%0d", k), mode, k == 1 ? 16 : 1,
+                                           k == 1);
+      sgi_job           job = self_job($sformatf("mission%0d", k), c, kap.prog, mode);
+      int               q_raises = env.agent[c].quiesce.raises;
+      int               i_raises = env.agent[c].isolate.raises;
+      sgi_report::info(name, k == 1 ? "PRM acknowledges toggling" : "PRM acknowledges held high");
+      env.agent[c].mission_acks = k;
+      run_alone(job);
+      check_model_answer(job, kap);
+      sgi_report::check(env.agent[c].quiesce.raises == q_raises &&
+                        env.agent[c].isolate.raises == i_raises, job.name,
+                        "PRM asked during a self-test job");
+      jobs.push_back(job);
+    end
+    env.agent[c].mission_acks = 0;
+    env.wait_cycles(4);
+    env.check_log(jobs, ring_base, ring_log2, 0, 1);
+    require(env.jobs_checked == 2, "both mission-mode jobs checked");
+  endtask
+
+  // A long self-test program that stays in RUN for thousands of cycles
+  function sgi_program long_program(string prog_name);
+    sgi_selftest_prog kap = new(prog_name, RES_CORE_MODE, 8, 1, 16);
+    bit        [31:0] stim  [$];
+    bit        [31:0] none  [$];
+    kap.next_pattern();
+    random_words(400, stim);
+    repeat (400) none.push_back(0);
+    kap.shift(0, stim, none, none);
+    kap.check(1);
+    kap.prog.end_program();
+    kap.prog.pack();
+    return kap.prog;
+  endfunction
+
+  // Host aborts in PREP, ARMED and RUN
+  task automatic test_abort();
+    int used[$];
+    int states[3] = '{ST_PREP, ST_ARMED, ST_RUN};
+    foreach (states[k]) begin
+      int     c;
+      sgi_job job;
+      do c = urand(0, NCH - 1); while (c inside {used});
+      used.push_back(c);
+      job = self_job($sformatf("abort_%s", state_name(states[k])), c, long_program("long"),
+                     RES_CORE_MODE);
+      job.expect_cause = CA_HOST_ABORT;
+      job.expect_outcome = OC_ABORTED;
+      job.abort_state = states[k];
+      case (states[k])
+        ST_PREP: begin
+          env.mem.lat_min = 3000;
+          env.mem.lat_max = 3000;
+          env.start_job(job);
+        end
+        ST_ARMED: begin
+          env.wr(A_PREP_LEAD, 1000);
+          job.start_in = 4000;
+          env.arm_timed(job);
+        end
+        default: env.start_job(job);
+      endcase
+      env.wait_state(c, states[k], 10000);
+      env.abort_job(job);
+      env.wait_job(job, 20000);
+      env.check_job(job);
+      require(job.post_cycle >= 0, $sformatf("%s: posting cycle found from irq_o", job.name));
+      sgi_report::check(job.dispatched == (states[k] == ST_RUN), job.name, $sformatf(
+                        "dispatched %0b after an abort in %s", job.dispatched, state_name(
+                        states[k])));
+      env.clear_cause(c);
+      env.mem.lat_min = 20;
+      env.mem.lat_max = 60;
+      env.wr(A_PREP_LEAD, 32'h1000);
+      env.expect_reg(A_ADMITTED, 0, "ADMITTED after the abort");
+    end
+
+    // Reads of the PREP abort can still be returning; let them drain
+    env.wait_cycles(4000);
+    require(env.jobs_checked == 3, "three aborted self-test jobs checked");
+  endtask
+
+  // Self-test beside real jobs on other channels
+  task automatic test_beside_real();
+    sgi_job           jobs  [$];
+    int               self_c = urand(0, NCH - 1);
+    sgi_selftest_prog kap = known_answer("beside", RES_BIT_MODE, 32, 1);
+    sgi_job           self = self_job("self", self_c, kap.prog, RES_BIT_MODE);
+    setup_log();
+    env.agent[self_c].mission_acks = 1;
+    jobs.push_back(self);
+    for (int k = 0; k < 3; k++) begin
+      int     c = (self_c + 1 + k * 5) % NCH;
+      sgi_job job = new_job($sformatf("real%0d", k), c, short_scan(c, k, $sformatf("real%0d", k), 2),
+                            40'h60_0000_0000 + 40'(c) * 40'h10_0000, k);
+      // irq_o is left to the self-test job, which has no PRM release to time its posting
+      job.cause_en = 0;
+      jobs.push_back(job);
+    end
+    foreach (jobs[i]) env.start_job(jobs[i]);
+    finish_jobs(jobs, 200000);
+    for (int i = 1; i < jobs.size(); i++) begin
+      check_start_timing(jobs[i]);
+      sgi_report::check(jobs[i].post_cycle >= 0, jobs[i].name, "no PRM release of the real job");
+    end
+    require(self.post_cycle >= 0, "self: posting cycle found from irq_o");
+    check_model_answer(self, kap);
+    env.agent[self_c].mission_acks = 0;
+    env.check_log(jobs, ring_base, ring_log2, 0, 1);
+    require(env.jobs_checked == 4, "self-test and real jobs checked");
+  endtask
+
+  // Timed and periodic self-test jobs dispatch at their start times
+  task automatic test_timed();
+    int     c = urand(0, NCH - 1);
+    longint lead = 800;
+    longint period = 3000;
+    longint first;
+    setup_log();
+    env.wr(A_PREP_LEAD, 32'(lead));
+
+    // One-shot
+    begin
+      sgi_selftest_prog kap = known_answer("oneshot", RES_PATTERN_MODE, 16, 1);
+      sgi_job           job = self_job("oneshot", c, kap.prog, RES_PATTERN_MODE);
+      job.start_in = 2000;
+      env.arm_timed(job);
+      env.wait_job(job, 20000);
+      env.check_job(job);
+      require(job.post_cycle >= 0, "oneshot: posting cycle found from irq_o");
+      check_model_answer(job, kap);
+      sgi_report::check(job.start_stamp == job.start_time, job.name, $sformatf(
+                        "START_STAMP %0d, START_TIME %0d", job.start_stamp, job.start_time));
+      env.clear_cause(c);
+    end
+
+    // Periodic, two occurrences
+    begin
+      sgi_selftest_prog kap = known_answer("periodic", RES_BIT_MODE, 1, 0);
+      sgi_job           job = self_job("periodic0", c, kap.prog, RES_BIT_MODE);
+      sgi_job           done_jobs[$];
+      first = timer_now() + 1500;
+      job.start_time = 64'(first);
+      job.periodic = 1;
+      job.period = 32'(period);
+      env.arm_timed(job);
+      for (int k = 0; k < 2; k++) begin
+        env.wait_job(job, 20000);
+        env.check_job(job);
+        require(job.post_cycle >= 0, $sformatf("%s: posting cycle found from irq_o", job.name));
+        check_model_answer(job, kap);
+        sgi_report::check(job.start_stamp == 64'(first + k * period), job.name, $sformatf(
+                          "START_STAMP %0d, expected %0d", job.start_stamp, first + k * period));
+        done_jobs.push_back(job);
+        if (k == 0) begin
+          sgi_job next = self_job("periodic1", c, kap.prog, RES_BIT_MODE);
+          next.base = job.base;
+          next.timed = 1;
+          env.clear_cause(c);
+          next.start_cycle = now_cycle();
+          env.arm_job(next);
+          job = next;
+        end
+      end
+      env.chan_wr(c, R_CTRL, 0);
+      env.clear_cause(c);
+      env.check_log(done_jobs, ring_base, ring_log2, 0, 1);
+    end
+    env.wr(A_PREP_LEAD, 32'h1000);
+    require(env.jobs_checked == 3, "timed and periodic self-test jobs checked");
+  endtask
+
+  // Self-test with the program CRC check: a match runs, a mismatch stops in VERIFY
+  task automatic test_crc();
+    sgi_job jobs[$];
+    int     c = urand(0, NCH - 1);
+    setup_log();
+    begin
+      sgi_selftest_prog kap = known_answer("crc_match", RES_BIT_MODE, 16, 1);
+      sgi_job           job = self_job("crc_match", c, kap.prog, RES_BIT_MODE);
+      job.set_crc();
+      run_alone(job);
+      check_model_answer(job, kap);
+      sgi_report::check(job.dispatched, job.name, "matching CRC did not dispatch");
+      jobs.push_back(job);
+    end
+    begin
+      sgi_selftest_prog kap = known_answer("crc_flip", RES_CORE_MODE, 1, 0);
+      sgi_job           job = self_job("crc_flip", c, kap.prog, RES_CORE_MODE);
+      job.set_crc();
+      job.prog_crc ^= 32'h1 << urand(0, 31);
+      run_alone(job);
+      sgi_report::check(!job.dispatched && job.cause() == CA_CRC_ERROR, job.name,
+                        "CRC mismatch did not stop the self-test job in VERIFY");
+      jobs.push_back(job);
+    end
+    env.check_log(jobs, ring_base, ring_log2, 0, 1);
+    require(env.jobs_checked == 2, "both CRC self-test jobs checked");
+  endtask
+
+  // Generated programs of every kind run by loopback
+  task automatic test_random();
+    sgi_job jobs[$];
+    ring_log2 = 14;
+    setup_log();
+    for (int round = 0; round < 3; round++) begin
+      sgi_job round_jobs[$];
+      int     first = urand(0, NCH - 1);
+      for (int i = 0; i < 3; i++) begin
+        int         c = (first + i * 5) % NCH;
+        sgi_gen_cfg cfg = random_cfg(urand(0, 2));
+        sgi_job     job;
+        cfg.random_steps = 1;
+        cfg.fill_stim = 1;
+        cfg.num_patterns = urand(2, 4);
+        cfg.serial_scan = chance(25);
+        cfg.poll_pct = 30;
+        cfg.collect_pct = 30;
+        cfg.mask_pct = urand(0, 40);
+        job = self_job($sformatf("r%0d_ch%0d", round, c), c, scan_program(
+                       c, cfg, $sformatf("self%0d_%0d", round, c)), cfg.mode);
+        job.crc_en = chance(30);
+        if (job.crc_en) job.set_crc();
+        round_jobs.push_back(job);
+      end
+      // Only the first job's irq_o times its posting; the others are checked without END_STAMP
+      for (int i = 1; i < round_jobs.size(); i++) round_jobs[i].cause_en = 0;
+      foreach (round_jobs[i]) env.start_job(round_jobs[i]);
+      finish_jobs(round_jobs, 400000);
+      foreach (round_jobs[i]) begin
+        env.clear_cause(round_jobs[i].channel);
+        jobs.push_back(round_jobs[i]);
+      end
+    end
+    env.check_log(jobs, ring_base, ring_log2, 0, 1);
+    require(env.jobs_checked == jobs.size(), "every generated self-test job checked");
+  endtask
+endclass
