@@ -545,7 +545,7 @@ class sgi_env;
       if ({f.qreq, f.ireq, f.occ_req, f.wrstn, f.wrck, f.sel, f.shift, f.capt, f.upd, f.dcmp} !==
           '0) begin
         sgi_report::fail(job.name, $sformatf(
-                         "self-test cycle %0d (START_STAMP %+0d): qreq %b ireq %b occ %b wrstn %b wrck %b sel %b shift %b capt %b upd %b dcmp %h, all expected low",
+                         "self-test cycle %0d (%0d after START_STAMP): qreq %b ireq %b occ %b wrstn %b wrck %b sel %b shift %b capt %b upd %b dcmp %h, all expected low",
                          cycle,
                          cycle - job.dispatch_cycle,
                          f.qreq,
