@@ -349,9 +349,43 @@ class sgi_test_selftest extends sgi_test_base;
       check_model_answer(job, kap, CA_POLL_TIMEOUT);
       jobs.push_back(job);
     end
+    begin
+      sgi_job example;
+      spec_example(example);
+      jobs.push_back(example);
+    end
     env.check_log(jobs, ring_base, ring_log2, 0, 1);
     test_window_length();
-    require(env.jobs_checked == 17, "every known-answer job checked");
+    require(env.jobs_checked == 18, "every known-answer job checked");
+  endtask
+
+  // Worked example of the specification, with its answer as the specification gives it
+  task automatic spec_example(output sgi_job job);
+    sgi_program prog = new("spec_example");
+    bit [31:0] failing[3] = '{32'b11, 32'b10, 32'b01};
+    bit [31:0] resp[3] = '{32'b01, 32'b10, 32'b00};
+    int        record = 0;
+    prog.raw_words('{32'h0100_0121, 32'h3000_0000, 32'h0000_001B, 32'h0000_0000, 32'h0000_0001,
+                     32'h8000_0000, 32'h1000_001A, 32'h0000_0004, 32'h00CC_4589, 32'h3100_0000,
+                     32'h0000_00C8, 32'h0000_0000, 32'h3F00_0000});
+    prog.pack();
+    job = self_job("spec_example", urand(0, NCH - 1), prog, RES_BIT_MODE);
+    sgi_report::check(job.prog_len == 'h34, job.name, $sformatf("PROG_LEN %h", job.prog_len));
+    run_alone(job);
+    sgi_report::check(job.cause() == CA_DONE && job.verdict() == VD_FAIL && job.fail_count == 3 &&
+                      job.sig == 64'hC8, job.name, $sformatf(
+                      "cause %s verdict %0d FAIL_COUNT %0d SIG %h, the example gives DONE, FAIL, 3 and c8",
+                      cause_name(job.cause()), job.verdict(), job.fail_count, job.sig));
+    foreach (job.pred.rsp.records[i]) begin
+      bit [127:0] rec = job.pred.rsp.records[i];
+      sgi_report::check(record < 3 && rec[31:28] == 2 && rec[23:0] == 0 &&
+                        int'(rec[55:32]) == record && rec[95:64] == failing[record] &&
+                        rec[127:96] == resp[record], job.name, $sformatf(
+                        "model record %0d: %h, not the example's", i, rec));
+      record++;
+    end
+    sgi_report::check(record == 3, job.name, $sformatf("model gives %0d records, the example 3",
+                                                       record));
   endtask
 
   // An at-speed window runs its length without a request: two jobs differ only in it
