@@ -665,6 +665,12 @@ class sgi_env;
     if (exp_verdict == VD_FAIL) exp_bits[CA_FAIL] = 1;
     if (job.truncated()) exp_bits[CA_LOG_TRUNCATED] = 1;
     if (job.expect_corrected) exp_bits[CA_ECC_CORRECTED] = 1;
+    if (job.self_test) begin
+      bit [31:0] prm_causes = (32'h1 << CA_CAPTURE_TIMEOUT) | (32'h1 << CA_QUIESCE_TIMEOUT) |
+          (32'h1 << CA_ISOLATE_TIMEOUT) | (32'h1 << CA_ISOLATION_LOST);
+      sgi_report::check((job.cause_reg & prm_causes) == 0, who, $sformatf(
+                        "CAUSE %h holds a PRM or OCC cause in a self-test job", job.cause_reg));
+    end
     sgi_report::check(
         (job.cause_reg & ~32'(job.allow_extra)) == 32'(exp_bits), who, $sformatf(
         "CAUSE %h, expected %h (extra bits allowed %h)", job.cause_reg, exp_bits, job.allow_extra));

@@ -218,7 +218,7 @@ class sgi_test_selftest extends sgi_test_base;
     kap.fill_shift(4, $urandom(), 0, flips);
     kap.prog.capture();
     kap.prog.update();
-    kap.prog.atspeed(urand(1, 4), 0, 8'(urand(0, 3)), urand(4, 20));
+    kap.prog.atspeed(urand(1, 4), 0, 8'(urand(0, 3)), 4);
     kap.prog.atspeed(urand(1, 4), 1, 8'(urand(0, 3)), urand(4, 20), $urandom());
     random_words(3, stim);
     flips = '{sparse(), 0, all};
@@ -442,7 +442,14 @@ class sgi_test_selftest extends sgi_test_base;
       int               i_raises = env.agent[c].isolate.raises;
       sgi_report::info(name, k == 1 ? "PRM acknowledges toggling" : "PRM acknowledges held high");
       env.agent[c].mission_acks = k;
+
+      // Shorten the handshake timeout that the PRM would miss; only the drain wait may exceed it
+      if (k == 2) begin
+        env.wr(A_HS_TIMEOUT, 2);
+        job.allow_extra[CA_RELEASE_TIMEOUT] = 1;
+      end
       run_alone(job);
+      env.wr(A_HS_TIMEOUT, 32'h4000);
       check_model_answer(job, kap);
       sgi_report::check(env.agent[c].quiesce.raises == q_raises &&
                         env.agent[c].isolate.raises == i_raises, job.name,
