@@ -195,17 +195,19 @@ class sgi_test_selftest extends sgi_test_base;
     kap.shift(1, stim, flips, masks);
 
     // Streamed mask with two fully masked cycles
-    random_words(7, stim);
-    random_words(7, masks);
+    kap.next_pattern();
+    random_words(6, stim);
+    random_words(6, masks);
     flips.delete();
-    repeat (7) flips.push_back(all);
+    repeat (6) flips.push_back(all);
     masks[1] = 32'hFFFF_FFFF;
     masks[4] = 32'hFFFF_FFFF;
-    masks[6] = 0;
-    flips[6] = sparse() | 32'h1;
+    masks[5] = 0;
+    flips[5] = sparse() | 32'h1;
     kap.shift(2, stim, flips, masks);
 
     // Every cycle masked
+    kap.next_pattern();
     random_words(4, stim);
     flips = '{all, all, all, all};
     masks = '{0, 0, 0, 0};
@@ -220,6 +222,7 @@ class sgi_test_selftest extends sgi_test_base;
     kap.prog.update();
     kap.prog.atspeed(urand(1, 4), 0, 8'(urand(0, 3)), 4);
     kap.prog.atspeed(urand(1, 4), 1, 8'(urand(0, 3)), urand(4, 20), $urandom());
+    kap.next_pattern();
     random_words(3, stim);
     flips = '{sparse(), 0, all};
     masks = '{0, 0, 0};
@@ -236,6 +239,7 @@ class sgi_test_selftest extends sgi_test_base;
       masks.push_back(0);
     end
     kap.shift(0, stim, flips, masks, 1);
+    kap.next_pattern();
     kap.poll(width == 1 ? 20 : 32 / width, $urandom(), sparse(), urand(1, 4), 1);
     kap.check(1);
     kap.prog.end_program();
