@@ -294,6 +294,14 @@ class sgi_test_selftest extends sgi_test_base;
                       kap.bit_failing.size()));
   endfunction
 
+  // The schedule check of WSI and WPI runs on every job that nothing held
+  function void require_data_check(sgi_job job);
+    if (job.dispatched && job.bwait_count == 0 && job.hold_count == 0 && job.abort_cycle < 0) begin
+      require(job.data_cycles_checked > 0, $sformatf("%s: WSI and WPI compared with the schedule",
+                                                      job.name));
+    end
+  endfunction
+
   // Run one self-test job alone and check it in full
   task automatic run_alone(sgi_job job, int max_cycles = 50000);
     env.start_job(job);
@@ -301,18 +309,33 @@ class sgi_test_selftest extends sgi_test_base;
     env.check_job(job);
     require(job.post_cycle >= 0, $sformatf("%s: posting cycle found from irq_o", job.name));
     env.clear_cause(job.channel);
-    if (job.dispatched && job.bwait_count == 0 && job.hold_count == 0 && job.abort_cycle < 0) begin
-      require(job.data_cycles_checked > 0, $sformatf("%s: WSI and WPI compared with the schedule",
-                                                      job.name));
+    require_data_check(job);
+  endtask
+
+  // Run self-test jobs together on their own channels. Only the last one enables its causes,
+  // so that irq_o times its posting.
+  task automatic run_together(sgi_job jobs[$], int max_cycles = 50000);
+    foreach (jobs[i]) if (i < jobs.size() - 1) jobs[i].cause_en = 0;
+    foreach (jobs[i]) env.start_job(jobs[i]);
+    finish_jobs(jobs, max_cycles);
+    require(jobs[$].post_cycle >= 0, $sformatf("%s: posting cycle found from irq_o", jobs[$].name));
+    foreach (jobs[i]) begin
+      env.clear_cause(jobs[i].channel);
+      require_data_check(jobs[i]);
     end
   endtask
 
   task automatic test_known_answer();
-    sgi_job jobs[$];
-    int     widths[4] = '{1, 1, 16, 32};
-    bit     pars[4] = '{0, 1, 1, 1};
-    bit     lanes_high = 1;
-    bit     lanes_low = 1;
+    sgi_job           jobs      [$];
+    sgi_selftest_prog answers   [$];
+    int               exp_cause [$];
+    int               channels  [$];
+    int               widths    [4] = '{1, 1, 16, 32};
+    bit               pars      [4] = '{0, 1, 1, 1};
+    bit               lanes_high = 1;
+    bit               lanes_low = 1;
+    for (int c = 0; c < NCH; c++) channels.push_back(c);
+    channels.shuffle();
     setup_log();
 
     // Each resolution on a serial port and 1, 16 and 32 lanes
@@ -321,61 +344,66 @@ class sgi_test_selftest extends sgi_test_base;
         string            job_name = $sformatf("%s_%s%0d", mode == 0 ? "core" : mode == 1 ?
                                                "pattern" : "bit", pars[k] ? "par" : "ser",
                                                widths[k]);
-        int               c = urand(0, NCH - 1);
         sgi_selftest_prog kap = known_answer(job_name, mode, widths[k], pars[k]);
-        sgi_job           job = self_job(job_name, c, kap.prog, mode);
-        sgi_report::info(name, $sformatf("%s on ch%0d", job_name, c));
+        sgi_job           job = self_job(job_name, channels.pop_front(), kap.prog, mode);
+        sgi_report::info(name, $sformatf("%s on ch%0d", job_name, job.channel));
         if (k == 2) job.weight = 0;
-        run_alone(job);
-        check_model_answer(job, kap);
-        sgi_report::check(job.verdict() == VD_FAIL, job.name, "known failures did not fail");
         if (mode == RES_BIT_MODE) begin
           lanes_high &= kap.lanes_flipped_high == kap.lanes();
           lanes_low &= kap.lanes_flipped_low == kap.lanes();
         end
         jobs.push_back(job);
+        answers.push_back(kap);
+        exp_cause.push_back(CA_DONE);
       end
     end
     require(lanes_high && lanes_low, "an unmasked mismatch in every lane in both polarities");
 
     // POLL that never sees its expected value
     begin
-      int               c = urand(0, NCH - 1);
       int               width = pars[urand(0, 3)] ? 16 : 1;
       sgi_selftest_prog kap = new("poll_timeout", RES_BIT_MODE, width, width > 1, 2);
-      sgi_job           job;
       kap.next_pattern();
       kap.poll(width == 1 ? 24 : 2, $urandom(), sparse(), urand(2, 4), 0);
       kap.prog.end_program();
       kap.prog.pack();
-      job = self_job("poll_timeout", c, kap.prog, RES_BIT_MODE);
-      run_alone(job);
-      check_model_answer(job, kap, CA_POLL_TIMEOUT);
-      jobs.push_back(job);
+      jobs.push_back(self_job("poll_timeout", channels.pop_front(), kap.prog, RES_BIT_MODE));
+      answers.push_back(kap);
+      exp_cause.push_back(CA_POLL_TIMEOUT);
     end
-    begin
-      sgi_job example;
-      spec_example(example);
-      jobs.push_back(example);
+
+    // Specification example last, so that irq_o times its posting
+    jobs.push_back(spec_example_job(channels.pop_front()));
+    run_together(jobs);
+    foreach (answers[i]) begin
+      check_model_answer(jobs[i], answers[i], exp_cause[i]);
+      if (exp_cause[i] == CA_DONE) begin
+        sgi_report::check(jobs[i].verdict() == VD_FAIL, jobs[i].name, "known failures did not fail");
+      end
     end
+    check_spec_example(jobs[$]);
     env.check_log(jobs, ring_base, ring_log2, 0, 1);
     test_window_length();
     require(env.jobs_checked == 18, "every known-answer job checked");
   endtask
 
   // Worked example of the specification, with its answer as the specification gives it
-  task automatic spec_example(output sgi_job job);
+  function sgi_job spec_example_job(int c);
     sgi_program prog = new("spec_example");
-    bit [31:0] failing[3] = '{32'b11, 32'b10, 32'b01};
-    bit [31:0] resp[3] = '{32'b01, 32'b10, 32'b00};
-    int        record = 0;
+    sgi_job     job;
     prog.raw_words('{32'h0100_0121, 32'h3000_0000, 32'h0000_001B, 32'h0000_0000, 32'h0000_0001,
                      32'h8000_0000, 32'h1000_001A, 32'h0000_0004, 32'h00CC_4589, 32'h3100_0000,
                      32'h0000_00C8, 32'h0000_0000, 32'h3F00_0000});
     prog.pack();
-    job = self_job("spec_example", urand(0, NCH - 1), prog, RES_BIT_MODE);
+    job = self_job("spec_example", c, prog, RES_BIT_MODE);
     sgi_report::check(job.prog_len == 'h34, job.name, $sformatf("PROG_LEN %h", job.prog_len));
-    run_alone(job);
+    return job;
+  endfunction
+
+  function void check_spec_example(sgi_job job);
+    bit [31:0] failing[3] = '{32'b11, 32'b10, 32'b01};
+    bit [31:0] resp   [3] = '{32'b01, 32'b10, 32'b00};
+    int        record = 0;
     sgi_report::check(job.cause() == CA_DONE && job.verdict() == VD_FAIL && job.fail_count == 3 &&
                       job.sig == 64'hC8, job.name, $sformatf(
                       "cause %s verdict %0d FAIL_COUNT %0d SIG %h, the example gives DONE, FAIL, 3 and c8",
@@ -390,45 +418,50 @@ class sgi_test_selftest extends sgi_test_base;
     end
     sgi_report::check(record == 3, job.name, $sformatf("model gives %0d records, the example 3",
                                                        record));
-  endtask
+  endfunction
 
   // An at-speed window runs its length without a request: two jobs differ only in it
   task automatic test_window_length();
-    int            c = urand(0, NCH - 1);
-    bit     [31:0] stim[$];
-    bit     [31:0] none[$] = '{0, 0, 0, 0};
+    sgi_job           jobs   [$];
+    sgi_selftest_prog answers[$];
+    int               windows[4];
+    int               channels[$];
+    bit        [31:0] stim   [$];
+    bit        [31:0] none   [$] = '{0, 0, 0, 0};
+    for (int c = 0; c < NCH; c++) channels.push_back(c);
+    channels.shuffle();
     random_words(4, stim);
-    for (int los = 0; los < 2; los++) begin
-      int     windows[2];
-      longint spans  [2];
-      windows[0] = urand(4, 30);
-      windows[1] = windows[0] + urand(1, 200);
-      for (int k = 0; k < 2; k++) begin
-        sgi_selftest_prog kap = new($sformatf("%s_window%0d", los ? "los" : "loc", k),
-                                    RES_CORE_MODE, 1, 0, 2);
-        sgi_job           job;
-        kap.shift(0, stim, none, none);
-        kap.prog.atspeed(2, los, 8'h2, windows[k], 32'h1);
-        kap.shift(0, stim, none, none);
-        kap.check(1);
-        kap.prog.end_program();
-        kap.prog.pack();
-        job = self_job(kap.prog.name, c, kap.prog, RES_CORE_MODE);
-        run_alone(job);
-        check_model_answer(job, kap);
-        spans[k] = longint'(job.end_stamp - job.start_stamp);
-      end
-      sgi_report::check(spans[1] - spans[0] == windows[1] - windows[0], name, $sformatf(
+    for (int k = 0; k < 4; k++) begin
+      bit               los = k >= 2;
+      sgi_selftest_prog kap = new($sformatf("%s_window%0d", los ? "los" : "loc", k % 2),
+                                  RES_CORE_MODE, 1, 0, 2);
+      windows[k] = k % 2 == 0 ? urand(4, 30) : windows[k-1] + urand(1, 200);
+      kap.shift(0, stim, none, none);
+      kap.prog.atspeed(2, los, 8'h2, windows[k], 32'h1);
+      kap.shift(0, stim, none, none);
+      kap.check(1);
+      kap.prog.end_program();
+      kap.prog.pack();
+      jobs.push_back(self_job(kap.prog.name, channels.pop_front(), kap.prog, RES_CORE_MODE));
+      answers.push_back(kap);
+    end
+    run_together(jobs);
+    foreach (jobs[k]) check_model_answer(jobs[k], answers[k]);
+    for (int k = 0; k < 4; k += 2) begin
+      longint short_span = longint'(jobs[k].end_stamp - jobs[k].start_stamp);
+      longint long_span = longint'(jobs[k+1].end_stamp - jobs[k+1].start_stamp);
+      string  kind = k >= 2 ? "LOS" : "LOC";
+      sgi_report::check(long_span - short_span == windows[k+1] - windows[k], name, $sformatf(
                         "%s windows %0d and %0d: jobs of %0d and %0d cycles, difference %0d expected",
-                        los ? "LOS" : "LOC",
-                        windows[0],
-                        windows[1],
-                        spans[0],
-                        spans[1],
-                        windows[1] - windows[0]
+                        kind,
+                        windows[k],
+                        windows[k+1],
+                        short_span,
+                        long_span,
+                        windows[k+1] - windows[k]
                         ));
-      result($sformatf("%s windows %0d and %0d: jobs of %0d and %0d cycles", los ? "LOS" : "LOC",
-                       windows[0], windows[1], spans[0], spans[1]));
+      result($sformatf("%s windows %0d and %0d: jobs of %0d and %0d cycles", kind, windows[k],
+                       windows[k+1], short_span, long_span));
     end
   endtask
 
