@@ -186,7 +186,7 @@ class sgi_coverage;
       bins bit_mode = {SELF_BIT};
       bins serial = {SELF_SERIAL};
       bins parallel = {SELF_PARALLEL};
-      bins wide = {SELF_WIDE};
+      bins widest = {SELF_WIDE};
       bins poll_match = {SELF_POLL_MATCH};
       bins poll_timeout = {SELF_POLL_TIMEOUT};
       bins collect = {SELF_COLLECT};
@@ -407,7 +407,7 @@ class sgi_coverage;
       if (i > job.pred.last_step) break;
       if (step.kind == SK_SHIFT && step.rsp) begin
         self_hit(step.par ? SELF_PARALLEL : SELF_SERIAL);
-        if (step.width == 32) self_hit(SELF_WIDE);
+        if (step.width == TB_MAX_PORT_W) self_hit(SELF_WIDE);
       end
       if (step.kind == SK_SHIFT && step.collect) self_hit(SELF_COLLECT);
       if (step.kind == SK_ATSPEED) self_hit(step.los ? SELF_LOS : SELF_LOC);

@@ -312,6 +312,15 @@ class sgi_test_selftest extends sgi_test_base;
     require_data_check(job);
   endtask
 
+  // Run jobs of distinct channels in batches of at most NCH
+  task automatic run_batches(sgi_job jobs[$]);
+    for (int first = 0; first < jobs.size(); first += NCH) begin
+      sgi_job batch[$];
+      for (int i = first; i < jobs.size() && i < first + NCH; i++) batch.push_back(jobs[i]);
+      run_together(batch);
+    end
+  endtask
+
   // Run self-test jobs together on their own channels. Only the last one enables its causes,
   // so that irq_o times its posting.
   task automatic run_together(sgi_job jobs[$], int max_cycles = 50000);
@@ -330,7 +339,7 @@ class sgi_test_selftest extends sgi_test_base;
     sgi_selftest_prog answers   [$];
     int               exp_cause [$];
     int               channels  [$];
-    int               widths    [4] = '{1, 1, 16, 32};
+    int               widths    [4] = '{1, 1, TB_MAX_PORT_W / 2, TB_MAX_PORT_W};
     bit               pars      [4] = '{0, 1, 1, 1};
     bit               lanes_high = 1;
     bit               lanes_low = 1;
@@ -344,8 +353,8 @@ class sgi_test_selftest extends sgi_test_base;
         string            job_name = $sformatf("%s_%s%0d", mode == 0 ? "core" : mode == 1 ?
                                                "pattern" : "bit", pars[k] ? "par" : "ser",
                                                widths[k]);
-        sgi_selftest_prog kap = known_answer(job_name, mode, widths[k], pars[k]);
-        sgi_job           job = self_job(job_name, channels.pop_front(), kap.prog, mode);
+        sgi_selftest_prog kap = known_answer(job_name, mode, widths[k] > 0 ? widths[k] : 1, pars[k]);
+        sgi_job           job = self_job(job_name, channels[jobs.size()%NCH], kap.prog, mode);
         sgi_report::info(name, $sformatf("%s on ch%0d", job_name, job.channel));
         if (k == 2) job.weight = 0;
         if (mode == RES_BIT_MODE) begin
@@ -361,20 +370,20 @@ class sgi_test_selftest extends sgi_test_base;
 
     // POLL that never sees its expected value
     begin
-      int               width = pars[urand(0, 3)] ? 16 : 1;
+      int               width = chance(50) ? TB_MAX_PORT_W / 2 : 1;
       sgi_selftest_prog kap = new("poll_timeout", RES_BIT_MODE, width, width > 1, 2);
       kap.next_pattern();
-      kap.poll(width == 1 ? 24 : 2, $urandom(), sparse(), urand(2, 4), 0);
+      kap.poll(width == 1 ? 24 : 32 / width, $urandom(), sparse(), urand(2, 4), 0);
       kap.prog.end_program();
       kap.prog.pack();
-      jobs.push_back(self_job("poll_timeout", channels.pop_front(), kap.prog, RES_BIT_MODE));
+      jobs.push_back(self_job("poll_timeout", channels[jobs.size()%NCH], kap.prog, RES_BIT_MODE));
       answers.push_back(kap);
       exp_cause.push_back(CA_POLL_TIMEOUT);
     end
 
     // Specification example last, so that irq_o times its posting
-    jobs.push_back(spec_example_job(channels.pop_front()));
-    run_together(jobs);
+    jobs.push_back(spec_example_job(channels[jobs.size()%NCH]));
+    run_batches(jobs);
     foreach (answers[i]) begin
       check_model_answer(jobs[i], answers[i], exp_cause[i]);
       if (exp_cause[i] == CA_DONE) begin
@@ -442,10 +451,10 @@ class sgi_test_selftest extends sgi_test_base;
       kap.check(1);
       kap.prog.end_program();
       kap.prog.pack();
-      jobs.push_back(self_job(kap.prog.name, channels.pop_front(), kap.prog, RES_CORE_MODE));
+      jobs.push_back(self_job(kap.prog.name, channels[k%NCH], kap.prog, RES_CORE_MODE));
       answers.push_back(kap);
     end
-    run_together(jobs);
+    run_batches(jobs);
     foreach (jobs[k]) check_model_answer(jobs[k], answers[k]);
     for (int k = 0; k < 4; k += 2) begin
       longint short_span = longint'(jobs[k].end_stamp - jobs[k].start_stamp);
@@ -593,6 +602,7 @@ class sgi_test_selftest extends sgi_test_base;
 
   // Timed and periodic self-test jobs dispatch at their start times
   task automatic test_timed();
+    sgi_job done_jobs[$];
     int     c = urand(0, NCH - 1);
     longint lead = 800;
     longint period = 3000;
@@ -613,13 +623,13 @@ class sgi_test_selftest extends sgi_test_base;
       sgi_report::check(job.start_stamp == job.start_time, job.name, $sformatf(
                         "START_STAMP %0d, START_TIME %0d", job.start_stamp, job.start_time));
       env.clear_cause(c);
+      done_jobs.push_back(job);
     end
 
     // Periodic, two occurrences
     begin
       sgi_selftest_prog kap = known_answer("periodic", RES_BIT_MODE, 1, 0);
       sgi_job           job = self_job("periodic0", c, kap.prog, RES_BIT_MODE);
-      sgi_job           done_jobs[$];
       first = timer_now() + 1500;
       job.start_time = 64'(first);
       job.periodic = 1;
@@ -645,8 +655,8 @@ class sgi_test_selftest extends sgi_test_base;
       end
       env.chan_wr(c, R_CTRL, 0);
       env.clear_cause(c);
-      env.check_log(done_jobs, ring_base, ring_log2, 0, 1);
     end
+    env.check_log(done_jobs, ring_base, ring_log2, 0, 1);
     env.wr(A_PREP_LEAD, 32'h1000);
     require(env.jobs_checked == 3, "timed and periodic self-test jobs checked");
   endtask
@@ -673,7 +683,6 @@ class sgi_test_selftest extends sgi_test_base;
       run_alone(job);
       sgi_report::check(!job.dispatched && job.cause() == CA_CRC_ERROR, job.name,
                         "CRC mismatch did not stop the self-test job in VERIFY");
-      jobs.push_back(job);
     end
     env.check_log(jobs, ring_base, ring_log2, 0, 1);
     require(env.jobs_checked == 2, "both CRC self-test jobs checked");
@@ -687,8 +696,8 @@ class sgi_test_selftest extends sgi_test_base;
     for (int round = 0; round < 3; round++) begin
       sgi_job round_jobs[$];
       int     first = urand(0, NCH - 1);
-      for (int i = 0; i < 3; i++) begin
-        int         c = (first + i * 5) % NCH;
+      for (int i = 0; i < 3 && i < NCH; i++) begin
+        int         c = (first + i * (NCH > 5 ? 5 : 1)) % NCH;
         sgi_gen_cfg cfg = random_cfg(urand(0, 2));
         sgi_job     job;
         cfg.random_steps = 1;
