@@ -723,6 +723,12 @@ class sgi_test_selftest extends sgi_test_base;
       end
     end
     env.check_log(jobs, ring_base, ring_log2, 0, 1);
+    begin
+      int compared = 0;
+      foreach (jobs[i]) if (jobs[i].data_cycles_checked > 0) compared++;
+      result($sformatf("WSI and WPI compared with the schedule in %0d of %0d jobs, the others waited or held",
+                       compared, jobs.size()));
+    end
     require(env.jobs_checked == jobs.size(), "every generated self-test job checked");
   endtask
 endclass
