@@ -63,7 +63,10 @@ records that stay stable at the queue heads until they are popped. Every
 step carries a legal port configuration, SHIFT, IDLE and POLL steps have a
 non-zero count and at-speed steps a window of at least 4 cycles. Jobs start
 while the engine is parked, run once and stay isolated while they run, as
-the isolation controller drives them.
+the isolation controller drives them. The harness ties the engine's
+self-test input low, because a self-test job never reaches the chain: its
+strobes stay gated at the pins, which the strobe proof covers with the
+self-test level free.
 
 The harness picks one popped record at a free time and one lane, and counts
 the records popped but not yet shifted. A record reaches the chain at a WRCK

@@ -69,6 +69,7 @@ module order_harness
       .run_i            (run_i),
       .start_i          (start_i),
       .isolated_i       (isolated_i),
+      .self_test_i      (1'b0),
       .job_abort_i      (job_abort_i),
       .step_valid_i     (step_valid_i),
       .step_i           (step_i),
