@@ -29,6 +29,7 @@ FORMAL_DIR      ?= dv/formal
 FORMAL_TIMEOUT  ?= 2400
 MUTANT_TABLE    ?= dv/mutants/mutants.tsv
 MUTANT_SCRIPT   ?= dv/scripts/run_mutants.py
+SELFTEST_FAULTS ?= dv/mutants/selftest_faults.tsv
 COVERAGE_MIN    ?= 90
 # Gate-level scan cores and the package that simulates them
 CORES           ?= sgi_core_alu sgi_core_crc sgi_core_mac sgi_core_comp
@@ -52,7 +53,7 @@ PYTHON ?= python3
 
 include tools/flow.mk
 
-.PHONY: all check-tools lint test elab model synth pnr pnr-block gate coverage formal mutants cores faults clean
+.PHONY: all check-tools lint test elab model synth pnr pnr-block gate coverage formal mutants selftest-faults cores faults clean
 
 all: lint test elab
 
@@ -244,6 +245,13 @@ mutants:
 	@test -f $(MUTANT_SCRIPT) || { echo "mutants: no mutant runner $(MUTANT_SCRIPT)" >&2; exit 1; }
 	$(PYTHON) $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) --sim '$(SIM_CMD)' --list $(TEST_LIST) \
 	  --out $(BUILD)/mutants --jobs $(JOBS)
+
+# Deliberate faults of the compare datapath against the self-test's known
+# answer, outside CI: each must change the answer
+selftest-faults:
+	@test -f $(SELFTEST_FAULTS) || { echo "selftest-faults: no table $(SELFTEST_FAULTS)" >&2; exit 1; }
+	$(PYTHON) $(MUTANT_SCRIPT) --table $(SELFTEST_FAULTS) --sim '$(SIM_CMD)' --list $(TEST_LIST) \
+	  --out $(BUILD)/selftest_faults --jobs $(JOBS)
 
 # Gate-level scan cores: map each with Yosys into $(BUILD)/cores, with kyupy in its own venv
 CORES_MAP = mkdir -p $(BUILD)/cores; \

@@ -311,8 +311,9 @@ Program CRC check, ring ECC and compare self-test
 The plan for the last three items of the later hardware work was reviewed
 before their design by a reviewer who had only the requirements and the
 plan. Release 1.3 builds the program CRC check and covers DR-21 to DR-23.
-Release 1.4 builds ECC on the prefetch RAM and covers DR-20 and DR-24. The
-compare self-test is not built yet.
+Release 1.4 builds ECC on the prefetch RAM and covers DR-20 and DR-24.
+Release 1.5 builds the compare self-test, for which the review found no
+fault.
 
 .. list-table::
    :header-rows: 1

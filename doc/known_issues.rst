@@ -3,7 +3,7 @@ Known issues
 ============
 
 This page lists every test that fails, every target that is missed and
-every feature that is not built yet, each with its reason, for release 1.4.
+every feature that is not built yet, each with its reason, for release 1.5.
 Tests listed in ``dv/tests/known_failing.txt`` are run by ``make test`` and
 reported as expected failures; one that starts to pass fails the run until
 it is taken off the list.
@@ -26,11 +26,10 @@ clock in synthesis with small margins (see Weaknesses).
 Features not built yet
 ======================
 
-* Release 1.1 adds the linear decompressor interface, release 1.2 the
-  dispatch of memory BIST engines with repair data collected to memory,
-  release 1.3 the CRC check of each program and release 1.4 ECC on the
-  prefetch RAM. The last item of the later hardware work of the
-  requirements, a self-test of the compare datapath, is not built.
+None. Releases 1.1 to 1.5 build every item of the later hardware work of
+the requirements: the linear decompressor interface, the dispatch of
+memory BIST engines, the CRC check of each program, ECC on the prefetch RAM
+and the self-test of the compare datapath.
 
 Weaknesses
 ==========
@@ -518,3 +517,35 @@ These points are left open by the ring ECC of release 1.4.
 * A call of ``flip_stored`` in the same time step as a rising clock edge can
   land at that edge or at the next one, depending on scheduling order. The
   top-level tests call it at the falling clock edge.
+
+Compare self-test
+-----------------
+
+These points are left open by the compare self-test of release 1.5.
+
+* A self-test job checks the response path from the port engine's sample
+  point on: the loopback select, the MISR, the compare, the records and the
+  log. The ``wso_i`` and ``wpo_i`` input paths, the output flops of WSI
+  and WPI beyond the sample point and the strobe path are not exercised by
+  it, so a fault there is not found by a self-test.
+* In a self-test job RELEASE lasts one cycle, while a normal job whose
+  acknowledges are already low spends two cycles in RELEASE, so the
+  RELEASE timing of the two kinds of job differs. The specification states
+  both.
+* The one-cycle RELEASE and the cycle of the ARMED entry of a self-test job
+  are checked by the unit test ``iso_selftest`` only. No pin shows them, and
+  the top-level tests check END_STAMP only against the rise of ``irq_o``.
+  Self-test jobs run together share ``irq_o``, so one job per batch has its
+  END_STAMP checked.
+* In a self-test job BWAIT_COUNT is checked at the top level only to be
+  zero when the whole program fits in the ring, and HOLD_COUNT of a job
+  with COLLECT is not compared with anything, because boundary waits and
+  the collect hold cannot be seen at the pins without WRCK. The WSI and WPI
+  schedule check is skipped in a job that had a boundary wait or a collect
+  hold.
+* The generated programs of ``top_selftest_random`` contain no POLL, so the
+  POLL cover bins of the self-test come from the known-answer, mission,
+  timed and CRC tests.
+* The four deliberate faults of ``make selftest-faults`` stand for the
+  faults that the requirements name. They were chosen by hand, one line
+  each, and are not a sample of the compare datapath's faults.

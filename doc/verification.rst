@@ -629,6 +629,89 @@ Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
   abort in PREP, ARMED and RUN, and the exit from VERIFY beside the other
   causes of one cycle.
 
+Compare self-test
+-----------------
+
+In a self-test job the reference model takes each response from the
+stimulus of the same shift period: the WSI bit, or the W lanes of WPI, and
+for a POLL its fill cut to min(N × W, 32) bits. It then predicts the
+verdict, FAIL_COUNT, the signature and every fail and DATA record as for
+any job. From START to the posting, the environment checks at the pins that
+no PRM or OCC request is raised, WRSTN stays asserted and every strobe and
+``dcmp_o`` stay low, and it compares WSI and WPI cycle by cycle with the
+schedule from START_STAMP + 4. CAUSE must never hold CAPTURE_TIMEOUT,
+QUIESCE_TIMEOUT, ISOLATE_TIMEOUT or ISOLATION_LOST. The PRM model can
+toggle its acknowledges or hold them high on its own, as the PRM of a core
+in mission mode may.
+
+.. code-block:: console
+
+   make test TESTS='selftest'
+
+========================== ===================================================
+Test                       What it checks
+========================== ===================================================
+selftest_known_answer      Twelve jobs, core, pattern and bit resolution on
+                           serial and 1, 16 and 32 lanes (1, 2 and 4 in the
+                           small build): mismatches in every lane in both
+                           polarities, masked mismatches under static,
+                           streamed and all-cycles masks, fully masked
+                           cycles, non-default taps and seed with a matching
+                           and a wrong CHECK, CAPTURE, UPDATE, LOC at the
+                           minimum window, LOS, COLLECT and a POLL that
+                           matches on its fill; a job whose POLL times out;
+                           and the specification's worked example with its
+                           stated answer. Pairs of jobs that differ only in
+                           the at-speed window differ in length by exactly
+                           that difference. The testbench works out the
+                           answer from the stimulus alone and checks it
+                           against the model, then checks verdict,
+                           FAIL_COUNT, SIG, the POLL registers and every
+                           record in memory.
+selftest_mission           Self-test jobs while the PRM model toggles its
+                           acknowledges, then holds them high with
+                           HS_TIMEOUT = 2: no request, no timeout.
+selftest_abort             Host aborts in PREP, ARMED and RUN.
+selftest_beside_real       A self-test job beside three real jobs, whose
+                           handshakes, pins and verdicts are as usual.
+selftest_timed             A one-shot and two periodic occurrences, each
+                           dispatched at its START_TIME.
+selftest_crc               CRC_EN with a matching and a wrong PROG_CRC.
+selftest_random            Generated programs run by loopback.
+========================== ===================================================
+
+Each name above is run as ``top_selftest_<name>``. ``known_answer`` and
+``random`` also run with seed 2 and on the small build
+(``top_selftest_small_``). The unit tests ``port_selftest_`` (serial
+shifts at every divide, parallel at 1, 16, 32 and every width, POLL,
+COLLECT, at-speed windows and random jobs, against a port model that takes
+each response from the record or the POLL fill), ``chanpath_selftest``,
+``iso_selftest`` (the lifecycle without handshakes, aborts, acknowledges
+that toggle and are ignored, RELEASE of one cycle) and
+``capseq_selftest`` (windows without a request) check the units alone.
+
+The self-test must show a fault of the compare datapath, not only pass on
+a good one. ``make selftest-faults`` applies each deliberate test bug of
+``dv/mutants/selftest_faults.tsv`` to a copy of the design, never to the
+product, and runs ``top_selftest_known_answer`` on it. Each must change
+the known answer:
+
+==== ================================== =====================================
+Bug  Change in the copy                 How the known answer differs
+==== ================================== =====================================
+S1   lane 7 of the compare stuck at     bit records of the 16- and 32-lane
+     match                              jobs miss lane 7 of their failing
+                                        lanes
+S2   mask bit 2 stuck at masked in the  signature and FAIL_COUNT of the
+     MISR's data                        core-mode jobs
+S3   MISR tap 1 stuck at 0              signature and FAIL_COUNT of the
+                                        core-mode jobs
+S4   the bit records of shift position  records missing from the log, and
+     0 dropped                          the rest out of place
+==== ================================== =====================================
+
+All four change the answer (``make selftest-faults``).
+
 Fetch path cases
 ----------------
 

@@ -9,7 +9,7 @@ timing cannot move. Responses are compacted in a MISR or compared bit by
 bit, and results come back in registers, through one interrupt and in a fail
 log in memory.
 
-This is release 1.4 of the block. Its ID register reads 0x53474914, and
+This is release 1.5 of the block. Its ID register reads 0x53474915, and
 the release number is in the register's MAJOR and MINOR fields. Release 1.1
 added the control of compressed cores, whose wrappers hold a linear
 decompressor and an XOR compactor. Release 1.2 added the dispatch of memory
@@ -21,10 +21,17 @@ VERIFY, that holds no power weight and touches no core, compares it with
 PROG_CRC, and checks the run's own reading again at END. Release 1.4
 protects every line of the prefetch rings with a SECDED code: a flipped bit
 in a stored line is corrected and counted, and an uncorrectable line never
-reaches the interpreter and ends its job with ECC_ERROR.
+reaches the interpreter and ends its job with ECC_ERROR. Release 1.5 adds a
+self-test of each channel's compare datapath: with MODE.SELF_TEST set, a job
+runs an ordinary program with the wrapper port looped back inside the block,
+without touching the core, so that software can check sampling, MISR,
+compare, fail records and the log against an answer it computes itself.
+With this release every item of the later hardware work of the requirements
+is built and tested at the top level: the decompressor interface, memory
+BIST dispatch, the program CRC check, ring ECC and the compare self-test.
 
-The maintenance of release 1.2 changed four behaviours, which releases 1.3
-and 1.4 keep.
+The maintenance of release 1.2 changed four behaviours, which the later
+releases keep.
 A SHIFT or LOS capture that is late behind a pattern boundary now waits at
 the boundary, counted in BWAIT_COUNT, where it used to end the job in
 UNDERRUN. A run of PATTERNs queued on its own no longer takes the place of a
@@ -112,6 +119,15 @@ the decode at dispatch, and when a SHIFT is near the program end.
   the latest event (bank, row, syndromes), and ECC_INJECT, which flips one
   or two bits of one codeword in a channel's next written line so that
   software can check the mechanism at key-on.
+- Compare datapath self-test: a job with MODE.SELF_TEST set is scheduled,
+  admitted (its weight may be zero), fetched and run as any other, but
+  makes no PRM handshake and no OCC request, keeps WRSTN asserted and every
+  strobe and `dcmp_o` low at the pins, and samples as its response the
+  stimulus that the port engine drove in the same shift period (WSI, or
+  the W lanes of WPI). Its verdict, FAIL_COUNT, signature and fail records
+  are therefore known in advance, and a stuck compare lane, a wrong mask,
+  a broken MISR tap or a lost record shows as a difference, while the core
+  stays in mission mode.
 
 The specification is [doc/interface.rst](doc/interface.rst), the C register
 header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
@@ -124,6 +140,7 @@ make lint test elab coverage formal mutants   # the checks CI runs
 make model              # Murphi models of the read protocol
 make synth pnr gate     # synthesis, layout, equivalence and gate-level runs
 make faults             # every kyupy-detected fault of the gate-level cores
+make selftest-faults    # deliberate compare faults against the self-test's answer
 ```
 
 `make test` runs every test of `dv/tests/tests.list` in parallel and ends
@@ -149,7 +166,8 @@ the make target named with it.
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
-| Tests | 287 of the 287 tests of the list pass, among them the 40 unit and top-level tests of the ring ECC | all | `make test` |
+| Tests | TESTS_FIGURE | all | `make test` |
+| Deliberate faults of the compare datapath (a compare lane stuck at match, a mask bit stuck, a MISR tap stuck, a dropped fail record), each applied to a copy of the design | all 4 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
 | RTL line and branch coverage | 100% of 2,621 lines and 100% of 751 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, and the ring ECC bins (corrected data and check bits, uncorrectable lines in VERIFY and RUN, several banks in one cycle, one and two injected positions) among them | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 50 of 55, 3 proved equivalent, 2 waived with their reasons (M031, M042); the eight rows drawn from the lines of release 1.4 all killed; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
