@@ -549,3 +549,14 @@ These points are left open by the compare self-test of release 1.5.
 * The four deliberate faults of ``make selftest-faults`` stand for the
   faults that the requirements name. They were chosen by hand, one line
   each, and are not a sample of the compare datapath's faults.
+* The condition that no isolate request is high on the self-test path from
+  DRAIN to its one RELEASE cycle cannot change anything while
+  MODE.SELF_TEST stays stable through a job, which the register file
+  ensures. A mutant that removes it would survive every simulation test.
+  Only the strobe proof, which leaves the self-test level free, needs it.
+* What the lifecycle does if MODE.SELF_TEST changed in the middle of a job
+  is neither specified nor simulated, because set-up writes are refused
+  outside IDLE. Only strobe safety is proved for that case, and the
+  assertions ``self_test_stable_a`` and ``setup_stable_a`` flag such a
+  change.
+
