@@ -58,9 +58,11 @@ module sgi_fifo #(
     end
   end
 
-  // Store pushed words
+  // Store the push side's word in the free place at the write pointer in
+  // every cycle with room. Only the pointer waits for the push, so the late
+  // push valid never drives the enables of the whole storage.
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (push_ready_o) begin
       storage_q[write_ptr_q] <= push_data_i;
     end
   end
