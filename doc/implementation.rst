@@ -15,7 +15,7 @@ Blocks
 ======
 
 ``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
-about 703,000 cells the full build is far past 40,000 cells, the size above
+about 707,000 cells the full build is far past 40,000 cells, the size above
 which a design is laid out at reduced size or unit by unit. ``make pnr``
 therefore lays out three blocks instead, the small top at reduced size and
 two units at full size, each from the same configuration and constraints.
@@ -154,14 +154,14 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       703,154                  ``synth``
-Cell area                                   113,053 um2, 46% in      ``synth``
+Cells                                       706,593                  ``synth``
+Cell area                                   113,134 um2, 46% in      ``synth``
                                             registers
-Flip-flops                                  164,175                  ``synth``
+Flip-flops                                  164,191                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +19.0 ps                 ``synth``
-Worst setup slack, path report              +49.5 ps                 ``synth``
+Worst setup slack, synthesis estimate       +5.9 ps                  ``synth``
+Worst setup slack, path report              +79.5 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
@@ -170,16 +170,16 @@ worst paths of the estimate, are these:
 =========== ================================ ================================== ========= =========
 Report      Start                            End                                Slack     Target
 =========== ================================ ================================== ========= =========
-Estimate    ``u_regs.wdata_q[4]``            ``pslverr_o``                      +19.0 ps  ``synth``
-Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +34.7 ps  ``synth``
-Path report ``u_interp.u_out.u_step_fifo``   ``u_wport.credit_q[11]`` of the    +49.5 ps  ``synth``
-            of channel 4                     same channel
+Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +5.9 ps   ``synth``
+Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +6.1 ps   ``synth``
+Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +79.5 ps  ``synth``
+            channel 0                        same channel
 =========== ================================ ================================== ========= =========
 
 The register path is the refusal decision of an APB write, which reaches
 ``pslverr_o`` through the output delay of the port budget. The fail log
-path is its reserved count behind the write error state. The port engine
-path runs from the step queue's read pointer into the release credit count.
+path is its reserved count behind the write error state. The interpreter
+path is the multiply of a SHIFT's count by the port width.
 On the first synthesis of release 1.4 the path report was -5.4 ps, and
 after a first fix -79.6 ps, on paths from a START_TIME write through the
 timed entry compares of the scheduler into its start time registers and
@@ -187,7 +187,11 @@ into the interpreter's line index. Synthesis had mapped the magnitude
 compares of the timer and START_TIME to ripple chains behind the write
 select, and the line index step to a ripple increment behind the late line
 pop. Each compare is now the carry out of a subtraction in a prefix tree,
-and the line index takes a sum formed ahead of the pop.
+and the line index takes a sum formed ahead of the pop. On the first
+synthesis of release 1.5 the path report was -50.1 ps from the
+interpreter's cursor into the storage of its step queue, through the write
+enables of the whole queue. The FIFO now writes its free place at the write
+pointer in every cycle with room, and only the pointer waits for the push.
 On the first synthesis of release 1.3 the path report was -47.1 ps on the
 start time advance of the scheduler, a 64-bit prefix add. The advance now
 adds the low half alone and selects the high half or the high half plus

@@ -381,10 +381,12 @@ Implementation
   figure was -29.8 ps in release 1.3 and moved with the two status bits of
   the ring ECC ahead of the count in the fetch status. The fetch path's
   path report, -213.1 ps in release 1.3, is now +507.3 ps.
-* The full build meets the clock in synthesis by +19.0 ps in the estimate
-  and +49.5 ps in the path report (``make synth``). Two earlier syntheses
-  of release 1.4 gave -5.4 ps and -79.6 ps in the path report, before the
-  two RTL fixes that the implementation document describes.
+* The full build meets the clock in synthesis by +5.9 ps in the estimate
+  and +79.5 ps in the path report (``make synth``). Two earlier syntheses
+  of release 1.4 gave -5.4 ps and -79.6 ps in the path report, and the
+  first of release 1.5 gave -50.1 ps, each before an RTL fix that the
+  implementation document describes. The margins move by tens of
+  picoseconds when unrelated RTL changes.
 
 POLL and the collect hold
 -------------------------

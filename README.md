@@ -173,7 +173,7 @@ the make target named with it.
 | Mutants killed | 50 of 55, 3 proved equivalent, 2 waived with their reasons (M031, M042); the eight rows drawn from the lines of release 1.4 all killed; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on releases 1.3 and 1.4 | every detected fault | `make faults` |
 | Read protocol models (the message model and the pipeline model; neither holds the read-ID reserve or the ring ECC) | no error in either model, 3,930,842 and 1,216,526 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 703,154 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +19.0 ps in the estimate and +49.5 ps in the path report | no negative slack | `make synth` |
+| Synthesis of the full build at 3125 ps, slow corner | 706,593 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +5.9 ps in the estimate and +79.5 ps in the path report | no negative slack | `make synth` |
 | Layout of the small top (`top`: two channels of four lanes), both corners | 125,595 cells, 17,864 um2, 42.5% utilization, no macro; worst setup +864.6 ps (WC), worst hold +27.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 80,345 cells, 10,023 um2, 43.8% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +970.2 ps (WC), worst hold +14.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,150 cells, 5,259 um2, 42.8% utilization, no macro; worst setup +512.1 ps (WC), worst hold +26.7 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
@@ -182,7 +182,7 @@ the make target named with it.
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 703,000 cells it is far past 40,000 cells, the size above which a
+At about 707,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. `make pnr` took 18
