@@ -106,10 +106,16 @@ rule, and it is also proved low in every cycle in which WRSTN is low, which
 includes the cycle after every abort cycle. The isolation controller, port engine and
 capture sequencer are connected as in ``sgi_chan``. The scheduler, fetch,
 interpreter, response side, PRM and OCC inputs are free, the POLL
-parameters, the response queue's free count and the fetch path's ECC error
-included, except that
+parameters, the response queue's free count, the fetch path's ECC error
+and the channel's self-test level of release 1.5 included, except that
 admission, dispatch and a miss come only in the states in which the
 scheduler gives them.
+
+The self-test level may change at any time in the harness, even in the
+middle of a job, so the proof covers self-test jobs, normal jobs and a
+level that the register file would never change. The isolation controller
+enters the one RELEASE cycle of a self-test job only while no isolate
+request is high, which the proof needs for a level that rises in mid-job.
 
 VERIFY is a state of the scheduler, not of the isolation controller, and the
 harness takes the scheduler's VERIFY level of the channel as a free input
