@@ -98,8 +98,8 @@ A block passes ``make pnr`` only if all of these hold:
 
 The result line of a block reads as follows::
 
-  pnr: fetch: pass, 80,345 cells, 10,023 um2, utilization 43.8%, 8 macros,
-  setup +970.2 ps (WC), hold +14.1 ps (BC), DRC 0, unrouted 0, equivalence pass
+  pnr: fetch: pass, 80,481 cells, 10,032 um2, utilization 43.9%, 8 macros,
+  setup +959.5 ps (WC), hold +15.1 ps (BC), DRC 0, unrouted 0, equivalence pass
 
 You can change these make variables:
 
@@ -227,45 +227,46 @@ Layout blocks
 -------------
 
 The figures below are of one ``make pnr`` run on 4 threads, beside a
-coverage run and a full test run on the same machine. It took 18 minutes
+coverage run and a full test run on the same machine. It took 21 minutes
 in all, synthesis and equivalence checks included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       110,950      59,857       31,418       ``pnr``
-Worst setup slack after synthesis,          +180.4 ps    +143.8 ps    +8.6 ps      ``pnr``
+Cells after synthesis                       109,730      59,871       31,806       ``pnr``
+Worst setup slack after synthesis,          +171.3 ps    +202.0 ps    +311.5 ps    ``pnr``
 estimate
-Worst setup slack after synthesis, path     +210.9 ps    +507.3 ps    -150.7 ps    ``pnr``
+Worst setup slack after synthesis, path     +290.7 ps    +557.7 ps    +214.6 ps    ``pnr``
 report
-Standard cells placed (no fill)             125,595      80,345       36,150       ``pnr``
-Standard cell area                          17,864 um2   10,023 um2   5,259 um2    ``pnr``
+Standard cells placed (no fill)             124,108      80,481       36,762       ``pnr``
+Standard cell area                          17,842 um2   10,032 um2   5,277 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    42,900 um2   39,739 um2   12,772 um2   ``pnr``
-Utilization                                 42.5%        43.8%        42.8%        ``pnr``
-Nets                                        123,371      81,850       35,964       ``pnr``
+Die area                                    42,866 um2   39,750 um2   12,784 um2   ``pnr``
+Utilization                                 42.5%        43.9%        42.8%        ``pnr``
+Nets                                        121,897      82,020       36,569       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +864.6 ps    +970.2 ps    +512.1 ps    ``pnr``
-Worst hold slack (WC)                       +61.9 ps     +59.9 ps     +49.5 ps     ``pnr``
-Worst setup slack (BC)                      +1362.7 ps   +1384.7 ps   +576.7 ps    ``pnr``
-Worst hold slack (BC)                       +27.5 ps     +14.1 ps     +26.7 ps     ``pnr``
+Worst setup slack (WC)                      +845.7 ps    +959.5 ps    +517.6 ps    ``pnr``
+Worst hold slack (WC)                       +60.9 ps     +52.9 ps     +49.2 ps     ``pnr``
+Worst setup slack (BC)                      +1353.8 ps   +1383.9 ps   +564.8 ps    ``pnr``
+Worst hold slack (BC)                       +24.2 ps     +15.1 ps     +22.7 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     399 s        242 s        120 s        ``pnr``
+Layout time, flow alone                     433 s        271 s        293 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is
-pessimistic. Its worst endpoint in the channel (the interpreter's release
-queue, from the committed line count of the fetch status input, through the
-start rule of a PATTERN released in its decode cycle) meets the clock with
-room to spare after routing. It starts at an input port, whose input delay
-is 40% of the period.
+pessimistic. In release 1.4 its worst endpoint in the channel (the
+interpreter's release queue, from the committed line count of the fetch
+status input, through the start rule of a PATTERN released in its decode
+cycle) was -150.7 ps before layout and met the clock after routing. Since
+the FIFO writes its free place in every cycle, every block's path report
+is positive before layout.
 
 The equivalence check of the small top is split at the output of the
 reset synchronizer, because the checker's rule on glitch-free resets
@@ -318,6 +319,6 @@ Channel   State, drain entry, fetch control, line ready, both record valids,
 ========= ====================================================================
 
 Data outputs that are read only beside a valid or a strobe may stay unknown
-after reset. The check reports how many of their bits do: 174 in the full
-build, 169 in the small top, 2,096 in the fetch path (line data and the
+after reset. The check reports how many of their bits do: 126 in the full
+build, 123 in the small top, 2,048 in the fetch path (line data and the
 read address fields) and none in the channel.

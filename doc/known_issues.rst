@@ -363,24 +363,14 @@ Implementation
   fail log are laid out only at the small build's size, and the paths
   between the laid-out blocks are timed only through each block's port
   budgets.
-* The fetch path has 59,857 cells after synthesis, past 40,000, and is
+* The fetch path has 59,871 cells after synthesis, past 40,000, and is
   laid out whole as one unit.
 * Only channel 5 is laid out. Another channel number changes only a
   constant. Only the fastest WRCK divide (2) is timed.
 * The power grid of each block is checked for connection at the floorplan.
   No IR-drop analysis is run.
-* The fetch path's hold slack at BC is +14.1 ps, and no extra hold margin
+* The fetch path's hold slack at BC is +15.1 ps, and no extra hold margin
   is set in the flow.
-* The synthesis path report of the channel block is negative before
-  layout, by -150.7 ps (the interpreter's release queue, from the committed
-  line count at the fetch status input, through the start rule of a
-  PATTERN released in its decode cycle). It starts at an input port with
-  40% of the period as input delay, and it meets the clock after routing,
-  which is the check of ``make pnr``. In the full build the committed count
-  comes from a flop, and the path report of ``make synth`` is positive. The
-  figure was -29.8 ps in release 1.3 and moved with the two status bits of
-  the ring ECC ahead of the count in the fetch status. The fetch path's
-  path report, -213.1 ps in release 1.3, is now +507.3 ps.
 * The full build meets the clock in synthesis by +5.9 ps in the estimate
   and +79.5 ps in the path report (``make synth``). Two earlier syntheses
   of release 1.4 gave -5.4 ps and -79.6 ps in the path report, and the

@@ -174,9 +174,9 @@ the make target named with it.
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on releases 1.3 and 1.4 | every detected fault | `make faults` |
 | Read protocol models (the message model and the pipeline model; neither holds the read-ID reserve or the ring ECC) | no error in either model, 3,930,842 and 1,216,526 states | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 706,593 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +5.9 ps in the estimate and +79.5 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 125,595 cells, 17,864 um2, 42.5% utilization, no macro; worst setup +864.6 ps (WC), worst hold +27.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of the fetch path at full size (`fetch`), both corners | 80,345 cells, 10,023 um2, 43.8% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +970.2 ps (WC), worst hold +14.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,150 cells, 5,259 um2, 42.8% utilization, no macro; worst setup +512.1 ps (WC), worst hold +26.7 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 124,108 cells, 17,842 um2, 42.5% utilization, no macro; worst setup +845.7 ps (WC), worst hold +24.2 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the fetch path at full size (`fetch`), both corners | 80,481 cells, 10,032 um2, 43.9% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +959.5 ps (WC), worst hold +15.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,762 cells, 5,277 um2, 42.8% utilization, no macro; worst setup +517.6 ps (WC), worst hold +22.7 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
@@ -185,7 +185,7 @@ macros and one channel, both at full size. The full top is not laid out.
 At about 707,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 18
+are therefore laid out only at the small build's size. `make pnr` took 21
 minutes on 4 threads beside a coverage run and a test run, and `make gate`
 took under a minute on the netlists that `make synth` and `make pnr` leave.
 
