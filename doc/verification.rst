@@ -1208,7 +1208,17 @@ The class ``sgi_coverage`` samples every checked job:
   a timeout), from jobs whose pins matched the schedule;
 * a collect hold on the pins, and a cycle that gave two records or more
   (a fail record and a DATA record, or two DATA records), all logged as the
-  model predicted.
+  model predicted;
+* the entries, exits and same-cycle pairs of VERIFY (``cg_crc`` and
+  ``cg_crc_pair``);
+* the ring ECC events: a corrected data bit and check bit, an
+  uncorrectable line in VERIFY and in RUN, several lines in one cycle, one
+  and two injected positions, and an uncorrectable line meeting an abort
+  (``cg_ecc``);
+* the self-test jobs: each resolution, serial and parallel ports and the
+  widest port, a POLL that matches and one that times out, COLLECT, LOC,
+  LOS, an abort in PREP, ARMED and RUN, CRC_EN, a timed job and a FAIL
+  verdict.
 
 The simulator prints the coverage of each group at the end of a test.
 Verilator collects the same points with ``--coverage-user`` for the
