@@ -11,10 +11,15 @@ it is taken off the list.
 Failing tests
 =============
 
-None. ``dv/tests/known_failing.txt`` and
-``dv/tests/known_failing_coverage.txt`` list no test, ``make test`` passes
-every test of ``dv/tests/tests.list``, and ``make coverage`` runs them all
-to their end in the coverage build.
+``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
+every test of ``dv/tests/tests.list``. Two tests fail in the coverage build
+only and are listed in ``dv/tests/known_failing_coverage.txt``:
+
+* ``iso_random`` and ``iso_random_s2`` demand at least two ECC_ERROR exits
+  from each of PREP, ARMED and RUN. With the random sequence of the
+  coverage build's simulator, each gets only one exit from RUN, and the
+  test ends on that goal. Every check of the design in those runs passes.
+  The exit from RUN is still covered by ``iso_ecc`` in both simulators.
 
 Missed targets
 ==============
