@@ -211,22 +211,23 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of the ``make formal`` run of release 1.4, with the
-four proofs side by side on 8 cores beside a coverage run and a mutant run.
-The budget proof alone, beside one other proof, took 608 s. Release 1.3
-took 484, 238, 31 and 4 s in the checks of ``.ci/run`` with nothing else
-on the machine. The budget proof got slower in release 1.4 when the
-scheduler's compares of the timer with START_TIME became prefix
-subtractions to meet the clock: with the plain compares it took 391 s in
-the same conditions as the 608 s.
+These are the results of the ``make formal`` run of release 1.5 in the
+checks of ``.ci/run`` on a clean clone, on 8 cores, where the four proofs
+run side by side and beside the test and coverage runs. Release 1.4 took
+1,223, 184, 49 and 3 s beside a coverage run and a mutant run, and release
+1.3 took 484, 238, 31 and 4 s with nothing else on the machine. The budget
+proof got slower in release 1.4 when the scheduler's compares of the timer
+with START_TIME became prefix subtractions to meet the clock: with the
+plain compares it took 391 s where it now takes 608 s, both beside one
+other proof.
 
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      1,223 s
-order        pass      184 s
-order_timing pass      49 s
-strobe       pass      3 s
+budget       pass      1,113 s
+order        pass      574 s
+order_timing pass      27 s
+strobe       pass      4 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain
