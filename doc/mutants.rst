@@ -204,6 +204,13 @@ fetch path. M053, a bound of LOG_CTRL's SIZE_LOG2 check, kept
 refuses every LOG_CTRL write of a valid size. ``top_reg_map`` kills it and
 is now its test.
 
+The sixth draw (seed ``sweetgum-6``, rows M059 to M062) took 4 of the 14
+candidate lines that release 1.5 added for the compare self-test to the
+channel registers, the isolation controller and the POLL datapath of the
+port engine, 2 control and 2 data. The tests of M060 (``iso_selftest``) and
+M061 (``port_selftest_poll``) were set by hand before the table was
+committed, because the units' random tests run no self-test job.
+
 Three rows of earlier draws (M014, M034 and M036) sit on a line that now
 has two copies in its file, and their line numbers were moved to the copy
 they were drawn from, because the runner follows a moved line to its
@@ -226,17 +233,17 @@ START_TIME, left the table in release 1.4 for the same reason: each
 magnitude compare of ``sgi_sched_time`` is now the carry out of a prefix
 subtraction, to meet the clock, and the old line is gone.
 
-The table below gives one ``make mutants`` run of release 1.4 (56 rows, 5
-jobs), made on a machine shared with a layout and a proof run, and a run of
-M034 alone after its line number was moved to its job start copy. The full
-run also reported M030 as LINE GONE, and that row then left the table, so
-the table holds 55 rows.
+The table below gives the ``make mutants`` run of release 1.5 (59 rows, 8
+jobs) in the checks of ``.ci/run`` on a clean clone. Release 1.4's first
+run also reported M030 as LINE GONE, and that row then left the table, and
+M034 was killed in its own run after its line number was moved to its job
+start copy.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
-KILLED     50    by the named test, the eight rows of the fifth
-                 draw among them, and M034 in its own run
+KILLED     54    by the named test, the eight rows of the fifth
+                 draw and the four of the sixth among them
 EQUIVALENT 3     M006, M022 and M037, each a default assignment
                  that is overridden on every path where it could
                  be seen, proved by eqy (M022 with the CRC unit's
