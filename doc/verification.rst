@@ -1012,11 +1012,11 @@ sgi_core_comp  1858     1858
 All            4240     4240
 ============== ======== ========
 
-The run compared every one of the 27,536 fail records that kyupy's
-captures give, and ran 13 jobs again after the log dropped records of
-them. Its 16 simulations took 99 s, six at a time, on the 8-core CI machine
-beside other jobs, and the whole target, with the mapping and the case
-files, took 3 min 15 s.
+The run on the RTL of release 1.5 compared every one of the 27,402 fail
+records that kyupy's captures give, and no job's log dropped records. Its
+16 simulations took 499 s, three at a time, on the 8-core CI machine beside
+a full CI run and other jobs, and the whole target, with the mapping and
+the case files, took 11 min 10 s.
 
 Compressed core
 ---------------
