@@ -398,8 +398,8 @@ They are fixed as follows (R4 rows).
        asks for no further burst until its job ends. Lines already being
        read are dropped unchecked and not counted.
      - fetch_ecc_double, fetch_ecc_small_double, top_ecc_double,
-       top_ecc_small_double, and the assertions stopped_no_push_a and
-       stopped_no_alloc_a
+       top_ecc_small_double, and the assertions bad_line_kept_out_a,
+       stopped_no_push_a and stopped_no_alloc_a
    * - R4-2
      - medium
      - A job with CRC_EN has a line corrected in its pass. A per-job

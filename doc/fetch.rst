@@ -416,8 +416,9 @@ The RTL carries concurrent assertions on:
 * known read data out of every bank and one access per bank and cycle;
 * no line read before the beat that fills it was written in the current
   job;
-* after ``ecc_error``, no further line read or push for the channel in that
-  job;
+* an uncorrectable line never pushed into the line buffer in the cycle it
+  is taken, and after ``ecc_error`` no further line read or push for the
+  channel in that job;
 * at most one bank write altered per arming of the injection.
 
 Verification
