@@ -260,6 +260,9 @@ class sgi_chan_agent;
   // PRM of a core in mission mode: 0 follows the requests, 1 toggles both acknowledges on its
   // own, 2 holds both high. Only for jobs that never ask the PRM.
   int                        mission_acks;
+  // Wrapper outputs of a core in mission mode, which move on their own. Only for self-test jobs.
+  bit                        mission_outputs;
+  int                        mission_output_cycles;
   // PRM state, posedge side
   bit                        isolate_seen_low_after_drop;
   bit                        p_qreq;
@@ -328,6 +331,11 @@ class sgi_chan_agent;
     wrapper.pin_cycle(vif.wrstn === 1'b1, wrck, sel, shift, capt, upd, wsi, wpi, vif.dcmp);
     vif.wso = wrapper.wso;
     vif.wpo = wrapper.wpo;
+    if (mission_outputs) begin
+      vif.wso = 1'($urandom());
+      vif.wpo = $urandom();
+      mission_output_cycles++;
+    end
     p_wrck  = wrck;
     p_sel   = sel;
     p_shift = shift;

@@ -82,8 +82,8 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_ecc test = new(env, name);
       return test;
     end
-    "selftest_known_answer", "selftest_mission", "selftest_abort", "selftest_beside_real",
-        "selftest_timed", "selftest_crc", "selftest_random": begin
+    "selftest_known_answer", "selftest_mission", "selftest_mission_outputs", "selftest_abort",
+        "selftest_beside_real", "selftest_timed", "selftest_crc", "selftest_causes", "selftest_random": begin
       sgi_test_selftest test = new(env, name);
       return test;
     end

@@ -12,23 +12,28 @@ class sgi_selftest_prog;
   bit         [31:0] static_mask;
   int                fails;
   int                pattern;
-  int                bit_records;
-  // Fail records of bit resolution: failing lanes and response, in order
-  bit         [31:0] bit_failing  [$];
-  bit         [31:0] bit_resp     [$];
-  int                bit_pattern  [$];
-  int                bit_position [$];
   int                poll_attempts;
   bit         [31:0] poll_resp;
   bit         [31:0] lanes_flipped_high;
   bit         [31:0] lanes_flipped_low;
+  // Every record of the answer in log order, CHANNEL left zero
+  bit        [127:0] records      [$];
+  // DATA record being packed
+  bit         [63:0] data_bits;
+  int                data_count;
+  int                data_first;
+  int                split_cycles;
+  // Lanes with a masked mismatch, by MASK mode, and cycles that also fail beside it
+  bit         [31:0] masked_mismatch[4];
+  int                mixed_cycles   [4];
+  int                fully_masked;
 
-  function new(string name, int mode, int width, bit par, int divide);
+  function new(string name, int mode, int width, bit par, int divide, bit [63:0] taps_choice = 0);
     prog = new(name);
     this.mode = mode;
     this.width = width;
     this.par = par;
-    taps = {$urandom(), $urandom()} | 64'h1;
+    taps = taps_choice != 0 ? taps_choice : {$urandom(), $urandom()} | 64'h1;
     seed = {$urandom(), $urandom()};
     sig = seed;
     prog.misr(taps, seed);
@@ -44,18 +49,56 @@ class sgi_selftest_prog;
     pattern++;
   endfunction
 
+  function int pattern_index();
+    return pattern > 0 ? pattern - 1 : 0;
+  endfunction
+
   // Response of a sampled cycle is its own stimulus
   local function void beat(bit [31:0] stim, bit [31:0] expv, bit [31:0] mask, int position);
     bit [31:0] resp = stim & lanes();
     bit [31:0] care = ~mask & lanes();
     sig = (sig << 1) ^ (sig[63] ? taps : 64'h0) ^ {32'h0, resp & care};
     if (mode == RES_BIT_MODE && ((resp ^ expv) & care) != 0) begin
+      bit [127:0] rec = 0;
       fails++;
-      bit_failing.push_back((resp ^ expv) & care);
-      bit_resp.push_back(resp);
-      bit_pattern.push_back(pattern - 1);
-      bit_position.push_back(position);
+      rec[23:0]   = 24'(pattern_index());
+      rec[31:28]  = 4'd2;
+      rec[55:32]  = 24'(position);
+      rec[95:64]  = (resp ^ expv) & care;
+      rec[127:96] = resp;
+      records.push_back(rec);
     end
+  endfunction
+
+  // Collected cycle p of n: lane l is bit p * W + l, 64 bits to a DATA record
+  local function void collect_cycle(bit [31:0] stim, int p, int n);
+    for (int lane = 0; lane < width; lane++) begin
+      if (data_count == 0) data_first = p * width + lane;
+      data_bits[data_count++] = stim[lane];
+      if (data_count == 64 && lane < width - 1) split_cycles++;
+      if (data_count == 64) close_data();
+    end
+    if (p == n - 1 && data_count > 0) close_data();
+  endfunction
+
+  local function void close_data();
+    bit [127:0] rec = 0;
+    rec[23:0]   = 24'(pattern_index());
+    rec[31:28]  = 4'd3;
+    rec[55:32]  = 24'(data_first / width);
+    rec[63:56]  = 8'(data_count);
+    rec[127:64] = data_bits;
+    records.push_back(rec);
+    data_bits  = 0;
+    data_count = 0;
+  endfunction
+
+  // Note the masked and unmasked mismatches of a cycle
+  local function void note_mask(int mask_mode, bit [31:0] flips, bit [31:0] mask);
+    bit [31:0] hidden = flips & mask & lanes();
+    masked_mismatch[mask_mode] |= hidden;
+    if (hidden != 0 && (flips & ~mask & lanes()) != 0) mixed_cycles[mask_mode]++;
+    if ((mask & lanes()) == lanes()) fully_masked++;
   endfunction
 
   local function bit [31:0] mask_of(int mask_mode, bit [31:0] streamed);
@@ -83,7 +126,9 @@ class sgi_selftest_prog;
       if (mask_mode == 2) instr.maskv[p] = masks[p] & lanes();
       lanes_flipped_high |= flips[p] & ~stim[p] & ~mask & lanes();
       lanes_flipped_low |= flips[p] & stim[p] & ~mask & lanes();
+      note_mask(mask_mode, flips[p], mask);
       beat(stim[p], instr.expv[p], mask, p);
+      if (collect) collect_cycle(stim[p], p, stim.size());
     end
   endfunction
 
@@ -92,6 +137,7 @@ class sgi_selftest_prog;
     sgi_instr instr = prog.shift(count, 1, 1, mask_mode, 1, fill);
     for (int p = 0; p < count; p++) begin
       instr.expv[p] = (fill ^ flips[p]) & lanes();
+      note_mask(mask_mode, flips[p], mask_of(mask_mode, 0));
       beat(fill, instr.expv[p], mask_of(mask_mode, 0), p);
     end
   endfunction
@@ -100,6 +146,13 @@ class sgi_selftest_prog;
   function void check(bit good);
     void'(prog.check(good ? sig : ~sig));
     if (!good) fails++;
+    if (!good && mode == RES_PATTERN_MODE) begin
+      bit [127:0] rec = 0;
+      rec[23:0]   = 24'(pattern_index());
+      rec[31:28]  = 4'd1;
+      rec[127:64] = sig;
+      records.push_back(rec);
+    end
     if (mode == RES_PATTERN_MODE) sig = seed;
   endfunction
 
@@ -130,10 +183,12 @@ class sgi_test_selftest extends sgi_test_base;
     case (name)
       "selftest_known_answer": test_known_answer();
       "selftest_mission": test_mission();
+      "selftest_mission_outputs": test_mission_outputs();
       "selftest_abort": test_abort();
       "selftest_beside_real": test_beside_real();
       "selftest_timed": test_timed();
       "selftest_crc": test_crc();
+      "selftest_causes": test_causes();
       "selftest_random": test_random();
       default: super.body();
     endcase
@@ -165,13 +220,22 @@ class sgi_test_selftest extends sgi_test_base;
     return $urandom() & $urandom();
   endfunction
 
+  // Lanes split into a masked and an unmasked part, both non-empty when there are two lanes
+  function bit [31:0] split_lanes(bit [31:0] all);
+    bit [31:0] value = $urandom() & all;
+    if (all != 32'h1 && (value == 0 || value == all)) value = 32'h5555_5555 & all;
+    return value;
+  endfunction
+
   // Full known-answer program of one resolution and port set-up
-  function sgi_selftest_prog known_answer(string prog_name, int mode, int width, bit par);
-    sgi_selftest_prog kap = new(prog_name, mode, width, par, urand(2, 4));
+  function sgi_selftest_prog known_answer(string prog_name, int mode, int width, bit par,
+                                          bit [63:0] taps = 0);
+    sgi_selftest_prog kap = new(prog_name, mode, width, par, urand(2, 4), taps);
     bit        [31:0] stim     [$];
     bit        [31:0] flips    [$];
     bit        [31:0] masks    [$];
     bit        [31:0] all = kap.lanes();
+    bit        [31:0] static_lanes;
 
     // Mismatch every lane in both polarities
     kap.next_pattern();
@@ -186,12 +250,18 @@ class sgi_test_selftest extends sgi_test_base;
     kap.shift(0, stim, flips, masks);
     kap.check(1);
 
-    // Static mask over a mismatch in every lane
+    // Static mask over a mismatch in every lane, then its complement
     kap.next_pattern();
-    kap.set_mask($urandom() & all);
+    static_lanes = split_lanes(all);
+    kap.set_mask(static_lanes);
     random_words(5, stim);
     flips = '{all, sparse(), all, sparse(), $urandom()};
     masks = '{0, 0, 0, 0, 0};
+    kap.shift(1, stim, flips, masks);
+    kap.set_mask(~static_lanes & all);
+    random_words(3, stim);
+    flips = '{all, sparse(), all};
+    masks = '{0, 0, 0};
     kap.shift(1, stim, flips, masks);
 
     // Streamed mask with two fully masked cycles
@@ -200,6 +270,7 @@ class sgi_test_selftest extends sgi_test_base;
     random_words(6, masks);
     flips.delete();
     repeat (6) flips.push_back(all);
+    masks[0] = split_lanes(all);
     masks[1] = 32'hFFFF_FFFF;
     masks[4] = 32'hFFFF_FFFF;
     masks[5] = 0;
@@ -247,10 +318,27 @@ class sgi_test_selftest extends sgi_test_base;
     return kap;
   endfunction
 
+  // Every lane carries a masked mismatch under the static mask, a streamed mask and mode 3, and
+  // with two lanes or more some of those cycles also fail in an unmasked lane
+  function bit masks_exercised(sgi_selftest_prog kap);
+    bit met = kap.fully_masked >= 2;
+    for (int mask_mode = 1; mask_mode < 4; mask_mode++) begin
+      met &= kap.masked_mismatch[mask_mode] == kap.lanes();
+    end
+    if (kap.width > 1) met &= kap.mixed_cycles[1] > 0 && kap.mixed_cycles[2] > 0;
+    if (!met) begin
+      sgi_report::info(name, $sformatf(
+                       "%s: masked mismatch lanes %h %h %h, mixed cycles %0d %0d, fully masked %0d",
+                       kap.prog.name, kap.masked_mismatch[1], kap.masked_mismatch[2],
+                       kap.masked_mismatch[3], kap.mixed_cycles[1], kap.mixed_cycles[2],
+                       kap.fully_masked));
+    end
+    return met;
+  endfunction
+
   // The model must give the answer that the program was built to have
   function void check_model_answer(sgi_job job, sgi_selftest_prog kap, int exp_cause = CA_DONE);
     sgi_job_prediction pred = job.pred;
-    int                record = 0;
     sgi_report::check(pred.cause == exp_cause, job.name, $sformatf(
                       "model ends with %s, expected %s", cause_name(pred.cause), cause_name(
                       exp_cause)));
@@ -270,33 +358,32 @@ class sgi_test_selftest extends sgi_test_base;
                       ));
     foreach (pred.rsp.records[i]) begin
       bit [127:0] rec = pred.rsp.records[i];
-      if (rec[31:28] != 2) continue;
-      if (record >= kap.bit_failing.size()) begin
-        sgi_report::fail(job.name, $sformatf("model gives bit record %0d beyond the answer", record));
+      bit [127:0] expected;
+      if (i >= kap.records.size()) begin
+        sgi_report::fail(job.name, $sformatf("model gives record %0d beyond the answer: %h", i, rec));
         break;
       end
-      sgi_report::check(rec[95:64] == kap.bit_failing[record] && rec[127:96] == kap.bit_resp[record] &&
-                        int'(rec[23:0]) == kap.bit_pattern[record] &&
-                        int'(rec[55:32]) == kap.bit_position[record],
-                        job.name, $sformatf(
-                        "model bit record %0d: %h, known answer pattern %0d cycle %0d failing %h response %h",
-                        record,
-                        rec,
-                        kap.bit_pattern[record],
-                        kap.bit_position[record],
-                        kap.bit_failing[record],
-                        kap.bit_resp[record]
-                        ));
-      record++;
+      expected = kap.records[i];
+      expected[27:24] = 4'(job.channel);
+      sgi_report::check(rec == expected, job.name, $sformatf(
+                        "model record %0d: %h, known answer %h", i, rec, expected));
     end
-    sgi_report::check(record == kap.bit_failing.size(), job.name, $sformatf(
-                      "model gives %0d bit records, known answer %0d", record,
-                      kap.bit_failing.size()));
+    sgi_report::check(pred.rsp.records.size() == kap.records.size(), job.name, $sformatf(
+                      "model gives %0d records, known answer %0d", pred.rsp.records.size(),
+                      kap.records.size()));
+
+    // Every record fits under the cap and in the ring, so none may be dropped
+    if (job.log_cap >= kap.records.size()) begin
+      sgi_report::check(job.overflow_count == 0 && !job.truncated(), job.name, $sformatf(
+                        "OVERFLOW_COUNT %0d TRUNCATED %0b, the answer's %0d records all fit",
+                        job.overflow_count, job.truncated(), kap.records.size()));
+    end
   endfunction
 
-  // The schedule check of WSI and WPI runs on every job that nothing held
+  // The schedule check of WSI and WPI runs on every job that nothing held or cut short
   function void require_data_check(sgi_job job);
-    if (job.dispatched && job.bwait_count == 0 && job.hold_count == 0 && job.abort_cycle < 0) begin
+    if (job.dispatched && job.bwait_count == 0 && job.hold_count == 0 && job.abort_cycle < 0 &&
+        job.cause() inside {CA_DONE, CA_POLL_TIMEOUT}) begin
       require(job.data_cycles_checked > 0, $sformatf("%s: WSI and WPI compared with the schedule",
                                                       job.name));
     end
@@ -312,11 +399,12 @@ class sgi_test_selftest extends sgi_test_base;
     require_data_check(job);
   endtask
 
-  // Run jobs of distinct channels in batches of at most NCH
-  task automatic run_batches(sgi_job jobs[$]);
-    for (int first = 0; first < jobs.size(); first += NCH) begin
+  // Run jobs of distinct channels in batches of at most NCH, or fewer
+  task automatic run_batches(sgi_job jobs[$], int most = NCH);
+    int size = most < NCH ? most : NCH;
+    for (int first = 0; first < jobs.size(); first += size) begin
       sgi_job batch[$];
-      for (int i = first; i < jobs.size() && i < first + NCH; i++) batch.push_back(jobs[i]);
+      for (int i = first; i < jobs.size() && i < first + size; i++) batch.push_back(jobs[i]);
       run_together(batch);
     end
   endtask
@@ -343,30 +431,44 @@ class sgi_test_selftest extends sgi_test_base;
     bit               pars      [4] = '{0, 1, 1, 1};
     bit               lanes_high = 1;
     bit               lanes_low = 1;
+    bit               masks_met = 1;
+    bit        [63:0] taps;
+    bit        [63:0] taps_any = 0;
+    bit        [63:0] taps_all = '1;
     for (int c = 0; c < NCH; c++) channels.push_back(c);
     channels.shuffle();
     setup_log();
 
-    // Each resolution on a serial port and 1, 16 and 32 lanes
-    for (int mode = 0; mode < 3; mode++) begin
-      for (int k = 0; k < 4; k++) begin
+    // Each resolution on a serial port and 1, 16 and 32 lanes, in the order they run
+    for (int k = 0; k < 4; k++) begin
+      for (int mode = 0; mode < 3; mode++) begin
         string            job_name = $sformatf("%s_%s%0d", mode == 0 ? "core" : mode == 1 ?
                                                "pattern" : "bit", pars[k] ? "par" : "ser",
                                                widths[k]);
-        sgi_selftest_prog kap = known_answer(job_name, mode, widths[k] > 0 ? widths[k] : 1, pars[k]);
-        sgi_job           job = self_job(job_name, channels[jobs.size()%NCH], kap.prog, mode);
+        sgi_selftest_prog kap;
+        sgi_job           job;
+
+        // Alternate random taps with their complement, so that every tap bit is used both ways
+        taps = jobs.size() % 2 == 0 ? {$urandom(), $urandom()} | 64'h1 : ~taps | 64'h1;
+        kap = known_answer(job_name, mode, widths[k] > 0 ? widths[k] : 1, pars[k], taps);
+        job = self_job(job_name, channels[jobs.size()%NCH], kap.prog, mode);
         sgi_report::info(name, $sformatf("%s on ch%0d", job_name, job.channel));
         if (k == 2) job.weight = 0;
         if (mode == RES_BIT_MODE) begin
           lanes_high &= kap.lanes_flipped_high == kap.lanes();
           lanes_low &= kap.lanes_flipped_low == kap.lanes();
         end
+        masks_met &= masks_exercised(kap);
+        taps_any |= kap.taps;
+        taps_all &= kap.taps;
         jobs.push_back(job);
         answers.push_back(kap);
         exp_cause.push_back(CA_DONE);
       end
     end
     require(lanes_high && lanes_low, "an unmasked mismatch in every lane in both polarities");
+    require(masks_met, "masked mismatches in every lane under each mask kind, beside unmasked ones");
+    require(taps_any == '1 && taps_all == 64'h1, "every MISR tap bit set in one job and clear in another");
 
     // POLL that never sees its expected value
     begin
@@ -381,9 +483,11 @@ class sgi_test_selftest extends sgi_test_base;
       exp_cause.push_back(CA_POLL_TIMEOUT);
     end
 
-    // Specification example last, so that irq_o times its posting
+    // Specification example last, so that irq_o times its posting. Batches of three hold one
+    // bit-mode job each, because fail records of several at D = 2 can outrun the log writer,
+    // and a record dropped at a full staging would leave part of the answer unchecked.
     jobs.push_back(spec_example_job(channels[jobs.size()%NCH]));
-    run_batches(jobs);
+    run_batches(jobs, 3);
     foreach (answers[i]) begin
       check_model_answer(jobs[i], answers[i], exp_cause[i]);
       if (exp_cause[i] == CA_DONE) begin
@@ -506,6 +610,45 @@ class sgi_test_selftest extends sgi_test_base;
     env.wait_cycles(4);
     env.check_log(jobs, ring_base, ring_log2, 0, 1);
     require(env.jobs_checked == 2, "both mission-mode jobs checked");
+  endtask
+
+  // Self-test while the wrapper outputs of the running core change every cycle: the answer must
+  // not change, because wso_i and wpo_i are not sampled. One lane below the widest port does not
+  // divide 64, so a collected cycle is split over two DATA records.
+  task automatic test_mission_outputs();
+    sgi_job           jobs   [$];
+    sgi_selftest_prog answers[$];
+    int               channels[$];
+    int               widths [3] = '{1, TB_MAX_PORT_W - 1, TB_MAX_PORT_W};
+    int               modes  [3] = '{RES_BIT_MODE, RES_BIT_MODE, RES_PATTERN_MODE};
+    for (int c = 0; c < NCH; c++) channels.push_back(c);
+    channels.shuffle();
+    setup_log();
+    foreach (widths[k]) begin
+      string            job_name = $sformatf("outputs_%s%0d", k == 0 ? "ser" : "par", widths[k]);
+      sgi_selftest_prog kap = known_answer(job_name, modes[k], widths[k], k > 0);
+      sgi_job           job = self_job(job_name, channels[k%NCH], kap.prog, modes[k]);
+      env.agent[job.channel].mission_outputs = 1;
+      env.agent[job.channel].mission_acks = 1;
+      jobs.push_back(job);
+      answers.push_back(kap);
+    end
+    run_batches(jobs, 1);
+    foreach (jobs[k]) begin
+      int moved = env.agent[jobs[k].channel].mission_output_cycles;
+      check_model_answer(jobs[k], answers[k]);
+      sgi_report::check(jobs[k].verdict() == VD_FAIL, jobs[k].name, "known failures did not fail");
+      require(moved > jobs[k].pin_cycles_checked, $sformatf(
+              "%s: wrapper outputs moved in every cycle of the job", jobs[k].name));
+      result($sformatf("%s: wrapper outputs moved in %0d cycles, %0d job cycles on the pins",
+                       jobs[k].name, moved, jobs[k].pin_cycles_checked));
+      env.agent[jobs[k].channel].mission_outputs = 0;
+      env.agent[jobs[k].channel].mission_acks = 0;
+    end
+    env.wait_cycles(4);
+    env.check_log(jobs, ring_base, ring_log2, 0, 1);
+    require(answers[1].split_cycles > 0, "a collected cycle split over two DATA records");
+    require(env.jobs_checked == 3, "every self-test job beside moving wrapper outputs checked");
   endtask
 
   // A long self-test program that stays in RUN for thousands of cycles
@@ -686,6 +829,81 @@ class sgi_test_selftest extends sgi_test_base;
     end
     env.check_log(jobs, ring_base, ring_log2, 0, 1);
     require(env.jobs_checked == 2, "both CRC self-test jobs checked");
+  endtask
+
+  // Self-test jobs end with causes that need neither the PRM nor the OCC, as any job does
+  task automatic test_causes();
+    sgi_job logged[$];
+    int     c = urand(0, NCH - 1);
+    setup_log();
+
+    // Unknown opcode ahead of END, and a PROG_LEN that leaves END out
+    for (int k = 0; k < 2; k++) begin
+      int               cause = k == 0 ? CA_ILLEGAL_INSTR : CA_LENGTH_ERROR;
+      string            job_name = k == 0 ? "illegal" : "length";
+      sgi_selftest_prog kap = known_answer(job_name, RES_BIT_MODE, TB_MAX_PORT_W / 2, 1);
+      sgi_job           job;
+      if (k == 0) begin
+        sgi_instr raw = new();
+        raw.raw.push_back(32'h1600_0000);
+        kap.prog.instrs.insert(kap.prog.instrs.size() - 1, raw);
+        kap.prog.pack();
+      end
+      job = self_job(job_name, c, kap.prog, RES_BIT_MODE);
+      if (k == 1) job.prog_len = kap.prog.length_bytes() - 4;
+      job.expect_cause = cause;
+      sgi_report::info(name, $sformatf("%s on ch%0d", job_name, c));
+      run_alone(job);
+      check_model_answer(job, kap, cause);
+      logged.push_back(job);
+    end
+
+    // Start time already past when the job is armed
+    begin
+      sgi_selftest_prog kap = known_answer("missed", RES_BIT_MODE, 1, 0);
+      sgi_job           job = self_job("missed", c, kap.prog, RES_BIT_MODE);
+      job.start_time = 64'(timer_now() - 100);
+      job.expect_cause = CA_START_MISSED;
+      job.expect_outcome = OC_MISSED;
+      env.arm_timed(job);
+      env.wait_job(job, 2000);
+      env.check_job(job);
+      require(job.post_cycle >= 0, "missed: posting cycle found from irq_o");
+      sgi_report::check(!job.dispatched, job.name, "a missed self-test job dispatched");
+      env.chan_wr(c, R_CTRL, 0);
+      env.clear_cause(c);
+    end
+
+    // Weight above BUDGET
+    begin
+      sgi_selftest_prog kap = known_answer("heavy", RES_CORE_MODE, 1, 0);
+      sgi_job           job = self_job("heavy", c, kap.prog, RES_CORE_MODE);
+      env.wr(A_BUDGET, 10);
+      env.budget_shadow = 10;
+      job.weight = 11;
+      job.expect_cause = CA_WEIGHT_ERROR;
+      run_alone(job);
+      sgi_report::check(!job.dispatched, job.name, "a self-test job above BUDGET dispatched");
+      env.wr(A_BUDGET, 32'hFFF);
+      env.budget_shadow = 'hFFF;
+    end
+
+    // LOG_CAP below the records of the answer: the rest are counted, not logged
+    begin
+      sgi_selftest_prog kap = known_answer("capped", RES_BIT_MODE, TB_MAX_PORT_W, 1);
+      sgi_job           job = self_job("capped", c, kap.prog, RES_BIT_MODE);
+      job.log_cap = 3;
+      run_alone(job);
+      check_model_answer(job, kap);
+      sgi_report::check(job.truncated() && job.cause_reg[CA_LOG_TRUNCATED] &&
+                        job.overflow_count == 32'(kap.records.size() - 3), job.name, $sformatf(
+                        "TRUNCATED %0b LOG_TRUNCATED %0b OVERFLOW_COUNT %0d, expected %0d of %0d records over a cap of 3",
+                        job.truncated(), job.cause_reg[CA_LOG_TRUNCATED], job.overflow_count,
+                        kap.records.size() - 3, kap.records.size()));
+      logged.push_back(job);
+    end
+    env.check_log(logged, ring_base, ring_log2, 0, 1);
+    require(env.jobs_checked == 5, "every self-test job with a cause checked");
   endtask
 
   // Generated programs of every kind run by loopback
