@@ -654,40 +654,62 @@ Test                       What it checks
 selftest_known_answer      Twelve jobs, core, pattern and bit resolution on
                            serial and 1, 16 and 32 lanes (1, 2 and 4 in the
                            small build): mismatches in every lane in both
-                           polarities, masked mismatches under static,
-                           streamed and all-cycles masks, fully masked
-                           cycles, non-default taps and seed with a matching
-                           and a wrong CHECK, CAPTURE, UPDATE, LOC at the
-                           minimum window, LOS, COLLECT and a POLL that
-                           matches on its fill; a job whose POLL times out;
-                           and the specification's worked example with its
-                           stated answer. Pairs of jobs that differ only in
-                           the at-speed window differ in length by exactly
-                           that difference. The testbench works out the
-                           answer from the stimulus alone and checks it
-                           against the model, then checks verdict,
-                           FAIL_COUNT, SIG, the POLL registers and every
-                           record in memory.
+                           polarities, masked mismatches in every lane under
+                           a static mask and its complement, a streamed mask
+                           and mode 3, beside unmasked mismatches in the
+                           same cycles, fully masked cycles, non-default
+                           taps and seed with each tap bit set in one job
+                           and clear in another, a matching and a wrong
+                           CHECK, CAPTURE, UPDATE, LOC at the minimum window,
+                           LOS, COLLECT and a POLL that matches on its fill;
+                           a job whose POLL times out; and the specification's
+                           worked example with its stated answer. Pairs of
+                           jobs that differ only in the at-speed window
+                           differ in length by exactly that difference. The
+                           testbench works out the answer from the stimulus
+                           alone, every BIT, PATTERN and DATA record
+                           included, and checks it against the model, then
+                           checks verdict, FAIL_COUNT, SIG, the POLL
+                           registers, OVERFLOW_COUNT zero with TRUNCATED
+                           clear, and every record in memory. The jobs run
+                           three at a time with one bit-mode job in each
+                           batch, because the fail records of several
+                           bit-mode jobs at D = 2 can fill the staging, and
+                           a dropped record would leave part of the answer
+                           unchecked.
 selftest_mission           Self-test jobs while the PRM model toggles its
                            acknowledges, then holds them high with
                            HS_TIMEOUT = 2: no request, no timeout.
+selftest_mission_outputs   Known-answer jobs (serial, MAX_PORT_W − 1 and
+                           MAX_PORT_W lanes) while ``wso_i`` and ``wpo_i``
+                           take random values in every cycle and the PRM
+                           acknowledges toggle. The answer must not change.
+                           At MAX_PORT_W − 1 lanes a collected cycle is split
+                           over two DATA records.
 selftest_abort             Host aborts in PREP, ARMED and RUN.
 selftest_beside_real       A self-test job beside three real jobs, whose
                            handshakes, pins and verdicts are as usual.
 selftest_timed             A one-shot and two periodic occurrences, each
                            dispatched at its START_TIME.
 selftest_crc               CRC_EN with a matching and a wrong PROG_CRC.
+selftest_causes            Known-answer jobs ended by ILLEGAL_INSTR after the
+                           last CHECK and by LENGTH_ERROR without END, each
+                           with every record of the answer logged; a start
+                           time already past (START_MISSED); a WEIGHT above
+                           BUDGET (WEIGHT_ERROR); and LOG_CAP 3, which counts
+                           every further record in OVERFLOW_COUNT and posts
+                           LOG_TRUNCATED.
 selftest_random            Generated programs run by loopback.
 ========================== ===================================================
 
 Each name above is run as ``top_selftest_<name>``. ``known_answer`` and
-``random`` also run with seed 2 and on the small build
-(``top_selftest_small_``). The unit tests ``port_selftest_`` (serial
-shifts at every divide, parallel at 1, 16, 32 and every width, POLL,
-COLLECT, at-speed windows and random jobs, against a port model that takes
-each response from the record or the POLL fill), ``chanpath_selftest``,
-``iso_selftest`` (the lifecycle without handshakes, aborts, acknowledges
-that toggle and are ignored, RELEASE of one cycle) and
+``random`` also run with seed 2, and ``known_answer``, ``mission_outputs``
+and ``random`` on the small build (``top_selftest_small_``). The unit tests
+``port_selftest_`` (serial shifts at every divide, parallel at 1, 16, 32
+and every width, POLL, COLLECT, at-speed windows and random jobs, against a
+port model that takes each response from the record or the POLL fill),
+``chanpath_selftest``, ``iso_selftest`` (the lifecycle without handshakes,
+aborts, acknowledges that toggle and are ignored, RELEASE of one cycle) and
 ``capseq_selftest`` (windows without a request) check the units alone.
 
 The self-test must show a fault of the compare datapath, not only pass on
