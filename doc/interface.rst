@@ -1607,7 +1607,8 @@ cycle.
 =================== ===========================================================
 Step                Response
 =================== ===========================================================
-serial SHIFT        lane 0 is the WSI bit of the period
+serial SHIFT        lane 0 is the WSI bit of the period, and lanes 1 and above
+                    are zero
 parallel SHIFT at   lanes 0 to W − 1 are the W lanes of WPI of the period, and
 width W             lanes W and above are zero
 POLL attempt        shift bit j is FILL[j mod 32], the bit driven for it
@@ -1742,6 +1743,13 @@ log                the records of the answer, in order, each with the
 POLL_ATTEMPTS,     1 and R of the latest POLL
 POLL_RESP
 ================== ==========================================================
+
+OVERFLOW_COUNT is zero only while no record is dropped by the rules of
+`Fail log`_. Under those rules a fail record of a cycle that is not
+collected is dropped when the channel's staging is full, which can happen
+when several channels log fail records at a small divide at the same time. A job with TRUNCATED
+set then holds only a prefix of the answer's fail records in the log, so you
+run it again with fewer channels logging before you judge its records.
 
 Note that a good self-test with chosen mismatches ends with verdict FAIL.
 What shows a good response path is that every result equals the answer.
