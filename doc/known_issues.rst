@@ -88,10 +88,11 @@ Design
   first record. ``chanpath_random`` plans such steps and their first records
   from the cycles in which the interpreter showed them, so it checks the
   port engine's wait there, not the decode time.
-* The full build meets 3125 ps in synthesis by +14.2 ps in the estimate, on
-  a path from the timer through the timed VERIFY entry and the pass exit
-  into the interpreter, and by +104.5 ps in the path report (``make
-  synth``). The first synthesis of release 1.3 missed the clock by 47.1 ps
+* Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
+  path from the timer through the timed VERIFY entry and the pass exit into
+  the interpreter, and by +104.5 ps in the path report (``make synth``).
+  The figures of release 1.5 are given under Implementation below.
+  The first synthesis of release 1.3 missed the clock by 47.1 ps
   in the path report on the start time advance, which the RTL now splits at
   the low half's carry. Slacks move by tens of picoseconds between runs when
   unrelated RTL changes: two runs of one fail-log structure gave +55.8 and
