@@ -544,9 +544,10 @@ These points are left open by the compare self-test of release 1.5.
 * The generated programs of ``top_selftest_random`` contain no POLL, so the
   POLL cover bins of the self-test come from the known-answer, mission,
   timed and CRC tests.
-* The four deliberate faults of ``make selftest-faults`` stand for the
-  faults that the requirements name. They were chosen by hand, one line
-  each, and are not a sample of the compare datapath's faults.
+* The seven deliberate faults of ``make selftest-faults`` stand for the
+  faults that the requirements name and their opposite polarities. They
+  were chosen by hand on four lines of the compare unit and the MISR, and
+  are not a sample of the compare datapath's faults.
 * The condition that no isolate request is high on the self-test path from
   DRAIN to its one RELEASE cycle cannot change anything while
   MODE.SELF_TEST stays stable through a job, which the register file

@@ -730,9 +730,14 @@ S3   MISR tap 1 stuck at 0              signature and FAIL_COUNT of the
                                         core-mode jobs
 S4   the bit records of shift position  records missing from the log, and
      0 dropped                          the rest out of place
+S5   mask bit 0 stuck at unmasked in    FAIL_COUNT and bit records of the
+     the compare                        bit-mode jobs
+S6   MISR tap 5 stuck at 1              signature and FAIL_COUNT
+S7   the PATTERN records dropped        records missing from the log of the
+                                        pattern-mode jobs
 ==== ================================== =====================================
 
-All four change the answer (``make selftest-faults``).
+All seven change the answer (``make selftest-faults``).
 
 Fetch path cases
 ----------------
