@@ -1747,9 +1747,10 @@ POLL_RESP
 OVERFLOW_COUNT is zero only while no record is dropped by the rules of
 `Fail log`_. Under those rules a fail record of a cycle that is not
 collected is dropped when the channel's staging is full, which can happen
-when several channels log fail records at a small divide at the same time. A job with TRUNCATED
-set then holds only a prefix of the answer's fail records in the log, so you
-run it again with fewer channels logging before you judge its records.
+when several channels log fail records at a small divide at the same time.
+A job with TRUNCATED set then holds only a prefix of the answer's fail
+records in the log, so you run it again with fewer channels logging before
+you judge its records.
 
 Note that a good self-test with chosen mismatches ends with verdict FAIL.
 What shows a good response path is that every result equals the answer.

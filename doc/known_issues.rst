@@ -558,16 +558,15 @@ These points are left open by the compare self-test of release 1.5.
   outside IDLE. Only strobe safety is proved for that case, and the
   assertions ``self_test_stable_a`` and ``setup_stable_a`` flag such a
   change.
-
-* ``top_selftest_known_answer`` used to run all its jobs at once. With the
-  fail records of four bit-mode jobs at D = 2 the staging of one channel
-  filled, and in one seed its 32-lane job dropped 9 of its 27 records with
-  TRUNCATED set, while the test compared only the logged prefix. The test
-  now runs the jobs three at a time with one bit-mode job in each batch and
-  requires OVERFLOW_COUNT zero. That no record is dropped then rests on the
-  log writer keeping up with one bit-mode job at the testbench's memory
-  settings, for which the specification gives no rate. Seeds 1 to 26 of
-  the full build and 1 to 8 of the small build pass.
+* ``top_selftest_known_answer`` runs its jobs in batches. When all its jobs
+  ran at once, the fail records of four bit-mode jobs at D = 2 filled the
+  staging of one channel, and in one seed its 32-lane job dropped 9 of its
+  27 records with TRUNCATED set. The test runs the jobs three at a time,
+  with one bit-mode job in each batch, and requires OVERFLOW_COUNT zero.
+  That no record is dropped then rests on the log writer keeping up with
+  one bit-mode job at the testbench's memory settings, for which the
+  specification gives no rate. Seeds 1 to 26 of the full build and 1 to 8
+  of the small build pass.
 * Of the four mutant rows drawn from the self-test's lines, M062 mutates
   the admission term of its line and not the self-test term, and its test
   ``iso_random`` runs no self-test job. No row lies on the loopback select
