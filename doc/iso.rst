@@ -436,9 +436,21 @@ written from the interface specification and this page predicts every
 output in every cycle, and separate checks on the pins alone verify the
 four-phase rules, the strobe gating condition and the abort latency in
 every cycle. The test fails unless every abort cause, every timeout and
-every state has been reached a minimum number of times, and unless
+every state has been reached a minimum number of times, unless
 POLL_TIMEOUT has ended jobs in RUN and has lost to a lower code in the same
-cycle.
+cycle, and unless ECC_ERROR has ended at least two jobs from each of PREP,
+ARMED and RUN and has lost to a lower code twice. A run that has not met
+every goal after its planned jobs (1500, or the number given with
+``+JOBS``) runs on for at most a quarter more cycles, and fails if a goal
+is still unmet then. Each further job is aimed at the first of these goals
+that is still short, with partners that answer in time and the abort
+placed before its state can end:
+
+* the ECC_ERROR exits from PREP, ARMED and RUN (``ecc_error_i`` alone),
+* ECC_ERROR outranked (``ecc_error_i`` beside other causes),
+* the exits by each cause of the port engine (an abort in RUN).
+
+A further job is drawn as any other once these goals are met.
 
 ``dv/unit/rsp`` drives ``sgi_cmp`` and ``sgi_misr`` with random jobs in
 all three modes: MISR set-up, response, collected and collected response

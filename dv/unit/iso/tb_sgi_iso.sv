@@ -44,6 +44,12 @@ endinterface
 package iso_tb_pkg;
   import sgi_pkg::*;
 
+  // Exits each abort cause must give
+  localparam int unsigned EXIT_GOAL = 3;
+
+  // ECC_ERROR exits each of PREP, ARMED and RUN must give, and ECC_ERROR inputs outranked
+  localparam int unsigned ECC_GOAL = 2;
+
   // Inputs of one cycle as the model sees them
   typedef struct {
     bit          admit;
@@ -624,6 +630,10 @@ package iso_tb_pkg;
     int unsigned   ecc_exit_by_state      [         8];
     int unsigned   ecc_outranked;
     bit            ecc_focus;
+    int unsigned   job_target;
+    int unsigned   planned_jobs;
+    int unsigned   cycle_limit;
+    string         unmet_goals            [$];
     int unsigned   abort_at_end;
     int unsigned   done_pass;
     int unsigned   done_fail;
@@ -914,6 +924,54 @@ package iso_tb_pkg;
       endcase
     endfunction
 
+    // Aim the job at the first abort goal still unmet and keep it from leaving early
+    function void aim_at_goal();
+      cause_e cause;
+      bit     aimed;
+      aimed = 1'b0;
+
+      // Raise ECC_ERROR alone in the first state short of its exits
+      for (int s = CH_PREP; s <= CH_RUN && !aimed; s++) begin
+        if (ecc_exit_by_state[s] < ECC_GOAL) begin
+          plan.abort_kind  = ABORT_ECC;
+          plan.abort_state = s - 2;
+          aimed            = 1'b1;
+        end
+      end
+
+      // Raise it beside lower codes to be outranked
+      if (!aimed && ecc_outranked < ECC_GOAL) begin
+        plan.abort_kind  = ABORT_MULTI;
+        plan.abort_state = $urandom_range(2);
+        aimed            = 1'b1;
+      end
+
+      // End a RUN with a port engine cause short of its exits
+      for (int pick = 0; pick <= 4 && !aimed; pick++) begin
+        cause = port_cause_of(pick);
+        if (exit_by_cause[cause] < EXIT_GOAL) begin
+          plan.abort_kind  = ABORT_PORT;
+          plan.port_cause  = pick;
+          plan.abort_state = 2;
+          aimed            = 1'b1;
+        end
+      end
+      if (!aimed) return;
+
+      // Reach the state with a partner that answers in time, and abort before it is left
+      plan.quiesce_mode   = PRM_NORMAL;
+      plan.isolate_mode   = PRM_NORMAL;
+      plan.reset_inside   = 1'b0;
+      plan.timeout_change = 1'b0;
+      if (plan.timeout < 8) plan.timeout = 8 + $urandom_range(32);
+      case (plan.abort_state)
+        0: plan.abort_delay = $urandom_range(plan.fill_delay > plan.ready_delay ?
+                                             plan.fill_delay : plan.ready_delay);
+        1: plan.abort_delay = $urandom_range(plan.dispatch_delay);
+        default: plan.abort_delay = $urandom_range(plan.run_cycles);
+      endcase
+    endfunction
+
     function void start_job();
       if (plan.randomize() == 0) fail("plan randomize failed");
 
@@ -921,6 +979,22 @@ package iso_tb_pkg;
       if (ecc_focus && $urandom_range(2) == 0) begin
         plan.abort_kind  = $urandom_range(2) == 0 ? ABORT_MULTI : ABORT_ECC;
         plan.abort_state = $urandom_range(2);
+      end
+
+      // Run on past the planned jobs while a goal is unmet, for at most a quarter more cycles
+      if (planned_jobs != 0 && jobs >= job_target) begin
+        find_unmet_goals();
+        if (unmet_goals.size() != 0 && job_target == planned_jobs) begin
+          cycle_limit = cycles_checked + cycles_checked / 4;
+          foreach (unmet_goals[i]) $display("iso: after %0d jobs, %s", jobs, unmet_goals[i]);
+          $display("iso: running on from cycle %0d up to cycle %0d", cycles_checked, cycle_limit);
+        end
+        if (unmet_goals.size() != 0 && cycles_checked < cycle_limit) begin
+          job_target = jobs + 1;
+          aim_at_goal();
+        end else if (unmet_goals.size() != 0) begin
+          $display("iso: cycle limit reached with a goal unmet");
+        end
       end
       if (plan.quiesce_mode == PRM_LATE) plan.quiesce_rise = plan.timeout + 1 + $urandom_range(8);
       if (plan.isolate_mode == PRM_LATE) plan.isolate_rise = plan.timeout + 1 + $urandom_range(8);
@@ -1054,6 +1128,8 @@ package iso_tb_pkg;
       iso_in_t     in;
       bit          in_reset;
       chan_state_e prior;
+      planned_jobs    = job_count;
+      job_target      = job_count;
       vif.rst_n       = 1'b0;
       vif.quiesce_ack = 1'b0;
       vif.isolate_ack = 1'b0;
@@ -1063,7 +1139,7 @@ package iso_tb_pkg;
       last_state = CH_IDLE;
       repeat (3) @(posedge vif.clk);
       #1 vif.rst_n = 1'b1;
-      while (jobs < job_count) begin
+      while (jobs < job_target) begin
         @(posedge vif.clk);
         cycles_checked++;
 
@@ -1102,10 +1178,7 @@ package iso_tb_pkg;
     endtask
 
     function bit report();
-      bit          ok;
-      cause_e      cause;
-      chan_state_e state;
-      ok = 1'b1;
+      cause_e cause;
       $display("iso: %0d jobs, %0d cycles, %0d resets (%0d with an acknowledge high)", jobs,
                cycles_checked, resets, resets_ack_high);
       for (int c = 1; c < NUM_CAUSES; c++) begin
@@ -1152,37 +1225,44 @@ package iso_tb_pkg;
           st_drain_timeout, st_prep_past_timeout, st_ack_changes, st_ack_fell_live,
           st_ack_high_release);
 
-      // Demand every scenario the test exists for
+      find_unmet_goals();
+      foreach (unmet_goals[i]) $error("%s", unmet_goals[i]);
+      return unmet_goals.size() == 0;
+    endfunction
+
+    // List the goals of the test that are still unmet
+    function void find_unmet_goals();
+      cause_e      cause;
+      chan_state_e state;
+      unmet_goals.delete();
       foreach (exit_by_cause[c]) begin
         if (c inside {CAUSE_HOST_ABORT, CAUSE_START_MISSED, CAUSE_BUS_ERROR, CAUSE_ILLEGAL_INSTR,
                       CAUSE_LENGTH_ERROR, CAUSE_CAPTURE_TIMEOUT, CAUSE_QUIESCE_TIMEOUT,
                       CAUSE_ISOLATE_TIMEOUT, CAUSE_ISOLATION_LOST, CAUSE_UNDERRUN,
                       CAUSE_POLL_TIMEOUT, CAUSE_CRC_ERROR, CAUSE_ECC_ERROR}
-            && exit_by_cause[c] < 3) begin
-          ok    = 1'b0;
+            && exit_by_cause[c] < EXIT_GOAL) begin
           cause = cause_e'(c);
-          $error("too few exits by %s", cause.name());
+          unmet_goals.push_back($sformatf("too few exits by %s", cause.name()));
         end
       end
       foreach (injected_by_state[s]) begin
         if (s inside {CH_IDLE, CH_PREP, CH_ARMED, CH_RUN, CH_DRAIN, CH_RELEASE}
             && injected_by_state[s] < 5) begin
-          ok    = 1'b0;
           state = chan_state_e'(s);
-          $error("too few aborts injected in %s", state.name());
+          unmet_goals.push_back($sformatf("too few aborts injected in %s", state.name()));
         end
       end
       foreach (posted_by_wait[w]) begin
         if (posted_by_wait[w] < 3) begin
-          ok = 1'b0;
-          $error("too few release timeouts in wait %0d", w);
+          unmet_goals.push_back($sformatf("too few release timeouts in wait %0d", w));
         end
       end
-      if (ecc_exit_by_state[CH_PREP] < 2 || ecc_exit_by_state[CH_ARMED] < 2
-          || ecc_exit_by_state[CH_RUN] < 2 || ecc_outranked < 2) begin
-        ok = 1'b0;
-        $error("too few ECC_ERROR exits from PREP, ARMED or RUN, or too few outranked");
+      if (ecc_exit_by_state[CH_PREP] < ECC_GOAL || ecc_exit_by_state[CH_ARMED] < ECC_GOAL
+          || ecc_exit_by_state[CH_RUN] < ECC_GOAL || ecc_outranked < ECC_GOAL) begin
+        unmet_goals.push_back(
+            "too few ECC_ERROR exits from PREP, ARMED or RUN, or too few outranked");
       end
+
       // Demand every cause that a self-test job can end with, and the waits it must not time out
       if (self_test_focus) begin
         foreach (st_exit_by_cause[c]) begin
@@ -1190,34 +1270,30 @@ package iso_tb_pkg;
                         CAUSE_LENGTH_ERROR, CAUSE_UNDERRUN, CAUSE_POLL_TIMEOUT, CAUSE_CRC_ERROR,
                         CAUSE_ECC_ERROR}
               && st_exit_by_cause[c] < 2) begin
-            ok    = 1'b0;
             cause = cause_e'(c);
-            $error("too few self-test exits by %s", cause.name());
+            unmet_goals.push_back($sformatf("too few self-test exits by %s", cause.name()));
           end
         end
         foreach (st_injected_by_state[s]) begin
           if (s inside {CH_PREP, CH_ARMED, CH_RUN, CH_DRAIN, CH_RELEASE}
               && st_injected_by_state[s] < 3) begin
-            ok    = 1'b0;
             state = chan_state_e'(s);
-            $error("too few aborts injected in %s of a self-test job", state.name());
+            unmet_goals.push_back($sformatf("too few aborts injected in %s of a self-test job",
+                                            state.name()));
           end
         end
         if (st_done_pass < 5 || st_done_fail < 5 || st_drain_timeout < 3
             || st_prep_past_timeout < 3 || st_ack_changes < 100 || st_ack_fell_live < 20
             || st_ack_high_release < 3) begin
-          ok = 1'b0;
-          $error("too little self-test traffic for a verdict");
+          unmet_goals.push_back("too little self-test traffic for a verdict");
         end
       end
       if (done_pass < 10 || done_fail < 10 || multi_cause < 5 || abort_at_end < 2
           || poll_timeout_in_run < 3 || poll_timeout_outranked < 2
           || late_quiesce < 2 || late_isolate < 2 || quiesce_held_back < 5 || isolate_held_back < 5
           || resets_ack_high < 3) begin
-        ok = 1'b0;
-        $error("too little traffic for a verdict");
+        unmet_goals.push_back("too little traffic for a verdict");
       end
-      return ok;
     endfunction
   endclass
 endpackage
