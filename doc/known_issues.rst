@@ -12,14 +12,9 @@ Failing tests
 =============
 
 ``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
-every test of ``dv/tests/tests.list``. Two tests fail in the coverage build
-only and are listed in ``dv/tests/known_failing_coverage.txt``:
-
-* ``iso_random`` and ``iso_random_s2`` demand at least two ECC_ERROR exits
-  from each of PREP, ARMED and RUN. With the random sequence of the
-  coverage build's simulator, each gets only one exit from RUN, and the
-  test ends on that goal. Every check of the design in those runs passes.
-  The exit from RUN is still covered by ``iso_ecc`` in both simulators.
+every test of ``dv/tests/tests.list``. ``dv/tests/known_failing_coverage.txt``,
+which lists the tests that fail in the coverage build only, lists no test
+either, so every test of the list must pass in ``make coverage`` as well.
 
 Missed targets
 ==============
@@ -299,6 +294,13 @@ Verification
   sampled shift cycles of the steps the port engine has taken. The engine
   takes a step ahead, so a POLL beat is caught only once the beats outrun
   those cycles, and it is not caught if the job is aborted before then.
+* In the coverage build's simulator, ``iso_random`` and ``iso_random_s2``
+  meet some of their goals only in the jobs that they run past their
+  planned 1500. After 1500 jobs ``iso_random`` has one ECC_ERROR exit from
+  RUN, and ``iso_random_s2`` has one from ARMED, too few POLL_TIMEOUT exits
+  and too little traffic for a verdict. Those jobs are aimed only at the
+  ECC_ERROR goals and the exits by port engine causes, so a seed that falls
+  short of another goal can still fail at the cycle limit.
 
 Decompressor control
 --------------------
