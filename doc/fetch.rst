@@ -224,7 +224,10 @@ not written and does not take the injection. ``ecc_inject_applied_o``
 pulses in the cycle of the altered bank write, and the register file clears
 ARMED at the end of it. The register still shows ARMED in the lookup cycle
 of the channel's next beat, so the read manager must not alter a second
-beat on its own account. Normal writes are never touched.
+beat on its own account. The exception is a write of ECC_INJECT that
+completed in the cycle before, which the ``written`` bit of
+``ecc_inject_i`` shows for one cycle: the value is then a new arming, and
+the beat in lookup takes it. Normal writes are never touched.
 
 First fill
 ----------

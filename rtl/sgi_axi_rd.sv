@@ -306,9 +306,10 @@ module sgi_axi_rd
 
   // Flip the armed positions in the first written beat of the channel. The
   // register clears ARMED a cycle after the applied pulse, so the pulse
-  // itself blocks a second beat of the channel in that cycle.
+  // itself blocks a second beat of the channel in that cycle. A write of
+  // ECC_INJECT at the edge before arms it anew, and lifts the block.
   assign inject = ecc_inject_i.armed && beat_write && (beat_chan == ecc_inject_i.channel)
-                  && !inject_applied_q;
+                  && !(inject_applied_q && !ecc_inject_i.written);
 
   always_comb begin
     for (int p = 0; p < ECC_CODE_W; p++) begin
@@ -464,7 +465,7 @@ module sgi_axi_rd
   // Test flips: one written beat of the armed channel per arming
   `SGI_ASSERT(inject_written_a, inject_applied_q |-> write_q && write_chan_q == $past
                                 (ecc_inject_i.channel))
-  `SGI_ASSERT(inject_once_a, inject_applied_q |=> !inject_applied_q)
+  `SGI_ASSERT(inject_once_a, inject_applied_q && !ecc_inject_i.written |=> !inject_applied_q)
   `SGI_ASSERT(inject_position0_a, ecc_inject_i.armed |-> 32'(ecc_inject_i.position0) < ECC_CODE_W)
   `SGI_ASSERT(inject_position1_a,
               ecc_inject_i.armed && ecc_inject_i.two |-> 32'(ecc_inject_i.position1) < ECC_CODE_W)

@@ -304,6 +304,7 @@ package sgi_pkg;
     logic [ECC_POS_W-1:0] position0;  // 0 to 63 data bit, 64 to 71 check bit
     logic [ECC_POS_W-1:0] position1;
     logic                 two;        // flip position1 as well
+    logic                 written;    // ECC_INJECT written at the last edge
   } ecc_inject_t;
 
   // One line checked and taken by a channel, per bank and cycle

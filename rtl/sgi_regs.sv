@@ -399,15 +399,18 @@ module sgi_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_inject_q <= '0;
-    end else if (global_accept && (word_q == WordEccInject)) begin
-      ecc_inject_q.armed     <= wdata_q[31];
-      ecc_inject_q.channel   <= wdata_q[CHAN_W-1:0];
-      ecc_inject_q.codeword  <= wdata_q[4];
-      ecc_inject_q.two       <= wdata_q[5];
-      ecc_inject_q.position0 <= wdata_q[8+:ECC_POS_W];
-      ecc_inject_q.position1 <= wdata_q[16+:ECC_POS_W];
-    end else if (ecc_inject_applied_i) begin
-      ecc_inject_q.armed <= 1'b0;
+    end else begin
+      ecc_inject_q.written <= global_accept && (word_q == WordEccInject);
+      if (global_accept && (word_q == WordEccInject)) begin
+        ecc_inject_q.armed     <= wdata_q[31];
+        ecc_inject_q.channel   <= wdata_q[CHAN_W-1:0];
+        ecc_inject_q.codeword  <= wdata_q[4];
+        ecc_inject_q.two       <= wdata_q[5];
+        ecc_inject_q.position0 <= wdata_q[8+:ECC_POS_W];
+        ecc_inject_q.position1 <= wdata_q[16+:ECC_POS_W];
+      end else if (ecc_inject_applied_i) begin
+        ecc_inject_q.armed <= 1'b0;
+      end
     end
   end
 

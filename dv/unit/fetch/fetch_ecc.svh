@@ -84,6 +84,7 @@ class fetch_ecc_board;
   ecc_inject_t      inject_driven  [longint];
   bit               applied_at     [longint];
   bit               applied_write  [longint];
+  int unsigned      write_channel  [longint];
 
   // What was checked
   int unsigned      writes_checked;
@@ -224,6 +225,8 @@ class fetch_ecc_board;
     int unsigned  channel;
     writes_checked++;
     channel = row_channel(access.row);
+    write_channel[access.cycle] = channel;
+    if (write_channel.exists(access.cycle - 64)) write_channel.delete(access.cycle - 64);
     if (!access.ports_match) begin
       check.fail($sformatf("bank %0d row %0d: data and check RAMs not written together", access.bank,
                            access.row));

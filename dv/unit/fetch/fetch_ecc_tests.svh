@@ -372,6 +372,88 @@ class test_ecc_inject extends fetch_ecc_test;
   endfunction
 endclass
 
+// ECC_INJECT written again in the cycle after the beat that took the pending
+// injection. The new value holds from the pulse cycle, so the channel's beat
+// that follows on the bus takes it, and ARMED still clears a cycle later.
+class test_ecc_inject_rewrite extends fetch_ecc_test;
+  int unsigned beat_behind;
+  int unsigned rounds;
+
+  function new(fetch_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    fetch_job    job;
+    ecc_inject_t value;
+    int unsigned pulses;
+    int unsigned first;
+    int unsigned waited;
+    longint      next;
+    env.knobs.rgap_percent  = 0;
+    env.knobs.stick_percent = 100;
+    env.knobs.lat_min       = 30;
+    env.knobs.lat_max       = 60;
+    for (int round = 0; round < 24; round++) begin
+      automatic int c = round % NUM_CHANNELS;
+
+      // Arm while the channel's first burst streams
+      job = env.new_job(RING_LINES * 4, RING_LINES * 16);
+      env.start_job(c, job);
+      wait_bursts(job, 1);
+      while ((job.bursts[0].beat == 0) && !job.flushed) env.wait_cycles(1);
+      first           = $urandom_range(ECC_CODE_W - 1);
+      value           = '0;
+      value.armed     = 1'b1;
+      value.channel   = CHAN_W'(c);
+      value.codeword  = 1'($urandom_range(1));
+      value.position0 = ECC_POS_W'((first + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W);
+      env.rewrite         = value;
+      env.rewrite_pending = 1'b1;
+      pulses              = env.inject_pulses;
+      env.arm_inject(c, 1'($urandom_range(1)), first);
+
+      // Wait for the first pulse, then for the RAM model to see the next cycle
+      waited = 0;
+      while (env.rewrite_pending && (waited < 20000)) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (env.rewrite_pending) begin
+        env.check.fail($sformatf("round %0d: injection never applied", round));
+        env.rewrite_pending = 1'b0;
+      end else begin
+        env.wait_cycles(4);
+        rounds++;
+        next = env.rewrite_cycle + 1;
+        if (env.ecc.write_channel.exists(next) && (env.ecc.write_channel[next] == c)) begin
+          beat_behind++;
+          if (!env.ecc.applied_at.exists(next)) begin
+            env.check.fail($sformatf(
+                           "round %0d: ECC_INJECT rewritten for cycle %0d, but the channel's write in cycle %0d did not take it",
+                           round, env.rewrite_cycle, next));
+          end
+        end
+        if (env.inject_pulses - pulses > 2) begin
+          env.check.fail($sformatf("round %0d: %0d pulses for two armings", round,
+                                   env.inject_pulses - pulses));
+        end
+        if (env.inject.armed) env.check.fail($sformatf("round %0d: ARMED still set", round));
+      end
+      run_one_started(c, job);
+      env.wait_cycles(20);
+    end
+    $display("%0d rewrites, %0d of them with the channel's beat right behind", rounds, beat_behind);
+  endtask
+
+  virtual function bit passed();
+    bit ok;
+    ok = super.passed();
+    ok &= require("rewrite with the channel's beat right behind", beat_behind, 8);
+    return ok;
+  endfunction
+endclass
+
 // One-line first bursts (PROG_BASE at 0x...FF4) and one-line last bursts,
 // read as early as the commit allows, after power-up and over rows that an
 // earlier job left valid. Every line must be clean, with no ECC event.

@@ -49,6 +49,11 @@ class fetch_env;
   ecc_inject_t                      inject;
   bit                               inject_clear_next;
   int unsigned                      inject_pulses;
+
+  // A write of ECC_INJECT that completes in the cycle before an applied pulse
+  ecc_inject_t                      rewrite;
+  bit                               rewrite_pending;
+  longint                           rewrite_cycle;
   int unsigned                      ecc_errors;
 
   function new(virtual fetch_if vif);
@@ -143,6 +148,14 @@ class fetch_env;
       ecc.applied_at[cycle] = 1'b1;
       inject_pulses++;
       inject_clear_next = 1'b1;
+
+      // Show the rewritten value from the pulse cycle on, as the register does
+      if (rewrite_pending) begin
+        inject          = rewrite;
+        inject.written  = 1'b1;
+        rewrite_pending = 1'b0;
+        rewrite_cycle   = cycle;
+      end
     end else if (vif.ecc_inject_applied !== 1'b0) begin
       check.fail("ecc_inject_applied_o unknown");
     end
@@ -162,9 +175,11 @@ class fetch_env;
     end
   endfunction
 
+  // Drive the register, whose written bit shows only in the first cycle of a new value
   function void drive_inject();
     vif.ecc_inject = inject;
     ecc.note_inject(cycle, inject);
+    inject.written = 1'b0;
   endfunction
 
   // Arm ECC_INJECT for the next ring line written for a channel
@@ -177,6 +192,7 @@ class fetch_env;
     value.position0 = ECC_POS_W'(position0);
     value.two       = (position1 >= 0);
     value.position1 = (position1 >= 0) ? ECC_POS_W'(position1) : '0;
+    value.written   = 1'b1;
     inject          = value;
     wait_cycles(1);
   endtask

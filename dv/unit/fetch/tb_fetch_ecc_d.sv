@@ -287,11 +287,15 @@ module tb_fetch_ecc_d;
     if (!rst_n) begin
       inject   <= '0;
       arm_seen <= 0;
-    end else if (arm_calls != arm_seen) begin
-      inject   <= arm_value;
-      arm_seen <= arm_calls;
-    end else if (inject_applied) begin
-      inject.armed <= 1'b0;
+    end else begin
+      inject.written <= 1'b0;
+      if (arm_calls != arm_seen) begin
+        inject         <= arm_value;
+        inject.written <= 1'b1;
+        arm_seen       <= arm_calls;
+      end else if (inject_applied) begin
+        inject.armed <= 1'b0;
+      end
     end
   end
 
@@ -405,7 +409,7 @@ module tb_fetch_ecc_d;
   task automatic case_inject_one();
     $display("case inject_one");
     write_inject('{armed: 1'b1, channel: CHAN_W'(CHANNEL), codeword: 1'b1, position0: 7'd37,
-                 position1: 7'd0, two: 1'b0});
+                 position1: 7'd0, two: 1'b0, written: 1'b0});
     line_ready[CHANNEL] <= 1'b1;
     start_job();
     wait_cycles(400);
@@ -427,7 +431,7 @@ module tb_fetch_ecc_d;
     int unsigned later_reads;
     $display("case inject_two");
     write_inject('{armed: 1'b1, channel: CHAN_W'(CHANNEL), codeword: 1'b0, position0: 7'd5,
-                 position1: 7'd66, two: 1'b1});
+                 position1: 7'd66, two: 1'b1, written: 1'b0});
     line_ready[CHANNEL] <= 1'b1;
     start_job();
     while (error_count == 0) @(negedge clk);

@@ -166,6 +166,7 @@ module tb_sgi_fetch;
     test_ecc_banks        ecc_banks;
     test_ecc_double       ecc_double;
     test_ecc_inject       ecc_inject;
+    test_ecc_inject_rewrite ecc_inject_rewrite;
     test_ecc_commit       ecc_commit;
     case (name)
       "unaligned_start": begin
@@ -263,6 +264,10 @@ module tb_sgi_fetch;
       "ecc_inject": begin
         ecc_inject = new(env);
         chosen     = ecc_inject;
+      end
+      "ecc_inject_rewrite": begin
+        ecc_inject_rewrite = new(env);
+        chosen             = ecc_inject_rewrite;
       end
       "ecc_commit": begin
         ecc_commit = new(env);

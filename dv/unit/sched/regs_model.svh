@@ -97,6 +97,7 @@ class regs_model;
   int unsigned       err_events;
   bit                count_write_met_event;
   bit                inject_write_met_applied;
+  bit                ecc_inject_written;  // ECC_INJECT written at the edge before
   bit                corrected_posted;
   bit                corrected_dropped;
 
@@ -124,6 +125,7 @@ class regs_model;
     ecc_err_count = 0;
     ecc_event     = 0;
     ecc_inject    = 0;
+    ecc_inject_written = 0;
     access_cycles = 0;
     read_value    = 0;
     read_error    = 0;
@@ -412,6 +414,7 @@ class regs_model;
     end else begin
       ecc_err_count = add_saturated(ecc_err_count, err_events);
     end
+    ecc_inject_written = accepted && page == 0 && offset == 'h54;
     if (accepted && page == 0 && offset == 'h54) begin
       ecc_inject = t.wdata & 32'h807F_7F3F;
       inject_write_met_applied = side.ecc_inject_applied;

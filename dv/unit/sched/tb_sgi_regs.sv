@@ -379,9 +379,10 @@ package regs_tb_pkg;
           vif.glob_cfg.ecc_inject.codeword !== model.ecc_inject[4] ||
           vif.glob_cfg.ecc_inject.two !== model.ecc_inject[5] ||
           vif.glob_cfg.ecc_inject.position0 !== model.ecc_inject[14:8] ||
-          vif.glob_cfg.ecc_inject.position1 !== model.ecc_inject[22:16]) begin
-        fail($sformatf("ecc_inject %p, expected ECC_INJECT %h", vif.glob_cfg.ecc_inject,
-                       model.ecc_inject));
+          vif.glob_cfg.ecc_inject.position1 !== model.ecc_inject[22:16] ||
+          vif.glob_cfg.ecc_inject.written !== model.ecc_inject_written) begin
+        fail($sformatf("ecc_inject %p, expected ECC_INJECT %h, written %0b", vif.glob_cfg.ecc_inject,
+                       model.ecc_inject, model.ecc_inject_written));
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         chan_cfg_t cfg;
