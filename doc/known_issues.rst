@@ -508,8 +508,6 @@ These points are left open by the ring ECC of release 1.4.
   after, is taken. It checks only that any event for such a line matches
   the stored contents, because the specification defines only the line
   that returns in the exit cycle.
-* No fetch test gives an injection a beat that carries an error response,
-  or follows one in its burst.
 * The random power-up state of the RAMs in ``fetch_ecc_commit`` and
   ``top_ecc_dr20`` has been confirmed only in the simulator of ``make
   test``. In the coverage build it depends on ``+verilator+rand+reset+2``,

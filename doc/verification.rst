@@ -622,12 +622,15 @@ Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
   that a line is read only after its beat was written in the same job, the
   events and status pulses at their cycles, the stop after an
   uncorrectable line, and one touched write per injection. ``single``,
-  ``banks``, ``double``, ``inject``, ``inject_rewrite`` and ``commit``
-  (one-line bursts from random power-up state) run on both builds, and
-  ``fetch_ecc_d_faults`` adds directed write faults and injection timing.
-  ``inject_rewrite`` writes ECC_INJECT again in the cycle after the beat
-  that took the pending injection, with the channel's next beat on the bus
-  in that cycle, and requires that beat to take the new value.
+  ``banks``, ``double``, ``inject``, ``inject_rewrite``, ``inject_error``
+  and ``commit`` (one-line bursts from random power-up state) run on both
+  builds, and ``fetch_ecc_d_faults`` adds directed write faults and
+  injection timing. ``inject_rewrite`` writes ECC_INJECT again in the cycle
+  after the beat that took the pending injection, with the channel's next
+  beat on the bus in that cycle, and requires that beat to take the new
+  value. ``inject_error`` arms an injection ahead of a job whose every
+  burst has an error response on its first beat, and requires it to stay
+  armed until the first beat of the next job is written.
 * ``regs_ecc``, ``iso_ecc`` and ``sched_ecc`` check the registers, the
   abort in PREP, ARMED and RUN, and the exit from VERIFY beside the other
   causes of one cycle.

@@ -454,6 +454,97 @@ class test_ecc_inject_rewrite extends fetch_ecc_test;
   endfunction
 endclass
 
+// ECC_INJECT armed before a job whose every burst returns an error response
+// on its first beat. The error beats and the beats behind them in their
+// bursts are never written, so none of them takes the injection, and the
+// first beat written for the channel's next job does.
+class test_ecc_inject_error extends fetch_ecc_test;
+  int unsigned error_rounds;
+
+  function new(fetch_env env);
+    super.new(env);
+    need_error_pulses = 8;
+  endfunction
+
+  virtual task body();
+    fetch_job    bad;
+    fetch_job    job;
+    int unsigned pulses;
+    int unsigned waited;
+    int          position1;
+    env.knobs.rgap_percent  = 0;
+    env.knobs.stick_percent = 100;
+    env.knobs.lat_min       = 20;
+    env.knobs.lat_max       = 80;
+    for (int round = 0; round < 12; round++) begin
+      automatic int c = round % NUM_CHANNELS;
+      position1 = (round % 3 == 2) ? int'($urandom_range(ECC_CODE_W - 1)) : -1;
+      pulses    = env.inject_pulses;
+      if (position1 >= 0) begin
+        env.arm_inject(c, 1'($urandom_range(1)), (position1 + 1 + $urandom_range(ECC_CODE_W - 2))
+                       % ECC_CODE_W, position1);
+      end else begin
+        env.arm_inject(c, 1'($urandom_range(1)), $urandom_range(ECC_CODE_W - 1));
+      end
+
+      // A job of error bursts only, aborted by its bus error
+      bad              = env.new_job(RING_LINES * 4, RING_LINES * 8);
+      bad.force_errors = 1000;
+      bad.error_first  = 1'b1;
+      env.start_job(c, bad);
+      run_one_started(c, bad);
+      while (bad.outstanding() != 0) env.wait_cycles(1);
+      env.wait_cycles(10);
+      if (!bad.bus_error_seen) env.check.fail($sformatf("%s saw no bus error", bad.name()));
+      if (env.inject_pulses != pulses) begin
+        env.check.fail($sformatf("round %0d: an error burst of %s took the injection", round,
+                                 bad.name()));
+      end else if (!env.inject.armed) begin
+        env.check.fail($sformatf("round %0d: ARMED cleared by %s", round, bad.name()));
+      end else begin
+        error_rounds++;
+      end
+
+      // The next job's first written beat takes it
+      job = env.new_job(RING_LINES * 4, RING_LINES * 16);
+      env.start_job(c, job);
+      waited = 0;
+      while ((env.inject_pulses == pulses) && (waited < 20000)) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      env.wait_cycles(4);
+      if (env.inject_pulses != pulses + 1) begin
+        env.check.fail($sformatf("round %0d: %0d injection pulses for one arming", round,
+                                 env.inject_pulses - pulses));
+      end
+      if (env.inject.armed) env.check.fail($sformatf("round %0d: ARMED still set", round));
+      if (position1 >= 0) begin
+        env.wait_fill(job);
+        if (!job.flushed) env.run(c);
+        env.wait_delivered(job);
+        if (!job.ecc_error_seen) env.check.fail($sformatf("two injected positions did not stop %s",
+                                                          job.name()));
+        if (!job.flushed) env.flush(c);
+      end else begin
+        run_one_started(c, job);
+      end
+      $display("round %0d: channel %0d, injection held over %0d error bursts and taken by %s",
+               round, c, bad.bursts.size(), job.name());
+      env.wait_cycles(20);
+    end
+  endtask
+
+  virtual function bit passed();
+    bit ok;
+    ok = super.passed();
+    ok &= require("injection held over a job of error bursts", error_rounds, 12);
+    ok &= require("injection of one position", env.ecc.inject_one, 8);
+    ok &= require("injection of two positions", env.ecc.inject_two, 4);
+    return ok;
+  endfunction
+endclass
+
 // One-line first bursts (PROG_BASE at 0x...FF4) and one-line last bursts,
 // read as early as the commit allows, after power-up and over rows that an
 // earlier job left valid. Every line must be clean, with no ECC event.

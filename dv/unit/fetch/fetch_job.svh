@@ -89,6 +89,7 @@ class fetch_job;
   bit                 hold_last;
   int unsigned        force_errors;
   bit                 error_last;
+  bit                 error_first;
   bit                 abort_late;
 
   constraint c_range {

@@ -46,7 +46,7 @@ class fetch_mem;
       burst.job.hold_last = 1'b0;
       if ((burst.job.force_errors != 0) || ($urandom_range(999) < knobs.error_permille)) begin
         burst.error_beat = burst.job.error_last ? int'(burst.len - 1) :
-            int'($urandom_range(burst.len - 1));
+            burst.job.error_first ? 0 : int'($urandom_range(burst.len - 1));
         burst.error_resp = $urandom_range(1) ? 2'b10 : 2'b11;
         if (burst.job.force_errors != 0) burst.job.force_errors--;
       end

@@ -167,6 +167,7 @@ module tb_sgi_fetch;
     test_ecc_double       ecc_double;
     test_ecc_inject       ecc_inject;
     test_ecc_inject_rewrite ecc_inject_rewrite;
+    test_ecc_inject_error ecc_inject_error;
     test_ecc_commit       ecc_commit;
     case (name)
       "unaligned_start": begin
@@ -268,6 +269,10 @@ module tb_sgi_fetch;
       "ecc_inject_rewrite": begin
         ecc_inject_rewrite = new(env);
         chosen             = ecc_inject_rewrite;
+      end
+      "ecc_inject_error": begin
+        ecc_inject_error = new(env);
+        chosen           = ecc_inject_error;
       end
       "ecc_commit": begin
         ecc_commit = new(env);
