@@ -519,7 +519,8 @@ These points are left open by the ring ECC of release 1.4.
   the bus in cycle b + 1, so without one ARMED reads zero although no line
   was touched. Software avoids this by writing a new injection only after
   ARMED reads zero.
-  ``fetch_ecc_inject_rewrite`` runs only the case with a beat in that cycle.
+  ``fetch_ecc_inject_rewrite`` and ``top_ecc_inject_rewrite`` run only the
+  case with a beat in that cycle.
 * A call of ``flip_stored`` in the same time step as a rising clock edge can
   land at that edge or at the next one, depending on scheduling order. The
   top-level tests call it at the falling clock edge.

@@ -607,11 +607,17 @@ ecc_abort_meet      An ABORT write swept from 3 cycles before to 3 cycles
                     after the abort cycle of an uncorrectable line in VERIFY:
                     HOST_ABORT up to the same cycle, where the line is still
                     counted, ECC_ERROR after it.
+ecc_inject_rewrite  ECC_INJECT written again one cycle after the first beat
+                    of a pass, which takes the pending injection, with the
+                    next beat right behind: both writes touch a line, so
+                    ECC_CORR_COUNT reads 2 and ARMED reads zero. A probe pass
+                    gives the beat's cycle.
 =================== ==========================================================
 
 Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
-``double``, ``crc``, ``inject`` and ``dr20`` also run on the small build
-(``top_ecc_small_``). The unit tests check the pieces alone:
+``double``, ``crc``, ``inject``, ``dr20`` and ``inject_rewrite`` also run
+on the small build (``top_ecc_small_``). The unit tests check the pieces
+alone:
 
 * ``ecc_enc_dec`` (and ``_s2``, ``_long``) runs the encoder and decoder
   against the testbench's model: all 72 single-bit errors on 200 words

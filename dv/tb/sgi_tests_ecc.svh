@@ -79,6 +79,7 @@ class sgi_test_ecc extends sgi_test_base;
       "ecc_inject": test_inject();
       "ecc_dr20": test_dr20();
       "ecc_abort_meet": test_abort_meet();
+      "ecc_inject_rewrite": test_inject_rewrite();
       default: super.body();
     endcase
   endtask
@@ -1143,6 +1144,109 @@ class sgi_test_ecc extends sgi_test_base;
     check_split_bursts(job);
     expect_no_events("after the earlier job");
     require(env.jobs_checked == 4, "four jobs checked");
+  endtask
+
+  // First beat of a job's first line on the R channel after its START, and the beats of the same
+  // burst that follow it back to back
+  function longint first_beat(sgi_job job, output int run);
+    bit [35:0] line = job.base[39:4];
+    longint    cycle = -1;
+    int        burst = -1;
+    run = 0;
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (cycle < 0) begin
+        if (beat.cycle > job.start_cycle && beat.line == line) begin
+          cycle = beat.cycle;
+          burst = beat.burst;
+          run   = 1;
+        end
+      end else if (beat.burst == burst && beat.cycle == cycle + longint'(run)) begin
+        run++;
+      end
+    end
+    return cycle;
+  endfunction
+
+  // ECC_INJECT written again in the cycle after the beat that took the pending injection, with
+  // the channel's next beat on the bus in that cycle. A probe pass gives the cycle of the first
+  // beat after the START write, and the second write is then placed one cycle after it.
+  task automatic test_inject_rewrite();
+    int                 c = urand(0, NCH - 1);
+    sgi_job             probe;
+    sgi_job             job;
+    longint             issue_lead;
+    longint             offset;
+    longint             last;
+    longint             target;
+    longint             beat;
+    int                 run;
+    int                 p0 = urand(0, 71);
+    int                 p1 = urand(0, 71);
+    int                 codeword = urand(0, 1);
+    bit          [31:0] corrected;
+    bit          [31:0] uncorrectable;
+    bit          [31:0] last_event;
+    env.mem.lat_min = 100;
+    env.mem.lat_max = 100;
+    env.mem.arready_pct = 100;
+    env.mem.rgap_pct = 0;
+    env.mem.interleave_pct = 0;
+
+    // Cycles from the call of a write to its last access cycle
+    begin
+      longint called = now_cycle();
+      env.write(A_ECC_CORR_COUNT, 0, 0, last);
+      issue_lead = last - called;
+    end
+
+    // Probe: the first beat of the pass, counted from the START write
+    probe = crc_job("rewrite_probe", c, 40'h46_0000_0000);
+    env.start_job(probe);
+    env.wait_job(probe, 200000);
+    env.check_job(probe);
+    beat = first_beat(probe, run);
+    require(beat >= 0 && run >= 2, "probe: two beats of the first burst back to back");
+    if (beat < 0 || run < 2) return;
+    offset = beat - probe.start_cycle;
+    sgi_report::info(name, $sformatf("channel %0d: first beat %0d cycles after the START write",
+                     c, offset));
+
+    // The same pass with an injection pending, rewritten one cycle after the first beat
+    clear_counters();
+    env.wr(A_ECC_INJECT, inject_value(c, 0, p0));
+    job = new_job("rewrite", c, probe.prog, probe.base, probe.mode);
+    job.prog_len = probe.prog_len;
+    job.set_crc();
+    job.cause_en = ALL_CAUSES;
+    job.expect_corrected = 1;
+    env.setup_job(job);
+    env.clear_cause(c);
+    env.arm_job(job);
+    env.write(chan_addr(c, R_CTRL), CTRL_START, 0, last);
+    job.start_cycle = last;
+    job.wait_cycle = last + 1;
+    target = last + offset + 1;
+    env.wait_until_cycle(target - issue_lead);
+    env.write(A_ECC_INJECT, inject_value(c, codeword, p1), 0, last);
+    require(last == target, "second ECC_INJECT write in the planned cycle");
+    env.wait_job(job, 200000);
+    env.check_job(job);
+    beat = first_beat(job, run);
+    require(beat == job.start_cycle + offset && run >= 2,
+            "first beat in the cycle of the probe, with the next one right behind");
+    sgi_report::info(name, $sformatf(
+                     "first beat in cycle %0d, ECC_INJECT written again in cycle %0d, %0d beats back to back",
+                     beat, last, run));
+
+    // Each write touched one line: both are corrected and counted
+    read_counters(corrected, uncorrectable, last_event);
+    sgi_report::check(corrected == 2 && uncorrectable == 0, name, $sformatf(
+                      "ECC_CORR_COUNT %0d and ECC_ERR_COUNT %0d, expected 2 and 0", corrected,
+                      uncorrectable));
+    expect_disarmed("rewritten injection");
+    result($sformatf("positions %0d and %0d (codeword %0d) both taken, %0d lines corrected", p0,
+                     p1, codeword, corrected));
   endtask
 
   // An uncorrectable line in VERIFY meets a host ABORT: the ABORT write is swept across the
