@@ -227,7 +227,10 @@ of the channel's next beat, so the read manager must not alter a second
 beat on its own account. The exception is a write of ECC_INJECT that
 completed in the cycle before, which the ``written`` bit of
 ``ecc_inject_i`` shows for one cycle: the value is then a new arming, and
-the beat in lookup takes it. Normal writes are never touched.
+the beat in lookup takes it. The register file does not clear ARMED for a
+pulse that meets ``written``, because that pulse comes from a beat that
+read the value before the write. The new arming then stays until a later
+beat of its channel takes it. Normal writes are never touched.
 
 First fill
 ----------

@@ -650,8 +650,8 @@ banks in one cycle                of them (see `Counters and events`_)
 a ring line returning to its      the line is dropped unchecked and not counted
 channel in the cycle of the
 channel's exit or start
-ECC_INJECT write and the          the written value stands, ARMED included
-injection applied
+ECC_INJECT write and the          the written value stands, ARMED included (see
+injection applied                 `Error injection`_)
 ECC counter write and lines       the counter takes the number of lines counted
 counted in the same cycle         in that cycle
 ================================= ===================================================
@@ -2063,11 +2063,15 @@ A beat on the R channel in cycle b is written into its bank in cycle b + 2.
 It takes the injection when it is the first beat of CHANNEL to be written
 since the arming, and ECC_INJECT held ARMED in cycle b + 1, so a beat on
 the bus in the cycle in which the arming write completes, or later, can
-take it. ARMED then reads as zero from cycle b + 3, unless a write of
-ECC_INJECT completes in cycle b + 2 (see `Events that meet in one
-cycle`_). A write that cancels or changes an injection acts on the beats on
-the bus from the cycle in which it completes, so a beat one cycle earlier
-can still take the injection that was pending before.
+take it. ARMED then reads as zero from cycle b + 3, unless ECC_INJECT is
+written again. A write of ECC_INJECT that completes in cycle b + 1 or later
+is a new arming, and the beat of cycle b does not clear it. It stays
+pending, with ARMED read as one, until a beat of its CHANNEL on the bus in
+the cycle in which the write completes or later is written into the ring,
+or another write changes it. A write that cancels or changes an injection
+acts on the beats on the bus from the cycle in which it completes, so a
+beat one cycle earlier can still take the injection that was pending
+before.
 
 Checking the ECC at key-on
 --------------------------

@@ -512,15 +512,6 @@ These points are left open by the ring ECC of release 1.4.
   ``top_ecc_dr20`` has been confirmed only in the simulator of ``make
   test``. In the coverage build it depends on ``+verilator+rand+reset+2``,
   whose effect on the RAM arrays has not been checked.
-* A write of ECC_INJECT that completes in the cycle after the beat that
-  took the pending injection (cycle b + 1 of the interface's timing) is
-  cleared by that injection, as the interface specifies: ARMED reads zero
-  from cycle b + 3. The new value is taken only by a beat of its channel on
-  the bus in cycle b + 1, so without one ARMED reads zero although no line
-  was touched. Software avoids this by writing a new injection only after
-  ARMED reads zero.
-  ``fetch_ecc_inject_rewrite`` and ``top_ecc_inject_rewrite`` run only the
-  case with a beat in that cycle.
 * A call of ``flip_stored`` in the same time step as a rising clock edge can
   land at that edge or at the next one, depending on scheduling order. The
   top-level tests call it at the falling clock edge.

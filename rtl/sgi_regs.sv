@@ -395,20 +395,26 @@ module sgi_regs
     end
   end
 
-  // Arm and disarm the injection. A write in the cycle of the applying pulse stands.
+  // Arm and disarm the injection. A write in the cycle of the applying pulse
+  // stands, and so does one at the edge before it: that pulse comes from a
+  // beat that read the old value, so it must not clear the new arming.
+  logic inject_write;
+
+  assign inject_write = global_accept && (word_q == WordEccInject);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_inject_q <= '0;
     end else begin
-      ecc_inject_q.written <= global_accept && (word_q == WordEccInject);
-      if (global_accept && (word_q == WordEccInject)) begin
+      ecc_inject_q.written <= inject_write;
+      if (inject_write) begin
         ecc_inject_q.armed     <= wdata_q[31];
         ecc_inject_q.channel   <= wdata_q[CHAN_W-1:0];
         ecc_inject_q.codeword  <= wdata_q[4];
         ecc_inject_q.two       <= wdata_q[5];
         ecc_inject_q.position0 <= wdata_q[8+:ECC_POS_W];
         ecc_inject_q.position1 <= wdata_q[16+:ECC_POS_W];
-      end else if (ecc_inject_applied_i) begin
+      end else if (ecc_inject_applied_i && !ecc_inject_q.written) begin
         ecc_inject_q.armed <= 1'b0;
       end
     end
@@ -484,6 +490,16 @@ module sgi_regs
   `SGI_ASSERT(read_data_zero_a, pready_q && (write_q || pslverr_o) |-> prdata_q == '0)
   `SGI_ASSERT_KNOWN(pready_known_a, pready_o)
   `SGI_ASSERT_KNOWN(pslverr_known_a, pready_o && pslverr_o)
+
+  // Injection: a pulse follows an armed cycle, and clears only the arming that its beat read
+  `SGI_ASSERT(inject_pulse_armed_a, ecc_inject_applied_i |-> $past(ecc_inject_q.armed))
+  `SGI_ASSERT(
+      inject_cleared_a,
+      ecc_inject_applied_i && !ecc_inject_q.written && !inject_write |=> !ecc_inject_q.armed)
+  `SGI_ASSERT(inject_rewrite_held_a, ecc_inject_q.written && !inject_write |=> $stable
+                                     (ecc_inject_q.armed))
+  `SGI_ASSERT(inject_idle_held_a, !ecc_inject_applied_i && !inject_write |=> $stable
+                                  (ecc_inject_q.armed))
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ecc_check
     `SGI_ASSERT(ecc_event_kind_a, !(ecc_event_i[b].corrected && ecc_event_i[b].uncorrectable))

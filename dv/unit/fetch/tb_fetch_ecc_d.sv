@@ -293,7 +293,7 @@ module tb_fetch_ecc_d;
         inject         <= arm_value;
         inject.written <= 1'b1;
         arm_seen       <= arm_calls;
-      end else if (inject_applied) begin
+      end else if (inject_applied && !inject.written) begin
         inject.armed <= 1'b0;
       end
     end

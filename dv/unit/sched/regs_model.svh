@@ -98,6 +98,7 @@ class regs_model;
   bit                count_write_met_event;
   bit                inject_write_met_applied;
   bit                ecc_inject_written;  // ECC_INJECT written at the edge before
+  bit                inject_applied_met_written;
   bit                corrected_posted;
   bit                corrected_dropped;
 
@@ -126,6 +127,7 @@ class regs_model;
     ecc_event     = 0;
     ecc_inject    = 0;
     ecc_inject_written = 0;
+    inject_applied_met_written = 0;
     access_cycles = 0;
     read_value    = 0;
     read_error    = 0;
@@ -414,13 +416,17 @@ class regs_model;
     end else begin
       ecc_err_count = add_saturated(ecc_err_count, err_events);
     end
-    ecc_inject_written = accepted && page == 0 && offset == 'h54;
+    inject_applied_met_written = 0;
     if (accepted && page == 0 && offset == 'h54) begin
       ecc_inject = t.wdata & 32'h807F_7F3F;
       inject_write_met_applied = side.ecc_inject_applied;
+    end else if (side.ecc_inject_applied && ecc_inject_written) begin
+      // The pulse comes from a beat that read the value before the write
+      inject_applied_met_written = 1;
     end else if (side.ecc_inject_applied) begin
       ecc_inject[31] = 0;
     end
+    ecc_inject_written = accepted && page == 0 && offset == 'h54;
 
     // Apply the write
     if (accepted && page == 0) begin

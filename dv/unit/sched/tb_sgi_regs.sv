@@ -75,6 +75,9 @@ package regs_tb_pkg;
     bit                     ecc_next_at_write;
     ecc_event_t             ecc_next_event     [NUM_BANKS];
     bit                     ecc_next_applied;
+    bit                     ecc_next_after_inject;
+    bit                     inject_armed_before;
+    bit                     inject_armed_now;
     bit                     ecc_next_corrected [NUM_CHANNELS];
 
     function new(virtual regs_if vif);
@@ -98,6 +101,9 @@ package regs_tb_pkg;
       side.log_error = 0;
       clear_ecc_side();
       ecc_next = 0;
+      ecc_next_after_inject = 0;
+      inject_armed_before = 0;
+      inject_armed_now = 0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         side.state[c]        = CH_IDLE;
         side.below_verify[c] = CH_IDLE;
@@ -140,12 +146,13 @@ package regs_tb_pkg;
     // Ring ECC inputs of this cycle: a directed set if one is due, random ones otherwise
     function void make_ecc_side();
       clear_ecc_side();
-      if (ecc_next && (!ecc_next_at_write ||
-                       (phase_of_transfer == 2 && current != null && current.write))) begin
+      if (ecc_next && (ecc_next_after_inject ? model.ecc_inject_written : (!ecc_next_at_write ||
+                       (phase_of_transfer == 2 && current != null && current.write)))) begin
         for (int b = 0; b < NUM_BANKS; b++) side.ecc_event[b] = ecc_next_event[b];
         for (int c = 0; c < NUM_CHANNELS; c++) side.ecc_corrected[c] = ecc_next_corrected[c];
         side.ecc_inject_applied = ecc_next_applied;
         ecc_next = 0;
+        ecc_next_after_inject = 0;
         return;
       end
       if (quiet) return;
@@ -153,8 +160,8 @@ package regs_tb_pkg;
         side.ecc_event[b] = random_event(ecc_focus ? 250 : event_permille);
       end
       for (int c = 0; c < NUM_CHANNELS; c++) side.ecc_corrected[c] = chance(event_permille / 2);
-      // The fetch path applies an injection only while it is armed
-      side.ecc_inject_applied = model.ecc_inject[31] && chance(100);
+      // The fetch path applies an injection only after a cycle in which it was armed
+      side.ecc_inject_applied = inject_armed_before && chance(100);
 
       // Meet a counter or ECC_INJECT write with events now and then
       if (phase_of_transfer == 2 && current != null && current.write && (current.addr >> 8) == 0 &&
@@ -162,7 +169,7 @@ package regs_tb_pkg;
         if ((current.addr & 8'hFF) inside {'h48, 'h4C}) begin
           side.ecc_event[0] = random_event(1000);
         end
-        if ((current.addr & 8'hFF) == 'h54) side.ecc_inject_applied = model.ecc_inject[31];
+        if ((current.addr & 8'hFF) == 'h54) side.ecc_inject_applied = inject_armed_before;
       end
     endfunction
 
@@ -503,6 +510,7 @@ package regs_tb_pkg;
       if (model.corr_events + model.err_events > 1) hits["ecc_events_several_banks"]++;
       if (model.count_write_met_event) hits["ecc_count_write_meets_event"]++;
       if (model.inject_write_met_applied) hits["ecc_inject_write_meets_applied"]++;
+      if (model.inject_applied_met_written) hits["ecc_inject_applied_after_write"]++;
       if (side.ecc_inject_applied) hits["ecc_inject_applied"]++;
       if (model.corrected_posted) hits["ecc_corrected_posted"]++;
       if (model.corrected_dropped) hits["ecc_corrected_dropped_at_entry"]++;
@@ -555,6 +563,8 @@ package regs_tb_pkg;
     task automatic run(int unsigned cycles);
       for (int unsigned n = 0; n < cycles; n++) begin
         @(negedge vif.clk);
+        inject_armed_before = inject_armed_now;
+        inject_armed_now    = model.ecc_inject[31];
         make_side();
         apply_side();
         drive_bus();
@@ -901,6 +911,12 @@ package regs_tb_pkg;
       for (int c = 0; c < NUM_CHANNELS; c++) ecc_next_corrected[c] = chan_corrected[c];
     endfunction
 
+    // Plan an applying pulse for the cycle after the next ECC_INJECT write
+    function void ecc_plan_after_inject_write();
+      ecc_plan(0, '0, '0, 1, '0);
+      ecc_next_after_inject = 1;
+    endfunction
+
     function void check_ecc_plan_used(string what);
       checks++;
       if (ecc_next) fail($sformatf("%s: the planned ECC inputs were never applied", what));
@@ -972,6 +988,20 @@ package regs_tb_pkg;
       expect_write('h054, 32'h0000_0501, "ECC_INJECT cancel");
       expect_read('h054, 32'h0000_0501, "ECC_INJECT cancelled before any write");
       check_inject(0, 1 % NUM_CHANNELS, 0, 0, 5, 0, "cancelled");
+
+      // Keep a new arming through the pulse of a beat that read the value before it
+      expect_write('h054, 32'h8000_0300, "ECC_INJECT");
+      run(2);
+      ecc_plan_after_inject_write();
+      expect_write('h054, 32'h8000_0601, "ECC_INJECT rewritten");
+      for (int n = 0; n < 4 && ecc_next; n++) run(1);
+      check_ecc_plan_used("pulse in the cycle after the ECC_INJECT write");
+      expect_read('h054, 32'h8000_0601, "ECC_INJECT after the pulse of the earlier arming");
+      check_inject(1, 1 % NUM_CHANNELS, 0, 0, 6, 0, "kept through the earlier pulse");
+      ecc_plan(0, '0, '0, 1, '0);
+      run(1);
+      check_ecc_plan_used("pulse of the new arming");
+      expect_read('h054, 32'h0000_0601, "ECC_INJECT after the pulse of the new arming");
 
       // Count lines and keep the latest event
       ecc_plan(0, 1, '0, 0, '0);
@@ -1278,6 +1308,7 @@ module tb_sgi_regs;
         "ecc_inject_cancelled",
         "ecc_inject_applied",
         "ecc_inject_write_meets_applied",
+        "ecc_inject_applied_after_write",
         "ecc_corrected_posted",
         "ecc_corrected_dropped_at_entry"
     };
