@@ -607,11 +607,14 @@ ecc_abort_meet      An ABORT write swept from 3 cycles before to 3 cycles
                     after the abort cycle of an uncorrectable line in VERIFY:
                     HOST_ABORT up to the same cycle, where the line is still
                     counted, ECC_ERROR after it.
-ecc_inject_rewrite  ECC_INJECT written again one cycle after the first beat
-                    of a pass, which takes the pending injection, with the
-                    next beat right behind: both writes touch a line, so
-                    ECC_CORR_COUNT reads 2 and ARMED reads zero. A probe pass
-                    gives the beat's cycle.
+ecc_inject_rewrite  ECC_INJECT written again 1, 2 and 3 cycles after the
+                    first beat of a pass, which takes the pending injection,
+                    once with the next beats right behind and once with no
+                    beat for 40 cycles. The new value must read back armed
+                    in the gap and be taken by the first beat from the
+                    write's cycle on: ECC_CORR_COUNT reads 2, ECC_EVENT
+                    names that beat's line and ARMED reads zero at the end.
+                    A probe pass gives the beat's cycle.
 =================== ==========================================================
 
 Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
@@ -631,15 +634,18 @@ alone:
   ``banks``, ``double``, ``inject``, ``inject_rewrite``, ``inject_error``
   and ``commit`` (one-line bursts from random power-up state) run on both
   builds, and ``fetch_ecc_d_faults`` adds directed write faults and
-  injection timing. ``inject_rewrite`` writes ECC_INJECT again in the cycle
-  after the beat that took the pending injection, with the channel's next
-  beat on the bus in that cycle, and requires that beat to take the new
-  value. ``inject_error`` arms an injection ahead of a job whose every
+  injection timing. ``inject_rewrite`` writes ECC_INJECT again 1, 2 or 3
+  cycles after the beat that took the pending injection, with or without
+  the channel's next beat in the cycle after it, and requires the new value
+  to be taken by the first write of the channel from a beat on the bus in
+  the write's cycle or later, and by no other. ``inject_error`` arms an injection ahead of a job whose every
   burst has an error response on its first beat, and requires it to stay
   armed until the first beat of the next job is written.
 * ``regs_ecc``, ``iso_ecc`` and ``sched_ecc`` check the registers, the
   abort in PREP, ARMED and RUN, and the exit from VERIFY beside the other
-  causes of one cycle.
+  causes of one cycle. ``regs_ecc`` drives the applied pulse only after an
+  armed cycle, and keeps a new arming through a pulse in the cycle after
+  its write.
 
 Compare self-test
 -----------------

@@ -46,6 +46,9 @@ class sgi_axi_mem;
   int                        arready_pct                      = 80;
   int                        rgap_pct                         = 5;
   int                        interleave_pct                   = 40;
+  // No R beat on the bus from rd_stall_first to rd_stall_last
+  longint                    rd_stall_first                   = -1;
+  longint                    rd_stall_last                    = -1;
   // Write timing
   int                        awready_pct                      = 80;
   int                        wready_pct                       = 80;
@@ -239,7 +242,8 @@ class sgi_axi_mem;
         if (!older_same_id && rd_pending[i].ready_cycle <= n + 1)
           candidates.push_back(rd_pending[i]);
       end
-      if (candidates.size() == 0 || chance(rgap_pct)) begin
+      if (candidates.size() == 0 || (n + 1 >= rd_stall_first && n + 1 <= rd_stall_last) ||
+          chance(rgap_pct)) begin
         vif.rvalid <= 0;
         vif.rlast  <= 0;
         return;

@@ -1168,25 +1168,22 @@ class sgi_test_ecc extends sgi_test_base;
     return cycle;
   endfunction
 
-  // ECC_INJECT written again in the cycle after the beat that took the pending injection, with
-  // the channel's next beat on the bus in that cycle. A probe pass gives the cycle of the first
-  // beat after the START write, and the second write is then placed one cycle after it.
+  // ECC_INJECT written again 1, 2 and 3 cycles after the first beat of a pass, which takes the
+  // pending injection, once with the channel's beats back to back and once with no beat of the
+  // channel for REWRITE_GAP cycles after the first. A probe pass gives the cycle of the first beat
+  // after the START write. The new arming is expected on the first beat of the channel on the bus
+  // from the cycle in which its write completes.
+  localparam int REWRITE_GAP = 40;
+
   task automatic test_inject_rewrite();
     int                 c = urand(0, NCH - 1);
     sgi_job             probe;
-    sgi_job             job;
     longint             issue_lead;
     longint             offset;
     longint             last;
-    longint             target;
     longint             beat;
     int                 run;
-    int                 p0 = urand(0, 71);
-    int                 p1 = urand(0, 71);
-    int                 codeword = urand(0, 1);
-    bit          [31:0] corrected;
-    bit          [31:0] uncorrectable;
-    bit          [31:0] last_event;
+    int                 cases;
     env.mem.lat_min = 100;
     env.mem.lat_max = 100;
     env.mem.arready_pct = 100;
@@ -1206,16 +1203,65 @@ class sgi_test_ecc extends sgi_test_base;
     env.wait_job(probe, 200000);
     env.check_job(probe);
     beat = first_beat(probe, run);
-    require(beat >= 0 && run >= 2, "probe: two beats of the first burst back to back");
-    if (beat < 0 || run < 2) return;
+    require(beat >= 0 && run >= 4, "probe: four beats of the first burst back to back");
+    if (beat < 0 || run < 4) return;
     offset = beat - probe.start_cycle;
     sgi_report::info(name, $sformatf("channel %0d: first beat %0d cycles after the START write",
                      c, offset));
 
-    // The same pass with an injection pending, rewritten one cycle after the first beat
+    // Sweep the rewrite over b + 1 to b + 3, with and without the channel's next beats
+    for (int delay = 1; delay <= 3; delay++) begin
+      for (int gap = 0; gap <= 1; gap++) begin
+        rewrite_case(c, probe, offset, issue_lead, delay, gap ? REWRITE_GAP : 0);
+        cases++;
+      end
+    end
+    result($sformatf("%0d rewrite cases on channel %0d", cases, c));
+  endtask
+
+  // Program line of the first beat of a job's channel on the bus in cycle from or later
+  function longint beat_from(sgi_job job, longint from, output int line);
+    bit [35:0] first = job.base[39:4];
+    line = -1;
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t rbeat = env.mem.r_log[i];
+      if (rbeat.cycle >= from && rbeat.line >= first && rbeat.line < first + 36'((job.prog_len + 3) / 4 + 1)) begin
+        line = int'(rbeat.line - first);
+        return rbeat.cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // One pass with an injection pending, and ECC_INJECT written again delay cycles after the
+  // first beat. With gap, the bus has no beat in the gap cycles after the first beat.
+  task automatic rewrite_case(int c, sgi_job probe, longint offset, longint issue_lead, int delay,
+                              int gap);
+    sgi_job             job;
+    sgi_ecc_flip        flip;
+    longint             last;
+    longint             planned;
+    longint             target;
+    longint             beat;
+    longint             taker;
+    longint             read_cycle;
+    int                 run;
+    int                 line;
+    int                 p0 = urand(0, 71);
+    int                 p1 = urand(0, 71);
+    int                 codeword = urand(0, 1);
+    int                 expected;
+    bit          [31:0] value;
+    bit          [31:0] data;
+    bit          [31:0] corrected;
+    bit          [31:0] uncorrectable;
+    bit          [31:0] last_event;
+    string              what = $sformatf("rewrite in b + %0d, %0d-cycle gap", delay, gap);
+
+    // Start the pass with the first injection pending
     clear_counters();
     env.wr(A_ECC_INJECT, inject_value(c, 0, p0));
-    job = new_job("rewrite", c, probe.prog, probe.base, probe.mode);
+    job = new_job($sformatf("rewrite_%0d_%0d", delay, gap), c, probe.prog, probe.base, probe.mode);
     job.prog_len = probe.prog_len;
     job.set_crc();
     job.cause_en = ALL_CAUSES;
@@ -1226,27 +1272,58 @@ class sgi_test_ecc extends sgi_test_base;
     env.write(chan_addr(c, R_CTRL), CTRL_START, 0, last);
     job.start_cycle = last;
     job.wait_cycle = last + 1;
-    target = last + offset + 1;
+    planned = last + offset;
+    if (gap != 0) begin
+      env.mem.rd_stall_first = planned + 1;
+      env.mem.rd_stall_last  = planned + gap;
+    end
+
+    // Write the second injection so that it completes in cycle b + delay
+    target = planned + delay;
+    value  = inject_value(c, codeword, p1);
     env.wait_until_cycle(target - issue_lead);
-    env.write(A_ECC_INJECT, inject_value(c, codeword, p1), 0, last);
-    require(last == target, "second ECC_INJECT write in the planned cycle");
+    env.write(A_ECC_INJECT, value, 0, last);
+    require(last == target, {what, ": second ECC_INJECT write in the planned cycle"});
+
+    // In the gap the new arming is pending, and ECC_INJECT reads it back armed
+    if (gap != 0) begin
+      env.read_at(A_ECC_INJECT, data, read_cycle);
+      require(read_cycle < planned + gap, {what, ": ECC_INJECT read inside the gap"});
+      sgi_report::check(data == value, name, $sformatf(
+                        "%s: ECC_INJECT reads %h in the gap, expected %h", what, data, value));
+    end
     env.wait_job(job, 200000);
     env.check_job(job);
+    env.mem.rd_stall_first = -1;
+    env.mem.rd_stall_last  = -1;
     beat = first_beat(job, run);
-    require(beat == job.start_cycle + offset && run >= 2,
-            "first beat in the cycle of the probe, with the next one right behind");
-    sgi_report::info(name, $sformatf(
-                     "first beat in cycle %0d, ECC_INJECT written again in cycle %0d, %0d beats back to back",
-                     beat, last, run));
+    require(beat == planned, {what, ": first beat in the cycle of the probe"});
+    if (gap == 0) require(run > delay, {what, ": beats back to back after the first"});
+    else require(run == 1, {what, ": no beat in the gap"});
 
-    // Each write touched one line: both are corrected and counted
+    // The first beat takes the first injection, and the first beat from the completing cycle on
+    // takes the second
+    taker    = beat_from(job, target, line);
+    expected = (taker >= 0) ? 2 : 1;
+    sgi_report::info(name, $sformatf(
+                     "%s: first beat in cycle %0d, write in cycle %0d, next beat in cycle %0d (line %0d)",
+                     what, beat, target, taker, line));
     read_counters(corrected, uncorrectable, last_event);
-    sgi_report::check(corrected == 2 && uncorrectable == 0, name, $sformatf(
-                      "ECC_CORR_COUNT %0d and ECC_ERR_COUNT %0d, expected 2 and 0", corrected,
-                      uncorrectable));
-    expect_disarmed("rewritten injection");
-    result($sformatf("positions %0d and %0d (codeword %0d) both taken, %0d lines corrected", p0,
-                     p1, codeword, corrected));
+    sgi_report::check(corrected == expected && uncorrectable == 0, name, $sformatf(
+                      "%s: ECC_CORR_COUNT %0d and ECC_ERR_COUNT %0d, expected %0d and 0", what,
+                      corrected, uncorrectable, expected));
+    if (taker >= 0) begin
+      int positions[$];
+      positions.push_back(p1);
+      flip = new(c, line, codeword, positions);
+      sgi_report::check(last_event == flip.event_value(), name, $sformatf(
+                        "%s: ECC_EVENT %h, expected %h for %s", what, last_event,
+                        flip.event_value(), flip.describe()));
+      expect_disarmed(what);
+    end else begin
+      env.expect_reg(A_ECC_INJECT, value, {what, ": ECC_INJECT with no beat to take it"});
+      env.wr(A_ECC_INJECT, value & 32'h7FFF_FFFF);
+    end
   endtask
 
   // An uncorrectable line in VERIFY meets a host ABORT: the ABORT write is swept across the

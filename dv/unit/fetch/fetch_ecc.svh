@@ -226,7 +226,7 @@ class fetch_ecc_board;
     writes_checked++;
     channel = row_channel(access.row);
     write_channel[access.cycle] = channel;
-    if (write_channel.exists(access.cycle - 64)) write_channel.delete(access.cycle - 64);
+    if (write_channel.exists(access.cycle - 20000)) write_channel.delete(access.cycle - 20000);
     if (!access.ports_match) begin
       check.fail($sformatf("bank %0d row %0d: data and check RAMs not written together", access.bank,
                            access.row));

@@ -372,11 +372,15 @@ class test_ecc_inject extends fetch_ecc_test;
   endfunction
 endclass
 
-// ECC_INJECT written again in the cycle after the beat that took the pending
-// injection. The new value holds from the pulse cycle, so the channel's beat
-// that follows on the bus takes it, and ARMED still clears a cycle later.
+// ECC_INJECT written again 1, 2 or 3 cycles after the bus cycle b of the beat
+// that took the pending injection, its value shown 0, 1 or 2 cycles after the
+// pulse. Rounds with R gaps leave the channel without a beat in b + 1. The
+// new arming must be taken by the channel's first write from the beat on the
+// bus in the completing cycle, and by no other.
 class test_ecc_inject_rewrite extends fetch_ecc_test;
   int unsigned beat_behind;
+  int unsigned no_beat_behind;
+  int unsigned later[3];
   int unsigned rounds;
 
   function new(fetch_env env);
@@ -389,13 +393,17 @@ class test_ecc_inject_rewrite extends fetch_ecc_test;
     int unsigned pulses;
     int unsigned first;
     int unsigned waited;
-    longint      next;
-    env.knobs.rgap_percent  = 0;
+    int unsigned delay;
+    longint      pulse;
+    longint      expected;
+    longint      taken;
     env.knobs.stick_percent = 100;
     env.knobs.lat_min       = 30;
     env.knobs.lat_max       = 60;
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < 48; round++) begin
       automatic int c = round % NUM_CHANNELS;
+      delay                  = (round % 4 < 2) ? 0 : round % 4 - 1;
+      env.knobs.rgap_percent = (round % 4 == 0) ? 0 : 80;
 
       // Arm while the channel's first burst streams
       job = env.new_job(RING_LINES * 4, RING_LINES * 16);
@@ -409,47 +417,88 @@ class test_ecc_inject_rewrite extends fetch_ecc_test;
       value.codeword  = 1'($urandom_range(1));
       value.position0 = ECC_POS_W'((first + 1 + $urandom_range(ECC_CODE_W - 2)) % ECC_CODE_W);
       env.rewrite         = value;
+      env.rewrite_delay   = delay;
+      env.rewrite_cycle   = -1;
       env.rewrite_pending = 1'b1;
       pulses              = env.inject_pulses;
       env.arm_inject(c, 1'($urandom_range(1)), first);
 
-      // Wait for the first pulse, then for the RAM model to see the next cycle
+      // Wait for the first pulse, then for the second or for the fill to stop, and run the job
       waited = 0;
-      while (env.rewrite_pending && (waited < 20000)) begin
+      while ((env.rewrite_cycle < 0) && (waited < 20000)) begin
         env.wait_cycles(1);
         waited++;
       end
-      if (env.rewrite_pending) begin
+      if (env.rewrite_cycle < 0) begin
         env.check.fail($sformatf("round %0d: injection never applied", round));
         env.rewrite_pending = 1'b0;
-      end else begin
-        env.wait_cycles(4);
-        rounds++;
-        next = env.rewrite_cycle + 1;
-        if (env.ecc.write_channel.exists(next) && (env.ecc.write_channel[next] == c)) begin
-          beat_behind++;
-          if (!env.ecc.applied_at.exists(next)) begin
-            env.check.fail($sformatf(
-                           "round %0d: ECC_INJECT rewritten for cycle %0d, but the channel's write in cycle %0d did not take it",
-                           round, env.rewrite_cycle, next));
-          end
+        run_one_started(c, job);
+        continue;
+      end
+      pulse  = env.rewrite_cycle;
+      waited = 0;
+      while ((env.inject_pulses - pulses < 2) && (waited < 400)) begin
+        if ((env.cycle > pulse + delay) && !env.inject.armed) begin
+          env.check.fail($sformatf("round %0d: ARMED cleared in cycle %0d before a write took it",
+                                   round, env.cycle));
         end
-        if (env.inject_pulses - pulses > 2) begin
-          env.check.fail($sformatf("round %0d: %0d pulses for two armings", round,
-                                   env.inject_pulses - pulses));
-        end
-        if (env.inject.armed) env.check.fail($sformatf("round %0d: ARMED still set", round));
+        env.wait_cycles(1);
+        waited++;
       end
       run_one_started(c, job);
+      env.wait_cycles(4);
+      rounds++;
+
+      // A beat on the bus in b is written in b + 2, and the write completes in pulse + delay - 1
+      expected = -1;
+      for (longint cycle = pulse + 1 + delay; cycle < env.cycle - 2; cycle++) begin
+        if (env.ecc.write_channel.exists(cycle) && (env.ecc.write_channel[cycle] == c)) begin
+          expected = cycle;
+          break;
+        end
+      end
+      taken = -1;
+      foreach (env.ecc.applied_at[cycle]) begin
+        if ((cycle > pulse) && (taken < 0)) taken = cycle;
+      end
+      if (taken != expected) begin
+        env.check.fail($sformatf(
+                       "round %0d: first pulse in cycle %0d, rewrite shown from cycle %0d; second pulse in cycle %0d, expected %0d",
+                       round, pulse, env.rewrite_shown, taken, expected));
+      end
+      if (env.inject_pulses - pulses != ((expected >= 0) ? 2 : 1)) begin
+        env.check.fail($sformatf("round %0d: %0d pulses for two armings", round,
+                                 env.inject_pulses - pulses));
+      end
+      if ((expected >= 0) && env.inject.armed) begin
+        env.check.fail($sformatf("round %0d: ARMED still set", round));
+      end
+      env.inject.armed = 1'b0;
+
+      // Count the cases
+      if (delay == 0) begin
+        if (env.ecc.write_channel.exists(pulse + 1) && (env.ecc.write_channel[pulse+1] == c)) begin
+          beat_behind++;
+        end else begin
+          no_beat_behind++;
+        end
+      end
+      if (delay != 0) later[delay]++;
+      $display("round %0d: channel %0d, pulse in cycle %0d, rewrite shown from %0d, taken in %0d",
+               round, c, pulse, env.rewrite_shown, taken);
       env.wait_cycles(20);
     end
-    $display("%0d rewrites, %0d of them with the channel's beat right behind", rounds, beat_behind);
+    $display("%0d rewrites: %0d with the channel's beat right behind, %0d without", rounds,
+             beat_behind, no_beat_behind);
   endtask
 
   virtual function bit passed();
     bit ok;
     ok = super.passed();
-    ok &= require("rewrite with the channel's beat right behind", beat_behind, 8);
+    ok &= require("rewrite in b + 1 with the channel's beat right behind", beat_behind, 8);
+    ok &= require("rewrite in b + 1 with no beat of the channel in b + 1", no_beat_behind, 6);
+    ok &= require("rewrite in b + 2", later[1], 10);
+    ok &= require("rewrite in b + 3", later[2], 10);
     return ok;
   endfunction
 endclass

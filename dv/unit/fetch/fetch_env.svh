@@ -50,10 +50,13 @@ class fetch_env;
   bit                               inject_clear_next;
   int unsigned                      inject_pulses;
 
-  // A write of ECC_INJECT that completes in the cycle before an applied pulse
+  // A write of ECC_INJECT placed after an applied pulse: its value shows from
+  // rewrite_delay cycles after the pulse cycle
   ecc_inject_t                      rewrite;
   bit                               rewrite_pending;
+  int unsigned                      rewrite_delay;
   longint                           rewrite_cycle;
+  longint                           rewrite_shown;
   int unsigned                      ecc_errors;
 
   function new(virtual fetch_if vif);
@@ -137,9 +140,16 @@ class fetch_env;
     ecc.check_events(cycle, events, status, check.current);
 
     // Injection: one pulse while armed, then ARMED clears from the next cycle
+    // unless a new value is written by then
     if (inject_clear_next) begin
-      inject.armed      = 1'b0;
+      if (!inject.written) inject.armed = 1'b0;
       inject_clear_next = 1'b0;
+    end
+    if (rewrite_pending && (rewrite_cycle >= 0) && (cycle == rewrite_cycle + rewrite_delay)) begin
+      inject          = rewrite;
+      inject.written  = 1'b1;
+      rewrite_pending = 1'b0;
+      rewrite_shown   = cycle;
     end
     if (vif.ecc_inject_applied === 1'b1) begin
       if (!ecc.inject_driven.exists(cycle - 1) || !ecc.inject_driven[cycle-1].armed) begin
@@ -147,15 +157,20 @@ class fetch_env;
       end
       ecc.applied_at[cycle] = 1'b1;
       inject_pulses++;
-      inject_clear_next = 1'b1;
 
-      // Show the rewritten value from the pulse cycle on, as the register does
-      if (rewrite_pending) begin
-        inject          = rewrite;
-        inject.written  = 1'b1;
-        rewrite_pending = 1'b0;
-        rewrite_cycle   = cycle;
+      // Place the rewrite from the first pulse, shown in this cycle at the earliest
+      if (rewrite_pending && (rewrite_cycle < 0)) begin
+        rewrite_cycle = cycle;
+        if (rewrite_delay == 0) begin
+          inject          = rewrite;
+          inject.written  = 1'b1;
+          rewrite_pending = 1'b0;
+          rewrite_shown   = cycle;
+        end
       end
+
+      // The pulse of a beat that read the value before a write leaves the new value armed
+      inject_clear_next = !inject.written;
     end else if (vif.ecc_inject_applied !== 1'b0) begin
       check.fail("ecc_inject_applied_o unknown");
     end
