@@ -572,7 +572,8 @@ if no bit had flipped.
 =================== ==========================================================
 Test                What it checks
 =================== ==========================================================
-ecc_model           The testbench's column table: 26 ones per row, every
+ecc_model           The testbench's column table against all 64 columns that
+                    the specification prints, 26 ones per row, every
                     single-bit error corrected and every double-bit error
                     detected.
 ecc_regs            Reset values of the four ECC registers, counters cleared
@@ -586,7 +587,9 @@ ecc_single          6 to 10 single-bit errors in data and check bits of both
 ecc_double          A double-bit error in a line read in RUN: ABORTED with
                     ECC_ERROR, no shift period of that line or a later one at
                     the pins, WRSTN low 4 cycles after the line's RAM read
-                    (bound 7), ECC_ERR_COUNT 1, and a clean job after it.
+                    (bound 7), every strobe and WRCK low from g + 7 and
+                    ``dcmp_o`` zero from g + 4 up to the posting,
+                    ECC_ERR_COUNT 1, and a clean job after it.
 ecc_crc             A corrected line in a pass (the job passes with
                     ECC_CORRECTED) and an uncorrectable one (ECC_ERROR, never
                     CRC_ERROR, no PRM request and WRSTN never released).
@@ -602,16 +605,31 @@ ecc_inject          ECC_INJECT with one position (corrected, counted, the job
 ecc_dr20            PROG_BASE at 0x...0FF4, a one-line first burst at a 4 KB
                     split and a one-line last burst, after power-up from
                     random state and after a job that filled every ring row:
-                    no ECC event and both counts zero (DR-20).
+                    every read of a ring row two cycles or more after that
+                    row's latest write in the job, no ECC event and both
+                    counts zero (DR-20).
 ecc_abort_meet      An ABORT write swept from 3 cycles before to 3 cycles
                     after the abort cycle of an uncorrectable line in VERIFY:
                     HOST_ABORT up to the same cycle, where the line is still
                     counted, ECC_ERROR after it.
+ecc_positions       Every position of both halves through every bank: line
+                    NUM_BANKS × i + b has position i of half 0 and position
+                    (i + 36) mod 72 of half 1 flipped. The job's pins and
+                    verdict are as without errors, ECC_CORR_COUNT equals the
+                    number of lines, and ECC_EVENT, read back to back, always
+                    shows the latest line with both syndromes.
+ecc_run_meet        As ``ecc_abort_meet``, for a line read in RUN, after a
+                    probe job that also takes a corrected line (CAUSE holds
+                    ECC_ERROR and ECC_CORRECTED, both counts 1). The read
+                    cycle of the line moves by a cycle or two between runs,
+                    so each run aims with the one seen last, and runs follow
+                    until one ABORT meets the abort cycle (at most 19 runs).
+                    Every run is parked from g + 7.
 =================== ==========================================================
 
 Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
-``double``, ``crc``, ``inject`` and ``dr20`` also run on the small build
-(``top_ecc_small_``). The unit tests check the pieces alone:
+``double``, ``crc``, ``inject``, ``dr20``, ``positions`` and ``run_meet``
+also run on the small build (``top_ecc_small_``). The unit tests check the pieces alone:
 
 * ``ecc_enc_dec`` (and ``_s2``, ``_long``) runs the encoder and decoder
   against the testbench's model: all 72 single-bit errors on 200 words

@@ -6,6 +6,8 @@ class sgi_ecc_flip;
   int     line;
   int     half;
   int     positions  [$];
+  // Positions flipped in the other half of the same line
+  int     other      [$];
   int     bank;
   int     row;
   bit     written;
@@ -24,7 +26,8 @@ class sgi_ecc_flip;
 
   function bit [15:0] syndrome();
     bit [7:0] value = sgi_ecc_model::syndrome(positions);
-    return half == 1 ? {value, 8'h00} : {8'h00, value};
+    bit [7:0] value_other = sgi_ecc_model::syndrome(other);
+    return half == 1 ? {value, value_other} : {value_other, value};
   endfunction
 
   function bit uncorrectable();
@@ -33,6 +36,7 @@ class sgi_ecc_flip;
 
   function bit check_bit();
     foreach (positions[i]) if (positions[i] >= 64) return 1;
+    foreach (other[i]) if (other[i] >= 64) return 1;
     return 0;
   endfunction
 
@@ -45,6 +49,10 @@ class sgi_ecc_flip;
   function string describe();
     string text = "";
     foreach (positions[i]) text = {text, $sformatf(" %0d", positions[i])};
+    if (other.size() > 0) begin
+      text = {text, $sformatf(", half %0d positions", 1 - half)};
+      foreach (other[i]) text = {text, $sformatf(" %0d", other[i])};
+    end
     return $sformatf(
         "ch%0d line %0d half %0d positions%s (bank %0d row %0d)",
         channel,
@@ -79,6 +87,8 @@ class sgi_test_ecc extends sgi_test_base;
       "ecc_inject": test_inject();
       "ecc_dr20": test_dr20();
       "ecc_abort_meet": test_abort_meet();
+      "ecc_positions": test_positions();
+      "ecc_run_meet": test_run_meet();
       default: super.body();
     endcase
   endtask
@@ -96,6 +106,9 @@ class sgi_test_ecc extends sgi_test_base;
     int unsigned reads_after;
     foreach (flip.positions[i]) begin
       sgi_ecc_model::masks(flip.half, flip.positions[i], data_mask, check_mask);
+    end
+    foreach (flip.other[i]) begin
+      sgi_ecc_model::masks(1 - flip.half, flip.other[i], data_mask, check_mask);
     end
 
     // Wait for the write of the line
@@ -299,21 +312,31 @@ class sgi_test_ecc extends sgi_test_base;
 
   // H matrix of the specification: the listed columns, row weights and the code's distances
   task automatic test_model();
-    bit [7:0] first     [5] = '{8'h07, 8'h0B, 8'h0D, 8'h0E, 8'h13};
-    bit [7:0] last      [8] = '{8'hF4, 8'hE9, 8'hD3, 8'hA7, 8'h4F, 8'h9E, 8'h3D, 8'h7A};
-    int       row_weight[8];
-    bit       seen      [bit                                                             [7:0]];
+    // Data columns as the specification's table prints them
+    // verilog_format: off
+    bit [7:0] table_columns[64] = '{
+        8'h07, 8'h0B, 8'h0D, 8'h0E, 8'h13, 8'h15, 8'h16, 8'h19,
+        8'h1A, 8'h1C, 8'h23, 8'h25, 8'h26, 8'h29, 8'h2A, 8'h2C,
+        8'h31, 8'h32, 8'h34, 8'h38, 8'h43, 8'h45, 8'h46, 8'h49,
+        8'h4A, 8'h4C, 8'h51, 8'h52, 8'h54, 8'h58, 8'h61, 8'h62,
+        8'h64, 8'h68, 8'h70, 8'h83, 8'h85, 8'h86, 8'h89, 8'h8A,
+        8'h8C, 8'h91, 8'h92, 8'h94, 8'h98, 8'hA1, 8'hA2, 8'hA4,
+        8'hA8, 8'hB0, 8'hC1, 8'hC2, 8'hC4, 8'hC8, 8'hD0, 8'hE0,
+        8'hF4, 8'hE9, 8'hD3, 8'hA7, 8'h4F, 8'h9E, 8'h3D, 8'h7A
+    };
+    // verilog_format: on
+    int row_weight[8];
+    bit seen[bit [7:0]];
     sgi_report::info(name, "columns");
-    foreach (first[i]) begin
-      sgi_report::check(
-          sgi_ecc_model::column(i) == first[i], name, $sformatf(
-          "column of data bit %0d %h, expected %h", i, sgi_ecc_model::column(i), first[i]));
-    end
-    foreach (last[i]) begin
-      sgi_report::check(
-          sgi_ecc_model::column(56 + i) == last[i], name, $sformatf(
-          "column of data bit %0d %h, expected %h", 56 + i, sgi_ecc_model::column(56 + i), last[i]
-          ));
+    foreach (table_columns[j]) begin
+      sgi_report::check(sgi_ecc_model::column(j) == table_columns[j], name, $sformatf(
+                        "column of data bit %0d %h, the specification's table gives %h",
+                        j,
+                        sgi_ecc_model::column(
+                            j
+                        ),
+                        table_columns[j]
+                        ));
     end
     for (int position = 0; position < 72; position++) begin
       bit [7:0] column = sgi_ecc_model::column(position);
@@ -532,6 +555,47 @@ class sgi_test_ecc extends sgi_test_base;
     result($sformatf("%s: WRSTN low %0d cycles after the RAM read of the line", job.name, latency));
   endfunction
 
+  // Pins after an uncorrectable line read in RUN in cycle g: dcmp_o zero from g + 4, and
+  // strobes and WRCK low and WRSTN asserted from g + 7, all held up to the posting
+  function void check_abort_pins(sgi_job job, sgi_ecc_flip flip);
+    longint g = flip.read_cycle;
+    longint limit = job_last(job);
+    int     bad_dcmp = 0;
+    int     bad_park = 0;
+    require(job.post_cycle > g + 7, $sformatf("%s: posting after cycle g + 7", job.name));
+    for (longint cycle = g + 4; cycle <= limit; cycle++) begin
+      tb_frame_t f = env.frame(job.channel, cycle);
+      if (f.dcmp !== 4'h0 && bad_dcmp++ == 0) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "dcmp_o %h in cycle %0d, g + %0d after the uncorrectable line's read",
+                         f.dcmp,
+                         cycle,
+                         cycle - g
+                         ));
+      end
+      if (cycle < g + 7) continue;
+      if ({f.wrck, f.sel, f.shift, f.capt, f.upd, f.wrstn} !== 6'b0 && bad_park++ == 0) begin
+        sgi_report::fail(job.name, $sformatf(
+                         "cycle %0d, g + %0d: wrck %b sel %b shift %b capt %b upd %b wrstn %b, expected parked and reset",
+                         cycle,
+                         cycle - g,
+                         f.wrck,
+                         f.sel,
+                         f.shift,
+                         f.capt,
+                         f.upd,
+                         f.wrstn
+                         ));
+      end
+    end
+    sgi_report::checks++;
+    result($sformatf(
+           "%s: parked from g + 7 and dcmp_o zero from g + 4 up to the posting in g + %0d",
+           job.name,
+           job.post_cycle - g
+           ));
+  endfunction
+
   // Double-bit error in a line read in RUN, then a clean job on the channel
   task automatic test_double();
     int                 c = urand(0, NCH - 1);
@@ -563,6 +627,7 @@ class sgi_test_ecc extends sgi_test_base;
     if (flip.read_cycle >= 0) begin
       require(flip.read_cycle > job.dispatch_cycle, "line read in RUN");
       check_read_to_wrstn(job, flip);
+      check_abort_pins(job, flip);
     end
     check_stimulus_before(job, line);
     check_counters(flips, "double");
@@ -1092,6 +1157,83 @@ class sgi_test_ecc extends sgi_test_base;
                       ));
   endtask
 
+  // Ring rows of one channel from a job's start: every read must come two cycles or more after
+  // the latest write of its row in the same job
+  bit ring_stop;
+  int ring_reads;
+  int ring_faults;
+  int ring_margin;
+
+  task automatic watch_ring(int c, string job_name);
+    int unsigned writes    [int];
+    int unsigned reads     [int];
+    longint      written_at[int];
+    ring_stop   = 0;
+    ring_reads  = 0;
+    ring_faults = 0;
+    ring_margin = -1;
+    for (int line = 0; line < TB_RING_LINES; line++) begin
+      int bank = sgi_ring_map::bank_of(line);
+      int row = sgi_ring_map::row_of(c, line);
+      writes[line] = ram_port.write_count(bank, 0, row);
+      reads[line] = ram_port.read_count(bank, 0, row);
+      written_at[line] = -1;
+    end
+    while (!ring_stop) begin
+      @(negedge env.apb_vif.clk);
+      for (int line = 0; line < TB_RING_LINES; line++) begin
+        int          bank = sgi_ring_map::bank_of(line);
+        int          row = sgi_ring_map::row_of(c, line);
+        int unsigned write_now = ram_port.write_count(bank, 0, row);
+        int unsigned read_now = ram_port.read_count(bank, 0, row);
+        longint      cycle = now_cycle() - 1;
+        if (write_now != writes[line]) begin
+          writes[line] = write_now;
+          written_at[line] = cycle;
+        end
+        if (read_now == reads[line]) continue;
+        reads[line] = read_now;
+        ring_reads++;
+        if (written_at[line] < 0 || cycle < written_at[line] + 2) begin
+          if (ring_faults++ < 5) begin
+            sgi_report::fail(name, $sformatf(
+                             "%s: ring line %0d (bank %0d row %0d) read in cycle %0d, %s",
+                             job_name,
+                             line,
+                             bank,
+                             row,
+                             cycle,
+                             written_at[line] < 0 ? "not written in this job" : $sformatf(
+                                 "written in cycle %0d", written_at[line]
+                             )
+                             ));
+          end
+        end else if (ring_margin < 0 || cycle - written_at[line] < ring_margin) begin
+          ring_margin = int'(cycle - written_at[line]);
+        end
+      end
+    end
+  endtask
+
+  // A job with the ring watched from before its start to its posting
+  task automatic run_watched(sgi_job job);
+    fork
+      watch_ring(job.channel, job.name);
+    join_none
+    env.start_job(job);
+    env.wait_job(job, 100000);
+    ring_stop = 1;
+    env.wait_cycles(2);
+    env.check_job(job);
+    check_split_bursts(job);
+    sgi_report::checks++;
+    require(ring_reads >= job_lines(job), $sformatf("%s: ring reads watched", job.name));
+    result(
+        $sformatf(
+        "%s: %0d ring reads, shortest write to read %0d cycles", job.name, ring_reads, ring_margin
+        ));
+  endtask
+
   // The commit rule: no line is read before its beat is in the RAM, after power-up and after
   // an earlier job left other valid lines in the same rows
   task automatic test_dr20();
@@ -1105,10 +1247,7 @@ class sgi_test_ecc extends sgi_test_base;
     job = split_job("split_first", c, 40'h40_0000_1000 + 40'(c) * 40'h10_0000);
     sgi_report::info(name, $sformatf("channel %0d, base %h, PROG_LEN %0d", c, job.base, job.prog_len
                      ));
-    env.start_job(job);
-    env.wait_job(job, 100000);
-    env.check_job(job);
-    check_split_bursts(job);
+    run_watched(job);
     expect_no_events("after power-up");
 
     // A longer job fills every row of the ring with other lines
@@ -1130,17 +1269,11 @@ class sgi_test_ecc extends sgi_test_base;
     env.mem.lat_min = 150;
     env.mem.lat_max = 150;
     job = split_job("split_again", c, 40'h42_0000_1000);
-    env.start_job(job);
-    env.wait_job(job, 100000);
-    env.check_job(job);
-    check_split_bursts(job);
+    run_watched(job);
     env.mem.lat_min = 4;
     env.mem.lat_max = 8;
     job = split_job("split_fast", c, 40'h43_0000_1000);
-    env.start_job(job);
-    env.wait_job(job, 100000);
-    env.check_job(job);
-    check_split_bursts(job);
+    run_watched(job);
     expect_no_events("after the earlier job");
     require(env.jobs_checked == 4, "four jobs checked");
   endtask
@@ -1268,6 +1401,244 @@ class sgi_test_ecc extends sgi_test_base;
     require(met, "an ABORT write in the abort cycle of the line");
     if (met) env.coverage.sample_ecc(ECC_MEETS_ABORT);
     result($sformatf("HOST_ABORT up to offset %0d, ECC_ERROR from offset %0d", last_host, first_ecc
+           ));
+  endtask
+
+  // Every position of both halves, through every bank: line NUM_BANKS * i + b flips position i
+  // of half 0 and position (i + 36) mod 72 of half 1, so each half shows its own column
+  task automatic test_positions();
+    int         c = urand(0, NCH - 1);
+    int         banks = sgi_pkg::NUM_BANKS;
+    sgi_program prog = program_of_lines(c, RES_CORE_MODE, "positions", 72 * banks + 2);
+    sgi_job     job;
+    sgi_job     jobs                                                                   [$];
+    int         tie_reads;
+    int         seen                                                                   [int];
+    int         lines;
+    prog.base_offset = 4 * urand(0, 3);
+    prog.pack();
+    job = new_job("positions", c, prog, 40'h45_0000_0000, RES_CORE_MODE);
+    job.cause_en = ALL_CAUSES;
+    job.expect_corrected = 1;
+    lines = job_lines(job);
+    require(lines >= 72 * banks, "program long enough for every position in every bank");
+    sgi_report::info(
+        name, $sformatf(
+        "channel %0d, %0d program lines, %0d lines with a flip in each half", c, lines, 72 * banks
+        ));
+    clear_counters();
+
+    // Plan one line per bank and position
+    for (int i = 0; i < 72; i++) begin
+      for (int b = 0; b < banks; b++) begin
+        sgi_ecc_flip flip = new(c, banks * i + b, 0, '{i});
+        flip.other = '{(i + 36) % 72};
+        flips.push_back(flip);
+        require(flip.bank == b, "line of the planned bank");
+        fork
+          follow_flip(flip);
+        join_none
+      end
+    end
+
+    jobs.push_back(job);
+    run_together(jobs);
+    require(job.dispatched && job.pin_cycles_checked > 100, "pins compared against the model");
+    require_read(flips);
+    check_event_reads(flips, tie_reads);
+    check_counters(flips, "positions");
+
+    // Lines whose own event an ECC_EVENT read showed
+    foreach (event_values[k]) begin
+      foreach (flips[i]) begin
+        if (event_values[k] == flips[i].event_value()) seen[i] = 1;
+      end
+    end
+    require(event_cycles.size() > 100, "ECC_EVENT read while the job ran");
+    require(2 * seen.num() >= flips.size(), "half of the lines or more seen in ECC_EVENT");
+    result($sformatf(
+           "%0d lines corrected in both halves, %0d of them seen in ECC_EVENT by %0d reads",
+           flips.size(),
+           seen.num(),
+           event_cycles.size()
+           ));
+  endtask
+
+  // An uncorrectable line in RUN meets a host ABORT: as test_abort_meet, with the line read
+  // after the dispatch, and with fixed memory latency and handshake delays
+  task automatic test_run_meet();
+    int                 c = urand(0, NCH - 1);
+    sgi_program         prog = program_of_lines(c, RES_CORE_MODE, "run_meet", 3 * TB_RING_LINES);
+    sgi_job             probe;
+    sgi_job             job;
+    sgi_ecc_flip        flip;
+    sgi_ecc_flip        corrected;
+    int                 line;
+    longint             read_offset;
+    longint             issue_lead;
+    bit          [31:0] errors_before;
+    bit          [31:0] errors_after;
+    int                 first_ecc = 99;
+    int                 last_host = -99;
+    int                 drifted = 0;
+    int                 runs = 0;
+    bit                 met;
+    env.mem.lat_min = 100;
+    env.mem.lat_max = 100;
+    env.mem.arready_pct = 100;
+    env.mem.rgap_pct = 0;
+    env.mem.interleave_pct = 0;
+    env.agent[c].quiesce.rise_min = 3;
+    env.agent[c].quiesce.rise_max = 3;
+    env.agent[c].quiesce.fall_min = 2;
+    env.agent[c].quiesce.fall_max = 2;
+    env.agent[c].isolate.rise_min = 3;
+    env.agent[c].isolate.rise_max = 3;
+    env.agent[c].isolate.fall_min = 2;
+    env.agent[c].isolate.fall_max = 2;
+    env.agent[c].occ.rise_min = 3;
+    env.agent[c].occ.rise_max = 3;
+    env.agent[c].occ.fall_min = 2;
+    env.agent[c].occ.fall_max = 2;
+
+    // Cycles from the call of a write to its last access cycle
+    begin
+      longint called = now_cycle();
+      longint last;
+      env.write(A_ECC_CORR_COUNT, 0, 0, last);
+      issue_lead = last - called;
+    end
+
+    // Probe: ECC_ERROR in RUN, the pins after it, and the read cycle of the line
+    prog.pack();
+    probe = new_job("run_probe", c, prog, 40'h46_0000_0000, RES_CORE_MODE);
+    probe.cause_en = ALL_CAUSES;
+    probe.expect_cause = CA_ECC_ERROR;
+    probe.skip_pins = 1;
+    line = urand(TB_RING_LINES + 2, job_lines(probe) - 2);
+
+    // A corrected line ahead of it, so the job posts ECC_CORRECTED beside ECC_ERROR
+    probe.expect_corrected = 1;
+    clear_counters();
+    corrected = plan_single(c, urand(0, TB_RING_LINES - 1), urand(0, 1), urand(0, 1));
+    flip = plan_double(c, line, urand(0, 1));
+    sgi_report::info(name, $sformatf(
+                     "channel %0d, planned %s and %s", c, corrected.describe(), flip.describe()));
+    env.start_job(probe);
+    env.wait_job(probe, 400000);
+    env.check_job(probe);
+    require_read(flips);
+    check_counters(flips, "probe");
+    if (flip.read_cycle < 0) return;
+    require(probe.dispatched && flip.read_cycle > probe.dispatch_cycle, "probe line read in RUN");
+    check_read_to_wrstn(probe, flip);
+    check_abort_pins(probe, flip);
+    read_offset = flip.read_cycle - probe.start_cycle;
+    sgi_report::info(name, $sformatf("line %0d read %0d cycles after the start", line, read_offset
+                     ));
+
+    // Sweep the ABORT write around the line's abort cycle, read cycle + 3. The read cycle can
+    // move by a cycle or two from run to run, so each run aims with the latest one seen, and
+    // runs at offset 0 follow until one meets the abort cycle exactly.
+    for (int run = 0; run < 7 + 12 && !(run >= 7 && met); run++) begin
+      int     offset = run < 7 ? run - 3 : 0;
+      longint last;
+      longint target;
+      int     counted;
+      drop_plans();
+      job = new_job($sformatf("run_meet%0d", run), c, probe.prog, probe.base, probe.mode);
+      job.prog_len = probe.prog_len;
+      job.cause_en = ALL_CAUSES;
+      flip = plan(c, line, flip.half, flip.positions);
+      env.read(A_ECC_ERR_COUNT, errors_before);
+      env.setup_job(job);
+      env.clear_cause(c);
+      env.arm_job(job);
+      env.write(chan_addr(c, R_CTRL), CTRL_START, 0, last);
+      job.start_cycle = last;
+      job.wait_cycle = last + 1;
+      target = last + read_offset + 3 + offset;
+      env.wait_until_cycle(target - issue_lead);
+      env.write(chan_addr(c, R_CTRL), CTRL_ABORT, 0, last);
+      job.abort_cycle = last;
+      env.agent[c].relaxed = 1;
+      env.wait_job(job, 400000);
+      env.read(A_ECC_ERR_COUNT, errors_after);
+      counted = int'(errors_after - errors_before);
+      env.read_results(job);
+      job.post_cycle   = env.find_post_cycle(job);
+      env.last_post[c] = job.post_cycle >= 0 ? job.post_cycle : now_cycle() - 1;
+      sgi_report::info(name, $sformatf(
+                       "ABORT in cycle %0d, line read in %0d (abort cycle %0d): %s, line counted %0d",
+                       last,
+                       flip.read_cycle,
+                       flip.read_cycle + 3,
+                       cause_name(
+                           job.cause()
+                       ),
+                       counted
+                       ));
+      require(last == target, $sformatf("%s: ABORT write in the planned cycle", job.name));
+      if (flip.read_cycle >= 0) begin
+        if (flip.read_cycle - job.start_cycle != read_offset) drifted++;
+        read_offset = flip.read_cycle - job.start_cycle;
+      end
+      sgi_report::check(
+          job.cause() inside {CA_HOST_ABORT, CA_ECC_ERROR} && job.outcome() == OC_ABORTED, name,
+          $sformatf(
+          "%s: OUTCOME %s with %s", job.name, outcome_name(job.outcome()), cause_name(job.cause())
+          ));
+      if (flip.read_cycle >= 0 && last >= flip.read_cycle + 3) begin
+        sgi_report::check(
+            counted == 1, name, $sformatf(
+            "%s: ECC_ERR_COUNT grew by %0d for a line taken before the abort", job.name, counted));
+      end
+      if (flip.read_cycle >= 0 && last == flip.read_cycle + 3) begin
+        met = 1;
+        sgi_report::check(job.cause() == CA_HOST_ABORT, name, $sformatf(
+                          "ABORT in the abort cycle of the uncorrectable line in RUN: STATUS.CAUSE %s, expected HOST_ABORT",
+                          cause_name(
+                              job.cause()
+                          )
+                          ));
+        sgi_report::check(job.cause_reg[CA_HOST_ABORT] && !job.cause_reg[CA_ECC_ERROR], name,
+                          $sformatf("CAUSE %h in the same-cycle case", job.cause_reg));
+      end
+      if (flip.read_cycle >= 0 && last < flip.read_cycle + 3) begin
+        sgi_report::check(job.cause() == CA_HOST_ABORT, name, $sformatf(
+                          "ABORT %0d cycles before the line's abort cycle: STATUS.CAUSE %s",
+                          flip.read_cycle + 3 - last,
+                          cause_name(
+                              job.cause()
+                          )
+                          ));
+      end
+      if (flip.read_cycle >= 0 && last > flip.read_cycle + 3) begin
+        sgi_report::check(job.cause() == CA_ECC_ERROR, name, $sformatf(
+                          "ABORT %0d cycles after the line's abort cycle: STATUS.CAUSE %s",
+                          last - flip.read_cycle - 3,
+                          cause_name(
+                              job.cause()
+                          )
+                          ));
+      end
+      // Either abort comes no later than g + 3, so the pins follow the ECC_ERROR timing
+      if (flip.read_cycle >= 0) check_abort_pins(job, flip);
+      if (flip.read_cycle >= 0) begin
+        int actual = int'(last - flip.read_cycle - 3);
+        if (job.cause() == CA_ECC_ERROR && actual < first_ecc) first_ecc = actual;
+        if (job.cause() == CA_HOST_ABORT && actual > last_host) last_host = actual;
+      end
+      runs++;
+    end
+    require(met, "an ABORT write in the abort cycle of the line in RUN");
+    if (met) env.coverage.sample_ecc(ECC_MEETS_ABORT);
+    result($sformatf(
+           "%0d runs, the read cycle moved in %0d; HOST_ABORT up to %0d cycles past the abort cycle of the line, ECC_ERROR from %0d",
+           runs,
+           drifted,
+           last_host,
+           first_ecc
            ));
   endtask
 endclass
