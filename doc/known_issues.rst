@@ -493,9 +493,28 @@ These points are left open by the ring ECC of release 1.4.
   line is not checked period by period. The fetch-level tests check that no
   word of the line or of a later line is delivered.
 * An uncorrectable line meeting another abort cause in one cycle is tested
-  at the top level only with an ABORT write in VERIFY
-  (``top_ecc_abort_meet``). The same meeting in RUN, and with BUS_ERROR, is
-  checked only by the unit tests ``iso_ecc`` and ``sched_ecc``.
+  at the top level with an ABORT write in VERIFY (``top_ecc_abort_meet``)
+  and in RUN (``top_ecc_run_meet``). The meeting with BUS_ERROR is checked
+  only by the unit tests ``iso_ecc`` and ``sched_ecc``.
+* The specification drops unchecked a ring line that returns in the cycle
+  of its channel's exit, but does not give that cycle in terms of the abort
+  cycle. ``top_ecc_abort_meet`` and ``top_ecc_run_meet`` therefore check
+  ECC_ERR_COUNT only for an ABORT in the line's abort cycle (g + 3) or
+  later. In ``top_ecc_run_meet`` (seed 1) the line was counted in every run
+  whose ABORT had its abort cycle in g + 2, and in none with g + 1.
+* In ``top_ecc_run_meet`` the RAM read of one line of the same job, under
+  a fixed read latency and fixed handshake delays, comes 5,653 to 5,655
+  cycles after the START write (seed 1). The cause of the spread has not
+  been traced. The test aims each run with the read cycle of the run
+  before and repeats until an ABORT meets the abort cycle, and fails if
+  none does in 19 runs.
+* The assertions that the fetch document lists keep every line push out of
+  the rest of the job once ``ecc_error`` has pulsed, a cycle after the
+  take. None of them is named for the take cycle itself, in which the
+  uncorrectable line must not be pushed. That cycle is checked in
+  simulation by the fetch ECC scoreboard (``fetch_ecc_double``,
+  ``fetch_ecc_banks``), and at the top level only through the shift count
+  of ``top_ecc_double``.
 * The rule that ECC_EVENT records an uncorrectable line before a corrected
   one of the same cycle is reached at the top level only by chance in
   ``top_ecc_banks`` (seed 2 has such a cycle, seed 1 does not). The unit
