@@ -625,11 +625,16 @@ ecc_run_meet        As ``ecc_abort_meet``, for a line read in RUN, after a
                     so each run aims with the one seen last, and runs follow
                     until one ABORT meets the abort cycle (at most 19 runs).
                     Every run is parked from g + 7.
+ecc_behind_end      PROG_LEN three lines past the line of END and a
+                    double-bit error in the first line behind it: the
+                    channel takes the line while the job runs, so the job
+                    ends ABORTED with ECC_ERROR and not DONE, parked from
+                    g + 7, ECC_ERR_COUNT 1.
 =================== ==========================================================
 
 Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
-``double``, ``crc``, ``inject``, ``dr20``, ``positions`` and ``run_meet``
-also run on the small build (``top_ecc_small_``). The unit tests check the pieces alone:
+``double``, ``crc``, ``inject``, ``dr20``, ``positions``, ``run_meet`` and
+``behind_end`` also run on the small build (``top_ecc_small_``). The unit tests check the pieces alone:
 
 * ``ecc_enc_dec`` (and ``_s2``, ``_long``) runs the encoder and decoder
   against the testbench's model: all 72 single-bit errors on 200 words

@@ -78,7 +78,8 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       return test;
     end
     "ecc_model", "ecc_regs", "ecc_single", "ecc_double", "ecc_crc", "ecc_banks", "ecc_inject",
-        "ecc_dr20", "ecc_abort_meet", "ecc_positions", "ecc_run_meet": begin
+        "ecc_dr20", "ecc_abort_meet", "ecc_positions", "ecc_run_meet",
+        "ecc_behind_end": begin
       sgi_test_ecc test = new(env, name);
       return test;
     end

@@ -89,6 +89,7 @@ class sgi_test_ecc extends sgi_test_base;
       "ecc_abort_meet": test_abort_meet();
       "ecc_positions": test_positions();
       "ecc_run_meet": test_run_meet();
+      "ecc_behind_end": test_behind_end();
       default: super.body();
     endcase
   endtask
@@ -1640,5 +1641,43 @@ class sgi_test_ecc extends sgi_test_base;
            last_host,
            first_ecc
            ));
+  endtask
+  // An uncorrectable line that holds only words behind END but lies inside PROG_LEN. The channel
+  // takes it ahead of the interpreter, so the job ends ABORTED with ECC_ERROR, not DONE.
+  task automatic test_behind_end();
+    int          c = urand(0, NCH - 1);
+    sgi_program  prog = short_scan(c, RES_CORE_MODE, "behind_end", 2);
+    sgi_job      job;
+    sgi_ecc_flip flip;
+    int          end_line;
+    prog.base_offset = 4 * urand(0, 3);
+    prog.pack();
+    job = new_job("behind_end", c, prog, 40'h47_0000_0000, RES_CORE_MODE);
+    end_line = job_lines(job) - 1;
+    job.prog_len = 16 * (end_line + 4) - prog.base_offset;
+    job.cause_en = ALL_CAUSES;
+    job.expect_cause = CA_ECC_ERROR;
+    job.skip_pins = 1;
+    clear_counters();
+    flip = plan_double(c, end_line + 1, urand(0, 1));
+    sgi_report::info(name, $sformatf(
+                     "channel %0d, END in line %0d, PROG_LEN %0d, planned %s",
+                     c,
+                     end_line,
+                     job.prog_len,
+                     flip.describe()
+                     ));
+
+    env.start_job(job);
+    env.wait_job(job, 200000);
+    env.check_job(job);
+    require(job.dispatched, "job dispatched");
+    require_read(flips);
+    if (flip.read_cycle >= 0) begin
+      require(flip.read_cycle > job.dispatch_cycle, "line read in RUN");
+      check_read_to_wrstn(job, flip);
+      check_abort_pins(job, flip);
+    end
+    check_counters(flips, "behind_end");
   endtask
 endclass
