@@ -477,7 +477,7 @@ These points are left open by the ring ECC of release 1.4.
 * A line is checked when the channel takes it from the ring, not when its
   words run. With CRC_EN clear, an uncorrectable line that holds only words
   behind END aborts a job whose executed program was intact. The
-  specification states this.
+  specification states this, and ``top_ecc_behind_end`` checks it.
 * ECC_EVENT keeps one event, so when several lines are counted in one
   cycle only one is recorded. The counters count lines, not halves or bits.
 * Bits 31:16 of each check-bit RAM are unused, because the PDK's smallest
