@@ -557,9 +557,11 @@ wait for. DATA records count as fail records do in this wait.
 
 Every exit from VERIFY, PREP, ARMED or RUN (END, an abort, START_MISSED or
 a CRC mismatch) discards the channel's outstanding reads and empties its
-ring, so that data of one job can never reach the next job. The move from
-VERIFY to WAIT after a match resets the fetch in the same way, and finds
-nothing to discard.
+ring, so that data of one job can never reach the next job. The exit of
+an abort is its abort cycle in VERIFY, and the cycle after the abort cycle
+(the first DRAIN cycle) in PREP, ARMED and RUN. The move from VERIFY to
+WAIT after a match resets the fetch in the same way, and finds nothing to
+discard.
 
 Aborts
 ------
