@@ -608,10 +608,15 @@ ecc_dr20            PROG_BASE at 0x...0FF4, a one-line first burst at a 4 KB
                     every read of a ring row two cycles or more after that
                     row's latest write in the job, no ECC event and both
                     counts zero (DR-20).
-ecc_abort_meet      An ABORT write swept from 3 cycles before to 3 cycles
-                    after the abort cycle of an uncorrectable line in VERIFY:
-                    HOST_ABORT up to the same cycle, where the line is still
-                    counted, ECC_ERROR after it.
+ecc_abort_meet      An ABORT write whose abort cycle is swept from g to
+                    g + 6, where g is the RAM read of an uncorrectable line
+                    in VERIFY. Up to g + 2 the line is dropped with the
+                    exit (HOST_ABORT, ECC_ERR_COUNT and ECC_EVENT
+                    unchanged). From g + 3 it is counted and ECC_EVENT
+                    shows it, with HOST_ABORT in g + 3 and ECC_ERROR after
+                    it. Of HOST_ABORT and ECC_ERROR, CAUSE holds the job's
+                    cause only. Each run flips another pair of the line, so
+                    that its ECC_EVENT differs from the run before.
 ecc_positions       Every position of both halves through every bank: line
                     NUM_BANKS × i + b has position i of half 0 and position
                     (i + 36) mod 72 of half 1 flipped. The job's pins and
@@ -620,11 +625,14 @@ ecc_positions       Every position of both halves through every bank: line
                     shows the latest line with both syndromes.
 ecc_run_meet        As ``ecc_abort_meet``, for a line read in RUN, after a
                     probe job that also takes a corrected line (CAUSE holds
-                    ECC_ERROR and ECC_CORRECTED, both counts 1). The read
-                    cycle of the line moves by a cycle or two between runs,
-                    so each run aims with the one seen last, and runs follow
-                    until one ABORT meets the abort cycle (at most 19 runs).
-                    Every run is parked from g + 7.
+                    ECC_ERROR and ECC_CORRECTED, both counts 1). The exit
+                    of an abort in RUN is one cycle after its abort cycle,
+                    so the line is dropped up to g + 1 and counted from
+                    g + 2, with HOST_ABORT up to g + 3. The read cycle of
+                    the line moves by a cycle or two between runs, so each
+                    run aims with the one seen last, and further runs aim
+                    at each abort cycle from g to g + 3 not yet reached
+                    (at most 31 runs). Every run is parked from g + 7.
 ecc_behind_end      PROG_LEN three lines past the line of END and a
                     double-bit error in the first line behind it: the
                     channel takes the line while the job runs, so the job

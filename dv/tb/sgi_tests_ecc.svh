@@ -1279,8 +1279,124 @@ class sgi_test_ecc extends sgi_test_base;
     require(env.jobs_checked == 4, "four jobs checked");
   endtask
 
+  // A new uncorrectable pair for the same line. Its ECC_EVENT value differs from the one before
+  // the run, so a line that was not counted cannot pass for one that was.
+  function sgi_ecc_flip plan_double_new_event(int c, int line, int half, bit [31:0] event_before);
+    forever begin
+      int          first = urand(0, 71);
+      int          second = urand(0, 70);
+      int          positions             [$];
+      sgi_ecc_flip candidate;
+      if (second >= first) second++;
+      positions = '{first, second};
+      candidate = new(c, line, half, positions);
+      if (candidate.uncorrectable() && candidate.event_value() != event_before) begin
+        return plan(c, line, half, positions);
+      end
+    end
+  endfunction
+
+  // An ABORT write meets an uncorrectable line read in cycle g. The line returns in g + 2 and is
+  // taken only if that comes before the channel's exit, which is the abort cycle in VERIFY and
+  // the cycle after it in RUN. A taken line raises ECC_ERROR in g + 3, and HOST_ABORT stays the
+  // cause when its own abort cycle is no later, by coming first or by its lower code.
+  function void check_meet(sgi_job job, sgi_ecc_flip flip, bit in_run, int counted,
+                           bit [31:0] event_before, bit [31:0] event_after);
+    longint g = flip.read_cycle;
+    longint abort_cycle = job.abort_cycle;
+    longint exit_cycle = in_run ? abort_cycle + 1 : abort_cycle;
+    bit taken = g >= 0 && g + 2 < exit_cycle;
+    int exp_cause = taken && g + 3 < abort_cycle ? CA_ECC_ERROR : CA_HOST_ABORT;
+    string where = g >= 0 ? $sformatf(
+        "%s: ABORT with abort cycle %0d, line read in g = %0d (g + %0d)",
+        job.name,
+        abort_cycle,
+        g,
+        abort_cycle - g
+    ) : $sformatf(
+        "%s: ABORT with abort cycle %0d, line not read", job.name, abort_cycle
+    );
+
+    sgi_report::check(counted == int'(taken), name, $sformatf(
+                      "%s: ECC_ERR_COUNT grew by %0d, expected %0d (line %s)",
+                      where,
+                      counted,
+                      taken,
+                      taken ? "taken in g + 2" : "dropped"
+                      ));
+    sgi_report::check(job.outcome() == OC_ABORTED && job.cause() == exp_cause, name, $sformatf(
+                      "%s: OUTCOME %s with STATUS.CAUSE %s, expected ABORTED with %s",
+                      where,
+                      outcome_name(
+                          job.outcome()
+                      ),
+                      cause_name(
+                          job.cause()
+                      ),
+                      cause_name(
+                          exp_cause
+                      )
+                      ));
+    sgi_report::check(
+        job.cause_reg[CA_HOST_ABORT] == (exp_cause == CA_HOST_ABORT) &&
+        job.cause_reg[CA_ECC_ERROR] == (exp_cause == CA_ECC_ERROR),
+        name, $sformatf(
+        "%s: CAUSE %h, expected %s set and %s clear",
+        where,
+        job.cause_reg,
+        cause_name(
+            exp_cause
+        ),
+        cause_name(
+            exp_cause == CA_HOST_ABORT ? CA_ECC_ERROR : CA_HOST_ABORT
+        )
+        ));
+    sgi_report::check(event_after == (taken ? flip.event_value() : event_before), name, $sformatf(
+                      "%s: ECC_EVENT %h, expected %h (%s)",
+                      where,
+                      event_after,
+                      taken ? flip.event_value() : event_before,
+                      taken ? "the line" : "unchanged"
+                      ));
+  endfunction
+
+  // First abort cycle from g to g + 3 that no run of a sweep has reached, or -1
+  function int first_unreached(bit counted_at[int]);
+    for (int distance = 0; distance <= 3; distance++) begin
+      if (!counted_at.exists(distance)) return distance;
+    end
+    return -1;
+  endfunction
+
+  // Abort cycles reached in a sweep, relative to g, and whether the line was counted
+  function string meet_summary(bit counted_at[int]);
+    string text = "";
+    int    lowest = 0;
+    int    highest = 0;
+    foreach (counted_at[distance]) begin
+      if (distance < lowest) lowest = distance;
+      if (distance > highest) highest = distance;
+    end
+
+    // List in cycle order. The coverage build's simulator walked this array's keys out of order.
+    for (int distance = lowest; distance <= highest; distance++) begin
+      if (!counted_at.exists(distance)) continue;
+      text = {
+        text,
+        text == "" ? "" : ", ",
+        $sformatf(
+            "g %s %0d %s",
+            distance < 0 ? "-" : "+",
+            distance < 0 ? -distance : distance,
+            counted_at[distance] ? "counted" : "dropped"
+        )
+      };
+    end
+    return text;
+  endfunction
+
   // An uncorrectable line in VERIFY meets a host ABORT: the ABORT write is swept across the
-  // abort cycle of the line, which a first run measures
+  // abort cycle of the line, which a first run measures, from g to g + 6
   task automatic test_abort_meet();
     int                 c = urand(0, NCH - 1);
     sgi_job             job;
@@ -1291,9 +1407,9 @@ class sgi_test_ecc extends sgi_test_base;
     longint             issue_lead;
     bit          [31:0] errors_before;
     bit          [31:0] errors_after;
-    int                 first_ecc = 99;
-    int                 last_host = -99;
-    bit                 met;
+    bit          [31:0] event_before;
+    bit          [31:0] event_after;
+    bit                 counted_at            [int];
     env.mem.lat_min = 100;
     env.mem.lat_max = 100;
     env.mem.arready_pct = 100;
@@ -1323,32 +1439,34 @@ class sgi_test_ecc extends sgi_test_base;
     sgi_report::info(name, $sformatf("line %0d read %0d cycles after the start", line, read_offset
                      ));
 
-    // Sweep the ABORT write around the line's abort cycle, read cycle + 3
-    for (int offset = -3; offset <= 3; offset++) begin
+    // Sweep the ABORT write from the line's read cycle to three cycles past its abort cycle
+    for (int distance = 0; distance <= 6; distance++) begin
       longint last;
       longint target;
       int     counted;
       drop_plans();
-      job = new_job($sformatf("meet%0d", offset + 3), c, probe.prog, probe.base, probe.mode);
+      job = new_job($sformatf("meet%0d", distance), c, probe.prog, probe.base, probe.mode);
       job.prog_len = probe.prog_len;
       job.set_crc();
       job.cause_en = ALL_CAUSES;
       job.pass_result = 0;
-      flip = plan(c, line, flip.half, flip.positions);
       env.read(A_ECC_ERR_COUNT, errors_before);
+      env.read(A_ECC_EVENT, event_before);
+      flip = plan_double_new_event(c, line, flip.half, event_before);
       env.setup_job(job);
       env.clear_cause(c);
       env.arm_job(job);
       env.write(chan_addr(c, R_CTRL), CTRL_START, 0, last);
       job.start_cycle = last;
       job.wait_cycle = last + 1;
-      target = last + read_offset + 3 + offset;
+      target = last + read_offset + distance;
       env.wait_until_cycle(target - issue_lead);
       env.write(chan_addr(c, R_CTRL), CTRL_ABORT, 0, last);
       job.abort_cycle = last;
       env.agent[c].relaxed = 1;
       env.wait_job(job, 100000);
       env.read(A_ECC_ERR_COUNT, errors_after);
+      env.read(A_ECC_EVENT, event_after);
       counted = int'(errors_after - errors_before);
       env.read_results(job);
       sgi_report::info(name, $sformatf(
@@ -1362,47 +1480,21 @@ class sgi_test_ecc extends sgi_test_base;
                        counted
                        ));
       require(last == target, $sformatf("%s: ABORT write in the planned cycle", job.name));
-      if (offset >= -2) begin
-        require(flip.read_cycle == last - 3 - offset, $sformatf(
+      if (distance >= 1) begin
+        require(flip.read_cycle == last - distance, $sformatf(
                 "%s: line read in the cycle of the probe", job.name));
       end
-      sgi_report::check(
-          job.cause() inside {CA_HOST_ABORT, CA_ECC_ERROR} && job.outcome() == OC_ABORTED, name,
-          $sformatf(
-          "%s: OUTCOME %s with %s", job.name, outcome_name(job.outcome()), cause_name(job.cause())
-          ));
-      if (flip.read_cycle >= 0 && last >= flip.read_cycle + 3) begin
-        sgi_report::check(
-            counted == 1, name, $sformatf(
-            "%s: ECC_ERR_COUNT grew by %0d for a line taken before the abort", job.name, counted));
-      end
-      if (flip.read_cycle >= 0 && last == flip.read_cycle + 3) begin
-        met = 1;
-        sgi_report::check(job.cause() == CA_HOST_ABORT, name, $sformatf(
-                          "ABORT in the abort cycle of the uncorrectable line: STATUS.CAUSE %s, expected HOST_ABORT",
-                          cause_name(
-                              job.cause()
-                          )
-                          ));
-        sgi_report::check(job.cause_reg[CA_HOST_ABORT] && !job.cause_reg[CA_ECC_ERROR], name,
-                          $sformatf("CAUSE %h in the same-cycle case", job.cause_reg));
-      end
-      if (flip.read_cycle >= 0 && last > flip.read_cycle + 3) begin
-        sgi_report::check(job.cause() == CA_ECC_ERROR, name, $sformatf(
-                          "ABORT %0d cycles after the line's abort cycle: STATUS.CAUSE %s",
-                          last - flip.read_cycle - 3,
-                          cause_name(
-                              job.cause()
-                          )
-                          ));
-      end
-      if (job.cause() == CA_ECC_ERROR && offset < first_ecc) first_ecc = offset;
-      if (job.cause() == CA_HOST_ABORT) last_host = offset;
+      check_meet(job, flip, 0, counted, event_before, event_after);
+      if (flip.read_cycle >= 0) counted_at[int'(last-flip.read_cycle)] = counted != 0;
     end
-    require(met, "an ABORT write in the abort cycle of the line");
-    if (met) env.coverage.sample_ecc(ECC_MEETS_ABORT);
-    result($sformatf("HOST_ABORT up to offset %0d, ECC_ERROR from offset %0d", last_host, first_ecc
-           ));
+
+    // Abort cycles g to g + 3 are where the rule changes
+    for (int distance = 0; distance <= 3; distance++) begin
+      require(counted_at.exists(distance), $sformatf(
+              "an ABORT with its abort cycle in g + %0d", distance));
+    end
+    if (counted_at.exists(3)) env.coverage.sample_ecc(ECC_MEETS_ABORT);
+    result($sformatf("VERIFY, abort cycle of the ABORT at %s", meet_summary(counted_at)));
   endtask
 
   // Every position of both halves, through every bank: line NUM_BANKS * i + b flips position i
@@ -1468,22 +1560,22 @@ class sgi_test_ecc extends sgi_test_base;
   // An uncorrectable line in RUN meets a host ABORT: as test_abort_meet, with the line read
   // after the dispatch, and with fixed memory latency and handshake delays
   task automatic test_run_meet();
-    int                 c = urand(0, NCH - 1);
-    sgi_program         prog = program_of_lines(c, RES_CORE_MODE, "run_meet", 3 * TB_RING_LINES);
-    sgi_job             probe;
-    sgi_job             job;
-    sgi_ecc_flip        flip;
-    sgi_ecc_flip        corrected;
-    int                 line;
-    longint             read_offset;
-    longint             issue_lead;
-    bit          [31:0] errors_before;
-    bit          [31:0] errors_after;
-    int                 first_ecc = 99;
-    int                 last_host = -99;
-    int                 drifted = 0;
-    int                 runs = 0;
-    bit                 met;
+    int c = urand(0, NCH - 1);
+    sgi_program prog = program_of_lines(c, RES_CORE_MODE, "run_meet", 3 * TB_RING_LINES);
+    sgi_job probe;
+    sgi_job job;
+    sgi_ecc_flip flip;
+    sgi_ecc_flip corrected;
+    int line;
+    longint read_offset;
+    longint issue_lead;
+    bit [31:0] errors_before;
+    bit [31:0] errors_after;
+    bit [31:0] event_before;
+    bit [31:0] event_after;
+    bit counted_at[int];
+    int drifted = 0;
+    int runs = 0;
     env.mem.lat_min = 100;
     env.mem.lat_max = 100;
     env.mem.arready_pct = 100;
@@ -1538,11 +1630,11 @@ class sgi_test_ecc extends sgi_test_base;
     sgi_report::info(name, $sformatf("line %0d read %0d cycles after the start", line, read_offset
                      ));
 
-    // Sweep the ABORT write around the line's abort cycle, read cycle + 3. The read cycle can
-    // move by a cycle or two from run to run, so each run aims with the latest one seen, and
-    // runs at offset 0 follow until one meets the abort cycle exactly.
-    for (int run = 0; run < 7 + 12 && !(run >= 7 && met); run++) begin
-      int     offset = run < 7 ? run - 3 : 0;
+    // Sweep the ABORT write from the line's read cycle to three cycles past its abort cycle. The
+    // read cycle can move by a cycle or two from run to run, so each run aims with the latest
+    // one seen, and further runs aim at each abort cycle from g to g + 3 not reached yet.
+    for (int run = 0; run < 7 + 24 && !(run >= 7 && first_unreached(counted_at) < 0); run++) begin
+      int     distance = run < 7 ? run : first_unreached(counted_at);
       longint last;
       longint target;
       int     counted;
@@ -1550,30 +1642,33 @@ class sgi_test_ecc extends sgi_test_base;
       job = new_job($sformatf("run_meet%0d", run), c, probe.prog, probe.base, probe.mode);
       job.prog_len = probe.prog_len;
       job.cause_en = ALL_CAUSES;
-      flip = plan(c, line, flip.half, flip.positions);
       env.read(A_ECC_ERR_COUNT, errors_before);
+      env.read(A_ECC_EVENT, event_before);
+      flip = plan_double_new_event(c, line, flip.half, event_before);
       env.setup_job(job);
       env.clear_cause(c);
       env.arm_job(job);
       env.write(chan_addr(c, R_CTRL), CTRL_START, 0, last);
       job.start_cycle = last;
       job.wait_cycle = last + 1;
-      target = last + read_offset + 3 + offset;
+      target = last + read_offset + distance;
       env.wait_until_cycle(target - issue_lead);
       env.write(chan_addr(c, R_CTRL), CTRL_ABORT, 0, last);
       job.abort_cycle = last;
       env.agent[c].relaxed = 1;
       env.wait_job(job, 400000);
       env.read(A_ECC_ERR_COUNT, errors_after);
+      env.read(A_ECC_EVENT, event_after);
       counted = int'(errors_after - errors_before);
       env.read_results(job);
       job.post_cycle   = env.find_post_cycle(job);
       env.last_post[c] = job.post_cycle >= 0 ? job.post_cycle : now_cycle() - 1;
       sgi_report::info(name, $sformatf(
-                       "ABORT in cycle %0d, line read in %0d (abort cycle %0d): %s, line counted %0d",
+                       "ABORT in cycle %0d, line read in %0d (abort cycle %0d, %0d cycles after the START write): %s, line counted %0d",
                        last,
                        flip.read_cycle,
                        flip.read_cycle + 3,
+                       flip.read_cycle - job.start_cycle,
                        cause_name(
                            job.cause()
                        ),
@@ -1583,63 +1678,28 @@ class sgi_test_ecc extends sgi_test_base;
       if (flip.read_cycle >= 0) begin
         if (flip.read_cycle - job.start_cycle != read_offset) drifted++;
         read_offset = flip.read_cycle - job.start_cycle;
+        counted_at[int'(last-flip.read_cycle)] = counted != 0;
       end
-      sgi_report::check(
-          job.cause() inside {CA_HOST_ABORT, CA_ECC_ERROR} && job.outcome() == OC_ABORTED, name,
-          $sformatf(
-          "%s: OUTCOME %s with %s", job.name, outcome_name(job.outcome()), cause_name(job.cause())
-          ));
-      if (flip.read_cycle >= 0 && last >= flip.read_cycle + 3) begin
-        sgi_report::check(
-            counted == 1, name, $sformatf(
-            "%s: ECC_ERR_COUNT grew by %0d for a line taken before the abort", job.name, counted));
-      end
-      if (flip.read_cycle >= 0 && last == flip.read_cycle + 3) begin
-        met = 1;
-        sgi_report::check(job.cause() == CA_HOST_ABORT, name, $sformatf(
-                          "ABORT in the abort cycle of the uncorrectable line in RUN: STATUS.CAUSE %s, expected HOST_ABORT",
-                          cause_name(
-                              job.cause()
-                          )
-                          ));
-        sgi_report::check(job.cause_reg[CA_HOST_ABORT] && !job.cause_reg[CA_ECC_ERROR], name,
-                          $sformatf("CAUSE %h in the same-cycle case", job.cause_reg));
-      end
-      if (flip.read_cycle >= 0 && last < flip.read_cycle + 3) begin
-        sgi_report::check(job.cause() == CA_HOST_ABORT, name, $sformatf(
-                          "ABORT %0d cycles before the line's abort cycle: STATUS.CAUSE %s",
-                          flip.read_cycle + 3 - last,
-                          cause_name(
-                              job.cause()
-                          )
-                          ));
-      end
-      if (flip.read_cycle >= 0 && last > flip.read_cycle + 3) begin
-        sgi_report::check(job.cause() == CA_ECC_ERROR, name, $sformatf(
-                          "ABORT %0d cycles after the line's abort cycle: STATUS.CAUSE %s",
-                          last - flip.read_cycle - 3,
-                          cause_name(
-                              job.cause()
-                          )
-                          ));
-      end
+      check_meet(job, flip, 1, counted, event_before, event_after);
+
       // Either abort comes no later than g + 3, so the pins follow the ECC_ERROR timing
       if (flip.read_cycle >= 0) check_abort_pins(job, flip);
-      if (flip.read_cycle >= 0) begin
-        int actual = int'(last - flip.read_cycle - 3);
-        if (job.cause() == CA_ECC_ERROR && actual < first_ecc) first_ecc = actual;
-        if (job.cause() == CA_HOST_ABORT && actual > last_host) last_host = actual;
-      end
       runs++;
     end
-    require(met, "an ABORT write in the abort cycle of the line in RUN");
-    if (met) env.coverage.sample_ecc(ECC_MEETS_ABORT);
+
+    // Abort cycles g to g + 3 are where the rule changes
+    for (int distance = 0; distance <= 3; distance++) begin
+      require(counted_at.exists(distance), $sformatf(
+              "an ABORT with its abort cycle in g + %0d in RUN", distance));
+    end
+    if (counted_at.exists(3)) env.coverage.sample_ecc(ECC_MEETS_ABORT);
     result($sformatf(
-           "%0d runs, the read cycle moved in %0d; HOST_ABORT up to %0d cycles past the abort cycle of the line, ECC_ERROR from %0d",
+           "%0d runs, the read cycle moved in %0d; RUN, abort cycle of the ABORT at %s",
            runs,
            drifted,
-           last_host,
-           first_ecc
+           meet_summary(
+               counted_at
+           )
            ));
   endtask
   // An uncorrectable line that holds only words behind END but lies inside PROG_LEN. The channel
