@@ -496,18 +496,26 @@ These points are left open by the ring ECC of release 1.4.
   at the top level with an ABORT write in VERIFY (``top_ecc_abort_meet``)
   and in RUN (``top_ecc_run_meet``). The meeting with BUS_ERROR is checked
   only by the unit tests ``iso_ecc`` and ``sched_ecc``.
-* The specification drops unchecked a ring line that returns in the cycle
-  of its channel's exit, but does not give that cycle in terms of the abort
-  cycle. ``top_ecc_abort_meet`` and ``top_ecc_run_meet`` therefore check
-  ECC_ERR_COUNT only for an ABORT in the line's abort cycle (g + 3) or
-  later. In ``top_ecc_run_meet`` (seed 1) the line was counted in every run
-  whose ABORT had its abort cycle in g + 2, and in none with g + 1.
+* ``top_ecc_abort_meet`` and ``top_ecc_run_meet`` place the abort cycle
+  of an ABORT write from g to g + 6, where g is the RAM read of an
+  uncorrectable line, and check ECC_ERR_COUNT, ECC_EVENT, STATUS.CAUSE and
+  the HOST_ABORT and ECC_ERROR bits of CAUSE in every run. The expected
+  values follow from the exit cycle of an abort (the abort cycle in VERIFY,
+  the cycle after it in RUN), so the line is counted from g + 3 in VERIFY
+  and from g + 2 in RUN. An ABORT in g in VERIFY exits in the cycle of the
+  line's RAM read, and the tests expect that line not to be counted,
+  because the channel is in IDLE when it returns. An abort cycle before g
+  is not aimed at, the other CAUSE bits of these runs are not compared,
+  ``top_ecc_abort_meet`` runs in the full build only, and both tests run
+  with seed 1 only in the test list.
 * In ``top_ecc_run_meet`` the RAM read of one line of the same job, under
   a fixed read latency and fixed handshake delays, comes 5,653 to 5,655
   cycles after the START write (seed 1). The cause of the spread has not
   been traced. The test aims each run with the read cycle of the run
-  before and repeats until an ABORT meets the abort cycle, and fails if
-  none does in 19 runs.
+  before, then aims further runs at each abort cycle from g to g + 3 that
+  no run has reached, and fails if one is still missing after 31 runs.
+  Seed 1 needs 13 runs. In the small build the read cycle did not move
+  (seed 1).
 * The assertions that the fetch document lists keep every line push out of
   the rest of the job once ``ecc_error`` has pulsed, a cycle after the
   take. None of them is named for the take cycle itself, in which the
