@@ -480,7 +480,7 @@ These points are left open by the ring ECC of release 1.4.
 * A line is checked when the channel takes it from the ring, not when its
   words run. With CRC_EN clear, an uncorrectable line that holds only words
   behind END aborts a job whose executed program was intact. The
-  specification states this.
+  specification states this, and ``top_ecc_behind_end`` checks it.
 * ECC_EVENT keeps one event, so when several lines are counted in one
   cycle only one is recorded. The counters count lines, not halves or bits.
 * Bits 31:16 of each check-bit RAM are unused, because the PDK's smallest
@@ -496,9 +496,29 @@ These points are left open by the ring ECC of release 1.4.
   line is not checked period by period. The fetch-level tests check that no
   word of the line or of a later line is delivered.
 * An uncorrectable line meeting another abort cause in one cycle is tested
-  at the top level only with an ABORT write in VERIFY
-  (``top_ecc_abort_meet``). The same meeting in RUN, and with BUS_ERROR, is
-  checked only by the unit tests ``iso_ecc`` and ``sched_ecc``.
+  at the top level with an ABORT write in VERIFY (``top_ecc_abort_meet``)
+  and in RUN (``top_ecc_run_meet``). The meeting with BUS_ERROR is checked
+  only by the unit tests ``iso_ecc`` and ``sched_ecc``.
+* ``top_ecc_abort_meet`` and ``top_ecc_run_meet`` place the abort cycle
+  of an ABORT write from g to g + 6, where g is the RAM read of an
+  uncorrectable line, and check ECC_ERR_COUNT, ECC_EVENT, STATUS.CAUSE and
+  the HOST_ABORT and ECC_ERROR bits of CAUSE in every run. The expected
+  values follow from the exit cycle of an abort (the abort cycle in VERIFY,
+  the cycle after it in RUN), so the line is counted from g + 3 in VERIFY
+  and from g + 2 in RUN. An ABORT in g in VERIFY exits in the cycle of the
+  line's RAM read, and the tests expect that line not to be counted,
+  because the channel is in IDLE when it returns. An abort cycle before g
+  is not aimed at, the other CAUSE bits of these runs are not compared,
+  ``top_ecc_abort_meet`` runs in the full build only, and both tests run
+  with seed 1 only in the test list.
+* In ``top_ecc_run_meet`` the RAM read of one line of the same job, under
+  a fixed read latency and fixed handshake delays, comes 5,653 to 5,655
+  cycles after the START write (seed 1). The cause of the spread has not
+  been traced. The test aims each run with the read cycle of the run
+  before, then aims further runs at each abort cycle from g to g + 3 that
+  no run has reached, and fails if one is still missing after 31 runs.
+  Seed 1 needs 13 runs. In the small build the read cycle did not move
+  (seed 1).
 * The rule that ECC_EVENT records an uncorrectable line before a corrected
   one of the same cycle is reached at the top level only by chance in
   ``top_ecc_banks`` (seed 2 has such a cycle, seed 1 does not). The unit
