@@ -15,7 +15,7 @@ Blocks
 ======
 
 ``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
-about 707,000 cells the full build is far past 40,000 cells, the size above
+about 704,000 cells the full build is far past 40,000 cells, the size above
 which a design is laid out at reduced size or unit by unit. ``make pnr``
 therefore lays out three blocks instead, the small top at reduced size and
 two units at full size, each from the same configuration and constraints.
@@ -98,8 +98,8 @@ A block passes ``make pnr`` only if all of these hold:
 
 The result line of a block reads as follows::
 
-  pnr: fetch: pass, 80,481 cells, 10,032 um2, utilization 43.9%, 8 macros,
-  setup +959.5 ps (WC), hold +15.1 ps (BC), DRC 0, unrouted 0, equivalence pass
+  pnr: fetch: pass, 80,570 cells, 10,004 um2, utilization 43.8%, 8 macros,
+  setup +961.3 ps (WC), hold +19.4 ps (BC), DRC 0, unrouted 0, equivalence pass
 
 You can change these make variables:
 
@@ -154,32 +154,34 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       706,593                  ``synth``
-Cell area                                   113,134 um2, 46% in      ``synth``
+Cells                                       704,131                  ``synth``
+Cell area                                   113,157 um2, 46% in      ``synth``
                                             registers
-Flip-flops                                  164,191                  ``synth``
+Flip-flops                                  164,192                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +5.9 ps                  ``synth``
+Worst setup slack, synthesis estimate       +9.8 ps                  ``synth``
 Worst setup slack, path report              +79.5 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. Its worst endpoints, and the
 worst paths of the estimate, are these:
 
-=========== ================================ ================================== ========= =========
-Report      Start                            End                                Slack     Target
-=========== ================================ ================================== ========= =========
-Estimate    ``u_regs.wdata_q[0]``            ``pslverr_o``                      +5.9 ps   ``synth``
-Estimate    ``u_faillog.error_q``            ``u_faillog.reserved_q[31]``       +6.1 ps   ``synth``
-Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the  +79.5 ps  ``synth``
+=========== ================================ ======================================= ========= =========
+Report      Start                            End                                     Slack     Target
+=========== ================================ ======================================= ========= =========
+Estimate    ``u_regs.wdata_q[16]``           ``pslverr_o``                           +9.8 ps   ``synth``
+Estimate    ``u_sched.timer_lo_q[1]``        ``u_fetch.u_axi_rd.write_data_q[15]``   +51.4 ps  ``synth``
+Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the       +79.5 ps  ``synth``
             channel 0                        same channel
-=========== ================================ ================================== ========= =========
+=========== ================================ ======================================= ========= =========
 
 The register path is the refusal decision of an APB write, which reaches
-``pslverr_o`` through the output delay of the port budget. The fail log
-path is its reserved count behind the write error state. The interpreter
-path is the multiply of a SHIFT's count by the port width.
+``pslverr_o`` through the output delay of the port budget. The scheduler
+path is a missed timed start. The compare of the timer with the start time
+aborts the channel, and its flush reaches the write enable of the ring data
+in the read manager, which drops the channel's beats. The interpreter path
+is the multiply of a SHIFT's count by the port width.
 On the first synthesis of release 1.4 the path report was -5.4 ps, and
 after a first fix -79.6 ps, on paths from a START_TIME write through the
 timed entry compares of the scheduler into its start time registers and
@@ -226,38 +228,39 @@ RTL:
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run on 4 threads, beside a
-coverage run and a full test run on the same machine. It took 21 minutes
-in all, synthesis and equivalence checks included.
+The figures below are of one ``make pnr`` run on 8 threads, beside the
+synthesis of the full build, test runs and model checks on the same
+machine. It took 10 minutes in all, synthesis and equivalence checks
+included.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       109,730      59,871       31,806       ``pnr``
-Worst setup slack after synthesis,          +171.3 ps    +202.0 ps    +311.5 ps    ``pnr``
+Cells after synthesis                       109,788      59,859       31,861       ``pnr``
+Worst setup slack after synthesis,          +122.8 ps    +246.7 ps    +257.9 ps    ``pnr``
 estimate
-Worst setup slack after synthesis, path     +290.7 ps    +557.7 ps    +214.6 ps    ``pnr``
+Worst setup slack after synthesis, path     +328.6 ps    +488.1 ps    +229.6 ps    ``pnr``
 report
-Standard cells placed (no fill)             124,108      80,481       36,762       ``pnr``
-Standard cell area                          17,842 um2   10,032 um2   5,277 um2    ``pnr``
+Standard cells placed (no fill)             124,487      80,570       36,936       ``pnr``
+Standard cell area                          17,896 um2   10,004 um2   5,276 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    42,866 um2   39,750 um2   12,784 um2   ``pnr``
-Utilization                                 42.5%        43.9%        42.8%        ``pnr``
-Nets                                        121,897      82,020       36,569       ``pnr``
+Die area                                    42,893 um2   39,735 um2   12,787 um2   ``pnr``
+Utilization                                 42.6%        43.8%        42.8%        ``pnr``
+Nets                                        122,246      81,641       36,741       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +845.7 ps    +959.5 ps    +517.6 ps    ``pnr``
-Worst hold slack (WC)                       +60.9 ps     +52.9 ps     +49.2 ps     ``pnr``
-Worst setup slack (BC)                      +1353.8 ps   +1383.9 ps   +564.8 ps    ``pnr``
-Worst hold slack (BC)                       +24.2 ps     +15.1 ps     +22.7 ps     ``pnr``
+Worst setup slack (WC)                      +807.9 ps    +961.3 ps    +530.7 ps    ``pnr``
+Worst hold slack (WC)                       +58.8 ps     +62.1 ps     +54.8 ps     ``pnr``
+Worst setup slack (BC)                      +1322.0 ps   +1406.6 ps   +583.8 ps    ``pnr``
+Worst hold slack (BC)                       +24.5 ps     +19.4 ps     +27.3 ps     ``pnr``
 Total negative setup and hold slack         0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     433 s        271 s        293 s        ``pnr``
+Layout time, flow alone                     192 s        120 s        87 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The synthesis path report estimates wires from the area and is

@@ -371,15 +371,15 @@ Implementation
   fail log are laid out only at the small build's size, and the paths
   between the laid-out blocks are timed only through each block's port
   budgets.
-* The fetch path has 59,871 cells after synthesis, past 40,000, and is
-  laid out whole as one unit.
+* The fetch path has 59,859 cells after synthesis (``make pnr``), past
+  40,000, and is laid out whole as one unit.
 * Only channel 5 is laid out. Another channel number changes only a
   constant. Only the fastest WRCK divide (2) is timed.
 * The power grid of each block is checked for connection at the floorplan.
   No IR-drop analysis is run.
-* The fetch path's hold slack at BC is +15.1 ps, and no extra hold margin
-  is set in the flow.
-* The full build meets the clock in synthesis by +5.9 ps in the estimate
+* The fetch path's hold slack at BC is +19.4 ps (``make pnr``), and no
+  extra hold margin is set in the flow.
+* The full build meets the clock in synthesis by +9.8 ps in the estimate
   and +79.5 ps in the path report (``make synth``). Two earlier syntheses
   of release 1.4 gave -5.4 ps and -79.6 ps in the path report, and the
   first of release 1.5 gave -50.1 ps, each before an RTL fix that the

@@ -173,21 +173,22 @@ the make target named with it.
 | Mutants killed | 54 of 59, 3 proved equivalent, 2 waived with their reasons (M031, M042); the eight rows drawn from the lines of release 1.4 and the four of release 1.5 all killed; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Read protocol models (the message model and the pipeline model; neither holds the read-ID reserve or the ring ECC) | no error in either model, 3,930,842 and 1,216,526 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 706,593 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +5.9 ps in the estimate and +79.5 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 124,108 cells, 17,842 um2, 42.5% utilization, no macro; worst setup +845.7 ps (WC), worst hold +24.2 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of the fetch path at full size (`fetch`), both corners | 80,481 cells, 10,032 um2, 43.9% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +959.5 ps (WC), worst hold +15.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,762 cells, 5,277 um2, 42.8% utilization, no macro; worst setup +517.6 ps (WC), worst hold +22.7 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner | 704,131 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +9.8 ps in the estimate and +79.5 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 124,487 cells, 17,896 um2, 42.6% utilization, no macro; worst setup +807.9 ps (WC), worst hold +24.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the fetch path at full size (`fetch`), both corners | 80,570 cells, 10,004 um2, 43.8% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +961.3 ps (WC), worst hold +19.4 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,936 cells, 5,276 um2, 42.8% utilization, no macro; worst setup +530.7 ps (WC), worst hold +27.3 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 707,000 cells it is far past 40,000 cells, the size above which a
+At about 704,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 21
-minutes on 4 threads beside a coverage run and a test run, and `make gate`
-took under a minute on the netlists that `make synth` and `make pnr` leave.
+are therefore laid out only at the small build's size. `make pnr` took 10
+minutes on 8 threads beside the full build's synthesis, test runs and model
+checks, and `make gate` took 8 seconds on the netlists that `make synth` and
+`make pnr` leave.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
