@@ -130,7 +130,15 @@ Verification
   wait of the sizing analysis is not placed exactly by either test.
 * The Murphi pipeline model of the read path runs at a smaller size than the
   message model, never has two outside inputs on one edge, and leaves out
-  the one-cycle request lag of the RTL.
+  the one-cycle request lag of the RTL. It returns a line read from the
+  ring one edge after the read, where the RTL takes two cycles, so it has
+  at most one line read under way when an uncorrectable line is taken.
+* Both Murphi models were made one ring line and one program line shorter,
+  and the message model's list one entry shorter, when they took on the
+  read-ID reserve and the ring ECC, to stay within the 300 s limit of
+  ``make model``. At its new size the pipeline model's
+  in-order list cannot fill, so only the message model checks the rule that
+  a full list asks for no burst.
 * At the RTL's sizes the in-order list cannot fill, because a channel lists
   at most five bursts against eight entries (three against four in the
   small build). ``fetch_list_overflow`` therefore shows the sequence of
@@ -458,11 +466,24 @@ These points are left open by the program CRC check of release 1.3.
   its running jobs can end with UNDERRUN (1 of 12 with seed 1). The
   specification allows this for a program beyond the delivery figures, and
   the test checks only the outcome of such a job.
-* The Murphi models of the read protocol still model FILL_SLOTS as a cap on
-  the slots of first fills, not as the reserve of release 1.3, and they do
-  not model the ring ECC of release 1.4 or its commit rule. ``make model``
-  was run again on release 1.4 and passes, but only for what the models
-  hold.
+* The Murphi models of the read protocol hold the read-ID reserve of
+  release 1.3, and of the ring ECC of release 1.4 the commit after the last
+  beat's RAM write and the stop at an uncorrectable line. They leave out
+  the turn that serves a fill or pass passed over by RUN, which never
+  decides a grant with their one slot outside the reserve, the round robin
+  within a kind, corrected lines, the code itself and ECC_INJECT. The
+  deliberate test bugs of the models' first table in the read path
+  protocol document were run before the models held the reserve and the
+  ECC, and were not run again.
+* A done bit set one edge early, at the lookup of RLAST, is caught in the
+  pipeline model only by the commit's own check for unwritten lines. With
+  that check removed the run ends without an error, because the commit
+  then falls on the edge of the RAM write and the model reads the ring
+  RAM without latency.
+* Counterexample 5 of the read protocol models, a dispatch with a fill
+  burst outstanding, is kept out of the RTL by its first-fill condition.
+  This was read from ``sgi_prefetch_chan``, and no directed test or
+  assertion checks that a channel enters RUN holding no read ID.
 
 Ring ECC
 --------

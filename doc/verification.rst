@@ -767,6 +767,17 @@ grant_exit_edge   Counterexample 3, a grant on the exit edge. The exit is
                   bursts have returned and see only its own lines.
 ================= ============================================================
 
+Read protocol models
+--------------------
+
+``make model`` checks the two Murphi models of the read path with Rumur,
+outside CI. Besides the fetch protocol they hold the read-ID reserve, the
+rule that a burst commits only after its last beat is in the ring RAM, and
+the stop at an uncorrectable line. The read path protocol document
+(``doc/read_protocol.rst``) gives their checks, sizes, state counts and
+run times, the counterexamples they found, and the deliberate test bugs
+that were applied to copies of them to show that each check can fail.
+
 Channel path cases
 ------------------
 

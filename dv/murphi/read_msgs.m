@@ -3,10 +3,10 @@
 const
   NUM_CHANNELS: 2;
   NUM_SLOTS: 3;
-  RING_LINES: 4;
+  RING_LINES: 3;
   MAX_BURST_BEATS: 2;
-  PROGRAM_LINES: 5;
-  LIST_DEPTH: 3;
+  PROGRAM_LINES: 4;
+  LIST_DEPTH: 2;
   FILL_SLOTS: 2;
   AR_QUEUE_DEPTH: 2;
 
@@ -23,7 +23,7 @@ type
   EntryCount: 0..LIST_DEPTH;
   QueueIndex: 0..AR_QUEUE_DEPTH - 1;
   QueueCount: 0..AR_QUEUE_DEPTH;
-  Phase: enum { IDLE, PREP, ARMED, RUN };
+  Phase: enum { IDLE, VERIFY, PREP, ARMED, RUN };
   Response: enum { OKAY, SLVERR };
 
   -- Job ids are kept relative to the channel's current job: 0 is the
@@ -33,6 +33,7 @@ type
   LineData: record
     job: JobId;
     index: LineIndex;
+    sealed: boolean;
   end;
 
   ListEntry: record
@@ -48,6 +49,7 @@ type
     read: Pointer;
     head: EntryIndex;
     used: EntryCount;
+    stopped: boolean;
     list: array [EntryIndex] of ListEntry;
     ring: array [RingLine] of LineData;
   end;
@@ -103,9 +105,12 @@ begin
   return channels[c].phase != IDLE;
 end;
 
+-- First fills and passes, which take the reserved IDs
 function filling(c: Channel): boolean;
 begin
-  return channels[c].phase = PREP | channels[c].phase = ARMED;
+  return channels[c].phase = VERIFY
+    | channels[c].phase = PREP
+    | channels[c].phase = ARMED;
 end;
 
 function credit(c: Channel): Pointer;
@@ -138,29 +143,74 @@ begin
   return count;
 end;
 
-function slot_free(): boolean;
+function run_ids_held(): 0..NUM_SLOTS;
+var
+  count: 0..NUM_SLOTS;
 begin
-  return exists s: SlotId do !slots[s].busy endexists;
+  count := 0;
+  for s: SlotId do
+    if slots[s].busy & !slots[s].fill then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
 end;
 
--- Whether channel c may issue a burst of n lines, priority aside
+-- IDs held by the bursts of channels in RUN, whatever their kind
+function running_ids(): 0..NUM_SLOTS;
+var
+  count: 0..NUM_SLOTS;
+begin
+  count := 0;
+  for s: SlotId do
+    if slots[s].busy then
+      if channels[slots[s].chan].phase = RUN then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- IDs held by fills, passes and discarded bursts, whatever their kind
+function other_ids(): 0..NUM_SLOTS;
+var
+  count: 0..NUM_SLOTS;
+begin
+  count := 0;
+  for s: SlotId do
+    if slots[s].busy then
+      if slots[s].discard | channels[slots[s].chan].phase != RUN then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Whether channel c may ask for a burst of n lines, its ID aside. The
+-- model's burst size is free, so ARMED is kept from asking for a burst
+-- smaller than the one that ended the first fill, which the RTL never does.
 function can_issue(c: Channel; n: BeatCount): boolean;
 begin
   return active(c)
+    & channels[c].phase != ARMED
     & !has_discarded(c)
+    & !channels[c].stopped
     & !isundefined(channels[c].length)
     & channels[c].used < LIST_DEPTH
     & n <= lines_left(c)
     & n <= credit(c)
-    & queued < AR_QUEUE_DEPTH
-    & slot_free();
+    & queued < AR_QUEUE_DEPTH;
 end;
 
-function run_channel_waiting(): boolean;
+-- RUN takes the IDs outside the reserve, fills and passes the reserve
+function id_free(c: Channel): boolean;
 begin
-  return exists c: Channel do
-    channels[c].phase = RUN & can_issue(c, 1)
-  endexists;
+  if channels[c].phase = RUN then
+    return run_ids_held() < NUM_SLOTS - FILL_SLOTS;
+  endif;
+  return fill_slots_held() < FILL_SLOTS;
 end;
 
 procedure free_slot(s: SlotId);
@@ -178,6 +228,7 @@ begin
   channels[c].read := 0;
   channels[c].head := 0;
   channels[c].used := 0;
+  channels[c].stopped := false;
 end;
 
 -- Job exit: END, any abort, START_MISSED
@@ -257,6 +308,13 @@ begin
     channels[c].ring[line] := data;
 
     if last then
+      -- Seal every line of the burst
+      for i: BeatIndex do
+        if i < slots[s].beats then
+          channels[c].ring[(slots[s].line + i) % RING_LINES].sealed := true;
+        endif;
+      endfor;
+
       -- Mark the list entry done and free the slot
       assert (slots[s].entry + LIST_DEPTH - channels[c].head) % LIST_DEPTH
              < channels[c].used "done bit set outside the list";
@@ -290,12 +348,12 @@ end;
 
 -- Channel lifecycle
 
-ruleset c: Channel; n: Length do
+ruleset c: Channel; n: Length; check: boolean do
   rule "start"
     chaos & channels[c].phase = IDLE
   ==>
   begin
-    channels[c].phase := PREP;
+    channels[c].phase := check ? VERIFY : PREP;
     channels[c].length := n;
   end;
 endruleset;
@@ -319,8 +377,36 @@ ruleset c: Channel do
     channels[c].phase := RUN;
   end;
 
+  rule "pass matches"
+    channels[c].phase = VERIFY
+    & !channels[c].stopped
+    & channels[c].read = channels[c].length
+  ==>
+  var
+    length: Length;
+  begin
+    assert !exists s: SlotId do
+             slots[s].busy & slots[s].chan = c
+           endexists "pass matched with a burst outstanding";
+
+    -- Fetch the program again from its start
+    length := channels[c].length;
+    reset_channel(c);
+    channels[c].phase := PREP;
+    channels[c].length := length;
+  end;
+
+  rule "ECC_ERROR"
+    channels[c].stopped
+  ==>
+  begin
+    exit_job(c);
+  end;
+
   rule "END at program end"
-    channels[c].phase = RUN & channels[c].read = channels[c].length
+    channels[c].phase = RUN
+    & !channels[c].stopped
+    & channels[c].read = channels[c].length
   ==>
   begin
     exit_job(c);
@@ -352,10 +438,7 @@ endruleset;
 
 ruleset c: Channel; s: SlotId; n: BeatCount do
   rule "issue AR"
-    !slots[s].busy
-    & can_issue(c, n)
-    & (channels[c].phase = RUN
-       | (fill_slots_held() < FILL_SLOTS & !run_channel_waiting()))
+    !slots[s].busy & can_issue(c, n) & id_free(c)
   ==>
   var
     tail: EntryIndex;
@@ -430,6 +513,7 @@ ruleset s: SlotId; response: Response do
   begin
     data.job := memory[s].job;
     data.index := memory[s].address + memory[s].sent;
+    data.sealed := false;
     last := memory[s].sent = memory[s].beats - 1;
     if last then
       undefine memory[s];
@@ -461,9 +545,15 @@ ruleset c: Channel do
       ch.used := ch.used - 1;
     endalias;
   end;
+endruleset;
 
+-- A line read from the ring may be found uncorrectable
+ruleset c: Channel; bad: boolean do
   rule "interpreter reads line"
-    active(c) & channels[c].read < channels[c].commit
+    active(c)
+    & !channels[c].stopped
+    & channels[c].read < channels[c].commit
+    & (!bad | chaos)
   ==>
   var
     line: RingLine;
@@ -471,8 +561,17 @@ ruleset c: Channel do
     alias ch: channels[c] do
       line := ch.read % RING_LINES;
       assert !isundefined(ch.ring[line].job) "interpreter read an unwritten line";
-      assert ch.ring[line].job = 0 "interpreter read a line of an earlier job";
-      assert ch.ring[line].index = ch.read "interpreter read out of program order";
+
+      if bad then
+        -- Stop the job's reads and keep the line out
+        ch.stopped := true;
+      else
+        assert ch.ring[line].job = 0 "interpreter read a line of an earlier job";
+        assert ch.ring[line].index = ch.read
+               "interpreter read out of program order";
+        assert ch.ring[line].sealed
+               "line read before its burst's last beat was written";
+      endif;
       undefine ch.ring[line];
       ch.read := ch.read + 1;
     endalias;
@@ -514,6 +613,23 @@ invariant "bus burst has its slot"
 
 invariant "fill slots within limit"
   fill_slots_held() <= FILL_SLOTS;
+
+invariant "channels in RUN hold at most NUM_SLOTS - FILL_SLOTS IDs"
+  running_ids() <= NUM_SLOTS - FILL_SLOTS;
+
+invariant "fill or pass waits only behind bursts outside RUN"
+  forall c: Channel do
+    (filling(c) & can_issue(c, 1) & !id_free(c)) -> other_ids() >= FILL_SLOTS
+  endforall;
+
+invariant "committed lines written and sealed"
+  forall c: Channel do forall k: RingLine do
+    (k + RING_LINES - channels[c].read % RING_LINES) % RING_LINES
+      < channels[c].commit - channels[c].read
+    -> (!isundefined(channels[c].ring[k].job)
+        & channels[c].ring[k].sealed
+        & channels[c].ring[k].job = 0)
+  endforall endforall;
 
 invariant "pointers ordered"
   forall c: Channel do

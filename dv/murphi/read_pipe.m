@@ -3,9 +3,9 @@
 const
   NUM_CHANNELS: 2;
   NUM_SLOTS: 2;
-  RING_LINES: 3;
+  RING_LINES: 2;
   MAX_BURST_BEATS: 2;
-  PROGRAM_LINES: 4;
+  PROGRAM_LINES: 3;
   LIST_DEPTH: 2;
   FILL_SLOTS: 1;
   AR_QUEUE_DEPTH: 2;
@@ -25,11 +25,12 @@ type
   QueueCount: 0..AR_QUEUE_DEPTH;
   -- PREP stands for PREP and ARMED, which the read path treats alike, and
   -- EXIT for END, any abort and START_MISSED.
-  Phase: enum { IDLE, PREP, RUN };
+  Phase: enum { IDLE, VERIFY, PREP, RUN };
   Response: enum { OKAY, SLVERR };
   InputKind: enum { NO_INPUT, R_BEAT, AR_READY, START, DISPATCH, EXIT,
-                    INTERP_READ };
-  EventKind: enum { DISPATCH_EVENT, EXIT_EVENT, READ_EVENT };
+                    INTERP_READ, MATCH };
+  EventKind: enum { DISPATCH_EVENT, EXIT_EVENT, READ_EVENT, BAD_READ_EVENT,
+                    MATCH_EVENT };
 
   -- Job ids are kept relative to the channel's current job: 0 is the
   -- current job and 1 any earlier one, so that states differ by no counter.
@@ -38,6 +39,7 @@ type
   LineData: record
     job: JobId;
     index: LineIndex;
+    sealed: boolean;
   end;
 
   ListEntry: record
@@ -54,6 +56,7 @@ type
     head: EntryIndex;
     used: EntryCount;
     bus_error: boolean;
+    stopped: boolean;
     list: array [EntryIndex] of ListEntry;
     ring: array [RingLine] of LineData;
   end;
@@ -109,6 +112,14 @@ type
     data: LineData;
   end;
 
+  -- Ring line read from its bank, checked and taken on the next edge
+  FetchStage: record
+    valid: boolean;
+    chan: Channel;
+    bad: boolean;
+    data: LineData;
+  end;
+
   Design: record
     channels: array [Channel] of ChannelState;
     slots: array [SlotId] of SlotState;
@@ -117,6 +128,7 @@ type
     memory: array [SlotId] of MemoryBurst;
     beat: BeatStage;
     write: WriteStage;
+    fetch: FetchStage;
   end;
 
   Input: record
@@ -125,6 +137,8 @@ type
     slot: SlotId;
     response: Response;
     length: Length;
+    check: boolean;
+    bad: boolean;
   end;
 
   Issue: record
@@ -182,30 +196,101 @@ begin
   return count;
 end;
 
--- Whether channel c may issue a burst of n lines, priority aside
+function run_ids_held(): 0..NUM_SLOTS;
+var
+  count: 0..NUM_SLOTS;
+begin
+  count := 0;
+  for s: SlotId do
+    if now.slots[s].busy & !now.slots[s].fill then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- IDs held by the bursts of channels in RUN, whatever their kind
+function running_ids(): 0..NUM_SLOTS;
+var
+  count: 0..NUM_SLOTS;
+begin
+  count := 0;
+  for s: SlotId do
+    if now.slots[s].busy then
+      if now.channels[now.slots[s].chan].phase = RUN then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- IDs held by fills, passes and discarded bursts, whatever their kind
+function other_ids(): 0..NUM_SLOTS;
+var
+  count: 0..NUM_SLOTS;
+begin
+  count := 0;
+  for s: SlotId do
+    if now.slots[s].busy then
+      if now.slots[s].discard
+         | now.channels[now.slots[s].chan].phase != RUN then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+function fill_complete(c: Channel): boolean;
+var
+  next_burst: Pointer;
+begin
+  next_burst := lines_left(c);
+  if next_burst > MAX_BURST_BEATS then
+    next_burst := MAX_BURST_BEATS;
+  endif;
+  return now.channels[c].alloc = now.channels[c].commit
+    & (lines_left(c) = 0 | credit(c) < next_burst);
+end;
+
+-- Whether channel c may ask for a burst of n lines, its ID aside. The
+-- model's burst size is free, so a complete first fill is kept from asking
+-- for a burst smaller than the one that ended it, which the RTL never does.
 function can_issue(accepted: boolean; c: Channel; n: BeatCount): boolean;
 begin
   return active(c)
+    & !(now.channels[c].phase = PREP & fill_complete(c))
+    & !now.channels[c].stopped
     & (now.queued < AR_QUEUE_DEPTH | accepted)
     & now.channels[c].used < LIST_DEPTH
     & n <= lines_left(c)
     & n <= credit(c)
-    & (exists s: SlotId do !now.slots[s].busy endexists)
     & !has_discarded(c);
 end;
 
+-- RUN takes the IDs outside the reserve, fills and passes the reserve
+function id_free(c: Channel): boolean;
+begin
+  if now.channels[c].phase = RUN then
+    return run_ids_held() < NUM_SLOTS - FILL_SLOTS;
+  endif;
+  return fill_slots_held() < FILL_SLOTS;
+end;
+
+-- RUN first. The turn that serves a fill passed over by RUN on the next
+-- edge is left out: with one RUN ID, RUN cannot win two edges in a row.
 function may_issue(accepted: boolean; c: Channel; n: BeatCount): boolean;
 begin
-  if !can_issue(accepted, c, n) then
+  if !can_issue(accepted, c, n) | !id_free(c) then
     return false;
   endif;
   if now.channels[c].phase = RUN then
     return true;
   endif;
-  return fill_slots_held() < FILL_SLOTS
-    & !exists r: Channel do
-         now.channels[r].phase = RUN & can_issue(accepted, r, 1)
-       endexists;
+  return !exists r: Channel do
+    now.channels[r].phase = RUN & can_issue(accepted, r, 1) & id_free(r)
+  endexists;
 end;
 
 procedure update_requests();
@@ -226,16 +311,12 @@ begin
   endexists endexists;
 end;
 
-function fill_complete(c: Channel): boolean;
-var
-  next_burst: Pointer;
+-- Every line of the program read and taken, none of them uncorrectable
+function all_taken(c: Channel): boolean;
 begin
-  next_burst := lines_left(c);
-  if next_burst > MAX_BURST_BEATS then
-    next_burst := MAX_BURST_BEATS;
-  endif;
-  return now.channels[c].alloc = now.channels[c].commit
-    & (lines_left(c) = 0 | credit(c) < next_burst);
+  return !now.channels[c].stopped
+    & now.channels[c].read = now.channels[c].length
+    & !(now.fetch.valid & now.fetch.chan = c);
 end;
 
 function event_allowed(kind: EventKind; c: Channel): boolean;
@@ -245,11 +326,19 @@ begin
     return now.channels[c].phase = PREP & fill_complete(c);
   case EXIT_EVENT:
     return active(c)
-      & (chaos | now.channels[c].bus_error
-         | (now.channels[c].phase = RUN
-            & now.channels[c].read = now.channels[c].length));
+      & (chaos | now.channels[c].bus_error | now.channels[c].stopped
+         | (now.channels[c].phase = RUN & all_taken(c)));
   case READ_EVENT:
-    return active(c) & now.channels[c].read < now.channels[c].commit;
+    return active(c)
+      & !now.channels[c].stopped
+      & now.channels[c].read < now.channels[c].commit;
+  case BAD_READ_EVENT:
+    return chaos
+      & active(c)
+      & !now.channels[c].stopped
+      & now.channels[c].read < now.channels[c].commit;
+  case MATCH_EVENT:
+    return now.channels[c].phase = VERIFY & all_taken(c);
   endswitch;
 end;
 
@@ -262,6 +351,10 @@ begin
     return EXIT;
   case READ_EVENT:
     return INTERP_READ;
+  case BAD_READ_EVENT:
+    return INTERP_READ;
+  case MATCH_EVENT:
+    return MATCH;
   endswitch;
 end;
 
@@ -280,6 +373,7 @@ begin
   d.channels[c].head := 0;
   d.channels[c].used := 0;
   d.channels[c].bus_error := false;
+  d.channels[c].stopped := false;
 end;
 
 procedure free_slot(var d: Design; s: SlotId);
@@ -290,16 +384,21 @@ end;
 
 -- One clock edge. All logic reads the flops of the cycle (prev) and writes
 -- the next state (now). An edge takes at most one input from outside (an R
--- beat, ARREADY, a lifecycle event or an interpreter read), while the R beat
--- stages, the commit and the burst issue advance on every edge.
+-- beat, ARREADY, a lifecycle event or a ring read), while the R beat
+-- stages, the commit, the take and the burst issue advance on every edge.
 --
 -- R beat stages:
 --   beat    R beat registered from the bus
 --   lookup  slot table read by RID, an exit on this edge taken as a
 --           discard, slot freed at RLAST, own slot discarded on an error
 --   write   kept beat written to the ring RAM or reported as BUS_ERROR,
---           done bit set at RLAST
+--           done bit set and the burst's lines sealed at RLAST
 --   commit  one list entry per edge, from the done bits of the last edge
+--
+-- Ring read stages:
+--   read    committed line read from the ring RAM, its space freed
+--   take    line checked: pushed to the line buffer, or an uncorrectable
+--           one stops the job's reads; dropped after a stop or on an exit
 --
 -- Stalls and bypasses, and no others:
 --   - The lookup takes an exit of the beat's channel on its own edge as a
@@ -351,6 +450,14 @@ begin
                  "done bit set outside the list";
           assert !prev.channels[c].list[w.entry].done "done bit set twice";
           now.channels[c].list[w.entry].done := true;
+
+          -- Seal every line of the burst
+          for b: BeatIndex do
+            if b < prev.channels[c].list[w.entry].lines then
+              now.channels[c].ring[(w.line + RING_LINES - b) % RING_LINES]
+                .sealed := true;
+            endif;
+          endfor;
         endif;
       endif;
     endalias;
@@ -407,6 +514,7 @@ begin
       now.beat.response := i.response;
       now.beat.data.job := m.job;
       now.beat.data.index := m.address + m.sent;
+      now.beat.data.sealed := false;
       now.beat.chan := m.chan;
       if m.sent = m.beats - 1 then
         undefine now.memory[s];
@@ -437,15 +545,41 @@ begin
     endalias;
   endfor;
 
-  -- Interpreter read
+  -- Take stage
+  undefine now.fetch;
+  now.fetch.valid := false;
+  if prev.fetch.valid then
+    alias f: prev.fetch do
+      c := f.chan;
+      if !(i.kind = EXIT & i.chan = c) & !prev.channels[c].stopped then
+        if f.bad then
+          -- Stop the job's reads and keep the line out
+          now.channels[c].stopped := true;
+        else
+          -- Push the line into the line buffer
+          assert !prev.channels[c].stopped
+                 "line taken after its job's uncorrectable line";
+          assert !f.bad "uncorrectable line taken into the line buffer";
+          assert f.data.job = 0 "interpreter read a line of an earlier job";
+          assert f.data.sealed
+                 "line read before its burst's last beat was written";
+        endif;
+      endif;
+    endalias;
+  endif;
+
+  -- Ring read
   if i.kind = INTERP_READ then
     c := i.chan;
     line := prev.channels[c].read % RING_LINES;
     alias d: prev.channels[c].ring[line] do
       assert !isundefined(d.job) "interpreter read an unwritten line";
-      assert d.job = 0 "interpreter read a line of an earlier job";
       assert d.index = prev.channels[c].read
              "interpreter read out of program order";
+      now.fetch.valid := true;
+      now.fetch.chan := c;
+      now.fetch.bad := i.bad;
+      now.fetch.data := d;
     endalias;
     undefine now.channels[c].ring[line];
     now.channels[c].read := prev.channels[c].read + 1;
@@ -516,15 +650,24 @@ begin
   endif;
 
   -- Lifecycle
-  if i.kind = START | i.kind = DISPATCH | i.kind = EXIT then
+  if i.kind = START | i.kind = DISPATCH | i.kind = EXIT | i.kind = MATCH then
     c := i.chan;
   endif;
   switch i.kind
   case START:
-    now.channels[c].phase := PREP;
+    now.channels[c].phase := i.check ? VERIFY : PREP;
     now.channels[c].length := i.length;
   case DISPATCH:
     now.channels[c].phase := RUN;
+  case MATCH:
+    -- Fetch the program again from its start
+    for t: SlotId do
+      assert !(prev.slots[t].busy & prev.slots[t].chan = c)
+             "pass matched with a burst outstanding";
+    endfor;
+    reset_channel(now, c);
+    now.channels[c].phase := PREP;
+    now.channels[c].length := prev.channels[c].length;
   case EXIT:
     -- Mark the channel's slots discard, with one granted on this edge
     for t: SlotId do
@@ -582,6 +725,8 @@ begin
   now.beat.valid := false;
   undefine now.write;
   now.write.valid := false;
+  undefine now.fetch;
+  now.fetch.valid := false;
   chaos := true;
   update_requests();
 end;
@@ -635,12 +780,13 @@ ruleset c: Channel; kind: EventKind do
     x: Issue;
   begin
     i.kind := event_input(kind);
+    i.bad := kind = BAD_READ_EVENT;
     i.chan := c;
     clock(i, false, x);
   end;
 endruleset;
 
-ruleset c: Channel; n: Length do
+ruleset c: Channel; n: Length; check: boolean do
   rule "edge with start"
     chaos & now.channels[c].phase = IDLE & !any_issue(false)
   ==>
@@ -651,6 +797,7 @@ ruleset c: Channel; n: Length do
     i.kind := START;
     i.chan := c;
     i.length := n;
+    i.check := check;
     clock(i, false, x);
   end;
 endruleset;
@@ -708,6 +855,7 @@ ruleset ic: Channel; ib: BeatCount do
       x: Issue;
     begin
       i.kind := event_input(kind);
+      i.bad := kind = BAD_READ_EVENT;
       i.chan := c;
       x.chan := ic;
       x.beats := ib;
@@ -715,7 +863,7 @@ ruleset ic: Channel; ib: BeatCount do
     end;
   endruleset;
 
-  ruleset c: Channel; n: Length do
+  ruleset c: Channel; n: Length; check: boolean do
     rule "edge with start, issue"
       chaos & now.channels[c].phase = IDLE & requests[false][ic][ib]
     ==>
@@ -726,6 +874,7 @@ ruleset ic: Channel; ib: BeatCount do
       i.kind := START;
       i.chan := c;
       i.length := n;
+    i.check := check;
       x.chan := ic;
       x.beats := ib;
       clock(i, true, x);
@@ -770,6 +919,25 @@ invariant "bus burst has its slot"
 
 invariant "fill slots within limit"
   fill_slots_held() <= FILL_SLOTS;
+
+invariant "channels in RUN hold at most NUM_SLOTS - FILL_SLOTS IDs"
+  running_ids() <= NUM_SLOTS - FILL_SLOTS;
+
+invariant "fill or pass waits only behind bursts outside RUN"
+  forall c: Channel do
+    (active(c) & now.channels[c].phase != RUN
+     & can_issue(false, c, 1) & !id_free(c))
+    -> other_ids() >= FILL_SLOTS
+  endforall;
+
+invariant "committed lines written and sealed"
+  forall c: Channel do forall k: RingLine do
+    (k + RING_LINES - now.channels[c].read % RING_LINES) % RING_LINES
+      < now.channels[c].commit - now.channels[c].read
+    -> (!isundefined(now.channels[c].ring[k].job)
+        & now.channels[c].ring[k].sealed
+        & now.channels[c].ring[k].job = 0)
+  endforall endforall;
 
 invariant "pointers ordered"
   forall c: Channel do

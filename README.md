@@ -172,7 +172,7 @@ the make target named with it.
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 54 of 59, 3 proved equivalent, 2 waived with their reasons (M031, M042); the eight rows drawn from the lines of release 1.4 and the four of release 1.5 all killed; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of the release 1.2 maintenance; not run again on releases 1.3 and 1.4 | every detected fault | `make faults` |
-| Read protocol models (the message model and the pipeline model; neither holds the read-ID reserve or the ring ECC) | no error in either model, 3,930,842 and 1,216,526 states | no error | `make model` |
+| Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 706,593 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +5.9 ps in the estimate and +79.5 ps in the path report | no negative slack | `make synth` |
 | Layout of the small top (`top`: two channels of four lanes), both corners | 124,108 cells, 17,842 um2, 42.5% utilization, no macro; worst setup +845.7 ps (WC), worst hold +24.2 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 80,481 cells, 10,032 um2, 43.9% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +959.5 ps (WC), worst hold +15.1 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
