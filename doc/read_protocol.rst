@@ -254,11 +254,11 @@ burst lines             1 or 2        1 or 2
 in-order list entries   2             2
 states                  2,376,996     896,584
 rules fired             15,665,417    4,052,730
-run time                55 s          13 s
+run time                29 to 55 s    13 to 71 s
 ======================= ============= ==============
 
-The states, rules and run times were measured by ``make model`` on a
-machine with 8 cores, with other jobs running. On the same machine under
+The states, rules and run times were measured by two runs of ``make
+model`` on a machine with 8 cores, with other jobs running. On the same machine under
 a load average of about 75, the earlier, larger message model ran out of
 its time. Each run is limited to 300 s, and a run out of time fails. The
 verifier uses as many threads as the machine that generates it has, so a
