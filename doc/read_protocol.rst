@@ -214,11 +214,11 @@ set, and the model can clear the flag at any time. Once it is clear, no
 rule undoes progress, so every path ends. Rumur's deadlock check then
 reports any state, short of every channel idle and every slot free, from
 which no rule makes progress. Every job can therefore still end from any
-reachable state, and no slot leaks. Together with the check on waiting
-fills and passes, this shows that a fill or pass that waits for a slot
-gets one once the bursts in the reserve return, whatever the channels in
-RUN do. Rumur's own liveness check was not used, because on a first
-version of the message model its final pass alone took 255 s.
+reachable state, and no slot leaks. With the check on waiting fills and
+passes, which shows that channels in RUN never hold the reserve, this is
+the models' form of the rule that a fill or pass always gets a slot in the
+end. Rumur's own liveness check was not used, because on a first version
+of the message model its final pass alone took 255 s.
 
 The message model, ``read_msgs.m``, treats each rule as one message:
 a start with or without a pass, a pass that matches, the fill becoming
