@@ -306,7 +306,7 @@ release 1.2 design was run with the new tests, and they fail on it.
      - faillog_enable_move
 
 Program CRC check, ring ECC and compare self-test
-================================================
+=================================================
 
 The plan for the last three items of the later hardware work was reviewed
 before their design by a reviewer who had only the requirements and the

@@ -316,12 +316,12 @@ boundary_runs       Runs of 2, 3 and 8 PATTERNs with no step between them,
                     the budget's, every pin and OCC request on the model's
                     cycle, and fail records must carry the index of the last
                     PATTERN of each run.
-boundary_late_      One PATTERN behind a SHIFT, pushed from six cycles before
+boundary_late\_     One PATTERN behind a SHIFT, pushed from six cycles before
 pattern             the step behind it is due to one cycle after: a wait of
                     the budget's length where the PATTERN is pushed three or
                     more cycles ahead, and UNDERRUN in the due cycle, with no
                     verdict, where it is pushed later (24 of 30 programs).
-boundary_record_    The step behind a PATTERN one cycle inside, at and past
+boundary_record\_   The step behind a PATTERN one cycle inside, at and past
 edge                the decode budget's limit behind each kind of short step,
                     with the budget's waits.
 boundary_run_gaps   Lone programs whose last run is padded to the decode
@@ -475,7 +475,7 @@ bist_log_off        An MBIST job that collects with LOG_CTRL.EN clear:
 bist_beside_scan    An MBIST job judged by MISR and CHECK beside a core-mode
                     and a failing bit-mode scan job, each checked against
                     its own model.
-bist_dump_after_    One job runs 40 failing bit-mode patterns with the log's
+bist_dump_after\_   One job runs 40 failing bit-mode patterns with the log's
 drop                AW and W ready in 5% and 8% of the cycles, so that fail
                     records are dropped for want of staging, and then
                     collects a 4,096-bit repair register at 32 lanes: the
@@ -605,12 +605,6 @@ ecc_inject          ECC_INJECT with one position (corrected, counted, the job
 ecc_dr20            PROG_BASE at 0x...0FF4, a one-line first burst at a 4 KB
                     split and a one-line last burst, after power-up from
                     random state and after a job that filled every ring row:
-
-Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
-``double``, ``crc``, ``inject``, ``dr20`` and ``inject_rewrite`` also run
-on the small build (``top_ecc_small_``). The unit tests check the pieces
-alone:
-=======
                     every read of a ring row two cycles or more after that
                     row's latest write in the job, no ECC event and both
                     counts zero (DR-20).
