@@ -545,6 +545,12 @@ These points are left open by the ring ECC of release 1.4.
   no run has reached, and fails if one is still missing after 31 runs.
   Seed 1 needs 13 runs. In the small build the read cycle did not move
   (seed 1).
+* The plan of the ring ECC aborts the job in the cycle in which the
+  uncorrectable line would enter the line buffer. The abort cycle is the
+  cycle after that check (g + 3), because the check's result is registered
+  before it reaches the isolation controller. The line itself is kept out
+  of the line buffer in its own cycle (``bad_line_kept_out_a``), so no word
+  of it reaches the port engine, and the strobes are parked by g + 7.
 * The rule that ECC_EVENT records an uncorrectable line before a corrected
   one of the same cycle is reached at the top level only by chance in
   ``top_ecc_banks`` (seed 2 has such a cycle, seed 1 does not). The unit
