@@ -415,7 +415,8 @@ The RTL carries concurrent assertions on:
   a listed entry, an empty list with no uncommitted line;
 * writes only into lines allocated and not yet committed;
 * the line buffer never overfilled, offered lines stable until taken,
-  ``committed`` never falling within a job, ``first_fill_done`` held;
+  ``committed`` never falling within a job, ``first_fill_done`` held, and
+  no burst asked for between a complete first fill and RUN;
 * a pass: every offered line taken in the cycle it is offered, and a flush
   after the last line discarding nothing;
 * at most one of ``run``, ``fill`` and ``verify`` high;

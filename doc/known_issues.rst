@@ -490,8 +490,11 @@ These points are left open by the program CRC check of release 1.3.
   RAM without latency.
 * Counterexample 5 of the read protocol models, a dispatch with a fill
   burst outstanding, is kept out of the RTL by its first-fill condition.
-  This was read from ``sgi_prefetch_chan``, and no directed test or
-  assertion checks that a channel enters RUN holding no read ID.
+  The assertion ``filled_no_request_a`` of ``sgi_prefetch_chan`` checks in
+  every simulation that a channel asks for no burst between a complete
+  first fill and RUN, but no directed test aims at the case of the
+  counterexample, a fill that ends one line of credit short of the next
+  burst, and no proof covers it.
 
 Ring ECC
 --------

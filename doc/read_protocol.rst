@@ -387,8 +387,11 @@ Rule: a channel whose first fill is complete asks for no burst before its
 dispatch. The RTL keeps it. Its first fill ends either when the whole
 program is fetched, or when the credit is short of the very burst that the
 channel would ask for next and the line buffer is full. A full line buffer
-takes no line in ARMED, so the credit cannot grow before the dispatch. This
-was read from ``sgi_prefetch_chan`` and is not a directed test case.
+takes no line in ARMED, so the credit cannot grow before the dispatch. The
+assertion ``filled_no_request_a`` of ``sgi_prefetch_chan`` checks the rule
+in every simulation. A copy of the RTL whose first fill ended with credit
+left for the next burst failed it in ``fetch_random`` and ``top_main_path``.
+No directed test aims at the case.
 
 Deliberately broken copies
 ==========================

@@ -430,6 +430,10 @@ module sgi_prefetch_chan
   `SGI_ASSERT(buffer_room_a, buf_push |-> 32'(buf_count_q) < BUFFER_LINES)
   `SGI_ASSERT(committed_step_a, !clear |=> committed_q >= $past(committed_q))
   `SGI_ASSERT(fill_sticky_a, fill_done_q && !clear |=> fill_done_q)
+
+  // A complete first fill asks for no further burst before RUN, so that no
+  // reserved ID is still held when the job is dispatched
+  `SGI_ASSERT(filled_no_request_a, fill_done_q && fill_i && !run_i && !clear |-> !req_q)
   `SGI_ASSERT(line_stable_a, line_valid_o && !line_ready_i && !clear |=> line_valid_o && $stable
                              (line_data_o))
   `SGI_ASSERT_KNOWN(line_valid_known_a, line_valid_o)
