@@ -84,7 +84,8 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       return test;
     end
     "selftest_known_answer", "selftest_mission", "selftest_mission_outputs", "selftest_abort",
-        "selftest_beside_real", "selftest_timed", "selftest_crc", "selftest_causes", "selftest_random": begin
+        "selftest_beside_real", "selftest_timed", "selftest_crc", "selftest_causes",
+        "selftest_random", "selftest_fault_causes": begin
       sgi_test_selftest test = new(env, name);
       return test;
     end

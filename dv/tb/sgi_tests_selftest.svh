@@ -189,6 +189,7 @@ class sgi_test_selftest extends sgi_test_base;
       "selftest_timed": test_timed();
       "selftest_crc": test_crc();
       "selftest_causes": test_causes();
+      "selftest_fault_causes": test_fault_causes();
       "selftest_random": test_random();
       default: super.body();
     endcase
@@ -337,7 +338,8 @@ class sgi_test_selftest extends sgi_test_base;
   endfunction
 
   // The model must give the answer that the program was built to have
-  function void check_model_answer(sgi_job job, sgi_selftest_prog kap, int exp_cause = CA_DONE);
+  function void check_model_answer(sgi_job job, sgi_selftest_prog kap, int exp_cause = CA_DONE,
+                                  bit records_lost = 0);
     sgi_job_prediction pred = job.pred;
     sgi_report::check(pred.cause == exp_cause, job.name, $sformatf(
                       "model ends with %s, expected %s", cause_name(pred.cause), cause_name(
@@ -373,7 +375,7 @@ class sgi_test_selftest extends sgi_test_base;
                       kap.records.size()));
 
     // Every record fits under the cap and in the ring, so none may be dropped
-    if (job.log_cap >= kap.records.size()) begin
+    if (job.log_cap >= kap.records.size() && !records_lost) begin
       sgi_report::check(job.overflow_count == 0 && !job.truncated(), job.name, $sformatf(
                         "OVERFLOW_COUNT %0d TRUNCATED %0b, the answer's %0d records all fit",
                         job.overflow_count, job.truncated(), kap.records.size()));
@@ -904,6 +906,257 @@ class sgi_test_selftest extends sgi_test_base;
     end
     env.check_log(logged, ring_base, ring_log2, 0, 1);
     require(env.jobs_checked == 5, "every self-test job with a cause checked");
+  endtask
+
+  // Core-mode known answer of at least the given number of program lines
+  function sgi_selftest_prog long_answer(string prog_name, int lines);
+    int cycles = 64;
+    forever begin
+      sgi_selftest_prog kap = new(prog_name, RES_CORE_MODE, TB_MAX_PORT_W, 1, urand(2, 4));
+      bit        [31:0] stim[$];
+      bit        [31:0] none[$];
+      kap.next_pattern();
+      random_words(cycles, stim);
+      repeat (cycles) none.push_back(0);
+      kap.shift(0, stim, none, none);
+      kap.check(1);
+      kap.prog.end_program();
+      kap.prog.pack();
+      if (kap.prog.length_bytes() >= 16 * lines || cycles >= 8192) return kap;
+      cycles *= 2;
+    end
+  endfunction
+
+  function int answer_lines(sgi_job job);
+    return (job.prog.base_offset + job.prog_len + 15) / 16;
+  endfunction
+
+  // First read beat of a line range returned after a cycle
+  function longint first_beat_after(bit [35:0] low, bit [35:0] high, longint from);
+    longint first = -1;
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (beat.cycle < from || beat.line < low || beat.line > high) continue;
+      if (first < 0 || beat.cycle < first) first = beat.cycle;
+    end
+    return first;
+  endfunction
+
+  // Take over what the ring ECC helper still requires
+  function void collect_required(sgi_test_ecc ecc);
+    foreach (ecc.missing[i]) missing.push_back(ecc.missing[i]);
+    ecc.missing.delete();
+  endfunction
+
+  // Self-test jobs ended by a program read error and by ring ECC errors, with corrected lines
+  // that leave the answer alone, and a log write error posted with the outcome
+  task automatic test_fault_causes();
+    sgi_test_ecc ecc = new(env, name);
+    sgi_job      logged[$];
+    int          c = urand(0, NCH - 1);
+    bit   [31:0] data;
+    if (ram_port == null) begin
+      sgi_report::fail(name, "no access to the RAM models");
+      return;
+    end
+    setup_log();
+
+    // DECERR on the first program line stops the job in PREP
+    begin
+      sgi_selftest_prog kap = known_answer("bus_prep", RES_BIT_MODE, TB_MAX_PORT_W / 2 + 1, 1);
+      sgi_job           job = self_job("bus_prep", c, kap.prog, RES_BIT_MODE);
+      bit        [35:0] first_line = job.base[39:4];
+      env.mem.rd_err_line[first_line] = 2'b11;
+      job.expect_cause = CA_BUS_ERROR;
+      sgi_report::info(name, $sformatf("bus_prep on ch%0d, DECERR on line %h", c, first_line));
+      run_alone(job);
+      sgi_report::check(!job.dispatched, job.name, "dispatched after a DECERR in the first fill");
+      env.mem.rd_err_line.delete();
+      env.wait_cycles(200);
+    end
+
+    // SLVERR on the last quarter of a long program, read in RUN
+    begin
+      sgi_selftest_prog kap = long_answer("bus_run", 4 * TB_RING_LINES);
+      sgi_job           job = self_job("bus_run", c, kap.prog, RES_CORE_MODE);
+      bit        [35:0] first_line = job.base[39:4];
+      bit        [35:0] last_line = 36'((job.base + 40'(job.prog_len) - 1) >> 4);
+      bit        [35:0] error_line = first_line + (last_line - first_line) * 3 / 4;
+      longint           error_beat;
+      require(error_line - first_line >= 2 * TB_RING_LINES,
+              "bus_run: error line beyond the first fill");
+      for (bit [35:0] line = error_line; line <= last_line; line++) begin
+        env.mem.rd_err_line[line] = 2'b10;
+      end
+      job.expect_cause = CA_BUS_ERROR;
+      sgi_report::info(name, $sformatf("bus_run on ch%0d, %0d lines, SLVERR from line %0d on", c,
+                                       last_line - first_line + 1, error_line - first_line));
+      run_alone(job, 400000);
+      error_beat = first_beat_after(error_line, last_line, job.start_cycle);
+      require(job.dispatched && error_beat > job.dispatch_cycle,
+              "bus_run: SLVERR beat returned while the self-test job ran");
+      sgi_report::check(job.post_cycle < 0 || job.post_cycle > error_beat, job.name, $sformatf(
+                        "outcome posted in cycle %0d, before the SLVERR beat in %0d",
+                        job.post_cycle, error_beat));
+      env.wait_cycles(400);
+      env.mem.rd_err_line.delete();
+    end
+
+    // One injected position: corrected, counted, and the known answer unchanged
+    begin
+      sgi_selftest_prog kap = known_answer("ecc_inject_one", RES_BIT_MODE, TB_MAX_PORT_W, 1);
+      sgi_job           job = self_job("ecc_inject_one", c, kap.prog, RES_BIT_MODE);
+      int               codeword = urand(0, 1);
+      int               position = urand(0, 71);
+      sgi_ecc_flip      flip;
+      sgi_ecc_flip      taken[$];
+      ecc.clear_counters();
+      env.wr(A_ECC_INJECT, ecc.inject_value(c, codeword, position));
+      job.expect_corrected = 1;
+      sgi_report::info(name, $sformatf("ecc_inject_one: codeword %0d position %0d", codeword,
+                                       position));
+      fork
+        ecc.watch_first_write(c);
+      join_none
+      run_alone(job);
+      check_model_answer(job, kap);
+      sgi_report::check(job.verdict() == VD_FAIL, job.name, "known failures did not fail");
+      ecc.expect_disarmed("ecc_inject_one");
+      flip = ecc.injected(c, codeword, '{position});
+      flip.read_cycle = 0;
+      taken.push_back(flip);
+      ecc.check_counters(taken, "ecc_inject_one");
+      logged.push_back(job);
+    end
+
+    // Single-bit errors in lines read in RUN: corrected, the signature still matches
+    begin
+      sgi_selftest_prog kap = long_answer("ecc_single", 3 * TB_RING_LINES);
+      sgi_job           job = self_job("ecc_single", c, kap.prog, RES_CORE_MODE);
+      int               lines = answer_lines(job);
+      ecc.clear_counters();
+      begin
+        int first = urand(TB_RING_LINES + 2, lines - 4);
+        void'(ecc.plan_single(c, first, 0, 0));
+        void'(ecc.plan_single(c, urand(first + 1, lines - 2), 1, 1));
+      end
+      foreach (ecc.flips[i]) begin
+        sgi_report::info(name, {"ecc_single: planned ", ecc.flips[i].describe()});
+      end
+      job.expect_corrected = 1;
+      run_alone(job, 400000);
+      check_model_answer(job, kap);
+      sgi_report::check(job.verdict() == VD_PASS, job.name, "signature of the answer did not pass");
+      ecc.require_read(ecc.flips);
+      foreach (ecc.flips[i]) begin
+        require(ecc.flips[i].read_cycle > job.dispatch_cycle,
+                "ecc_single: corrected line read in RUN");
+      end
+      ecc.check_counters(ecc.flips, "ecc_single");
+      ecc.drop_plans();
+    end
+
+    // Two flipped bits of a line read in RUN abort the job
+    begin
+      sgi_selftest_prog kap = long_answer("ecc_double", 3 * TB_RING_LINES);
+      sgi_job           job = self_job("ecc_double", c, kap.prog, RES_CORE_MODE);
+      int               lines = answer_lines(job);
+      sgi_ecc_flip      flip;
+      ecc.clear_counters();
+      flip = ecc.plan_double(c, urand(TB_RING_LINES + 2, lines - 2), urand(0, 1));
+      sgi_report::info(name, {"ecc_double: planned ", flip.describe()});
+      require(flip.uncorrectable(), "ecc_double: two flips make an uncorrectable codeword");
+      job.expect_cause = CA_ECC_ERROR;
+      run_alone(job, 400000);
+      ecc.require_read(ecc.flips);
+      require(job.dispatched && flip.read_cycle > job.dispatch_cycle,
+              "ecc_double: line read in RUN");
+      sgi_report::check(job.post_cycle < 0 || job.post_cycle > flip.read_cycle, job.name,
+                        $sformatf("outcome posted in cycle %0d, before the line's read in %0d",
+                                  job.post_cycle, flip.read_cycle));
+      ecc.check_counters(ecc.flips, "ecc_double");
+      ecc.drop_plans();
+    end
+
+    // Two injected positions stop the job in PREP
+    begin
+      sgi_selftest_prog kap = known_answer("ecc_inject_two", RES_PATTERN_MODE, TB_MAX_PORT_W, 1);
+      sgi_job           job = self_job("ecc_inject_two", c, kap.prog, RES_PATTERN_MODE);
+      int               codeword = urand(0, 1);
+      int               first = urand(0, 71);
+      int               second = urand(0, 70);
+      sgi_ecc_flip      flip;
+      sgi_ecc_flip      taken[$];
+      if (second >= first) second++;
+
+      // Fix the read latency so that the bursts of the first fill return in order
+      env.mem.lat_min = 40;
+      env.mem.lat_max = 40;
+      ecc.clear_counters();
+      env.wr(A_ECC_INJECT, ecc.inject_value(c, codeword, first, second));
+      job.expect_cause = CA_ECC_ERROR;
+      sgi_report::info(name, $sformatf("ecc_inject_two: codeword %0d positions %0d and %0d",
+                                       codeword, first, second));
+      fork
+        ecc.watch_first_write(c);
+      join_none
+      run_alone(job);
+      env.mem.lat_min = 20;
+      env.mem.lat_max = 60;
+      ecc.expect_disarmed("ecc_inject_two");
+      flip = ecc.injected(c, codeword, '{first, second});
+
+      // Bursts can return out of order, so the flipped line may be taken after the dispatch
+      if (ecc.first_line_written == 0) begin
+        sgi_report::check(!job.dispatched, job.name, "dispatched with an uncorrectable first line");
+      end else begin
+        result($sformatf("ecc_inject_two: ring line %0d flipped, dispatched %0b",
+                         ecc.first_line_written, job.dispatched));
+      end
+      flip.read_cycle = 0;
+      taken.push_back(flip);
+      ecc.check_counters(taken, "ecc_inject_two");
+    end
+    collect_required(ecc);
+    env.check_log(logged, ring_base, ring_log2, 0, 1);
+
+    // SLVERR on the first log burst: the job ends as usual and posts LOG_ERROR
+    begin
+      sgi_selftest_prog kap = known_answer("log_error", RES_BIT_MODE, TB_MAX_PORT_W, 1);
+      sgi_job           job = self_job("log_error", c, kap.prog, RES_BIT_MODE);
+      sgi_job           lost[$];
+      bit        [31:0] wptr_before;
+      bit        [31:0] wptr;
+      require(kap.records.size() > 0, "log_error: the answer has records");
+      env.read(A_LOG_WPTR, wptr_before);
+      env.mem.wr_err_burst[env.mem.aw_count] = 2'b10;
+      job.allow_extra[CA_LOG_ERROR] = 1;
+      run_alone(job);
+      check_model_answer(job, kap, CA_DONE, 1);
+      sgi_report::check(job.verdict() == VD_FAIL, job.name, "known failures did not fail");
+      env.read(A_LOG_STATUS, data);
+      env.read(A_LOG_WPTR, wptr);
+      sgi_report::check(data[0] == 1, job.name, "LOG_STATUS.ERROR not set after SLVERR");
+      sgi_report::check(job.cause_reg[CA_LOG_ERROR] == 1 && job.cause_reg[CA_LOG_TRUNCATED] == 1 &&
+                        job.truncated(), job.name, $sformatf(
+                        "CAUSE %h TRUNCATED %0b, expected LOG_ERROR and LOG_TRUNCATED after lost records",
+                        job.cause_reg, job.truncated()));
+      sgi_report::check(int'(wptr - wptr_before) + int'(job.overflow_count) == kap.records.size(),
+                        job.name, $sformatf(
+                        "%0d records logged and OVERFLOW_COUNT %0d, the answer has %0d",
+                        wptr - wptr_before, job.overflow_count, kap.records.size()));
+      lost.push_back(job);
+      env.check_log(lost, ring_base, ring_log2, wptr_before, 1);
+      result($sformatf("log_error: %0d records, %0d logged before the error, %0d counted lost",
+                       kap.records.size(), wptr - wptr_before, job.overflow_count));
+
+      // Restart the log once the writes are in
+      while (env.mem.outstanding_writes() != 0) env.wait_cycles(1);
+      env.wait_cycles(300);
+      env.wr(A_LOG_STATUS, 1);
+      env.expect_reg(A_LOG_STATUS, 0, "LOG_STATUS after W1C with no write outstanding");
+    end
+    require(env.jobs_checked == 7, "every self-test job with a fault checked");
   endtask
 
   // Generated programs of every kind run by loopback
