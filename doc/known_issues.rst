@@ -620,8 +620,12 @@ These points are left open by the compare self-test of release 1.5.
   which are checked by ``port_selftest_`` and ``capseq_selftest`` but not
   by a mutant.
 * At the top level a self-test job is ended by HOST_ABORT, POLL_TIMEOUT,
-  CRC_ERROR, ILLEGAL_INSTR, LENGTH_ERROR, START_MISSED (in WAIT) and
-  WEIGHT_ERROR, and posts LOG_TRUNCATED. BUS_ERROR, UNDERRUN, ECC_ERROR,
-  RELEASE_TIMEOUT and a START_MISSED after WAIT are checked for self-test
-  jobs only by ``iso_selftest``, and ECC_CORRECTED and LOG_ERROR of a
-  self-test job are not checked.
+  CRC_ERROR, ILLEGAL_INSTR, LENGTH_ERROR, START_MISSED (in WAIT),
+  WEIGHT_ERROR, BUS_ERROR (in PREP and in RUN) and ECC_ERROR (a line read
+  in RUN and an ECC_INJECT with two positions), and posts LOG_TRUNCATED,
+  ECC_CORRECTED and LOG_ERROR. UNDERRUN, RELEASE_TIMEOUT and a
+  START_MISSED after WAIT are checked for self-test jobs only by
+  ``iso_selftest``, because no top-level stimulus has been written for
+  them, although the specification allows all three in a self-test job.
+  ``selftest_mission`` lets RELEASE_TIMEOUT be posted but does not
+  require it.

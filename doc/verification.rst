@@ -651,7 +651,8 @@ ecc_inject_rewrite  ECC_INJECT written again 1, 2 and 3 cycles after the
 Each name above is run as ``top_ecc_<name>``. ``regs``, ``single``,
 ``double``, ``crc``, ``inject``, ``dr20``, ``positions``, ``run_meet``,
 ``behind_end`` and ``inject_rewrite`` also run on the small build
-(``top_ecc_small_``). The unit tests check the pieces alone:
+(``top_ecc_small_``), and ``single``, ``double``, ``banks``,
+``abort_meet``, ``positions``, ``run_meet`` and ``behind_end`` with seed 2. The unit tests check the pieces alone:
 
 * ``ecc_enc_dec`` (and ``_s2``, ``_long``) runs the encoder and decoder
   against the testbench's model: all 72 single-bit errors on 200 words
@@ -748,12 +749,33 @@ selftest_causes            Known-answer jobs ended by ILLEGAL_INSTR after the
                            BUDGET (WEIGHT_ERROR); and LOG_CAP 3, which counts
                            every further record in OVERFLOW_COUNT and posts
                            LOG_TRUNCATED.
+selftest_fault_causes      Known-answer jobs ended by a DECERR on the first
+                           program line (BUS_ERROR in PREP, no dispatch), by
+                           a SLVERR on the last quarter of a program four
+                           rings long (BUS_ERROR in RUN, posted after the
+                           error beat), by two flipped bits in a line read
+                           in RUN (ECC_ERROR, ECC_ERR_COUNT 1) and by an
+                           ECC_INJECT with two positions, taken by ring
+                           line 0 at a fixed read latency (ECC_ERROR in
+                           PREP, no dispatch). A job
+                           with one injected position and a job with a
+                           data bit and a check bit flipped in two lines
+                           read in RUN post ECC_CORRECTED with their usual
+                           verdict and the unchanged answer, with
+                           ECC_CORR_COUNT and ECC_EVENT as the ECC tests
+                           check them. A SLVERR on the first log burst of a
+                           bit-mode job posts LOG_ERROR and LOG_TRUNCATED
+                           with DONE and FAIL, sets LOG_STATUS.ERROR, and
+                           the records logged and OVERFLOW_COUNT add up to
+                           the answer's records. The pins of every job are
+                           checked as for any self-test job.
 selftest_random            Generated programs run by loopback.
 ========================== ===================================================
 
 Each name above is run as ``top_selftest_<name>``. ``known_answer`` and
-``random`` also run with seed 2, and ``known_answer``, ``mission_outputs``
-and ``random`` on the small build (``top_selftest_small_``). The unit tests
+``random`` and ``fault_causes`` also run with seed 2, and ``known_answer``,
+``mission_outputs``, ``random`` and ``fault_causes`` on the small build
+(``top_selftest_small_``). The unit tests
 ``port_selftest_`` (serial shifts at every divide, parallel at 1, 16, 32
 and every width, POLL, COLLECT, at-speed windows and random jobs, against a
 port model that takes each response from the record or the POLL fill),
