@@ -633,11 +633,12 @@ ecc_run_meet        As ``ecc_abort_meet``, for a line read in RUN, after a
                     run aims with the one seen last, and further runs aim
                     at each abort cycle from g to g + 3 not yet reached
                     (at most 31 runs). Every run is parked from g + 7.
-ecc_behind_end      PROG_LEN three lines past the line of END and a
-                    double-bit error in the first line behind it: the
-                    channel takes the line while the job runs, so the job
-                    ends ABORTED with ECC_ERROR and not DONE, parked from
-                    g + 7, ECC_ERR_COUNT 1.
+ecc_behind_end      A program eight lines longer than the ring, PROG_LEN
+                    three lines past the line of END, and a double-bit
+                    error in the first line behind it: the channel takes
+                    the line while the job runs, so the job ends ABORTED
+                    with ECC_ERROR and not DONE, parked from g + 7,
+                    ECC_ERR_COUNT 1.
 ecc_inject_rewrite  ECC_INJECT written again 1, 2 and 3 cycles after the
                     first beat of a pass, which takes the pending injection,
                     once with the next beats right behind and once with no

@@ -1228,8 +1228,10 @@ class sgi_test_ecc extends sgi_test_base;
     env.wait_cycles(2);
     env.check_job(job);
     check_split_bursts(job);
+    // Every line up to END must be read; lines behind it up to PROG_LEN may not be
     sgi_report::checks++;
-    require(ring_reads >= job_lines(job), $sformatf("%s: ring reads watched", job.name));
+    require(ring_reads >= (job.prog.base_offset + job.prog.length_bytes() + 15) / 16,
+            $sformatf("%s: ring reads watched", job.name));
     result(
         $sformatf(
         "%s: %0d ring reads, shortest write to read %0d cycles", job.name, ring_reads, ring_margin
@@ -1883,11 +1885,13 @@ class sgi_test_ecc extends sgi_test_base;
            )
            ));
   endtask
+
   // An uncorrectable line that holds only words behind END but lies inside PROG_LEN. The channel
-  // takes it ahead of the interpreter, so the job ends ABORTED with ECC_ERROR, not DONE.
+  // takes it ahead of the interpreter, so the job ends ABORTED with ECC_ERROR, not DONE. The
+  // program is longer than the ring, so that the line is taken in RUN.
   task automatic test_behind_end();
     int          c = urand(0, NCH - 1);
-    sgi_program  prog = short_scan(c, RES_CORE_MODE, "behind_end", 2);
+    sgi_program  prog = program_of_lines(c, RES_CORE_MODE, "behind_end", TB_RING_LINES + 8);
     sgi_job      job;
     sgi_ecc_flip flip;
     int          end_line;
