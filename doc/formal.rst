@@ -213,7 +213,9 @@ Results
 
 These are the results of the ``make formal`` run of release 1.5 in the
 checks of ``.ci/run`` on a clean clone, on 8 cores, where the four proofs
-run side by side and beside the test and coverage runs. Release 1.4 took
+run side by side and beside the test and coverage runs. Two earlier runs
+of ``.ci/run`` on release 1.5 took 1,113, 574, 27 and 4 s and 543, 161,
+20 and 2 s. Release 1.4 took
 1,223, 184, 49 and 3 s beside a coverage run and a mutant run, and release
 1.3 took 484, 238, 31 and 4 s with nothing else on the machine. The budget
 proof got slower in release 1.4 when the scheduler's compares of the timer
@@ -224,10 +226,10 @@ other proof.
 ============ ========= =====================================================
 Proof        Result    Run time in ``make formal``
 ============ ========= =====================================================
-budget       pass      1,113 s
-order        pass      574 s
-order_timing pass      27 s
-strobe       pass      4 s
+budget       pass      1,005 s
+order        pass      207 s
+order_timing pass      20 s
+strobe       pass      2 s
 ============ ========= =====================================================
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain

@@ -293,15 +293,14 @@ Verification
   checks. The replay still requires zero from the cycle after the abort
   cycle.
 * The run time of the formal proofs depends on the machine's load. In
-  release 1.2 the budget proof took 313 s in ``.ci/run``, in release 1.1
-  it took 997 s beside a coverage run, and in release 1.0 the order proof
-  once took 17 minutes beside other jobs. In release 1.5 it took 1,113 s
-  in ``.ci/run``, and 312 s alone beside test runs, but in one
-  ``.ci/run`` with five more simulation and model jobs on the machine
-  (load average about 45 on 8 cores) it got about half a core and ran out
-  of time. ``make formal`` limits each proof to 2400 s, and a proof that
-  runs out of time fails, so ``.ci/run`` needs a machine that runs little
-  else.
+  release 1.2 the budget proof took 313 s in ``.ci/run``, in release 1.1 it
+  took 997 s beside a coverage run, and in release 1.0 the order proof once
+  took 17 minutes beside other jobs. In release 1.5 it took 543 to 1,113 s
+  in three runs of ``.ci/run``, and 312 s beside test runs, but in one
+  ``.ci/run`` with five more simulation and model jobs on the machine (load
+  average about 45 on 8 cores) it got about half a core and ran out of
+  time. ``make formal`` limits each proof to 2400 s, and a proof that runs
+  out of time fails, so ``.ci/run`` needs a machine that runs little else.
 * The channel's check that POLL responses never reach the compare unit
   (``beat_account_a`` of ``sgi_chan``) compares the beats of a job with the
   sampled shift cycles of the steps the port engine has taken. The engine

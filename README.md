@@ -166,9 +166,9 @@ the make target named with it.
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
-| Tests | 312 of the 312 tests of the list pass, among them the 25 unit and top-level tests of the compare self-test and the 40 of the ring ECC | all | `make test` |
+| Tests | 334 of the 334 tests of the list pass, among them the 31 unit and top-level tests of the compare self-test and the 56 of the ring ECC | all | `make test` |
 | Deliberate faults of the compare datapath (a compare lane stuck at match, mask bits stuck at masked and at unmasked, MISR taps stuck at 0 and at 1, dropped bit and PATTERN records), each applied to a copy of the design | all 7 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
-| RTL line and branch coverage | 100% of 2,644 lines and 100% of 769 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins and the self-test bins among them; 310 of the 312 tests run in the coverage build, and the two that fail there only are listed in the known issues | 90%, every bin | `make coverage` |
+| RTL line and branch coverage | 100% of 2,646 lines and 100% of 771 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins and the self-test bins among them; every one of the 334 tests passes in the coverage build | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 54 of 59, 3 proved equivalent, 2 waived with their reasons (M031, M042); the eight rows drawn from the lines of release 1.4 and the four of release 1.5 all killed; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
