@@ -1124,9 +1124,9 @@ All            4240     4240
 
 The run on the RTL of release 1.5 compared every one of the 27,402 fail
 records that kyupy's captures give, and no job's log dropped records. Its
-16 simulations took 499 s, three at a time, on the 8-core CI machine beside
-a full CI run and other jobs, and the whole target, with the mapping and
-the case files, took 11 min 10 s.
+16 simulations took 125 s, six at a time, on the 8-core CI machine with
+nothing else running, and the whole target, with the mapping and the case
+files, took 2 min 50 s.
 
 Compressed core
 ---------------
