@@ -106,7 +106,8 @@ Running mutants
 
 ``make mutants`` runs every row. ``dv/scripts/run_mutants.py --ci`` runs the
 rows of the units listed in ``dv/mutants/ci_units.txt``, which holds every
-unit whose own tests pass, and ``--unit`` or ``--id`` pick rows by hand.
+unit that has rows and whose own tests pass, and ``--unit`` or ``--id`` pick
+rows by hand. The runner refuses a listed unit without a row.
 
 The runner first runs each named test on an unchanged copy of the RTL, which
 must pass, or none of that test's mutants can count. Then, for every row, it
