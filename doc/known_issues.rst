@@ -621,12 +621,26 @@ These points are left open by the compare self-test of release 1.5.
   one bit-mode job at the testbench's memory settings, for which the
   specification gives no rate. Seeds 1 to 26 of the full build and 1 to 8
   of the small build pass.
-* Of the four mutant rows drawn from the self-test's lines, M062 mutates
-  the admission term of its line and not the self-test term, and its test
-  ``iso_random`` runs no self-test job. No row lies on the loopback select
-  of the port engine or on the request gate of the capture sequencer,
-  which are checked by ``port_selftest_`` and ``capseq_selftest`` but not
-  by a mutant.
+* Of the fourteen mutant rows drawn from the self-test's lines (M059 to
+  M072), only M060, M061, M063 and M067 name a unit test of the self-test
+  (``iso_selftest``, ``port_selftest_poll`` and ``port_selftest_parallel``).
+  M059 and M064 make the channel registers take the wrong bit of MODE and
+  are caught by ``regs_random``. M062, M065, M066 and M068 to M071 change
+  terms of the isolation controller that a normal job also takes, and
+  ``iso_random``, which runs no self-test job, catches them there. M068
+  changes the self-test term of its line, but its change can only be seen
+  in a normal job. M072 lies on the capture sequencer's self-test line, the
+  gate of its timeout, but changes the handshake term, and
+  ``capseq_selftest`` catches it in a normal window.
+* No mutant row lies on the loopback select of the port engine (the choice
+  of ``wsi_q`` and ``wpi_q`` over ``wso_i`` and ``wpo_i``) or on the request
+  gate of the capture sequencer (the isolation term of ``raise`` and
+  ``req_q``). The select has no operator of the draw's list, so it is not a
+  candidate line, and M063 lies on the line after it, the lane mask of the
+  sampled response. The request gate is older than release 1.5, so the
+  self-test draws could not take it, and the first sample did not fall on
+  it. Both are checked by ``port_selftest_`` and ``capseq_selftest`` but
+  not by a mutant.
 * At the top level a self-test job is ended by HOST_ABORT, POLL_TIMEOUT,
   CRC_ERROR, ILLEGAL_INSTR, LENGTH_ERROR, START_MISSED (in WAIT),
   WEIGHT_ERROR, BUS_ERROR (in PREP and in RUN) and ECC_ERROR (a line read

@@ -212,6 +212,17 @@ port engine, 2 control and 2 data. The tests of M060 (``iso_selftest``) and
 M061 (``port_selftest_poll``) were set by hand before the table was
 committed, because the units' random tests run no self-test job.
 
+The seventh draw (seed ``sweetgum-7``, rows M063 to M072) was made over the
+same files and commit as the sixth and took the 10 candidate lines that the
+sixth had left, all of them control lines. The count of 20 gives half to
+each class, so the control half took every line and the data half, with no
+line left, took none. Seven lines fell in ``sgi_iso`` and one in each of
+``sgi_wport``, ``sgi_regs_chan`` and ``sgi_capseq``. The tests of M063
+(``port_selftest_parallel``) and M067 (``iso_selftest``) were set by hand
+before the table was committed, because the mutated term is taken in
+self-test jobs. The two draws together hold every candidate line that
+release 1.5 added or changed in their six files.
+
 Three rows of earlier draws (M014, M034 and M036) sit on a line that now
 has two copies in its file, and their line numbers were moved to the copy
 they were drawn from, because the runner follows a moved line to its
@@ -234,17 +245,17 @@ START_TIME, left the table in release 1.4 for the same reason: each
 magnitude compare of ``sgi_sched_time`` is now the carry out of a prefix
 subtraction, to meet the clock, and the old line is gone.
 
-The table below gives the ``make mutants`` run of release 1.5 (59 rows, 8
-jobs) in the checks of ``.ci/run`` on a clean clone. Release 1.4's first
-run also reported M030 as LINE GONE, and that row then left the table, and
-M034 was killed in its own run after its line number was moved to its job
-start copy.
+The table below gives the ``make mutants`` run after the seventh draw (69
+rows, 3 jobs). Release 1.4's first run also reported M030 as LINE GONE, and
+that row then left the table, and M034 was killed in its own run after its
+line number was moved to its job start copy.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants``
 ========== ===== ================================================
-KILLED     54    by the named test, the eight rows of the fifth
-                 draw and the four of the sixth among them
+KILLED     64    by the named test, the eight rows of the fifth
+                 draw, the four of the sixth and the ten of the
+                 seventh among them
 EQUIVALENT 3     M006, M022 and M037, each a default assignment
                  that is overridden on every path where it could
                  be seen, proved by eqy (M022 with the CRC unit's
