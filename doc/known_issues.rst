@@ -631,9 +631,35 @@ These points are left open by the compare self-test of release 1.5.
   CRC_ERROR, ILLEGAL_INSTR, LENGTH_ERROR, START_MISSED (in WAIT),
   WEIGHT_ERROR, BUS_ERROR (in PREP and in RUN) and ECC_ERROR (a line read
   in RUN and an ECC_INJECT with two positions), and posts LOG_TRUNCATED,
-  ECC_CORRECTED and LOG_ERROR. UNDERRUN, RELEASE_TIMEOUT and a
-  START_MISSED after WAIT are checked for self-test jobs only by
-  ``iso_selftest``, because no top-level stimulus has been written for
-  them, although the specification allows all three in a self-test job.
+  ECC_CORRECTED and LOG_ERROR. ``selftest_underrun`` ends self-test jobs
+  with UNDERRUN from decode and from memory, ``selftest_release_timeout``
+  posts RELEASE_TIMEOUT from the DRAIN wait with the log's B responses
+  late and with AWREADY and WREADY held low, and ``selftest_start_missed``
+  ends timed jobs with START_MISSED in PREP, one-shot and periodic.
   ``selftest_mission`` lets RELEASE_TIMEOUT be posted but does not
   require it.
+* After an UNDERRUN the specification leaves SIG and FAIL_COUNT open, so
+  ``selftest_underrun`` compares neither. It checks the log only to be an
+  exact prefix of the model's records from the periods before the cut,
+  with nothing dropped. In seeds 1 to 12 of the full build and 1 to 6 of
+  the small build every record before the cut was logged, but the test
+  does not require it.
+* The reference model does not place an UNDERRUN. For the program held in
+  the ring, the cycle of the UNDERRUN comes from the testbench's decode
+  budget, so that check rests on the budget agreeing with the delivery
+  figures. For the program cut by memory timing, the cut is taken from
+  WSI and WPI, which bounds the records that may be logged but predicts
+  nothing.
+* No pin of a self-test job shows when it enters DRAIN. The posting of
+  RELEASE_TIMEOUT is therefore checked to a window of HS_TIMEOUT to
+  HS_TIMEOUT + 4 cycles after END, from CAUSE reads three or four cycles
+  apart. In those seeds the reads place it HS_TIMEOUT + 2 cycles after
+  END.
+* A START_MISSED in ARMED cannot be reached, because a timed job that is
+  ARMED when the timer reaches START_TIME dispatches, and a job that
+  reaches ARMED later was in PREP at START_TIME. For a miss in PREP,
+  END_STAMP is checked only to be at least START_TIME + 4, the shortest
+  path through DRAIN and RELEASE. A periodic occurrence skipped behind
+  such a miss, which would count in MISSED_COUNT, is not reached. The
+  miss is posted a few cycles after START_TIME, so only a PERIOD of a few
+  cycles would leave the advanced START_TIME behind the timer.

@@ -771,12 +771,61 @@ selftest_fault_causes      Known-answer jobs ended by a DECERR on the first
                            the answer's records. The pins of every job are
                            checked as for any self-test job.
 selftest_random            Generated programs run by loopback.
+selftest_underrun          UNDERRUN from decode and from memory. A bit-mode
+                           program held whole in the ring has PORT
+                           instructions between two SHIFTs of one pattern,
+                           one more than the decode budget allows. It ends
+                           with UNDERRUN in the cycle in which the second
+                           SHIFT is due by the decode budget, with WSI or
+                           WPI on the schedule up to that cycle and low
+                           from 4 cycles after it. The same program with one
+                           PORT fewer runs to END with the whole answer. A
+                           program four rings long streams stimulus,
+                           expected data and a mask of MAX_PORT_W lanes at
+                           D = 2 at a read latency of 300 cycles, and ends
+                           with UNDERRUN inside its SHIFT. Each UNDERRUN job
+                           ends ABORTED with verdict NONE and CAUSE holding
+                           UNDERRUN alone, and UNDERRUN_COUNT rises by one.
+                           Its log is an exact prefix of the model's records
+                           from the periods before the cut, with
+                           OVERFLOW_COUNT zero and TRUNCATED clear.
+selftest_release_timeout   Bit-mode jobs with HS_TIMEOUT = 300 whose fail
+                           records are not acknowledged in time, first
+                           because every B response comes 3000 cycles late,
+                           then because AWREADY and WREADY stay low.
+                           RELEASE_TIMEOUT is posted HS_TIMEOUT to
+                           HS_TIMEOUT + 4 cycles after END. At that point
+                           STATUS shows DRAIN without an outcome, ADMITTED
+                           no longer holds the job's weight and LOG_WPTR has
+                           not moved. Once cleared, it is not posted again
+                           in two more timeouts. Each job then ends DONE with
+                           the whole answer, posted after the B response of
+                           its last record, and WSI and WPI stay low from 4
+                           cycles after END.
+selftest_start_missed      Timed jobs that are admitted into PREP but cannot
+                           reach ARMED by START_TIME, while another
+                           self-test job holds weight 7. A periodic job's
+                           first fill waits for a read latency of 3000
+                           cycles with PREP_LEAD 1000. A one-shot job has
+                           PREP_LEAD 24 at a read latency of 100. Each ends
+                           MISSED with START_MISSED, without dispatch or
+                           log write, and with END_STAMP at least
+                           START_TIME + 4, which takes DRAIN and RELEASE.
+                           ADMITTED includes the job's weight in PREP and
+                           returns to 7 after the miss. The periodic job
+                           keeps TIMED_EN and PERIODIC, and START_TIME
+                           advances by PERIOD with MISSED_COUNT still zero.
+                           Its next occurrence dispatches at the new
+                           START_TIME and ends DONE with the whole answer.
+                           The one-shot job ends with TIMED_EN clear.
 ========================== ===================================================
 
 Each name above is run as ``top_selftest_<name>``. ``known_answer`` and
 ``random`` and ``fault_causes`` also run with seed 2, and ``known_answer``,
 ``mission_outputs``, ``random`` and ``fault_causes`` on the small build
-(``top_selftest_small_``). The unit tests
+(``top_selftest_small_``). ``underrun`` also runs with seed 2, and
+``underrun``, ``release_timeout`` and ``start_missed`` run on the small
+build. The unit tests
 ``port_selftest_`` (serial shifts at every divide, parallel at 1, 16, 32
 and every width, POLL, COLLECT, at-speed windows and random jobs, against a
 port model that takes each response from the record or the POLL fill),

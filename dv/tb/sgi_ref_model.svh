@@ -62,6 +62,8 @@ class sgi_step;
   int                   fails_before;
   int                   poll_attempts_before;
   bit            [31:0] poll_resp_before;
+  // Records made before the step begins
+  int                   records_before;
 
   function bit timed();
     return kind inside {SK_SHIFT, SK_CAPTURE, SK_UPDATE, SK_IDLE, SK_ATSPEED, SK_POLL};
@@ -635,6 +637,7 @@ class sgi_ref_model;
       step.fails_before = result.rsp.fail_count;
       step.poll_attempts_before = result.poll_attempts;
       step.poll_resp_before = result.poll_resp;
+      step.records_before = result.rsp.records.size();
       if (step.kind == SK_END || step.kind == SK_ERROR) begin
         result.final_kind = step.kind;
         result.cause = step.kind == SK_END ? CA_DONE : step.cause;

@@ -3,6 +3,7 @@
 `include "sgi_tests_crc_load.svh"
 `include "sgi_tests_ecc.svh"
 `include "sgi_tests_selftest.svh"
+`include "sgi_tests_selftest_causes.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -87,6 +88,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
         "selftest_beside_real", "selftest_timed", "selftest_crc", "selftest_causes",
         "selftest_random", "selftest_fault_causes": begin
       sgi_test_selftest test = new(env, name);
+      return test;
+    end
+    "selftest_underrun", "selftest_release_timeout", "selftest_start_missed": begin
+      sgi_test_selftest_causes test = new(env, name);
       return test;
     end
     default: begin
