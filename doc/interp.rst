@@ -141,30 +141,33 @@ Every step carries the port set-up and the pattern index that were current
 when it was decoded, and in ``bounds`` the number of PATTERN instructions
 decoded directly in front of it. A STEP_BOUNDARY entry carries the set-up
 and index of the last PATTERN of its run. Unused fields of a step are zero.
+``bounds`` is BOUND_W = 21 bits wide. A PATTERN takes two words, so a
+program of at most 2\ :sup:`24` − 1 bytes holds at most 2\ :sup:`21` − 1
+of them, and a run of any length fits one count.
 
 Room in the step queue is counted on the steps alone. The ninth place is
 for the one STEP_BOUNDARY entry that the queue can hold, so the queue keeps
-eight steps whatever boundary entries it holds, as the decode budget of the
-interface specification counts them. Only a run of more than 255 PATTERN
-instructions can queue a second STEP_BOUNDARY entry and take a place from
-the steps.
+eight steps whatever the runs of PATTERN instructions in it, as the decode
+budget of the interface specification counts them.
 
 Boundary folding
 ----------------
 
 The decoder pushes one STEP_BOUNDARY for each PATTERN, and the step queue
 folds runs of them. A boundary pushed while two or more entries are queued,
-or while a STEP_BOUNDARY entry of the same run is queued, is held back in a
-run count. The next step that is not a STEP_BOUNDARY takes the count in its
-``bounds`` field and clears it. Otherwise the boundary goes into the queue
-as a STEP_BOUNDARY entry with ``bounds`` set to the held count plus one. A
-run held back from earlier is pushed the same way in the first cycle in
-which fewer than two entries are queued, none of them a STEP_BOUNDARY, and
-nothing else is pushed, and a run that reaches 255 is pushed as an entry of
-its own. The queue is empty while a boundary is held back only in the cycle
-after the port engine pops a STEP_BOUNDARY entry of the same run, and every
-entry reaches the head no later than it would with one entry per boundary,
-so the port engine never takes a boundary wait for an underrun.
+or while a STEP_BOUNDARY entry is queued, is held back in a run count. The
+next step that is not a STEP_BOUNDARY takes the count in its ``bounds``
+field and clears it. Otherwise the boundary goes into the queue as a
+STEP_BOUNDARY entry with ``bounds`` set to the held count plus one. A run
+held back from earlier is pushed the same way in the first cycle in which
+fewer than two entries are queued, none of them a STEP_BOUNDARY, and
+nothing else is pushed. The queue therefore never holds two STEP_BOUNDARY
+entries, whatever the length of a run (assertions ``one_bound_entry_a`` and
+``bound_alone_a``). The queue is empty while a boundary is held back only
+in the cycle after the port engine pops a STEP_BOUNDARY entry of the same
+run, and every entry reaches the head no later than it would with one entry
+per boundary, so the port engine never takes a boundary wait for an
+underrun.
 
 A record of a SHIFT has stim set to the streamed stimulus or to the fill
 value, expect_bits to the streamed expected data (zero with EXP = 0), and
@@ -338,13 +341,11 @@ Ready
 ``ready_o`` rises when the first step that is not a STEP_BOUNDARY has been
 pushed, every PATTERN decoded before it has been released, and the records
 of that step are queued: min(N, 2) for a SHIFT, one for an LOS at-speed
-capture. A STEP_END or STEP_ERROR counts as such a first step. The first
+capture. A STEP_END or STEP_ERROR counts as such a first step. ``ready_o``
+then stays high until the next ``job_start_i`` or ``flush_i``. The first
 leading PATTERN is queued as an entry of its own, and the rest are folded
-into the first step. A step queue full of released STEP_BOUNDARY entries
-also raises ``ready_o``, so that a program that begins with more PATTERN
-instructions than the queue holds (2,042 or more when nothing is popped)
-cannot hold the channel in PREP. ``ready_o``
-then stays high until the next ``job_start_i`` or ``flush_i``.
+into the first step or queued as one entry behind it, so leading PATTERN
+instructions never fill the step queue, whatever their number.
 
 Errors
 ======

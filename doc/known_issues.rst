@@ -70,11 +70,15 @@ Design
   the step in front of it ends earlier. The specification therefore bounds
   the sum of the waits up to each boundary, and so does the top-level
   replay.
-* A run of more than 255 PATTERNs with no step between them is split into
-  entries of 255, and such a run can queue a second boundary entry in the
-  step queue, which then holds fewer than the eight steps that the decode
-  budget counts. Such a program can wait at a boundary where the budget
-  gives no wait. No test covers this case.
+* The count of PATTERNs in front of a step is 21 bits wide, so that a run
+  of any length reaches the port engine whole. The port engine's test of
+  the queue head against its credits is therefore 22 bits wide, and it is
+  written as a carry-save stage and a carry tree because a plain add and
+  compare would ripple. In the synthesis of the chan block (the synthesis
+  step of ``make pnr``) the worst path moved from the port engine to the
+  interpreter's decode into its ready count, and the estimate's worst slack
+  fell from +257.9 ps to +50.3 ps (+140.8 ps in the path report). The full
+  build was not synthesized with this change.
 * When lines are committed slowly, the line of the step behind a PATTERN
   can be committed in the cycle in which the PATTERN's start rule starts to
   hold, and the specification does not say in which cycle that step is then
@@ -109,7 +113,10 @@ Design
   record lost to a write error ends its channel's log.
 * The step queue of each interpreter has a ninth place for the one
   boundary entry it can hold, which costs about 119 flip-flops per channel
-  (a synthesis of one channel gave 7,745 against 7,626).
+  (a synthesis of one channel gave 7,745 against 7,626). The 21-bit count
+  of PATTERNs in every step queue entry, the held step and the credit
+  counter costs 165 more (8,149 against 7,984 in the synthesis of the chan
+  block).
 
 Verification
 ------------
@@ -187,19 +194,19 @@ Verification
   so it does not count them.
 * ``chanpath_lone_leading`` runs programs that open with 1,532 to 2,100
   PATTERNs through the real port engine and ends each on the model's cycles
-  with BWAIT_COUNT 0. The ready rule's case of a step queue full of
-  released boundaries is not reached there. Assertions of the port engine
-  state why: a boundary entry at the head of the step queue is refused only
-  when its count does not fit on top of a pending count
-  (``bound_head_pop_a``, ``bound_refused_a``), the pending count settles as
-  soon as its credits are in (``bound_settle_a``), and the entry is then
-  taken in the next cycle (``bound_after_settle_a``). The channel path
-  testbench asserts that the step queue never holds eight entries before
-  the first timed step (``before_first_step_a``), and every chanpath test
-  of the list passes with it. That the credits arrive in bounded time rests
-  on reasoning: a release lags the decode by at most START_LEVEL lines,
-  fewer PATTERNs than one entry holds. No proof was run, and a program built
-  to break that bound was not tried.
+  with BWAIT_COUNT 0. That the step queue never fills with boundary entries
+  rests on assertions, not on a proof: the queue never holds two of them
+  (``one_bound_entry_a``, ``bound_alone_a``), and the port engine takes a
+  boundary entry at the queue head at once (``bound_head_pop_a``). The
+  channel path testbench also asserts that the step queue never holds eight
+  entries before the first timed step (``before_first_step_a``).
+* ``top_long_runs`` and ``top_small_long_runs`` run programs longer than
+  the ring, which the top-level replay does not hold to the decode budget.
+  They check only programs at the budget's limit, for no wait and DONE, and
+  they rely on an IDLE in front of the runs that is long enough for the
+  fetch (12 cycles per PATTERN, 40 in the small build, plus 2,000), which
+  the test does not measure. The waits and underruns past the limit are
+  checked in ``chanpath_long_runs`` only.
 * At the top level the replay walks the decode budget with the earliest
   and the latest start of the decode behind the first timed step. Where
   the two differ it accepts boundary waits whose running sum lies between

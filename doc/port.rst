@@ -294,16 +294,19 @@ The interpreter folds a run of PATTERN instructions into the step behind
 it, so the engine takes a whole run with the step, in the same cycle, and
 a run of credited boundaries takes no cycle whatever its length. A run
 reaches the engine as a boundary entry of its own only when fewer than
-two entries, none of them a boundary entry, are queued ahead of it, or
-when it holds more than 255 boundaries. Such an entry is popped at once, like a step that takes no
-time, and at job start it costs nothing, because boundaries are popped
-before the run starts.
+two entries, none of them a boundary entry, are queued ahead of it. Such an
+entry is popped at once, like a step that takes no time, and at job start
+it costs nothing, because boundaries are popped before the run starts.
 
-The count of boundaries popped ahead of the next real step holds at most
-255. While no step is held and the head is not a real step, the engine pays
-that count from its credits as soon as they cover it, so a longer run of
-boundary entries never stalls the queue. The credit counter has room for
-every boundary that can be decoded and not yet passed (at most 3,060).
+The boundaries popped ahead of the next real step are added up in a
+pending count. They all belong to the run in front of that step, so the
+count, the ``bounds`` field and their sum fit BOUND_W = 21 bits for any
+program (``run_fits_a``), and the credit counter of BOUND_W + 1 bits has
+room for every PATTERN of a program. A step is selected when the credits
+cover the pending count and its own ``bounds``. The test of the queue head
+forms credits minus both counts in a carry-save stage and one carry tree,
+so no add stands in front of the compare on the path from the queue head
+to the sequencer (``covers_head_a`` checks it against the plain compare).
 
 When the step after a boundary entry is not yet in the queue the engine
 waits there, since a boundary is the one place where the schedule may
@@ -440,7 +443,7 @@ Set                   Content
 ``boundaries``        credited, late and missing releases, late steps after a boundary
 ``folds``             runs of 2 to 255 boundaries folded into a step or queued as one
                       entry right behind one-cycle steps, the third of a folded run
-                      released late, runs longer than the pending count, and late
+                      released late, three entries of 200 back to back, and late
                       steps behind a boundary entry and behind a folded run
 ``underrun``          missing steps and records, one cycle either side of the due cycle
 ``late_first_record`` a one-cycle SHIFT and an LOS capture at divides 2 and 3 behind a
@@ -507,7 +510,13 @@ PATTERN instructions in a row, right behind IDLE 1, CAPTURE at divide 2 or
 a one-cycle SHIFT at divide 2, and at job start, and checks that the
 schedule and BWAIT_COUNT show no wait. It also holds a line back so that
 the third boundary of a run of five is released late, and checks that the
-run waits for it.
+run waits for it. The ``long_runs`` set runs 256 to 1,300 PATTERN
+instructions in a row, and programs with several such runs, behind a long
+IDLE with none, one or three CAPTUREs in front of the run. Twelve CAPTUREs
+behind the run fill the step queue, and SELECT words in front of the next
+step put it exactly at the limit of the decode budget and one word past it.
+At the limit the schedule must show no wait, and past it the job must
+underrun where the budget says.
 
 Run each testbench with its file list in ``dv/unit/chan`` (``port.f``,
 ``chanpath.f``, and ``port_small.f`` or ``chanpath_small.f`` for the small

@@ -350,6 +350,20 @@ lone_long           The programs of the same sweep that are past the decode
                     every wait at a boundary and of the budget's length, and
                     BWAIT_COUNT equal to the waits. On the release 1.2 RTL 24
                     of its 32 programs underran on the one-cycle SHIFT.
+long_runs           Runs of 256, 300, 511, 1,000 and 1,300 PATTERNs with no
+                    step between them, and programs with runs of 300, 2, 600
+                    and 256 or of 1,000, 511 and 3, behind an IDLE long
+                    enough for the fetch of every run, with none, one or
+                    three CAPTUREs in front of the run. Twelve CAPTUREs fill
+                    the step queue behind the run, and SELECT words put the
+                    IDLE 1 behind them exactly at the decode budget's limit.
+                    The programs are longer than the ring, so the test
+                    checks the waits itself: each job must end DONE with
+                    PASS, BWAIT_COUNT 0, no wait on the pins and every pin on
+                    the model's cycle. It also runs on the small build
+                    (``top_small_long_runs``). On the RTL that split a run
+                    into entries of 255, 12 of the 21 programs waited 1 to 7
+                    cycles in both builds.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
@@ -895,7 +909,7 @@ itself.
 
 .. code-block:: console
 
-   make test TESTS='^chanpath_(lone_|budget)'
+   make test TESTS='^chanpath_(lone_|long_|budget)'
 
 ================= ============================================================
 Test              What it checks
@@ -941,6 +955,23 @@ late_pattern      One PATTERN behind a SHIFT of 24 or 32 cycles at divides 2
                   and 3, pushed from six cycles before the step behind it is
                   due to one cycle after: a wait or no wait three or more
                   cycles ahead, UNDERRUN two or fewer.
+long_runs         Runs of 256, 300, 511, 1,000 and 1,300 PATTERNs, and two
+                  programs with several runs of up to 1,000, behind an IDLE
+                  long enough to decode every run, with none, one or three
+                  CAPTUREs in front of the run, so that the port engine
+                  holds no step, one step, or one step with two more queued
+                  while the run is decoded. Twelve CAPTUREs behind the run
+                  fill the step queue, and SELECT words put the IDLE 1 or
+                  SHIFT of two fill cycles behind them at the budget's limit
+                  and one word past it. At the limit the schedule and
+                  BWAIT_COUNT must show no wait, and past it the job must
+                  underrun where the budget says. The test needs all 72
+                  programs run and cycles with eight steps queued beside a
+                  boundary entry. On the RTL that split a run into entries
+                  of 255, up to five boundary entries were queued at once,
+                  20 of the 36 programs at the limit waited 1 to 9 cycles,
+                  and past the limit the port engine waited where the
+                  budget gives an underrun.
 lone_leading      Programs that open with 1,532, 1,533, 1,600 and 2,100
                   PATTERNs, committed whole and line by line. Each must end
                   with its schedule on the model's cycles, and with
@@ -969,8 +1000,9 @@ budget            Runs of untimed instructions (PATTERN, MASK, SELECT, DCMP,
 
 Every chanpath test also asserts that the step queue never holds eight
 entries before the first timed step. ``lone_bounds``, ``lone_long``,
-``lone_leading``, ``lone_commit``, ``queue_bounds``, ``late_pattern`` and
-``budget`` run on the small build too (names ending in ``_small``).
+``lone_leading``, ``lone_commit``, ``queue_bounds``, ``late_pattern``,
+``long_runs`` and ``budget`` run on the small build too (names ending in
+``_small``).
 
 Memory BIST engine model
 ========================

@@ -72,7 +72,6 @@ module sgi_interp_out
 
   logic                     mark_push;
   logic                     real_push;
-  logic                     run_full;
   logic                     run_hold;
   logic                     run_flush;
   logic  [     BOUND_W-1:0] run_q;
@@ -131,15 +130,15 @@ module sgi_interp_out
   // Fold boundaries into the step behind them
   // A run of PATTERN marks is held back while two or more entries wait ahead
   // of it, and is pushed on its own once fewer do. It is also held while a
-  // boundary entry of the same run is queued, so that the queue never holds
-  // two such entries. The port engine therefore never finds the queue empty
-  // while a boundary is held here, except in the cycle after it has popped
-  // one of the same run.
+  // boundary entry is queued, so that the queue never holds two such entries.
+  // The port engine therefore never finds the queue empty while a boundary is
+  // held here, except in the cycle after it has popped one of the same run.
+  // The count takes a whole run, so a run is never pushed in parts for its
+  // length.
   assign mark_push = step_push_i && step_is_boundary;
   assign real_push = step_push_i && !step_is_boundary;
   assign bound_queued = (step_count != real_count_q);
-  assign run_full = (run_q == '1);
-  assign run_hold = mark_push && !run_full && ((step_count >= STEP_COUNT_W'(2)) || bound_queued);
+  assign run_hold = mark_push && ((step_count >= STEP_COUNT_W'(2)) || bound_queued);
   assign run_flush    = !step_push_i && (run_q != '0) && (step_count < STEP_COUNT_W'(2))
                         && !bound_queued;
 
@@ -147,7 +146,7 @@ module sgi_interp_out
     step_fifo_data = step_i;
     if (real_push) begin
       step_fifo_data.bounds = run_q;
-    end else if (mark_push && !run_full) begin
+    end else if (mark_push) begin
       step_fifo_data.bounds = run_q + 1'b1;
     end else begin
       step_fifo_data        = run_mark_q;
@@ -163,9 +162,7 @@ module sgi_interp_out
     end else if (job_start_i || flush_i) begin
       run_q <= '0;
     end else if (mark_push) begin
-      if (run_full) begin
-        run_q <= BOUND_W'(1);
-      end else if (run_hold) begin
+      if (run_hold) begin
         run_q <= run_q + 1'b1;
       end else begin
         run_q <= '0;
@@ -184,8 +181,7 @@ module sgi_interp_out
   // Step queue
   // The queue has one place more than STEP_DEPTH for the one boundary entry
   // it can hold, and room is judged on the steps alone, so a boundary entry
-  // never takes the place of a step. Only a run of more than 255 PATTERNs
-  // can queue a second boundary entry.
+  // never takes the place of a step.
   assign step_pop     = step_fifo_valid && (drain_q || step_ready_i);
   assign step_valid_o = step_fifo_valid && !drain_q;
   assign step_room_o  = step_fifo_ready && (real_count_q < STEP_COUNT_W'(STEP_DEPTH));
@@ -351,11 +347,8 @@ module sgi_interp_out
   end
 
   // Ready once the first timed step can start
-  // A queue filled with released boundaries also counts, so that a program
-  // that opens with more boundaries than the queue holds cannot hang.
-  assign ready_now = !drain_q && (held_boundaries_q == '0)
-                     && ((first_seen_q && (rec_seen_q >= first_need_q))
-                         || (!first_seen_q && !step_fifo_ready));
+  assign ready_now = !drain_q && (held_boundaries_q == '0) && first_seen_q
+                     && (rec_seen_q >= first_need_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,27 +400,16 @@ module sgi_interp_out
   `SGI_ASSERT(drain_ends_a, drain_q |-> ##[0:15] !drain_q)
 
   // Places for steps
-`ifdef SGI_ASSERTIONS_ON
-  logic long_run_q;
-
-  // Note a run of more than 255 PATTERNs in the job
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      long_run_q <= 1'b0;
-    end else if (job_start_i) begin
-      long_run_q <= 1'b0;
-    end else if (mark_push && run_full) begin
-      long_run_q <= 1'b1;
-    end
-  end
-`endif
-
+  // Boundary entries never meet in the queue, so every entry beside the one
+  // boundary entry is a step
   `SGI_ASSERT(real_count_a, (real_count_q <= step_count) && (32'(real_count_q) <= STEP_DEPTH))
   `SGI_ASSERT(real_count_step_a, 1'b1 |=> real_count_q == $past(real_count_q) + $past(real_push)
                                  - $past(real_pop))
-  `SGI_ASSERT(one_bound_entry_a, !long_run_q && !drain_q |-> 32'(step_count - real_count_q) <= 1)
-  `SGI_ASSERT(step_places_a,
-              !long_run_q && !drain_q && (32'(real_count_q) < STEP_DEPTH) |-> step_room_o)
+  `SGI_ASSERT(one_bound_entry_a, !drain_q |-> 32'(step_count - real_count_q) <= 1)
+  `SGI_ASSERT(bound_alone_a,
+              step_fifo_push && (step_fifo_data.kind == STEP_BOUNDARY) |-> !bound_queued)
+  `SGI_ASSERT(run_no_wrap_a, mark_push && run_hold |-> run_q != '1)
+  `SGI_ASSERT(step_places_a, !drain_q && (32'(real_count_q) < STEP_DEPTH) |-> step_room_o)
   `SGI_ASSERT(step_room_rule_a, step_room_o |-> (32'(real_count_q) < STEP_DEPTH))
 
 endmodule

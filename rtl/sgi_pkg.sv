@@ -43,6 +43,10 @@ package sgi_pkg;
   localparam int unsigned PROG_WORDS_W = PROG_LEN_W - 2;
   localparam int unsigned PROG_LINES_W = PROG_LEN_W - LINE_OFF_W + 1;
 
+  // A PATTERN takes two words, so a program holds fewer than 2^21 of them and
+  // a count of this width takes any run of PATTERNs whole
+  localparam int unsigned BOUND_W = PROG_LEN_W - 3;
+
   localparam int unsigned TIMER_W = 64;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned BUDGET_W = 12;
@@ -54,7 +58,6 @@ package sgi_pkg;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned DIV_W = 5;
   localparam int unsigned WIDTH_W = 6;
-  localparam int unsigned BOUND_W = 8;
   localparam int unsigned DCMP_W = 4;
 
   // Memory BIST dispatch: POLL fields, decision gap, queue and staging depths

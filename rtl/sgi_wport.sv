@@ -63,12 +63,44 @@ module sgi_wport
     output logic   [  COUNT_W-1:0] hold_count_o
 );
 
-  // Credits never exceed the boundaries decoded and not yet passed: at most a
-  // full run in each of the eight step queue entries and in the interpreter's
-  // held run, the pending count, and two runs for the held step.
-  localparam int unsigned CREDIT_W = BOUND_W + 4;
-  localparam int unsigned NEEDS_W = BOUND_W + 1;
+  // Credits never exceed the PATTERNs of one program, fewer than 2^BOUND_W.
+  // The boundaries that a step needs are those of one run, so they fit
+  // BOUND_W too.
+  localparam int unsigned CREDIT_W = BOUND_W + 1;
   localparam logic [PORT_W-1:0] PORT_LANES = PORT_W'((64'd1 << MAX_PORT_W) - 64'd1);
+
+  // Test credit >= pend + bounds with no add in front of the compare, which
+  // lies on the path from the step queue head to the sequencer. A carry-save
+  // stage forms credit + ~pend + ~bounds, and one carry tree adds the 2 that
+  // completes both subtractions. That sum reaches 2^(CREDIT_W + 1) exactly
+  // when the credits cover both counts.
+  function automatic logic covers(logic [CREDIT_W-1:0] credit, logic [BOUND_W-1:0] pend,
+                                  logic [BOUND_W-1:0] bounds);
+    logic [CREDIT_W-1:0] pend_inverse;
+    logic [CREDIT_W-1:0] bounds_inverse;
+    logic [CREDIT_W-1:0] sum;
+    logic [CREDIT_W-1:0] carry;
+    logic [CREDIT_W-1:0] addend;
+    logic [CREDIT_W-1:0] generate_bits;
+    logic [CREDIT_W-1:0] propagate;
+    pend_inverse = ~CREDIT_W'(pend);
+    bounds_inverse = ~CREDIT_W'(bounds);
+    sum = credit ^ pend_inverse ^ bounds_inverse;
+    carry = (credit & pend_inverse) | (credit & bounds_inverse) | (pend_inverse & bounds_inverse);
+
+    // Add the sum, the carries moved up with a one below them, and a carry in
+    addend = {carry[CREDIT_W-2:0], 1'b1};
+    generate_bits = sum & addend;
+    propagate = sum | addend;
+    generate_bits[0] = generate_bits[0] | propagate[0];
+    for (int span = 1; span < CREDIT_W; span = 2 * span) begin
+      for (int i = CREDIT_W - 1; i >= span; i--) begin
+        generate_bits[i] = generate_bits[i] | (propagate[i] & generate_bits[i-span]);
+        propagate[i]     = propagate[i] & propagate[i-span];
+      end
+    end
+    return carry[CREDIT_W-1] & generate_bits[CREDIT_W-1];
+  endfunction
 
   // Sequencer states; the sequencer runs one cycle ahead of the outputs
   typedef enum logic [3:0] {
@@ -94,7 +126,7 @@ module sgi_wport
   logic                          pend_seen_q;
   logic                          next_valid_q;
   step_t                         next_step_q;
-  logic      [      NEEDS_W-1:0] next_needs_q;
+  logic      [      BOUND_W-1:0] next_needs_q;
   logic                          next_record_gate_q;
   logic                          rec_valid_q;
   record_t                       rec_q;
@@ -103,17 +135,17 @@ module sgi_wport
   logic                          head_real;
   logic                          pop_bound;
   logic                          pop_real;
-  logic      [      NEEDS_W-1:0] head_needs;
-  logic                          bound_fits;
+  logic      [      BOUND_W-1:0] head_needs;
   logic                          head_record_gate;
-  logic                          settle;
 
   // Step selection
   logic                          cand_valid;
   step_t                         cand_step;
-  logic      [      NEEDS_W-1:0] cand_needs;
+  logic      [      BOUND_W-1:0] cand_needs;
   logic                          cand_record_gate;
   logic                          record_at_hand;
+  logic                          next_covered;
+  logic                          head_covered;
   logic                          take;
   logic                          go;
   logic                          go_next;
@@ -254,8 +286,7 @@ module sgi_wport
   assign head_real = step_valid_i && (step_i.kind != STEP_BOUNDARY);
 
   // Add the boundaries folded into the head to those already popped
-  assign head_needs = NEEDS_W'(pend_q) + NEEDS_W'(step_i.bounds);
-  assign bound_fits = !head_needs[BOUND_W];
+  assign head_needs = pend_q + step_i.bounds;
 
   // Hold a SHIFT or LOS capture behind a boundary at the boundary until its
   // first record is at hand. Without a boundary in front a late record
@@ -320,33 +351,26 @@ module sgi_wport
   assign take = active_q && run_i && step_done;
 
   // Select the held step from registers alone, so that the pops and the
-  // holding register never wait for the sum and compare of the queue head
-  assign go_next = take && next_valid_q && (credit_q >= CREDIT_W'(next_needs_q))
-                && (!next_record_gate_q || record_at_hand);
-  assign go_head = take && !next_valid_q && head_real && (credit_q >= CREDIT_W'(head_needs))
+  // holding register never wait for the compare of the queue head
+  assign next_covered = covers(credit_q, '0, next_needs_q);
+  assign head_covered = covers(credit_q, pend_q, step_i.bounds);
+  assign go_next = take && next_valid_q && next_covered && (!next_record_gate_q || record_at_hand);
+  assign go_head = take && !next_valid_q && head_real && head_covered
                 && (!head_record_gate || record_at_hand);
   assign go = go_next || go_head;
   assign poll_taken = go && (cand_step.kind == STEP_POLL);
 
   // Pop boundaries at once; pop a real step when it has a place
-  assign pop_bound = (pop_enable || prestart_q) && head_bound && bound_fits;
+  assign pop_bound = (pop_enable || prestart_q) && head_bound;
   assign pop_real = pop_enable && head_real && (!next_valid_q || go_next);
   assign step_ready_o = pop_bound || pop_real;
   assign rec_ready_o = pop_enable && rec_valid_i && (!rec_valid_q || load_stim);
-
-  // Pay popped boundaries as soon as their credits are in, while no step is
-  // held and the head is not a real step. A run longer than the pending count
-  // holds can then never stall the queue.
-  assign settle = !next_valid_q && !head_real && !pop_bound && (pend_q != '0)
-               && (credit_q >= CREDIT_W'(pend_q));
 
   // Count release credits against the boundaries passed
   always_comb begin
     credit_d = credit_q + CREDIT_W'(pattern_release_i);
     if (go) begin
       credit_d = credit_d - CREDIT_W'(cand_needs);
-    end else if (settle) begin
-      credit_d = credit_d - CREDIT_W'(pend_q);
     end
   end
 
@@ -375,10 +399,8 @@ module sgi_wport
         pend_q      <= '0;
         pend_seen_q <= 1'b0;
       end else if (pop_bound) begin
-        pend_q      <= head_needs[BOUND_W-1:0];
+        pend_q      <= head_needs;
         pend_seen_q <= 1'b1;
-      end else if (settle) begin
-        pend_q <= '0;
       end
       if (pop_real && !go_head) begin
         next_valid_q <= 1'b1;
@@ -981,10 +1003,14 @@ module sgi_wport
   // Folded boundaries and their credits
   `SGI_ASSERT(boundary_count_a, head_bound |-> step_i.bounds != '0)
   `SGI_ASSERT(pend_seen_a, (pend_q != '0) |-> pend_seen_q)
-  `SGI_ASSERT(held_needs_a, next_valid_q |-> 32'(next_needs_q) <= 2 * ((1 << BOUND_W) - 1))
-  `SGI_ASSERT(cand_needs_a, cand_valid |-> cand_needs >= NEEDS_W'(cand_step.bounds))
+  `SGI_ASSERT(cand_needs_a, cand_valid |-> cand_needs >= cand_step.bounds)
+  `SGI_ASSERT(run_fits_a, step_valid_i |-> 32'(pend_q) + 32'(step_i.bounds) < (1 << BOUND_W))
+  `SGI_ASSERT(covers_next_a, next_covered == (credit_q >= CREDIT_W'(next_needs_q)))
+  `SGI_ASSERT(
+      covers_head_a,
+      step_valid_i |-> head_covered == (credit_q >= CREDIT_W'(pend_q) + CREDIT_W'(step_i.bounds)))
   `SGI_COVER(folded_go_c, go_head && (step_i.bounds > BOUND_W'(1)))
-  `SGI_COVER(settle_c, settle)
+  `SGI_COVER(long_run_go_c, go && (cand_needs > BOUND_W'(255)))
 
   // A step held at a boundary for its first record is a SHIFT or an LOS
   // capture, and it begins with that record in place, so it never underruns
@@ -1000,19 +1026,9 @@ module sgi_wport
       record_wait_c,
       take && cand_valid && cand_record_gate && !record_at_hand && (credit_q >= CREDIT_W'(cand_needs)))
 
-  // Boundary entries at the queue head
-  // An entry is refused only when its count does not fit on top of a pending
-  // count, and it is taken in the cycle after that count settles, so entries
-  // cannot pile up in the step queue once their credits are in.
-  `SGI_ASSERT(bound_head_pop_a,
-              (pop_enable || prestart_q) && head_bound && bound_fits |-> step_ready_o)
-  `SGI_ASSERT(bound_refused_a, head_bound && !bound_fits |-> pend_q != '0)
-  `SGI_ASSERT(
-      bound_settle_a,
-      (pop_enable || prestart_q) && head_bound && !bound_fits && !next_valid_q && (credit_q >= CREDIT_W'(pend_q)) |-> settle)
-  `SGI_ASSERT(
-      bound_after_settle_a,
-      settle && !job_start_i |=> (pend_q == '0) && (!head_bound || (bound_fits && (step_ready_o || !(pop_enable || prestart_q)))))
+  // A boundary entry at the queue head is taken at once, so entries never
+  // pile up in the step queue
+  `SGI_ASSERT(bound_head_pop_a, (pop_enable || prestart_q) && head_bound |-> step_ready_o)
 
   // Step fields the interpreter guarantees
   `SGI_ASSERT(

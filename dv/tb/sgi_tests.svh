@@ -38,7 +38,7 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       return test;
     end
     "boundary_runs", "lone_bounds", "lone_long", "boundary_late_pattern",
-        "boundary_record_edge", "boundary_run_gaps": begin
+        "boundary_record_edge", "boundary_run_gaps", "long_runs": begin
       sgi_test_boundary test = new(env, name);
       return test;
     end

@@ -64,6 +64,7 @@ class sgi_test_boundary extends sgi_test_base;
       "boundary_late_pattern": test_late_pattern();
       "boundary_record_edge": test_record_edge();
       "boundary_run_gaps": test_run_gaps();
+      "long_runs": test_long_runs();
       default: super.body();
     endcase
   endtask
@@ -896,5 +897,109 @@ class sgi_test_boundary extends sgi_test_base;
     end
     require(exact == 4, "the four programs with eight runs of two behind the long SHIFT run");
     require(env.jobs_checked == total, "every program checked");
+  endtask
+  // A long IDLE that the fetch of every run finishes behind, lead CAPTUREs, the runs with a
+  // CAPTURE after each, twelve CAPTUREs that fill the step queue, and an IDLE 1 with SELECT 0
+  // words put in front of it up to the decode budget's limit
+  function sgi_program long_runs_program(int c, int runs[$], int lead, string prog_name,
+                                         output int limit);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_gen_cfg       cfg = random_cfg(RES_CORE_MODE);
+    sgi_scan_gen      gen;
+    sgi_program       prog;
+    sgi_instr         behind;
+    sgi_instr         pads[$];
+    sgi_budget_top    budget;
+    int               total = runs.sum();
+    int               fetch = (TB_RING_LINES < 64) ? 40 : 12;
+    cfg.base_offset = 4 * (c % 4);
+    gen = new(wrapper, cfg, prog_name);
+    gen.begin_program();
+    gen.load_wir(wrapper.op_intest_parallel);
+    gen.prog.idle(8);
+    gen.set_port(TB_MAX_PORT_W, 1, 2);
+    gen.prog.pattern(1);
+    gen.prog.idle(fetch * total + 2000);
+    repeat (lead) gen.prog.capture();
+    foreach (runs[r]) begin
+      for (int p = 0; p < runs[r]; p++) gen.prog.pattern(10000 * (r + 1) + p);
+      gen.prog.capture();
+    end
+    repeat (12) gen.prog.capture();
+    gen.prog.idle(1);
+    behind = gen.prog.instrs[$];
+    gen.prog.idle(20);
+    void'(gen.prog.check());
+    prog = gen.finish_program();
+
+    // Find the most SELECT words that keep every step in time
+    limit = -1;
+    for (int k = 0; k <= 60; k++) begin
+      set_padding(prog, behind, pads, k);
+      budget = sgi_budget_top::of_program(prog);
+      if (budget.budget.late != 0 || budget.budget.underrun || budget.total_wait != 0) break;
+      limit = k;
+    end
+    set_padding(prog, behind, pads, limit < 0 ? 0 : limit);
+    return prog;
+  endfunction
+
+  // Runs of 256 to 1300 PATTERNs with no step between them, in programs longer than the ring,
+  // each held exactly at the decode budget's limit. Every job must end DONE with no boundary
+  // wait, which the replay does not check for programs longer than the ring.
+  task automatic test_long_runs();
+    int         lengths[7][$] = '{'{256}, '{300}, '{511}, '{1000}, '{1300}, '{300, 2, 600, 256},
+                                  '{1000, 511, 3}};
+    int         leads[3] = '{0, 1, 3};
+    int         shapes = 0;
+    int         clean = 0;
+    int         batches = 0;
+    sgi_job     jobs[$];
+    sgi_program prog;
+    string      label;
+    int         limit;
+
+    // The IDLE in front of the runs is long in the small build, whose ring refills slowly
+    env.watchdog_limit = 1000000;
+    while (shapes < 21) begin
+      jobs.delete();
+      for (int c = 0; c < NCH && shapes < 21; c++) begin
+        int runs[$] = lengths[shapes % 7];
+        int lead = leads[shapes / 7];
+        label = $sformatf("long%0d", shapes);
+        prog = long_runs_program(c, runs, lead, label, limit);
+        sgi_report::check(limit >= 0, label, "a program within the decode budget");
+        sgi_report::info(label, $sformatf("runs %p, %0d CAPTUREs in front, %0d SELECT words at the limit, %0d lines",
+                                          runs, lead, limit, prog.length_bytes() / 16));
+        jobs.push_back(new_job(label, c, prog, 40'h60_0000_0000 + 40'(batches) * 40'h100_0000 +
+                               40'(c) * 40'h10_0000, RES_CORE_MODE));
+        shapes++;
+      end
+      foreach (jobs[i]) env.start_job(jobs[i]);
+      finish_jobs(jobs, 400000);
+      foreach (jobs[i]) begin
+        sgi_job job = jobs[i];
+        bit     ok;
+        check_start_timing(job);
+        require(job.pin_cycles_checked > 0, $sformatf("%s: pins compared", job.name));
+        sgi_report::check(job.pred.num_lines > TB_RING_LINES, job.name, "program longer than the ring");
+        sgi_report::check(job.cause() == CA_DONE && job.verdict() == VD_PASS, job.name, $sformatf(
+                          "STATUS %h, expected DONE with PASS", job.status));
+        sgi_report::check(job.bwait_count == 0 && job.waits_seen == 0, job.name, $sformatf(
+                          "BWAIT_COUNT %0d, %0d wait cycles on the pins, the decode budget gives none",
+                          job.bwait_count, job.waits_seen));
+        sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
+                          "%0d cycles off the model's schedule", job.pin_mismatches));
+        ok = job.cause() == CA_DONE && job.verdict() == VD_PASS && job.bwait_count == 0 &&
+            job.waits_seen == 0 && job.pin_mismatches == 0;
+        if (ok) clean++;
+      end
+      sgi_report::info(name, $sformatf("batch %0d: %0d jobs checked, %0d in all", batches,
+                                       jobs.size(), env.jobs_checked));
+      batches++;
+    end
+    result($sformatf("%0d programs with runs of 256 to 1300 PATTERNs at the decode budget's limit in %0d batches, %0d DONE with no boundary wait",
+                     shapes, batches, clean));
+    require(env.jobs_checked == shapes, "every program checked");
   endtask
 endclass
