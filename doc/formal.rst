@@ -54,6 +54,26 @@ register file's ring ECC inputs (events, the injection pulse and the
 corrections of each channel) are tied to zero, because they reach no
 scheduling decision, and ECC_INJECT is still written by free host accesses.
 
+The bound by itself is not inductive. To spare pdr the search for the
+missing facts, the ``FORMAL`` block of ``sgi_sched`` asserts them next to
+the bound (``budget_invariant_p``), and they are proved with it:
+
+* ADMITTED equals the sum of the weights that the channels hold
+  (``held_sum_p``);
+* a channel holds weight only in PREP, ARMED and RUN and in its first DRAIN
+  cycle, which gives the weight back (``held_active_p``);
+* a channel in WAIT or VERIFY is IDLE at the isolation controller, and it
+  is never in both (``wait_iso_idle_p``, ``verify_iso_idle_p``,
+  ``verify_not_waiting_p``);
+* a matched CRC result is kept only while the channel is in VERIFY
+  (``verified_in_verify_p``).
+
+A release therefore never takes back more than ADMITTED, and an admission
+never meets a channel that still holds weight, so the bound follows from
+the fit check at admission and from the refusal of a BUDGET write below
+ADMITTED. Every fact is asserted, and the only assumption of the harness
+is reset in the first cycle.
+
 Stimulus order
 ==============
 
@@ -165,8 +185,15 @@ strobe       ``dcmp_in_reset``         ``dcmp_wrstn_a`` of ``sgi_chan``
 strobe       ``verify_iso_idle``       ``verify_iso_idle_a`` of ``sgi_chan``
                                        and of ``sgi_sched``
 strobe       ``verify_quiet``          ``verify_quiet_a`` of ``sgi_chan``
-budget       ``admitted_in_budget``    ``admitted_in_budget_a`` of
-                                       ``sgi_sched``
+budget       ``admitted_in_budget``,   ``admitted_in_budget_a`` of
+             ``budget_invariant_p``    ``sgi_sched``
+budget       ``held_sum_p``            ``admitted_is_held_sum_a``
+budget       ``held_active_p``         ``held_active_a``, ``held_to_drain_a``
+budget       ``wait_iso_idle_p``       ``wait_iso_idle_a``
+budget       ``verify_iso_idle_p``     ``verify_iso_idle_a`` of ``sgi_sched``
+budget       ``verify_not_waiting_p``  ``verify_not_waiting_a``
+budget       ``verified_in_verify_p``  ``verified_in_verify_a``, which also
+                                       holds the mismatch flag to VERIFY
 ============ ========================= ========================================
 
 The order assertions are in the checker ``sgi_order_check``

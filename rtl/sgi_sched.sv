@@ -369,6 +369,7 @@ module sgi_sched
     `SGI_ASSERT(held_active_a,
                 held_q[c] |-> (iso_state_i[c] == CH_PREP) || (iso_state_i[c] == CH_ARMED) ||
                               (iso_state_i[c] == CH_RUN) || (iso_state_i[c] == CH_DRAIN))
+    `SGI_ASSERT(held_to_drain_a, held_q[c] && (iso_state_i[c] == CH_DRAIN) |-> drain_enter_i[c])
     `SGI_ASSERT(end_from_wait_a, end_o[c].valid |-> in_wait_q[c] || in_verify_q[c])
 
     // A checked job holds no weight and meets no admission
@@ -398,10 +399,25 @@ module sgi_sched
   `SGI_ASSERT(admitted_is_held_sum_a, SumW'(admitted_q) == held_sum)
 
 `ifdef FORMAL
-  always @(posedge clk_i) begin
+  // Budget bound and the facts that make it inductive
+  always_comb begin
     if (rst_ni) begin
       budget_invariant_p : assert (admitted_q <= glob_cfg_i.budget);
       held_sum_p : assert (SumW'(admitted_q) == held_sum);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_formal
+    always_comb begin
+      if (rst_ni) begin
+        wait_iso_idle_p : assert (!in_wait_q[c] || (iso_state_i[c] == CH_IDLE));
+        verify_iso_idle_p : assert (!in_verify_q[c] || (iso_state_i[c] == CH_IDLE));
+        verify_not_waiting_p : assert (!(in_verify_q[c] && in_wait_q[c]));
+        verified_in_verify_p : assert (!verified_q[c] || in_verify_q[c]);
+        held_active_p :
+        assert (!held_q[c] || (iso_state_i[c] == CH_PREP) || (iso_state_i[c] == CH_ARMED) ||
+                (iso_state_i[c] == CH_RUN) || ((iso_state_i[c] == CH_DRAIN) && drain_enter_i[c]));
+      end
     end
   end
 `endif
