@@ -238,26 +238,28 @@ copy. The test then fails on ``parallel_lanes_a``, ``serial_bit_a`` or
 Results
 =======
 
-These are the results of the ``make formal`` run of release 1.5 in the
-checks of ``.ci/run`` on a clean clone, on 8 cores, where the four proofs
-run side by side and beside the test and coverage runs. Two earlier runs
-of ``.ci/run`` on release 1.5 took 1,113, 574, 27 and 4 s and 543, 161,
-20 and 2 s. Release 1.4 took
-1,223, 184, 49 and 3 s beside a coverage run and a mutant run, and release
-1.3 took 484, 238, 31 and 4 s with nothing else on the machine. The budget
-proof got slower in release 1.4 when the scheduler's compares of the timer
-with START_TIME became prefix subtractions to meet the clock: with the
-plain compares it took 391 s where it now takes 608 s, both beside one
-other proof.
+The table gives two runs of ``make formal`` on 8 cores, in which the four
+proofs ran side by side while simulations of other work kept the machine
+loaded. The load is the one-minute load average from ``uptime`` when
+``make formal`` started and when each proof ended, and each cell gives the
+first run and then the second. At a load of 35 a proof gets about a quarter
+of a core, so compare runs by the processor time, which sby reports beside
+the run time.
 
-============ ========= =====================================================
-Proof        Result    Run time in ``make formal``
-============ ========= =====================================================
-budget       pass      1,005 s
-order        pass      207 s
-order_timing pass      20 s
-strobe       pass      2 s
-============ ========= =====================================================
+============ ====== ========== ============== ============= ===========
+Proof        Result Run time   Processor time Load at start Load at end
+============ ====== ========== ============== ============= ===========
+budget       pass   222, 228 s 52, 55 s       34.6, 41.2    34.8, 31.8
+order        pass   257, 271 s 85, 80 s       34.6, 41.2    30.0, 29.7
+order_timing pass   111, 64 s  17, 10 s       34.6, 41.2    47.9, 47.2
+strobe       pass   10, 7 s    1, 1 s         34.6, 41.2    40.2, 43.0
+============ ====== ========== ============== ============= ===========
+
+Without the scheduler facts of the budget proof, that proof took 1,005 s
+in the checks of ``.ci/run`` of release 1.5, and 1,113 s and 543 s in two
+earlier runs. On the machine of the table it took 382 s (371 s of
+processor time) when run by itself with the sby command of ``make
+formal``, at a load of 45.1 at the start and 13.0 at the end.
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain
 flop, so after ``prm_isolate_ack_i`` fell a strobe flop could still be set

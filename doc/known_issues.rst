@@ -292,15 +292,15 @@ Verification
   UpdateWR are low is skipped after a host ABORT, like its other protocol
   checks. The replay still requires zero from the cycle after the abort
   cycle.
-* The run time of the formal proofs depends on the machine's load. In
-  release 1.2 the budget proof took 313 s in ``.ci/run``, in release 1.1 it
-  took 997 s beside a coverage run, and in release 1.0 the order proof once
-  took 17 minutes beside other jobs. In release 1.5 it took 543 to 1,113 s
-  in three runs of ``.ci/run``, and 312 s beside test runs, but in one
-  ``.ci/run`` with five more simulation and model jobs on the machine (load
-  average about 45 on 8 cores) it got about half a core and ran out of
-  time. ``make formal`` limits each proof to 2400 s, and a proof that runs
-  out of time fails, so ``.ci/run`` needs a machine that runs little else.
+* The run time of the formal proofs depends on the machine's load. Before
+  the budget proof asserted the scheduler facts that make it inductive, it
+  took 543 to 1,113 s in three runs of ``.ci/run`` of release 1.5, and in
+  one ``.ci/run`` with five more simulation and model jobs on the machine
+  (load average about 45 on 8 cores) it ran out of time. It now needs
+  about 55 s of processor time and took 228 s in ``make formal`` at a load
+  of 41 (see Formal proofs, Results). The order proof needs about 80 s of
+  processor time and is now the longest. ``make formal`` limits each proof
+  to 2400 s, and a proof that runs out of time fails.
 * The channel's check that POLL responses never reach the compare unit
   (``beat_account_a`` of ``sgi_chan``) compares the beats of a job with the
   sampled shift cycles of the steps the port engine has taken. The engine
