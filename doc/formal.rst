@@ -257,9 +257,11 @@ strobe       pass   10, 7 s    1, 1 s         34.6, 41.2    40.2, 43.0
 
 Without the scheduler facts of the budget proof, that proof took 1,005 s
 in the checks of ``.ci/run`` of release 1.5, and 1,113 s and 543 s in two
-earlier runs. On the machine of the table it took 382 s (371 s of
-processor time) when run by itself with the sby command of ``make
-formal``, at a load of 45.1 at the start and 13.0 at the end.
+earlier runs. On the machine of the table it took 1,140 s (779 s of
+processor time) in ``make formal``, at a load of 4.4 at the start and 33.6
+at the end, and 382 s (371 s of processor time) when run by itself with
+the sby command of ``make formal``, at a load of 45.1 at the start and 13.0
+at the end.
 
 The strobe proof first failed: ``isolated_o`` of ``sgi_iso`` was a plain
 flop, so after ``prm_isolate_ack_i`` fell a strobe flop could still be set
