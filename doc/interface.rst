@@ -16,7 +16,8 @@ program runs. Every line of the prefetch rings is stored with a SECDED
 code, so one flipped bit in a stored line is corrected and two are
 detected before the line is used. A channel can also test its own response
 path, with its wrapper port looped back inside the block, while the core
-stays in mission mode.
+stays in mission mode, and can make pseudo-random logic BIST patterns on
+chip from a few program words.
 
 This document specifies everything that can be seen at the ports and in the
 registers. It is the reference for verification: the reference model and the
@@ -204,7 +205,7 @@ Global page
 ====== ============== ====== =========== ============================================
 Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ============================================
-0x000  ID             RO     0x53474915  [3:0] MINOR, [7:4] MAJOR release number,
+0x000  ID             RO     0x53474916  [3:0] MINOR, [7:4] MAJOR release number,
                                          [31:8] block identity 0x534749 ("SGI")
 0x004  CONFIG         RO     build       [7:0] NUM_CHANNELS, [15:8] RING_LINES,
                                          [23:16] NUM_SLOTS, [31:24] MAX_PORT_W
@@ -230,7 +231,7 @@ Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ============================================
 
 ID tells software which block and which release it talks to. This document
-specifies release 1.5, so ID reads 0x53474915 (MAJOR 1, MINOR 5).
+specifies release 1.6, so ID reads 0x53474916 (MAJOR 1, MINOR 6).
 
 The timer is 64 bits wide. It is zero in the first cycle after reset and
 counts every cycle. A read of TIMER_LO returns the timer value of the first
@@ -285,6 +286,9 @@ Offset Name             Access Reset     Fields
 0x78   VERIFY_LEAD      RW     0         [31:0] cycles a timed job verifies ahead of
                                          its PREP_LEAD
 0x7C   CRC_RESULT       RO     0         [31:0] CRC-32 computed by the latest pass
+0x80   PRPG_LO          RO     0         [31:0] PRPG state, low half; latches PRPG_HI
+0x84   PRPG_HI          RO     0         [31:0] high half latched by the last PRPG_LO
+                                         read
 ====== ================ ====== ========= =================================================
 
 .. [#] The small build resets START_LEVEL to its START_LEVEL_MAX of 4.
@@ -304,7 +308,7 @@ The set-up registers are PROG_BASE_LO, PROG_BASE_HI, PROG_LEN, MODE, POWER,
 START_TIME_LO, START_TIME_HI, PERIOD, START_LEVEL, LOG_CAP, PROG_CRC and
 VERIFY_LEAD. The counters
 PC, FAIL_COUNT, OVERFLOW_COUNT, BWAIT_COUNT, SIG, TRUNCATED, POLL_ATTEMPTS,
-POLL_RESP and HOLD_COUNT are cleared when a job is admitted (enters PREP) and hold their values after the job
+POLL_RESP, HOLD_COUNT and the PRPG's taps and state are cleared when a job is admitted (enters PREP) and hold their values after the job
 ends. While a job runs, PC moves ahead of the schedule, because the
 interpreter decodes ahead. After the job it holds the offset of END, or of
 the instruction that caused ILLEGAL_INSTR or LENGTH_ERROR, or PROG_LEN for a
@@ -747,7 +751,10 @@ L = D − ⌊D/2⌋ low cycles followed by H = ⌊D/2⌋ high cycles.
 Step                Length (cycles)   Outputs
 =================== ================= ===============================================
 SHIFT of N cycles   N × D             ShiftWR high; WRCK toggles; stimulus period p on
-                                      WSI/WPI during period p
+                                      WSI/WPI during period p, streamed, fill or
+                                      from the PRPG
+LBIST block         (K + 1) × L × D   its SHIFT and capture steps, see `LBIST`_
+                    + K × C
 CAPTURE             D                 CaptureWR high; WRCK toggles once
 UPDATE              2 × D             WRCK toggles twice; UpdateWR high from cycle L
                                       to cycle D + L − 1 of the step
@@ -1055,6 +1062,25 @@ then ends earlier, so only the totals and the first cycles of the steps
 are bounded in this way, not the wait at each boundary. A program that
 underruns with one start and not with the other can end either way.
 
+A PRPG is decoded in two cycles, like MISR. Its taps and seed go to the
+channel's PRPG register, which the port engine takes in the first cycle of
+the next step. A PRPG that finds the register still held for a step that
+has already been pushed is held at decode until the cycle after the
+register is taken.
+
+An LBIST is decoded in two cycles, like MISR, in cycles d and d + 1. The
+interpreter then issues the steps and records of its sequence in order,
+at most one push or record issue per cycle: the step of each SHIFT of the
+block together with its first record in one cycle, its other L − 1
+records in the following cycles, and the step of each capture in the
+cycle after the SHIFT's last record. The step of the first SHIFT is pushed
+in cycle d + 2 at the earliest, and the next instruction is decoded in the
+cycle after the last record of the unload SHIFT. The rules above for step
+j and record k hold for these steps and records as for any, and every
+record of a block carries only the block's mask. A block whose first step
+is in time therefore never waits inside: at L = 1 and D = 2 it issues three
+entries in three cycles for every pattern of four cycles.
+
 A POLL is decoded in two cycles, like MISR, and pushes its one step in
 the second. Its parameters go to the channel's POLL register, which the port engine takes
 two cycles before the first cycle of the POLL step. A POLL that finds the
@@ -1090,8 +1116,10 @@ PORT      0x01   [4:0] W − 1, [5] PAR, [11:8] D − 1    none
 SELECT    0x02   [0] SelectWIR value                   none
 MASK      0x03   0                                     static lane mask
 DCMP      0x04   [3:0] LEVEL, [11:8] FOLLOW            none
+PRPG      0x05   0                                     taps low, taps high, seed low,
+                                                       seed high
 SHIFT     0x10   [0] STIM, [1] EXP, [3:2] MASK mode,   count N; fill value if STIM = 1;
-                 [4] RSP, [5] COLLECT                  data words
+                 [4] RSP, [5] COLLECT, [6] PRPG        data words
 CAPTURE   0x11   0                                     none
 UPDATE    0x12   0                                     none
 ATSPEED   0x13   [1:0] pulses − 1, [2] LOS,            window; one data word if LOS = 1
@@ -1100,6 +1128,9 @@ IDLE      0x14   [23:0] cycles N                       none
 POLL      0x15   [0] UPD                               count N; interval I in [15:0] and
                                                        LIMIT in [31:16]; FILL; EXPECT;
                                                        MASK
+LBIST     0x16   [1:0] MASK mode, [2] COLLECT, [3] AT, patterns K; shift length L; window
+                 [4] LOS, [6:5] pulses − 1,
+                 [15:8] spacing
 PATTERN   0x20   [23:0] pattern index                  line count L_p in [15:0]
 MISR      0x30   0                                     taps low, taps high, seed low,
                                                        seed high
@@ -1116,6 +1147,9 @@ SELECT
    Sets SelectWIR for the following steps. A WIR opcode is loaded by a
    SHIFT with SelectWIR high, followed by an UPDATE, so every core's own
    opcodes come from its program.
+PRPG
+   Loads the taps and the state of the channel's PRPG for the following
+   steps, as `PRPG`_ gives.
 MASK
    Sets the static lane mask used by SHIFT with MASK mode 1. A set bit masks
    its lane. The mask is zero at the start of a job.
@@ -1133,6 +1167,9 @@ SHIFT
    MISR and compare, and RSP = 0 ignores them. COLLECT = 1 samples the
    responses too and packs every response bit into DATA records of the
    fail log (see `Collected data`_), whatever RSP and the mask are.
+   PRPG = 1 takes the stimulus of every cycle from the phase shifter (see
+   `Logic BIST`_) and needs STIM = 0, so no stimulus is streamed. Expected
+   data and masks are streamed as EXP and MASK mode give.
 CAPTURE and UPDATE
    One capture through WRCK, and one update, as `Timing schedule`_ gives.
 ATSPEED
@@ -1153,6 +1190,15 @@ POLL
    31:24 must be zero). I is 0 to 65535 and LIMIT, the most attempts, 1 to
    65535. FILL, EXPECT and MASK are 32-bit words in shift-bit order, so bit
    0 is the first bit shifted. UPD = 1 adds an UPDATE to every attempt.
+LBIST
+   Runs a block of K patterns of L shift cycles each from the PRPG, as
+   `LBIST`_ gives. K and L are count words, 1 to 2\ :sup:`24` − 1 (bits
+   31:24 must be zero). AT = 0 captures each pattern with a CAPTURE step,
+   and AT = 1 with an at-speed launch-off-capture step of the given pulses
+   and spacing, whose window is bits 15:0 of the window word, from 4 to
+   65535. With AT = 0 the window word is read but not used. LOS must be 0
+   and MASK mode must not be 2. COLLECT = 1 packs the sampled responses of
+   the block into DATA records.
 PATTERN
    Marks a pattern boundary, sets the pattern index reported with
    failures, and gives L_p, the lines from the line holding this PATTERN
@@ -1168,8 +1214,10 @@ END
 
 An instruction with an unknown opcode, a reserved bit set, or a field out of
 range (a W above MAX_PORT_W, a serial port with W above 1, D below 2, a zero
-count, a count word with bits 31:24 set, a window below 4, or a POLL LIMIT
-of zero) aborts the job with ILLEGAL_INSTR. An instruction, or any of its
+count, a count word with bits 31:24 set, a window below 4, a POLL LIMIT
+of zero, a SHIFT with both PRPG and STIM set, or an LBIST with a zero K or
+L, MASK mode 2, LOS set, or AT set and a window below 4) aborts the job
+with ILLEGAL_INSTR. An instruction, or any of its
 extension or data words, that lies beyond PROG_LEN aborts the job with
 LENGTH_ERROR, and so does a program without END. Both take effect at the
 point of the schedule where the instruction would have run: every step
@@ -1184,7 +1232,8 @@ first check that fails gives the cause:
 #. with MODE.CRC_EN set, an END that is not the last word of the program
    (LENGTH_ERROR, see `Program CRC check`_).
 
-Bits 31:16 of the window and line-count words, and the bits of the fill
+Bits 31:16 of the window and line-count words, the window word of an
+LBIST with AT = 0, and the bits of the fill
 value and of the LOS launch word at or above W, are ignored.
 
 Shift records
@@ -2193,6 +2242,214 @@ The decompressor's initialization cycles are ordinary shift cycles. The
 program streams their channel data like the rest of the load and masks the
 responses that the shift moves out in those cycles, with MASK mode 3 or a
 streamed mask.
+
+Logic BIST
+==========
+
+A channel can make pseudo-random stimulus on chip, so that a long logic
+BIST test of a core costs a few program words and no memory bandwidth. Each
+channel's port engine holds a PRPG, a 64-bit register with programmable
+taps, and a fixed phase shifter that spreads the PRPG state over the 32
+lanes. A SHIFT with the PRPG source drives the phase shifter's lanes instead
+of streamed stimulus, and the LBIST instruction runs a whole block of
+pseudo-random patterns from four words. Responses are compacted, compared
+and logged as for any SHIFT, so stored and pseudo-random patterns can be
+mixed in one program and judged in every resolution.
+
+PRPG
+----
+
+The PRPG state s and its taps t are 64 bits wide. In every shift period of
+a SHIFT that takes PRPG stimulus the state steps once:
+
+   s ← (s << 1) ⊕ (s[63] ? t : 0)
+
+The PRPG instruction loads t and s, in order with the steps. It takes
+effect at the start of the first step behind it, so the first PRPG shift
+period after it uses the new seed. Of two PRPG instructions with no step
+between them the later one applies. Taps and state are cleared when a job is
+admitted (enters PREP), together with the counters of the channel page, and
+hold their values after the job ends.
+
+Bit b of s is X\ :sup:`b` in a Galois register whose characteristic
+polynomial is x\ :sup:`64` plus the polynomial of t, so taps of a primitive
+polynomial give a sequence of period 2\ :sup:`64` − 1 from any state but
+zero. The recommended taps are 0x0000_0000_0000_001B, the primitive
+polynomial x\ :sup:`64` + x\ :sup:`4` + x\ :sup:`3` + x + 1. A zero state
+stays zero.
+
+The state can be read at any time through PRPG_LO and PRPG_HI. A read of
+PRPG_LO returns bits 31:0 of the state in the first cycle of its access
+phase and copies bits 63:32 of that same state into the register that
+PRPG_HI returns, so a PRPG_LO read followed by a PRPG_HI read gives one
+state even while the PRPG steps.
+
+Phase shifter
+-------------
+
+Lane l of the PRPG stimulus, for l from 0 to 31, is the XOR of three state
+bits:
+
+   lane l = s[A_l] ⊕ s[B_l] ⊕ s[C_l]
+
+with s the state before the period's step, so the stimulus of the first
+period after a PRPG instruction is taken from the seed itself. The serial
+port drives lane 0 on WSI. The parallel port drives lanes 0 to W − 1 on
+WPI, and lanes at or above W are low, as for streamed stimulus. The table
+is part of the interface and does not depend on the build.
+
+The table is printed by ``python3 dv/scripts/gen_phase_table.py --format
+rst``, the generator of the constant table in the RTL package.
+
+==== ==== ==== ====   ==== ==== ==== ====
+Lane A_l  B_l  C_l    Lane A_l  B_l  C_l
+==== ==== ==== ====   ==== ==== ==== ====
+0    62   14   9      16   25   18   0
+1    51   43   26     17   56   45   40
+2    48   4    1      18   57   44   36
+3    49   43   2      19   54   47   16
+4    60   10   2      20   63   43   23
+5    58   20   17     21   63   62   1
+6    50   20   9      22   55   24   19
+7    57   37   30     23   59   58   33
+8    48   46   33     24   30   27   13
+9    63   32   29     25   54   22   17
+10   15   14   11     26   57   50   23
+11   57   29   7      27   55   33   17
+12   23   18   5      28   49   35   27
+13   49   46   1      29   45   41   29
+14   44   35   32     30   44   39   34
+15   62   55   49     31   53   40   13
+==== ==== ==== ====   ==== ==== ==== ====
+
+With taps of a primitive polynomial every lane is the same maximal-length
+sequence at its own phase, because each lane is a nonzero linear function of
+the state. Two lanes whose phases differ by less than the longest scan
+chain would load shifted copies of one another into neighbouring chains. The
+table was chosen, with the recommended taps, so that no lane is a copy of
+another lane shifted by 4,096 periods or fewer in either direction, far
+more than the chains of the cores that the testbench uses. The generator
+checks this by comparing, for every pair of lanes and every shift from
+−4,096 to 4,096, 128 consecutive bits of the two lanes, which is enough
+because 64 consecutive states of a maximal-length register are linearly
+independent.
+
+Stimulus timing
+---------------
+
+The PRPG steps at the clock edge at which its period's stimulus appears on
+WSI or WPI (the first cycle, k = 0, of the period), and in no cycle of a
+collect hold. A read of PRPG_LO in the first cycle of a period's k = 0 or
+later therefore sees the state stepped by that period. In the first cycle
+of the step behind a PRPG instruction the state reads as the new seed, or
+as the seed stepped once when that step is a SHIFT with the PRPG source.
+
+A SHIFT with the PRPG source and the steps of an LBIST are ordinary steps in
+every other respect: ShiftWR, WRCK, SelectWIR, ``dcmp_o``, the sample point,
+the collect hold, the self-test loopback and the strobe gating are those of
+`Timing schedule`_.
+
+LBIST
+-----
+
+LBIST runs a block of K patterns of shift length L with one capture kind.
+It is exactly this sequence of steps:
+
+#. K times: a SHIFT of L cycles with the PRPG source, then the capture;
+#. one more SHIFT of L cycles with the PRPG source, the unload.
+
+The first SHIFT of the block samples no response. Each later SHIFT of the
+block samples its responses as a SHIFT with RSP = 1 and no expected data,
+with the block's MASK mode (0 none, 1 the static lane mask, 3 every lane),
+and, with COLLECT set, also packs them into DATA records as `Collected
+data`_ gives. The capture is a CAPTURE step, or with AT set an at-speed
+launch-off-capture step with the block's pulses, spacing and window, as the
+ATSPEED instruction with LOS = 0 makes. Every step carries the pattern index
+of the latest PATTERN, and a response's POSITION is its shift cycle within
+its own SHIFT, from 0.
+
+A block has no data words and takes no wait inside it, so a block without
+COLLECT takes exactly (K + 1) × L × D + K × C cycles, where C is D for a
+WRCK capture and the window for an at-speed capture, on every run. The
+shortest block, L = 1 at D = 2, runs with no gap. A block with COLLECT is
+held by the collect hold as a collecting SHIFT is (see `Collect hold`_), and
+the held cycles are counted in HOLD_COUNT. An abort, CAPTURE_TIMEOUT, the
+self-test loopback and the CRC check act on the steps of a block as on the
+same steps written out.
+
+Diagnosis with logic BIST
+-------------------------
+
+The three resolutions work with LBIST as with stored patterns.
+
+========== ======================================= =======================================
+Resolution Program                                 Result
+========== ======================================= =======================================
+core       PRPG, MISR, one LBIST of every pattern, verdict PASS or FAIL; signature
+           CHECK                                   readable
+pattern    PRPG, MISR, then for each block b:      one PATTERN fail record with index b
+           PATTERN b, LBIST, CHECK                 for every failing block; the MISR
+                                                   reloads its seed after every CHECK,
+                                                   the PRPG runs on across blocks
+bit        PRPG loaded with the failing block's    one BIT fail record per failing shift
+           starting state, then its patterns as    cycle, or the responses in DATA
+           SHIFTs with the PRPG source and         records with COLLECT
+           streamed expected data
+========== ======================================= =======================================
+
+To find the failing bits of a block that failed in pattern mode, you re-run
+that block alone in bit mode:
+
+#. Compute the block's starting state. The PRPG steps (K + 1) × L times
+   in a block, so block b of a program of equal blocks starts from the seed
+   stepped b × (K + 1) × L times. You can step the register in software, or
+   raise its step matrix to that power.
+#. Write a program of PRPG (the taps and that state), then K times a SHIFT
+   of L cycles with the PRPG source followed by the block's capture, then
+   an unload SHIFT of L cycles with the PRPG source. The first SHIFT has
+   RSP = 0. Each later SHIFT has RSP = 1, EXP = 1 and the expected responses
+   of the good core as streamed data, with the block's mask as MASK mode 1
+   or a streamed mask.
+#. Run it with MODE in bit resolution. Each BIT record gives the failing
+   pattern of the block by its order in the log, the shift cycle in
+   POSITION and the failing lanes.
+
+You can instead run the same block again with COLLECT set and compare the
+DATA records with the good core's responses in software.
+
+Logic BIST example
+------------------
+
+This core-mode program runs 1,000 patterns of 12 shift cycles on four
+parallel lanes at D = 2, with a WRCK capture, and checks the signature.
+
+====== ============ ================================================
+Offset Word         Meaning
+====== ============ ================================================
+0x00   0x0100_0123  PORT W = 4, PAR = 1, D = 2
+0x04   0x0500_0000  PRPG
+0x08   0x0000_001B  taps low
+0x0C   0x0000_0000  taps high
+0x10   0x0000_0001  seed low
+0x14   0x0000_0000  seed high
+0x18   0x3000_0000  MISR
+0x1C   0x0000_001B  taps low
+0x20   0x0000_0000  taps high
+0x24   0x0000_0000  seed low
+0x28   0x0000_0000  seed high
+0x2C   0x1600_0000  LBIST, WRCK capture, MASK mode 0
+0x30   0x0000_03E8  K = 1,000
+0x34   0x0000_000C  L = 12
+0x38   0x0000_0000  window, not used by a WRCK capture
+0x3C   0x3100_0000  CHECK
+0x40   E_LO         expected signature low
+0x44   E_HI         expected signature high
+0x48   0x3F00_0000  END
+====== ============ ================================================
+
+The block runs for 1,001 × 12 × 2 + 1,000 × 2 = 26,024 cycles and steps
+the PRPG 12,012 times. E_LO and E_HI come from a simulation of the good
+core under the stimulus that the phase shifter gives.
 
 Memory BIST engines
 ===================

@@ -6,7 +6,7 @@
 #include <stdint.h>
 
 /* Block identity */
-#define SGI_ID_VALUE 0x53474915u
+#define SGI_ID_VALUE 0x53474916u
 #define SGI_ID_BLOCK(v) (((uint32_t)(v) >> 8) & 0xFFFFFFu)
 #define SGI_ID_MAJOR(v) (((uint32_t)(v) >> 4) & 0xFu)
 #define SGI_ID_MINOR(v) ((uint32_t)(v) & 0xFu)
@@ -71,6 +71,8 @@
 #define SGI_PROG_CRC 0x74u
 #define SGI_VERIFY_LEAD 0x78u
 #define SGI_CRC_RESULT 0x7Cu
+#define SGI_PRPG_LO 0x80u
+#define SGI_PRPG_HI 0x84u
 
 /* Field helpers */
 #define SGI_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
@@ -263,6 +265,9 @@
 /* POLL_ATTEMPTS */
 #define SGI_POLL_ATTEMPTS_VALUE_SHIFT 0u
 #define SGI_POLL_ATTEMPTS_VALUE_MASK 0x0000FFFFu
+
+/* Logic BIST: recommended PRPG taps (x^64 + x^4 + x^3 + x + 1) */
+#define SGI_PRPG_TAPS_RECOMMENDED 0x000000000000001Bull
 
 /* Build sizes, full build */
 #define SGI_NUM_CHANNELS 16u
