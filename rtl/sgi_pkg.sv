@@ -240,16 +240,18 @@ package sgi_pkg;
   typedef struct packed {
     step_kind_e               kind;
     port_cfg_t                port;
-    logic [SHIFT_COUNT_W-1:0] count;    // shift cycles, idle cycles, or POLL shift cycles
-    logic                     respond;  // shift responses go to the MISR and compare
-    logic                     collect;  // shift responses are packed into DATA records
-    logic [1:0]               pulses;   // at-speed pulses minus one
-    logic                     los;      // launch off shift
-    logic [7:0]               spacing;  // OCC pulse spacing code
-    logic [WINDOW_W-1:0]      window;   // at-speed window in clk cycles
-    logic [PATTERN_W-1:0]     pattern;  // pattern index of this step
-    cause_e                   error;    // STEP_ERROR cause
-    logic [BOUND_W-1:0]       bounds;   // pattern boundaries in front of this step
+    logic [SHIFT_COUNT_W-1:0] count;      // shift cycles, idle cycles, or POLL shift cycles
+    logic                     respond;    // shift responses go to the MISR and compare
+    logic                     collect;    // shift responses are packed into DATA records
+    logic [1:0]               pulses;     // at-speed pulses minus one
+    logic                     los;        // launch off shift
+    logic [7:0]               spacing;    // OCC pulse spacing code
+    logic [WINDOW_W-1:0]      window;     // at-speed window in clk cycles
+    logic [PATTERN_W-1:0]     pattern;    // pattern index of this step
+    cause_e                   error;      // STEP_ERROR cause
+    logic [BOUND_W-1:0]       bounds;     // pattern boundaries in front of this step
+    logic                     prpg;       // SHIFT stimulus from the PRPG's phase shifter
+    logic                     prpg_load;  // take the PRPG register in the first cycle
   } step_t;
 
   // POLL parameters, filled by the interpreter at decode and taken by the
@@ -384,6 +386,7 @@ package sgi_pkg;
     logic [POLL_W-1:0]    poll_resp;
     logic [COUNT_W-1:0]   hold_count;
     logic [31:0]          crc_result;
+    logic [PRPG_W-1:0]    prpg;
   } chan_result_t;
 
   // Job end report from the channel to the register file
