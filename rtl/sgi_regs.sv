@@ -79,8 +79,8 @@ module sgi_regs
   localparam logic [5:0] WordEccEvent = 6'd20;
   localparam logic [5:0] WordEccInject = 6'd21;
 
-  // Last word of a channel page (CRC_RESULT)
-  localparam logic [5:0] ChanLastWord = 6'd31;
+  // Last word of a channel page (PRPG_HI)
+  localparam logic [5:0] ChanLastWord = 6'd33;
 
   localparam int unsigned PageW = APB_ADDR_W - 8;
 
@@ -425,6 +425,7 @@ module sgi_regs
     sgi_regs_chan u_chan (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
+        .read_i            (access && !pwrite_i && !static_error && chan_sel[c]),
         .read_word_i       (word),
         .read_data_o       (chan_read[c]),
         .write_i           (write_q && chan_sel_q[c]),

@@ -9,6 +9,7 @@ module sgi_regs_chan
     input logic rst_ni,
 
     // Read port, offset of the first access cycle
+    input  logic                  read_i,
     input  logic [           5:0] read_word_i,
     output logic [APB_DATA_W-1:0] read_data_o,
 
@@ -77,6 +78,8 @@ module sgi_regs_chan
   localparam logic [5:0] WordProgCrc = 6'd29;
   localparam logic [5:0] WordVerifyLead = 6'd30;
   localparam logic [5:0] WordCrcResult = 6'd31;
+  localparam logic [5:0] WordPrpgLo = 6'd32;
+  localparam logic [5:0] WordPrpgHi = 6'd33;
 
   // MODE bits
   localparam int unsigned ModeCrcEn = 4;
@@ -121,6 +124,7 @@ module sgi_regs_chan
   logic       [ COUNT_W-1:0] missed_offset_q;
   logic                      pre_run_q;
   logic                      corrected_q;
+  logic       [        31:0] prpg_hi_latch_q;
 
   logic                      idle;
   logic                      in_wait;
@@ -346,6 +350,15 @@ module sgi_regs_chan
 
   assign missed_count = missed_count_i - missed_offset_q;
 
+  // Latch the high half of the PRPG state with the PRPG_LO read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prpg_hi_latch_q <= '0;
+    end else if (read_i && (read_word_i == WordPrpgLo)) begin
+      prpg_hi_latch_q <= result_i.prpg[63:32];
+    end
+  end
+
   // Show the outcome fields as cleared from the first cycle in VERIFY or WAIT
   always_comb begin
     status_word      = '0;
@@ -404,6 +417,8 @@ module sgi_regs_chan
       WordProgCrc:       read_data_o = prog_crc_q;
       WordVerifyLead:    read_data_o = verify_lead_q;
       WordCrcResult:     read_data_o = result_i.crc_result;
+      WordPrpgLo:        read_data_o = result_i.prpg[31:0];
+      WordPrpgHi:        read_data_o = prpg_hi_latch_q;
       default:           read_data_o = '0;
     endcase
   end

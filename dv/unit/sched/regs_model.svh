@@ -91,6 +91,7 @@ class regs_model;
   bit [        31:0] missed_base   [NUM_CHANNELS];
   bit                corrected     [NUM_CHANNELS];  // a corrected line taken for the job
   bit                was_pre_run   [NUM_CHANNELS];
+  bit [        31:0] prpg_hi       [NUM_CHANNELS];  // high half latched by PRPG_LO
 
   // Events of the last step, for coverage
   int unsigned       corr_events;
@@ -162,6 +163,7 @@ class regs_model;
       missed_base[c]    = 0;
       corrected[c]      = 0;
       was_pre_run[c]    = 0;
+      prpg_hi[c]        = 0;
     end
   endfunction
 
@@ -176,7 +178,7 @@ class regs_model;
       if (offset <= 'h20 || (offset >= 'h30 && offset <= 'h54)) return 0;
       return -1;
     end
-    if (page <= NUM_CHANNELS && offset <= 'h7C) return page;
+    if (page <= NUM_CHANNELS && offset <= 'h84) return page;
     return -1;
   endfunction
 
@@ -188,7 +190,7 @@ class regs_model;
     offset = int'(addr & 8'hFF);
     if (page == 0) begin
       case (offset)
-        'h00: return 32'h5347_4915;
+        'h00: return 32'h5347_4916;
         'h04: return {8'(MAX_PORT_W), 8'(NUM_SLOTS), 8'(RING_LINES), 8'(NUM_CHANNELS)};
         'h08: return 32'(budget);
         'h0C: return 32'(side.admitted);
@@ -254,6 +256,8 @@ class regs_model;
       'h74: return prog_crc[c];
       'h78: return verify_lead[c];
       'h7C: return side.result[c].crc_result;
+      'h80: return side.result[c].prpg[31:0];
+      'h84: return prpg_hi[c];
       default: return 0;
     endcase
   endfunction
@@ -344,6 +348,9 @@ class regs_model;
         read_error = page_of(t.addr) < 0 || (t.write && t.strb != 4'hF);
         read_value = (!t.write && !read_error) ? read_reg(t.addr, side) : 0;
         if (!t.write && !read_error && t.addr == 'h18) timer_hi = side.timer[63:32];
+        if (!t.write && !read_error && (t.addr >> 8) > 0 && (t.addr & 8'hFF) == 'h80) begin
+          prpg_hi[int'(t.addr >> 8)-1] = side.result[int'(t.addr >> 8)-1].prpg[63:32];
+        end
       end else begin
         exp.pready = 1;
         exp.prdata = read_value;

@@ -66,6 +66,9 @@ package regs_tb_pkg;
     bit                     quiet;  // no random side events or transfers
     bit                     ecc_focus;  // dense ring ECC events and ECC register traffic
     int unsigned            completions;
+    bit                     prpg_stepping;  // step every channel's PRPG state in every cycle
+    int                     prpg_follow_page;  // page of the last PRPG_LO read made, or 0
+    bit              [63:0] prpg_history     [$];  // channel 0's state, one entry a cycle
     bit              [31:0] last_prdata;
     bit                     last_pslverr;
 
@@ -174,8 +177,17 @@ package regs_tb_pkg;
     endfunction
 
     // Random channel-side events for this cycle
+    // Step the state as the port engine's PRPG does with the recommended taps
+    function bit [63:0] prpg_step(bit [63:0] value);
+      return {value[62:0], 1'b0} ^ (value[63] ? 64'h1B : 64'h0);
+    endfunction
+
     function void make_side();
       make_ecc_side();
+      if (prpg_stepping) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) side.result[c].prpg = prpg_step(side.result[c].prpg);
+        prpg_history.push_back(side.result[0].prpg);
+      end
       if (quiet) return;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         side.timed_clear[c] = chance(event_permille / 2);
@@ -217,6 +229,8 @@ package regs_tb_pkg;
           side.result[c].hold_count    = $urandom();
         end
         if (chance(30)) side.result[c].crc_result = $urandom();
+        if (chance(20) || side.result[c].prpg == '0) side.result[c].prpg = {$urandom(), $urandom()};
+        else if (chance(500)) side.result[c].prpg = prpg_step(side.result[c].prpg);
         if (chance(30)) begin
           side.log_status[c].truncated      = $urandom_range(1);
           side.log_status[c].error_drop     = $urandom_range(1);
@@ -285,6 +299,22 @@ package regs_tb_pkg;
         t.addr  = APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | 'h08);
         t.write = 1;
         t.strb  = 4'hF;
+      end
+
+      // Read PRPG_LO now and then, and often PRPG_HI of the same page after it
+      if (prpg_follow_page != 0 && $urandom_range(1) == 0) begin
+        t.addr  = APB_ADDR_W'((prpg_follow_page << 8) | 'h84);
+        t.write = 0;
+        t.strb  = 4'hF;
+      end else if ($urandom_range(19) == 0) begin
+        t.addr  = APB_ADDR_W'(((($urandom_range(NUM_CHANNELS - 1)) + 1) << 8) | 'h80);
+        t.write = 0;
+        t.strb  = 4'hF;
+      end
+      prpg_follow_page = 0;
+      if (!t.write && (t.addr & 8'hFF) == 'h80 && (t.addr >> 8) > 0 &&
+          (t.addr >> 8) <= NUM_CHANNELS) begin
+        prpg_follow_page = int'(t.addr >> 8);
       end
       offset = int'(t.addr & 8'hFF);
       if ((t.addr >> 8) == 0) begin
@@ -498,6 +528,9 @@ package regs_tb_pkg;
           if (!current.write && offset == 'h04 && side.state[ch] == CH_VERIFY)
             hits["status_read_in_verify"]++;
           if (!current.write && offset == 'h7C && expected.prdata != 0) hits["crc_result_read"]++;
+          if (!current.write && offset == 'h80) hits["prpg_lo_read"]++;
+          if (!current.write && offset == 'h84 && expected.prdata != side.result[ch].prpg[63:32])
+            hits["prpg_hi_torn"]++;
         end
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -634,7 +667,7 @@ package regs_tb_pkg;
       job_end_t        poll_end;
       quiet = 1;
       $display("[%0t] ID, POLL_ATTEMPTS, POLL_RESP, HOLD_COUNT and POLL_TIMEOUT", $time);
-      expect_read('h000, 32'h5347_4915, "ID");
+      expect_read('h000, 32'h5347_4916, "ID");
 
       // Read zero from every channel after reset, and ignore writes
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -648,9 +681,9 @@ package regs_tb_pkg;
         expect_read(page | 'h68, 0, $sformatf("ch%0d POLL_ATTEMPTS after a write", c));
         expect_read(page | 'h6C, 0, $sformatf("ch%0d POLL_RESP after a write", c));
         expect_read(page | 'h70, 0, $sformatf("ch%0d HOLD_COUNT after a write", c));
-        access (0, page | 'h80, 0, data, error);
+        access (0, page | 'h88, 0, data, error);
         checks++;
-        if (error !== 1'b1) fail($sformatf("ch%0d offset 0x80 read without an error", c));
+        if (error !== 1'b1) fail($sformatf("ch%0d offset 0x88 read without an error", c));
       end
 
       // Show the channel's counts as they are
@@ -822,6 +855,81 @@ package regs_tb_pkg;
     endfunction
 
     // MODE.SELF_TEST, values from the map
+    // PRPG_LO and PRPG_HI, values from the map and the PRPG_LO latch rule
+    task automatic prpg_registers();
+      bit [APB_ADDR_W-1:0] page0;
+      bit [          31:0] low;
+      bit [          31:0] high;
+      bit                  error;
+      int unsigned         read_at;
+      quiet = 1;
+      $display("[%0t] PRPG_LO and PRPG_HI", $time);
+
+      // Zero after reset, and writes ignored
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+        expect_read(page | 'h80, 0, $sformatf("ch%0d PRPG_LO after reset", c));
+        expect_read(page | 'h84, 0, $sformatf("ch%0d PRPG_HI after reset", c));
+        expect_write(page | 'h80, 32'hFFFF_FFFF, "PRPG_LO");
+        expect_write(page | 'h84, 32'hFFFF_FFFF, "PRPG_HI");
+        expect_read(page | 'h84, 0, $sformatf("ch%0d PRPG_HI after writes", c));
+      end
+
+      // Latch the high half with PRPG_LO, and only the page's own
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        side.result[c].prpg = 64'h0123_4567_89AB_CDEF ^ {32'(c), 32'(c)};
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bit [APB_ADDR_W-1:0] page = APB_ADDR_W'((c + 1) << 8);
+        expect_read(page | 'h84, 0, $sformatf("ch%0d PRPG_HI before a PRPG_LO read", c));
+        expect_read(page | 'h80, 32'h89AB_CDEF ^ 32'(c), $sformatf("ch%0d PRPG_LO", c));
+        side.result[c].prpg = 64'hFEDC_BA98_7654_3210;
+        expect_read(page | 'h84, 32'h0123_4567 ^ 32'(c),
+                    $sformatf("ch%0d PRPG_HI of the state read by PRPG_LO", c));
+        expect_read(page | 'h84, 32'h0123_4567 ^ 32'(c), $sformatf("ch%0d PRPG_HI read again", c));
+        if (c + 1 < NUM_CHANNELS) begin
+          expect_read(APB_ADDR_W'((c + 2) << 8) | 'h84, 0,
+                      $sformatf("ch%0d PRPG_HI after a PRPG_LO read of another channel", c + 1));
+        end
+        expect_read(page | 'h80, 32'h7654_3210, $sformatf("ch%0d PRPG_LO of the new state", c));
+        expect_read(page | 'h84, 32'hFEDC_BA98, $sformatf("ch%0d PRPG_HI of the new state", c));
+      end
+
+      // Torn read: the state steps in every cycle, also in the cycles of the
+      // PRPG_LO transfer, and the pair still gives the state of its first
+      // access cycle
+      page0 = APB_ADDR_W'(1 << 8);
+      side.result[0].prpg = 64'h7FFF_FFFF_8000_0001;
+      prpg_history.delete();
+      prpg_stepping = 1;
+      for (int n = 0; n < 8; n++) begin
+        bit [63:0] pair;
+        bit        found;
+        access (0, page0 | 'h80, 0, low, error);
+        read_at = prpg_history.size();
+        run(n);
+        access (0, page0 | 'h84, 0, high, error);
+        pair  = {high, low};
+        found = 0;
+        // The first access cycle of the PRPG_LO read is the one before its
+        // completing cycle, and each cycle adds one history entry
+        checks++;
+        if (read_at < 2 || prpg_history[read_at-2] !== pair) begin
+          fail($sformatf("torn read %0d: PRPG_HI:PRPG_LO %016h is not the state of the PRPG_LO read",
+                         n, pair));
+        end
+        checks++;
+        if (side.result[0].prpg[63:32] == high) begin
+          fail($sformatf("torn read %0d: the high half did not move between the reads", n));
+        end else begin
+          hits["prpg_hi_torn"]++;
+        end
+      end
+      prpg_stepping = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) side.result[c] = '0;
+      quiet = 0;
+    endtask
+
     task automatic self_test_registers();
       chan_state_e busy[$];
       quiet = 1;
@@ -940,7 +1048,7 @@ package regs_tb_pkg;
       quiet     = 1;
       all_banks = '1;
       $display("[%0t] ECC_CORR_COUNT, ECC_ERR_COUNT, ECC_EVENT and ECC_INJECT", $time);
-      expect_read('h000, 32'h5347_4915, "ID");
+      expect_read('h000, 32'h5347_4916, "ID");
       expect_read('h048, 0, "ECC_CORR_COUNT after reset");
       expect_read('h04C, 0, "ECC_ERR_COUNT after reset");
       expect_read('h050, 0, "ECC_EVENT after reset");
@@ -1246,6 +1354,7 @@ module tb_sgi_regs;
     bench.poll_registers();
     bench.crc_registers();
     bench.self_test_registers();
+    bench.prpg_registers();
     bench.ecc_registers();
     bench.ecc_causes();
     bench.quiet = 1;
@@ -1297,6 +1406,8 @@ module tb_sgi_regs;
         "self_test_refused",
         "crc_error_written",
         "crc_result_read",
+        "prpg_lo_read",
+        "prpg_hi_torn",
         "irq_from_crc_error",
         "ecc_corr_counted",
         "ecc_err_counted",
