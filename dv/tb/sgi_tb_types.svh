@@ -15,8 +15,8 @@ localparam int TB_MAX_PORT_W = 32;
 localparam int TB_START_LEVEL_MAX = 48;
 `endif
 
-// ID of release 1.5
-localparam bit [31:0] TB_ID_VALUE = 32'h5347_4915;
+// ID of release 1.6
+localparam bit [31:0] TB_ID_VALUE = 32'h5347_4916;
 
 // Decision gap of every POLL attempt
 localparam int TB_G_POLL = 4;
