@@ -1,74 +1,11 @@
 // PRPG and phase shifter model
 
-`ifndef PRPG_MODEL_SVH
-`define PRPG_MODEL_SVH
+`include "prpg_lanes.svh"
 
 class prpg_model;
-  // State bits A, B and C of each lane, lane 0 first, typed from the phase
-  // shifter table of the interface specification
-  static int unsigned lane_bits[32][3] = '{
-      '{62, 14, 9},
-      '{51, 43, 26},
-      '{48, 4, 1},
-      '{49, 43, 2},
-      '{60, 10, 2},
-      '{58, 20, 17},
-      '{50, 20, 9},
-      '{57, 37, 30},
-      '{48, 46, 33},
-      '{63, 32, 29},
-      '{15, 14, 11},
-      '{57, 29, 7},
-      '{23, 18, 5},
-      '{49, 46, 1},
-      '{44, 35, 32},
-      '{62, 55, 49},
-      '{25, 18, 0},
-      '{56, 45, 40},
-      '{57, 44, 36},
-      '{54, 47, 16},
-      '{63, 43, 23},
-      '{63, 62, 1},
-      '{55, 24, 19},
-      '{59, 58, 33},
-      '{30, 27, 13},
-      '{54, 22, 17},
-      '{57, 50, 23},
-      '{55, 33, 17},
-      '{49, 35, 27},
-      '{45, 41, 29},
-      '{44, 39, 34},
-      '{53, 40, 13}
-  };
-
   bit [63:0] taps;
   bit [63:0] state;
   int unsigned steps;
-
-  // State after one step
-  static function bit [63:0] next(bit [63:0] value, bit [63:0] taps);
-    return (value << 1) ^ (value[63] ? taps : 64'd0);
-  endfunction
-
-  // All 32 lanes of a state
-  static function bit [31:0] lanes_of(bit [63:0] value);
-    bit [31:0] lanes;
-    for (int lane = 0; lane < 32; lane++) begin
-      lanes[lane] = value[lane_bits[lane][0]] ^ value[lane_bits[lane][1]]
-                  ^ value[lane_bits[lane][2]];
-    end
-    return lanes;
-  endfunction
-
-  // Stimulus of a period on a port of the given width: lane 0 alone when
-  // serial, lanes at or above the width low
-  static function bit [31:0] stimulus_of(bit [63:0] value, bit parallel, int width);
-    bit [31:0] lanes;
-    lanes = lanes_of(value);
-    if (!parallel) return {31'd0, lanes[0]};
-    for (int lane = width; lane < 32; lane++) lanes[lane] = 1'b0;
-    return lanes;
-  endfunction
 
   function void clear();
     taps  = '0;
@@ -84,8 +21,8 @@ class prpg_model;
   // Lanes of the period that starts now, then the step
   function bit [31:0] shift(bit parallel, int width);
     bit [31:0] stimulus;
-    stimulus = stimulus_of(state, parallel, width);
-    state    = next(state, taps);
+    stimulus = prpg_stimulus(state, parallel, width);
+    state    = prpg_next(state, taps);
     steps++;
     return stimulus;
   endfunction
@@ -95,4 +32,3 @@ class prpg_model;
   endfunction
 endclass
 
-`endif

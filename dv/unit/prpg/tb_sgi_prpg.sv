@@ -51,8 +51,8 @@ module tb_sgi_prpg;
     if (state !== model.state) begin
       fail($sformatf("state %016h, expected %016h", state, model.state));
     end
-    if (lanes !== prpg_model::lanes_of(shown)) begin
-      fail($sformatf("lanes %08h, expected %08h", lanes, prpg_model::lanes_of(shown)));
+    if (lanes !== prpg_lanes(shown)) begin
+      fail($sformatf("lanes %08h, expected %08h", lanes, prpg_lanes(shown)));
     end
 
     if (clear) begin
@@ -64,7 +64,7 @@ module tb_sgi_prpg;
         loads_seen++;
       end
       if (step) begin
-        model.state = prpg_model::next(model.state, model.taps);
+        model.state = prpg_next(model.state, model.taps);
         steps_seen++;
         if (load) load_steps_seen++;
       end else begin
@@ -170,7 +170,7 @@ module tb_sgi_prpg;
       for (int period = 0; period < 200; period++) begin
         #1;
         got  = parallel ? (32'(lanes) & port_lanes) : {31'd0, lanes[0]};
-        want = prpg_model::stimulus_of(model.state, parallel, widths[w]);
+        want = prpg_stimulus(model.state, parallel, widths[w]);
         if (got !== want) begin
           fail($sformatf("W = %0d period %0d: stimulus %08h, expected %08h", widths[w], period,
                          got, want));
