@@ -27,6 +27,7 @@ sgi_crc.sv
 sgi_interp_extract.sv
 sgi_interp_out.sv
 sgi_interp.sv
+sgi_prpg.sv
 sgi_wport_poll.sv
 sgi_wport.sv
 sgi_capseq.sv

@@ -107,6 +107,8 @@ module sgi_chan
   logic                         pattern_release;
   poll_param_t                  poll_param;
   logic                         poll_taken;
+  prpg_param_t                  prpg_param;
+  logic                         prpg_taken;
 
   // Port engine to response side and capture sequencer
   logic                         beat_valid;
@@ -225,6 +227,9 @@ module sgi_chan
       .poll_taken_i     (poll_taken)
   );
 
+  // Hold the PRPG register at zero: no step of the interpreter sets prpg_load
+  assign prpg_param = '0;
+
   sgi_wport u_wport (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -244,6 +249,9 @@ module sgi_chan
       .poll_param_i     (poll_param),
       .poll_taken_o     (poll_taken),
       .rsp_free_i       (rsp_free),
+      .prpg_param_i     (prpg_param),
+      .prpg_taken_o     (prpg_taken),
+      .prpg_state_o     (result_o.prpg),
       .wrck_o           (wrck_o),
       .selectwir_o      (selectwir_o),
       .shiftwr_o        (shiftwr_o),

@@ -30,6 +30,11 @@ module sgi_wport
     output logic                         poll_taken_o,
     input  logic        [RSP_FREE_W-1:0] rsp_free_i,
 
+    // PRPG register and state
+    input  prpg_param_t              prpg_param_i,
+    output logic                     prpg_taken_o,
+    output logic        [PRPG_W-1:0] prpg_state_o,
+
     // Wrapper
     output logic              wrck_o,
     output logic              selectwir_o,
@@ -233,6 +238,15 @@ module sgi_wport
   logic                          period_collect_q;
   logic                          period_last_q;
   logic      [      WIDTH_W-1:0] period_width_q;
+
+  // PRPG stimulus
+  logic                          prpg_q;
+  logic                          prpg_load_q;
+  logic                          prpg_taken_q;
+  logic                          prpg_load;
+  logic                          prpg_step;
+  logic      [  PHASE_LANES-1:0] prpg_lanes;
+  logic      [       PORT_W-1:0] stim;
 
   // Beat, capture start and counters
   logic                          beat_valid_q;
@@ -682,6 +696,41 @@ module sgi_wport
     end
   end
 
+  // Note the PRPG fields of a step as it begins. The register is loaded at
+  // the edge before the step's first output cycle, the edge that launches
+  // its first shift period.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prpg_q       <= 1'b0;
+      prpg_load_q  <= 1'b0;
+      prpg_taken_q <= 1'b0;
+    end else begin
+      if (go) begin
+        prpg_q <= cand_step.prpg && (cand_step.kind == STEP_SHIFT);
+      end
+      prpg_load_q  <= go && cand_step.prpg_load;
+      prpg_taken_q <= prpg_load;
+    end
+  end
+
+  // Step the PRPG once per shift period, where its stimulus is launched
+  assign prpg_load = prpg_load_q && run_i;
+  assign prpg_step = load_stim && (seq_q == SEQ_SHIFT) && prpg_q;
+
+  sgi_prpg u_prpg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(job_start_i),
+      .load_i (prpg_load),
+      .param_i(prpg_param_i),
+      .step_i (prpg_step),
+      .lanes_o(prpg_lanes),
+      .state_o(prpg_state_o)
+  );
+
+  // Take the stimulus from the phase shifter or from the record
+  assign stim = ((seq_q == SEQ_SHIFT) && prpg_q) ? (PORT_W'(prpg_lanes) & lane_enable) : rec_q.stim;
+
   // Register every wrapper output; strobes also need isolation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -723,9 +772,9 @@ module sgi_wport
         wpi_q <= '0;
       end else if (load_stim) begin
         if (cfg_q.parallel) begin
-          wpi_q <= rec_q.stim & PORT_LANES;
+          wpi_q <= stim & PORT_LANES;
         end else begin
-          wsi_q <= rec_q.stim[0];
+          wsi_q <= stim[0];
         end
       end else if (poll_load) begin
         if (cfg_q.parallel) begin
@@ -893,6 +942,7 @@ module sgi_wport
   assign abort_cause_o   = abort_cause_q;
   assign bwait_count_o   = bwait_q;
   assign poll_taken_o    = poll_taken;
+  assign prpg_taken_o    = prpg_taken_q;
   assign poll_attempts_o = poll_attempts_q;
   assign hold_count_o    = hold_count_q;
 
@@ -928,7 +978,7 @@ module sgi_wport
 
   always_ff @(posedge clk_i) begin
     if (load_stim && (seq_q == SEQ_SHIFT)) begin
-      loop_stim_q <= rec_q.stim;
+      loop_stim_q <= stim;
     end
     if (poll_load) begin
       poll_stim_q <= cfg_q.parallel ? (poll_fill & lane_enable) : PORT_W'(poll_fill[0]);
@@ -1026,6 +1076,7 @@ module sgi_wport
       head_real && (step_i.kind inside {STEP_SHIFT, STEP_IDLE, STEP_POLL}) |-> step_i.count != '0)
   `SGI_ASSERT(step_window_range_a,
               head_real && (step_i.kind == STEP_ATSPEED) |-> step_i.window >= WINDOW_W'(4))
+  `SGI_ASSERT(step_prpg_shift_a, head_real && step_i.prpg |-> step_i.kind == STEP_SHIFT)
 
   // Wrapper outputs
   `SGI_ASSERT_KNOWN(strobes_known_a, {wrck_o, selectwir_o, shiftwr_o, capturewr_o, updatewr_o})
@@ -1094,6 +1145,16 @@ module sgi_wport
                               && ($stable(dcmp_o) || ((dcmp_o == '0) && $past(job_abort_i))))
   `SGI_ASSERT(queue_no_overflow_a, run_i |-> committed_q <= rsp_free_i)
   `SGI_COVER(hold_c, held_out_q)
+
+  // PRPG: stepped only where a period of a PRPG SHIFT is launched, never in a
+  // held repeat, and loaded in the first sequencer cycle of a step
+  `SGI_ASSERT_KNOWN(prpg_taken_known_a, prpg_taken_o)
+  `SGI_ASSERT(prpg_step_launch_a,
+              prpg_step |-> (seq_q == SEQ_SHIFT) && (phase_q == '0) && !held_q && !poll_q)
+  `SGI_ASSERT(prpg_load_first_a, prpg_load |-> first_q && (seq_q != SEQ_WAIT))
+  `SGI_ASSERT(prpg_taken_after_load_a, prpg_taken_o |-> $past(prpg_load))
+  `SGI_COVER(prpg_load_step_c, prpg_load && prpg_step)
+  `SGI_COVER(prpg_held_c, held_q && prpg_q)
 
   // Check the loopback and the quiet pins in self-test. The level is a
   // set-up bit, so one cycle of it in the past covers the output flops.

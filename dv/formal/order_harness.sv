@@ -24,6 +24,9 @@ module order_harness
     input poll_param_t                  poll_param_i,
     input logic        [RSP_FREE_W-1:0] rsp_free_i,
 
+    // PRPG register, free
+    input prpg_param_t prpg_param_i,
+
     // Wrapper responses
     input logic              wso_i,
     input logic [PORT_W-1:0] wpo_i,
@@ -35,6 +38,8 @@ module order_harness
 );
 
   localparam int unsigned HELD_W = 3;
+
+  `include "prpg_lanes.svh"
 
   logic                   step_ready;
   logic                   rec_ready;
@@ -60,6 +65,8 @@ module order_harness
   logic   [ATTEMPT_W-1:0] poll_attempts;
   logic   [   POLL_W-1:0] poll_resp;
   logic   [  COUNT_W-1:0] hold_count;
+  logic                   prpg_taken;
+  logic   [   PRPG_W-1:0] prpg_state;
   logic   [   DCMP_W-1:0] dcmp;
 
   sgi_wport u_wport (
@@ -81,6 +88,9 @@ module order_harness
       .poll_param_i     (poll_param_i),
       .poll_taken_o     (poll_taken),
       .rsp_free_i       (rsp_free_i),
+      .prpg_param_i     (prpg_param_i),
+      .prpg_taken_o     (prpg_taken),
+      .prpg_state_o     (prpg_state),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -242,6 +252,48 @@ module order_harness
     end
   end
 
+`ifndef ORDER_TIMING
+  // Follow the PRPG sequence that the chain must see: loaded where the engine
+  // loads its register, stepped at each point of a PRPG SHIFT period. The
+  // engine's sequencer runs a cycle ahead of the outputs, so its SHIFT state
+  // and PRPG flag in the cycle before a point describe that point's period.
+  localparam logic [3:0] SeqShift = 4'd2;
+
+  logic                 prpg_period_q;
+  logic [  WIDTH_W-1:0] prpg_width_q;
+  logic [   PRPG_W-1:0] shadow_taps_q;
+  logic [   PRPG_W-1:0] shadow_state_q;
+  logic [         31:0] shadow_lanes;
+  logic                 shadow_value;
+  logic                 prpg_point;
+
+  assign prpg_point   = point && prpg_period_q;
+  assign shadow_lanes = prpg_lanes(shadow_state_q);
+  assign shadow_value = !parallel_i ? shadow_lanes[0]
+                      : ((32'(lane_i) < 32'(prpg_width_q)) && shadow_lanes[lane_i]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prpg_period_q  <= 1'b0;
+      prpg_width_q   <= '0;
+      shadow_taps_q  <= '0;
+      shadow_state_q <= '0;
+    end else begin
+      prpg_period_q <= u_wport.prpg_q && (4'(u_wport.seq_q) == SeqShift);
+      prpg_width_q  <= u_wport.cfg_q.width;
+      if (job_start_i) begin
+        shadow_taps_q  <= '0;
+        shadow_state_q <= '0;
+      end else if (u_wport.prpg_load) begin
+        shadow_taps_q  <= prpg_param_i.taps;
+        shadow_state_q <= prpg_param_i.seed;
+      end else if (prpg_point) begin
+        shadow_state_q <= prpg_next(shadow_state_q, shadow_taps_q);
+      end
+    end
+  end
+`endif
+
   // Records popped and not yet at a point, and the one followed
   logic [HELD_W-1:0] held_q;
   logic              follow_q;
@@ -309,10 +361,13 @@ module order_harness
       held_bounded : assert (held_q <= HELD_W'(2));
       ahead_in_held : assert (!follow_q || (ahead_q < held_q));
 
-      // The followed record reaches the chain at its own point, with ShiftWR high
-      due_stimulus : assert (!due || (lane_value == stim_q));
+      // The followed record reaches the chain at its own point, with ShiftWR
+      // high; a PRPG period drives the next PRPG state's lane instead
+      due_stimulus : assert (!due || prpg_period_q || (lane_value == stim_q));
       due_shift : assert (!due || shiftwr);
-      due_stable : assert (!due || !shift_point || (lane_q == stim_q));
+      due_stable : assert (!due || !shift_point || prpg_period_q || (lane_q == stim_q));
+      prpg_lane : assert (!prpg_point || (lane_value == shadow_value));
+      prpg_stable : assert (!prpg_point || !shift_point || (lane_q == shadow_value));
 `endif
     end
   end

@@ -34,6 +34,9 @@ module strobe_harness
     input poll_param_t                  poll_param_i,
     input logic        [RSP_FREE_W-1:0] rsp_free_i,
 
+    // PRPG register, free
+    input prpg_param_t prpg_param_i,
+
     // Wrapper, clock controller and power and reset manager
     input logic              wso_i,
     input logic [PORT_W-1:0] wpo_i,
@@ -56,6 +59,8 @@ module strobe_harness
   logic                        quiesce_req;
   logic                        isolate_req;
   logic                        port_end;
+  logic                        prpg_taken;
+  logic        [   PRPG_W-1:0] prpg_state;
   logic                        port_abort;
   cause_e                      port_abort_cause;
   logic                        cap_timeout;
@@ -146,6 +151,9 @@ module strobe_harness
       .poll_param_i     (poll_param_i),
       .poll_taken_o     (poll_taken),
       .rsp_free_i       (rsp_free_i),
+      .prpg_param_i     (prpg_param_i),
+      .prpg_taken_o     (prpg_taken),
+      .prpg_state_o     (prpg_state),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),

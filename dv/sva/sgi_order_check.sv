@@ -31,8 +31,14 @@ module sgi_order_check
     input logic              end_o,
 
     // Output cycle of a POLL, whose shift periods drive the fill
-    input logic poll_out_i
+    input logic poll_out_i,
+
+    // PRPG register as the port engine takes it
+    input prpg_param_t prpg_param_i,
+    input logic        prpg_taken_o
 );
+
+  `include "prpg_lanes.svh"
 
   localparam int unsigned DEPTH = 4;
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -41,6 +47,7 @@ module sgi_order_check
   // A step that takes records: a SHIFT, or an at-speed capture with LOS
   typedef struct packed {
     logic                     los;
+    logic                     prpg;
     logic                     parallel;
     logic [WIDTH_W-1:0]       width;
     logic [SHIFT_COUNT_W-1:0] left;
@@ -117,6 +124,7 @@ module sgi_order_check
   always_comb begin
     taker_new          = '0;
     taker_new.los      = (step_i.kind == STEP_ATSPEED);
+    taker_new.prpg     = step_i.prpg && (step_i.kind == STEP_SHIFT);
     taker_new.parallel = step_i.port.parallel;
     taker_new.width    = step_i.port.width;
     taker_new.left     = (step_i.kind == STEP_SHIFT) ? step_i.count : SHIFT_COUNT_W'(1);
@@ -175,6 +183,31 @@ module sgi_order_check
     end
   end
 
+  // Follow the PRPG sequence: loaded where the register is taken, stepped at
+  // each point of a PRPG SHIFT, so that each state is used once and in order
+  logic [PRPG_W-1:0] prpg_taps_q;
+  logic [PRPG_W-1:0] prpg_state_q;
+  logic [PORT_W-1:0] prpg_stim;
+  logic              prpg_point;
+
+  assign prpg_point = due && have_taker && taker.prpg;
+  assign prpg_stim  = PORT_W'(prpg_lanes(prpg_state_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prpg_taps_q  <= '0;
+      prpg_state_q <= '0;
+    end else if (job_start_i) begin
+      prpg_taps_q  <= '0;
+      prpg_state_q <= '0;
+    end else if (prpg_taken_o) begin
+      prpg_taps_q  <= prpg_param_i.taps;
+      prpg_state_q <= prpg_param_i.seed;
+    end else if (prpg_point) begin
+      prpg_state_q <= prpg_next(prpg_state_q, prpg_taps_q);
+    end
+  end
+
   // Every point uses a step and a record taken before it, and few wait
   `SGI_ASSERT(point_has_step_a, due |-> have_taker)
   `SGI_ASSERT(point_has_record_a, due |-> have_stim)
@@ -187,10 +220,16 @@ module sgi_order_check
   `SGI_ASSERT(launch_shift_a, due && los_point |-> shiftwr_o)
 
   // The record's stimulus is on its lanes, and the lanes at or above W are low
-  `SGI_ASSERT(record_lanes_a, due && have_taker && have_stim |-> (stim & ~lanes) == '0)
-  `SGI_ASSERT(serial_bit_a, due && have_taker && have_stim && !taker.parallel |-> wsi_o == stim[0])
-  `SGI_ASSERT(parallel_lanes_a,
-              due && have_taker && have_stim && taker.parallel |-> wpi_o == (stim & lanes))
+  `SGI_ASSERT(record_lanes_a, due && have_taker && have_stim && !taker.prpg |-> (stim & ~lanes) == '0)
+  `SGI_ASSERT(serial_bit_a,
+              due && have_taker && have_stim && !taker.parallel && !taker.prpg |-> wsi_o == stim[0])
+  `SGI_ASSERT(parallel_lanes_a, due && have_taker && have_stim && taker.parallel && !taker.prpg
+                                |-> wpi_o == (stim & lanes))
+
+  // A PRPG SHIFT drives the phase shifter's lanes of the state in turn instead
+  `SGI_ASSERT(prpg_serial_bit_a, prpg_point && !taker.parallel |-> wsi_o == prpg_stim[0])
+  `SGI_ASSERT(prpg_parallel_lanes_a, prpg_point && taker.parallel |-> wpi_o == (prpg_stim & lanes))
+  `SGI_ASSERT(prpg_taken_apart_a, prpg_taken_o |-> !prpg_point)
 
   // The stimulus was already there in the low WRCK cycle before the rise
   `SGI_ASSERT(held_to_rise_a, due && shift_point |-> $stable(wsi_o) && $stable(wpi_o))
@@ -219,5 +258,7 @@ bind sgi_wport sgi_order_check u_order_check (
     .cap_start_o (cap_start_o),
     .cap_los_o   (cap_los_o),
     .end_o       (end_o),
-    .poll_out_i  (poll_out_q)
+    .poll_out_i  (poll_out_q),
+    .prpg_param_i(prpg_param_i),
+    .prpg_taken_o(prpg_taken_o)
 );

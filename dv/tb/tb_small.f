@@ -1,4 +1,5 @@
 -F ../../rtl/sgi_small.f
++incdir+../unit/prpg
 ../sva/sgi_order_check.sv
 +incdir+.
 sgi_tb_if.sv

@@ -20,3 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_faillog.sv" -match "*'glob_cfg_i'*"
 // The check-bit RAM is a 32-bit macro, of which each line uses 16 bits; the
 // upper half is written zero and never read back.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_prefetch_bank.sv" -match "*'ram_check'*"
+
+// No step of the interpreter sets prpg_load, so nothing takes the PRPG
+// register's hand-off pulse.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgi_chan.sv" -match "*'prpg_taken'*"

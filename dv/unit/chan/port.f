@@ -1,6 +1,8 @@
 +incdir+../../../rtl
 +incdir+.
++incdir+../prpg
 ../../../rtl/sgi_pkg.sv
+../../../rtl/sgi_prpg.sv
 ../../../rtl/sgi_wport_poll.sv
 ../../../rtl/sgi_wport.sv
 ../../../rtl/sgi_capseq.sv

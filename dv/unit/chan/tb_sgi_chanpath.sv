@@ -34,6 +34,9 @@ module tb_sgi_chanpath;
   logic    [            31:0] pc;
   poll_param_t                poll_param;
   logic                       poll_taken;
+  prpg_param_t                prpg_param;
+  logic                       prpg_taken;
+  logic    [      PRPG_W-1:0] prpg_state;
   logic                       run;
   logic                       start;
   logic                       isolated;
@@ -107,6 +110,9 @@ module tb_sgi_chanpath;
       .poll_taken_i     (poll_taken)
   );
 
+  // The interpreter loads no PRPG: no step it issues sets prpg_load
+  assign prpg_param = '0;
+
   sgi_wport u_wport (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -126,6 +132,9 @@ module tb_sgi_chanpath;
       .poll_param_i     (poll_param),
       .poll_taken_o     (poll_taken),
       .rsp_free_i       (RSP_FREE_W'(RSP_QUEUE_DEPTH)),
+      .prpg_param_i     (prpg_param),
+      .prpg_taken_o     (prpg_taken),
+      .prpg_state_o     (prpg_state),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
