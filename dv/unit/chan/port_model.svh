@@ -1,5 +1,7 @@
 // Port engine reference model
 
+`include "prpg_model.svh"
+
 // One recorded clock cycle: the inputs driven and the outputs seen
 typedef struct packed {
   logic                job_start;
@@ -41,6 +43,8 @@ typedef struct packed {
   logic [POLL_W-1:0]   poll_resp;
   logic [COUNT_W-1:0]  hold_count;
   logic [RSP_FREE_W-1:0] rsp_free;
+  logic                prpg_taken;
+  logic [PRPG_W-1:0]   prpg_state;
 } port_cycle_t;
 
 // Scheduled wrapper values of one cycle, before parking and isolation
@@ -72,6 +76,7 @@ typedef struct packed {
   logic                     collect;
   logic                     last;
   logic [PORT_W-1:0]        stim;
+  logic                     prpg;
 } port_sample_t;
 
 // A POLL response sample: its cycle, the attempt's first cycle and the shift bit of lane 0
@@ -144,6 +149,9 @@ class port_job;
   logic    [31:0] status_value   [$];
   int             bist_width;
 
+  // PRPG taps and seeds, one for each step that loads the PRPG, in step order
+  prpg_param_t    prpgs          [$];
+
   // Response queue: entries at job start, cycles in which it takes no pop,
   // extra cycles allowed for holds, and the free count seen in each cycle
   int             queue_init;
@@ -207,16 +215,19 @@ class port_job;
              name, start_at, abort_at, iso_drop_at, ack_high_until, self_test);
     foreach (steps[i]) begin
       $display(
-          "  step %0d at %0d: %s par %0d w %0d d %0d sel %0d dcmp %h/%h count %0d rsp %0d los %0d window %0d",
+          "  step %0d at %0d: %s par %0d w %0d d %0d sel %0d dcmp %h/%h count %0d rsp %0d los %0d window %0d prpg %0d load %0d",
           i, step_push[i], steps[i].kind.name(), steps[i].port.parallel, steps[i].port.width,
           steps[i].port.div, steps[i].port.select_wir, steps[i].port.dcmp_level,
           steps[i].port.dcmp_follow, steps[i].count, steps[i].respond, steps[i].los,
-          steps[i].window);
+          steps[i].window, steps[i].prpg, steps[i].prpg_load);
     end
     foreach (polls[i]) begin
       $display("  poll %0d: fill %h expect %h mask %h interval %0d limit %0d update %0d", i,
                polls[i].fill, polls[i].expect_bits, polls[i].mask, polls[i].interval,
                polls[i].limit, polls[i].update);
+    end
+    foreach (prpgs[i]) begin
+      $display("  prpg %0d: taps %h seed %h", i, prpgs[i].taps, prpgs[i].seed);
     end
     foreach (releases[i]) begin
       $display("  release %0d at %0d", i, releases[i]);
@@ -242,6 +253,12 @@ class port_model;
   int           poll_first      [$];
   int           poll_end        [$];
   int           poll_tries      [$];
+
+  // PRPG: the state from each cycle of change on, and the cycles that take the register
+  prpg_model    prpg;
+  int           prpg_change_at  [$];
+  logic [63:0]  prpg_change_to  [$];
+  bit           prpg_taken_at   [int];
   bit           stop_is_end;
   cause_e       stop_cause;
   int           horizon;
@@ -275,11 +292,24 @@ class port_model;
   int unsigned  loop_polls;
   int unsigned  loop_pin_cycles;
   int unsigned  loop_windows;
+  int unsigned  prpg_loads;
+  int unsigned  prpg_periods;
+  int unsigned  prpg_held;
+  int unsigned  prpg_loop_beats;
+  int unsigned  prpg_state_checks;
+  int unsigned  prpg_widths_seen[PORT_W+1];
   bit           divides_seen    [      17];
   bit           widths_seen     [PORT_W+1];
 
   function new();
     errors = 0;
+    prpg   = new();
+  endfunction
+
+  // Note the PRPG state from a cycle on
+  function void prpg_note(int cycle);
+    prpg_change_at.push_back(cycle);
+    prpg_change_to.push_back(prpg.state);
   endfunction
 
   function void fail(string text);
@@ -358,6 +388,8 @@ class port_model;
     port_poll_sample_t         poll_sample;
     int                        first;
     int                        last_first;
+    int                        next_prpg;
+    logic         [      31:0] prpg_value;
 
     sched.delete();
     samples.delete();
@@ -372,6 +404,11 @@ class port_model;
     poll_first.delete();
     poll_end.delete();
     poll_tries.delete();
+    prpg.clear();
+    prpg_change_at.delete();
+    prpg_change_to.delete();
+    prpg_taken_at.delete();
+    next_prpg = 0;
     next_poll = 0;
     stop_at     = -1;
     stop_is_end = 1'b0;
@@ -442,6 +479,20 @@ class port_model;
       passed += pend + int'(step.bounds);
       pend   = 0;
 
+      // Load the PRPG: the state reads as the seed from the step's first cycle
+      if (step.prpg_load) begin
+        if (next_prpg >= job.prpgs.size()) begin
+          fail($sformatf("%s: a step loads the PRPG without parameters", job.name));
+          stopped = 1'b1;
+          break;
+        end
+        prpg.load(job.prpgs[next_prpg].taps, job.prpgs[next_prpg].seed);
+        next_prpg++;
+        prpg_taken_at[t] = 1'b1;
+        prpg_note(t);
+        if (counting) prpg_loads++;
+      end
+
       // Lay out the step
       divide = int'(step.port.div);
       low    = divide - divide / 2;
@@ -470,7 +521,20 @@ class port_model;
             end
             rec = job.recs[next_rec];
             next_rec++;
-            if (step.port.parallel) begin
+            if (step.prpg) begin
+              // The PRPG steps where the period's stimulus is launched
+              prpg_value = prpg.shift(step.port.parallel, int'(step.port.width));
+              prpg_note(first);
+              if (counting) begin
+                prpg_periods++;
+                prpg_widths_seen[step.port.width]++;
+              end
+              if (step.port.parallel) begin
+                wpi = prpg_value & port_lanes(step.port.width);
+              end else begin
+                wsi = prpg_value[0];
+              end
+            end else if (step.port.parallel) begin
               wpi = rec.stim & port_lanes(6'd32);
             end else begin
               wsi = rec.stim[0];
@@ -504,6 +568,7 @@ class port_model;
               entry.dcmp      = dcmp_step;
               entry.held      = (c > first) && (c <= last_first);
               sched[c]        = entry;
+              if (entry.held && step.prpg && counting) prpg_held++;
               if ((step.respond || step.collect) && (c == last_first + low - 1)) begin
                 sample.cycle        = c;
                 sample.parallel     = step.port.parallel;
@@ -516,7 +581,8 @@ class port_model;
                 sample.respond      = step.respond;
                 sample.collect      = step.collect;
                 sample.last         = (p == int'(step.count) - 1);
-                sample.stim         = rec.stim;
+                sample.stim         = step.prpg ? stim.value : rec.stim;
+                sample.prpg         = step.prpg;
                 samples.push_back(sample);
               end
             end
@@ -765,6 +831,8 @@ class port_model;
     logic         [   POLL_W-1:0] want_resp;
     logic         [   POLL_W-1:0] traced     [int];
     int                        stop_limit;
+    int                        prpg_index;
+    logic         [        63:0] want_prpg;
 
     shown = 0;
     last = trace.size();
@@ -893,6 +961,8 @@ class port_model;
     end
 
     // Walk the cycles
+    prpg_index    = 0;
+    want_prpg     = '0;
     waits         = 0;
     holds         = 0;
     want_attempts = '0;
@@ -1008,6 +1078,25 @@ class port_model;
       end
       if (c >= 1 && (want_attempts != '0 || want_resp != '0)) poll_checks++;
 
+      // PRPG state, cleared by job_start, and the register taken in the first
+      // cycle of a step that loads it; a change counts while the job runs
+      if (c >= 1) begin
+        while (prpg_index < prpg_change_at.size() && prpg_change_at[prpg_index] <= c) begin
+          if (prpg_change_at[prpg_index] <= run_low) want_prpg = prpg_change_to[prpg_index];
+          prpg_index++;
+        end
+        if (now.prpg_state !== want_prpg) begin
+          fail($sformatf("%s cycle %0d: PRPG state %h, expected %h", job.name, c, now.prpg_state,
+                         want_prpg));
+        end
+        prpg_state_checks++;
+      end
+      want = prpg_taken_at.exists(c) && (c <= run_low);
+      if (now.prpg_taken !== want) begin
+        fail($sformatf("%s cycle %0d: prpg_taken %b, expected %b", job.name, c, now.prpg_taken,
+                       want));
+      end
+
       // Beats, one cycle after their sample
       while (sample_index < samples.size() && int'(samples[sample_index].cycle) < c - 1) begin
         sample_index++;
@@ -1026,6 +1115,7 @@ class port_model;
               PORT_W'(sample.stim[0]);
           loop_beats++;
           if (sample.parallel && (sample.stim & ~port_lanes(sample.width)) != '0) loop_lanes_cut++;
+          if (sample.prpg) prpg_loop_beats++;
         end else begin
           beat.resp = sample.parallel ? (trace[c-1].wpo & port_lanes(sample.width)) :
               PORT_W'(trace[c-1].wso);

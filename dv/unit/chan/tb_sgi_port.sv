@@ -87,6 +87,9 @@ module tb_sgi_port;
   logic [ ATTEMPT_W-1:0]  poll_attempts;
   logic [    POLL_W-1:0]  poll_resp;
   logic [   COUNT_W-1:0]  hold_count;
+  prpg_param_t            prpg_param;
+  logic                   prpg_taken;
+  logic [    PRPG_W-1:0]  prpg_state;
   logic                   occ_req;
   logic                   occ_ack;
   logic    [         1:0] occ_pulses;
@@ -114,6 +117,9 @@ module tb_sgi_port;
       .poll_param_i     (poll_param),
       .poll_taken_o     (poll_taken),
       .rsp_free_i       (rsp_free),
+      .prpg_param_i     (prpg_param),
+      .prpg_taken_o     (prpg_taken),
+      .prpg_state_o     (prpg_state),
       .wrck_o           (wrck),
       .selectwir_o      (selectwir),
       .shiftwr_o        (shiftwr),
@@ -360,6 +366,7 @@ module tb_sgi_port;
     int          bad;
     int          errors_before;
     int          poll_index;
+    int          prpg_index;
     int          queued;
     logic [31:0] bist_reg;
     logic        wrck_before;
@@ -398,6 +405,7 @@ module tb_sgi_port;
     drain_done         = -1;
     dispatch_cancelled = 1'b0;
     poll_index         = 0;
+    prpg_index         = 0;
     queued             = job.queue_init;
     bist_reg           = '0;
     wrck_before        = 1'b0;
@@ -431,6 +439,9 @@ module tb_sgi_port;
       end
       occ_ack <= ack_next;
       poll_param <= (poll_index < job.polls.size()) ? job.polls[poll_index] : '0;
+      // The PRPG register holds the next load until it is taken, and noise after the last
+      prpg_param <= (prpg_index < job.prpgs.size()) ? job.prpgs[prpg_index] :
+          prpg_param_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       rsp_free <= RSP_FREE_W'(RSP_QUEUE_DEPTH - queued);
       @(posedge clk);
 
@@ -474,6 +485,8 @@ module tb_sgi_port;
       now.poll_resp     = poll_resp;
       now.hold_count    = hold_count;
       now.rsp_free      = rsp_free;
+      now.prpg_taken    = prpg_taken;
+      now.prpg_state    = prpg_state;
       trace.push_back(now);
       job.free_seen.push_back(int'(rsp_free));
 
@@ -482,6 +495,7 @@ module tb_sgi_port;
       if (rec_valid && rec_ready) rec_index++;
       if (release_pulse) release_index++;
       if (poll_taken) poll_index++;
+      if (prpg_taken) prpg_index++;
 
       // Response queue: one entry leaves unless pops are stopped, and a beat
       // needs a free entry without counting on the pop of its own cycle
@@ -1813,9 +1827,262 @@ module tb_sgi_port;
     end
   endtask
 
+  // PRPG taps and seed: the recommended taps or random ones
+  function automatic prpg_param_t random_prpg();
+    prpg_param_t result;
+    result.taps = ($urandom_range(1) == 0) ? 64'h1B : {$urandom(), $urandom()};
+    result.seed = {$urandom(), $urandom()};
+    return result;
+  endfunction
+
+  // Let a step load the PRPG, with parameters queued in step order
+  function automatic step_t with_load(port_job job, step_t step);
+    step_t result;
+    result           = step;
+    result.prpg_load = 1'b1;
+    job.prpgs.push_back(random_prpg());
+    return result;
+  endfunction
+
+  // A SHIFT with stimulus from the PRPG. Its records carry noise in the
+  // stimulus field, which the port engine must not drive.
+  function automatic void add_prpg_shift(port_job job, port_cfg_t cfg, int count, bit respond,
+                                         int pattern, bit collect = 1'b0, bit load = 1'b0);
+    step_t   shift;
+    record_t rec;
+    int      mask_mode;
+    bit      expect_valid;
+    shift      = make_shift(cfg, count, respond, pattern, collect);
+    shift.prpg = 1'b1;
+    if (load) shift = with_load(job, shift);
+    job.add_step(shift);
+    mask_mode    = $urandom_range(3);
+    expect_valid = $urandom_range(1);
+    for (int i = 0; i < count; i++) begin
+      rec      = random_rec(cfg, mask_mode, expect_valid);
+      rec.stim = $urandom();
+      job.add_rec(rec);
+    end
+  endfunction
+
+  // Report a job that was meant to reach END
+  function automatic void expect_end(port_job job);
+    if (!model.stop_is_end) begin
+      $error("%s: stops with cause %0d, expected END", job.name, model.stop_cause);
+      model.errors++;
+    end
+  endfunction
+
+  // PRPG stimulus on WSI and WPI at W = 1, 16 and 32 and every divide,
+  // continued across steps and around a SHIFT of streamed stimulus
+  task automatic test_prpg_shift();
+    port_job   job;
+    port_cfg_t cfg;
+    int        widths [3] = '{1, 16, 32};
+    foreach (widths[w]) begin
+      for (int divide = 2; divide <= 16; divide++) begin
+        job = new($sformatf("prpg shift width %0d divide %0d", widths[w], divide));
+        cfg = make_cfg(widths[w] > 1, widths[w], divide, 1'b0);
+        job.add_step(make_step(STEP_IDLE, cfg, 2));
+        add_prpg_shift(job, cfg, $urandom_range(12, 3), $urandom_range(1), 0, 1'b0, 1'b1);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        add_prpg_shift(job, cfg, $urandom_range(12, 1), 1'b1, 1);
+        add_shift(job, cfg, 3, 1'b1, 1);
+        add_prpg_shift(job, cfg, $urandom_range(40, 20), 1'b1, 2);
+        job.add_step(make_step(STEP_END, cfg));
+        run_job(job);
+        expect_end(job);
+      end
+    end
+  endtask
+
+  // Where the PRPG register is taken: the first cycle of the step that loads
+  // it, whatever its kind, behind a boundary wait, back to back, at an END,
+  // an error, an underrun and an abort; and the state a job starts from
+  task automatic test_prpg_load();
+    port_job     job;
+    port_cfg_t   cfg;
+    poll_param_t param;
+    int          divide;
+    for (int parallel = 0; parallel < 2; parallel++) begin
+      divide = 2 + 3 * parallel;
+      cfg    = make_cfg(parallel, 16, divide, 1'b0);
+
+      job = new($sformatf("prpg load on a capture, parallel %0d", parallel));
+      job.add_step(with_load(job, make_step(STEP_CAPTURE, cfg)));
+      add_prpg_shift(job, cfg, 5, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      expect_end(job);
+
+      job = new($sformatf("prpg load on a one-cycle idle, parallel %0d", parallel));
+      job.add_step(make_step(STEP_UPDATE, cfg));
+      job.add_step(with_load(job, make_step(STEP_IDLE, cfg, 1)));
+      add_prpg_shift(job, cfg, 4, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      expect_end(job);
+
+      job = new($sformatf("prpg load on a streamed shift, parallel %0d", parallel));
+      add_shift(job, cfg, 3, 1'b1, 0);
+      job.steps[$] = with_load(job, job.steps[$]);
+      add_prpg_shift(job, cfg, 6, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      expect_end(job);
+
+      job = new($sformatf("prpg load on an at-speed capture, parallel %0d", parallel));
+      add_prpg_shift(job, cfg, 2, 1'b0, 0, 1'b0, 1'b1);
+      add_atspeed(job, cfg, 6, 1'b0, 2, 2, 0);
+      job.steps[$] = with_load(job, job.steps[$]);
+      add_prpg_shift(job, cfg, 3, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      expect_end(job);
+
+      job = new($sformatf("prpg load on a poll, parallel %0d", parallel));
+      param = make_poll($urandom(), '0, '1, 0, 1, 1'b0);
+      add_poll(job, cfg, 2, param);
+      job.steps[$] = with_load(job, job.steps[$]);
+      add_prpg_shift(job, cfg, 3, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      expect_end(job);
+
+      // Two loads one shift period apart
+      job = new($sformatf("prpg loads back to back, parallel %0d", parallel));
+      add_prpg_shift(job, cfg, 1, 1'b1, 0, 1'b0, 1'b1);
+      add_prpg_shift(job, cfg, 4, 1'b1, 0, 1'b0, 1'b1);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      expect_end(job);
+
+      job = new($sformatf("prpg load on end, parallel %0d", parallel));
+      add_prpg_shift(job, cfg, 3, 1'b1, 0, 1'b0, 1'b1);
+      job.add_step(with_load(job, make_step(STEP_END, cfg)));
+      run_job(job);
+      expect_end(job);
+
+      job = new($sformatf("prpg load on an error, parallel %0d", parallel));
+      add_prpg_shift(job, cfg, 3, 1'b1, 0, 1'b0, 1'b1);
+      job.add_step(with_load(job, make_error(cfg, CAUSE_ILLEGAL_INSTR)));
+      run_job(job);
+
+      // The state holds through a boundary wait and reads as the seed from
+      // the step's first cycle
+      job = new($sformatf("prpg load behind a boundary wait, parallel %0d", parallel));
+      add_prpg_shift(job, cfg, 3, 1'b1, 0, 1'b0, 1'b1);
+      job.add_step(make_step(STEP_BOUNDARY, cfg, 1, 1));
+      add_prpg_shift(job, cfg, 5, 1'b1, 1, 1'b0, 1'b1);
+      job.add_step(make_step(STEP_END, cfg));
+      job.releases.push_back(job.start_at + 60);
+      run_job(job);
+      expect_end(job);
+
+      // A first record too late: the seed is loaded and the job underruns
+      // before the PRPG steps
+      job = new($sformatf("prpg load with its first record late, parallel %0d", parallel));
+      job.add_step(make_step(STEP_IDLE, cfg, 4));
+      add_prpg_shift(job, cfg, 3, 1'b1, 0, 1'b0, 1'b1);
+      job.add_step(make_step(STEP_END, cfg));
+      job.rec_push[0] = job.start_at + 40;
+      run_job(job);
+      if (model.stop_cause != CAUSE_UNDERRUN) begin
+        $error("%s: stops with cause %0d, expected UNDERRUN", job.name, model.stop_cause);
+        model.errors++;
+      end
+
+      // An abort inside a PRPG SHIFT leaves the state where it stopped
+      for (int at = 20; at < 20 + 4 * divide; at++) begin
+        job = new($sformatf("prpg abort at %0d, parallel %0d", at, parallel));
+        add_prpg_shift(job, cfg, 12, 1'b1, 0, 1'b0, 1'b1);
+        job.add_step(make_step(STEP_END, cfg));
+        job.abort_at = at;
+        run_job(job);
+      end
+
+      // Loaded in one job, cleared at the start of the next: a PRPG SHIFT
+      // without a load then drives zeros
+      job = new($sformatf("prpg loaded before a job that loads none, parallel %0d", parallel));
+      add_prpg_shift(job, cfg, 6, 1'b1, 0, 1'b0, 1'b1);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      job = new($sformatf("prpg without a load after a loaded job, parallel %0d", parallel));
+      add_prpg_shift(job, cfg, 6, 1'b1, 0);
+      job.add_step(make_step(STEP_END, cfg));
+      run_job(job);
+      expect_end(job);
+    end
+  endtask
+
+  // Loop PRPG stimulus back in self-test, at W = 1, 16, 32 and every width
+  task automatic test_prpg_selftest();
+    port_job     job;
+    port_cfg_t   cfg;
+    int          widths [$];
+    int          first;
+    int          second;
+    int unsigned beats_before;
+    widths = '{1, 16, 32};
+    for (int width = 1; width <= MAX_PORT_W; width++) widths.push_back(width);
+    foreach (widths[i]) begin
+      for (int parallel = 0; parallel < 2; parallel++) begin
+        if (!parallel && widths[i] > 1) continue;
+        job    = loop_job($sformatf("prpg width %0d parallel %0d", widths[i], parallel));
+        cfg    = make_cfg(parallel, widths[i], $urandom_range(6, 2), 1'b0);
+        first  = $urandom_range(9, 1);
+        second = $urandom_range(9, 1);
+        add_prpg_shift(job, cfg, first, 1'b1, 0, 1'b0, 1'b1);
+        job.add_step(make_step(STEP_CAPTURE, cfg));
+        add_prpg_shift(job, cfg, second, 1'b1, 0, 1'b1);
+        add_loop_shift(job, cfg, 2, 1'b1, 0);
+        job.add_step(make_step(STEP_END, cfg));
+        beats_before = model.loop_beats;
+        run_job(job);
+        expect_loop_beats(job, beats_before, first + second + 2);
+      end
+    end
+  endtask
+
+  // No step while a PRPG SHIFT period is held for the response queue
+  task automatic test_prpg_hold();
+    port_job     job;
+    port_cfg_t   cfg;
+    int          divides [3] = '{2, 3, 5};
+    int          resume;
+    int unsigned held_before;
+    foreach (divides[d]) begin
+      for (int parallel = 0; parallel < 2; parallel++) begin
+        for (int late = 0; late < 4; late++) begin
+          job = new($sformatf("prpg hold divide %0d parallel %0d resume %0d", divides[d],
+                              parallel, late));
+          cfg = make_cfg(parallel, 4, divides[d], 1'b0);
+          add_prpg_shift(job, cfg, 6, 1'b1, 0, 1'b1, 1'b1);
+          add_prpg_shift(job, cfg, 12, 1'b0, 0, 1'b1);
+          job.add_step(make_step(STEP_END, cfg));
+          resume = job.start_at + 3 + 2 * late;
+          job.queue_init = RSP_QUEUE_DEPTH;
+          job.pop_stop_from.push_back(0);
+          job.pop_stop_to.push_back(resume);
+          job.pop_stop_from.push_back(job.start_at + 30);
+          job.pop_stop_to.push_back(job.start_at + 30 + 10 * late);
+          job.hold_slack = 200;
+          held_before = model.prpg_held;
+          run_job(job);
+          expect_end(job);
+          if (model.prpg_held == held_before) begin
+            $error("%s: no held cycle in a PRPG period", job.name);
+            model.errors++;
+          end
+        end
+      end
+    end
+  endtask
+
   // Constrained-random jobs; the extended ones add POLL steps, collecting
-  // SHIFTs and stopped pops of the response queue
-  task automatic test_random(int count, bit extended = 1'b0, bit loop = 1'b0);
+  // SHIFTs and stopped pops of the response queue, and with prpg set half the
+  // SHIFTs take PRPG stimulus and some steps load the PRPG
+  task automatic test_random(int count, bit extended = 1'b0, bit loop = 1'b0, bit prpg = 1'b0);
     port_job   job;
     port_knobs knobs;
     port_cfg_t cfg;
@@ -1893,11 +2160,17 @@ module tb_sgi_port;
           add_random_poll(job, cfg, pattern, estimate);
         end else if (pick < shift_w) begin
           length = $urandom_range(knobs.max_count, 1);
-          add_shift(job, cfg, length, $urandom_range(3) != 0, pattern,
-                    extended && $urandom_range(2) == 0);
+          if (prpg && $urandom_range(1) == 0) begin
+            add_prpg_shift(job, cfg, length, $urandom_range(3) != 0, pattern,
+                           extended && $urandom_range(2) == 0, $urandom_range(3) == 0);
+          end else begin
+            add_shift(job, cfg, length, $urandom_range(3) != 0, pattern,
+                      extended && $urandom_range(2) == 0);
+          end
           estimate += length * int'(cfg.div);
         end else if (pick < shift_w + capture_w) begin
           job.add_step(make_step(STEP_CAPTURE, cfg, 1, pattern));
+          if (prpg && $urandom_range(3) == 0) job.steps[$] = with_load(job, job.steps[$]);
           estimate += int'(cfg.div);
         end else if (pick < shift_w + capture_w + update_w) begin
           job.add_step(make_step(STEP_UPDATE, cfg, 1, pattern));
@@ -2005,6 +2278,7 @@ module tb_sgi_port;
     wpo            = '0;
     occ_ack        = 1'b0;
     poll_param     = '0;
+    prpg_param     = '0;
     rsp_free       = RSP_FREE_W'(RSP_QUEUE_DEPTH);
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -2094,6 +2368,26 @@ module tb_sgi_port;
       test_random(random_jobs, 1'b1, 1'b1);
       $display("selftest_random: %0d jobs so far, %0d errors", jobs_run, model.errors);
     end
+    if (test_name == "all" || test_name == "prpg_shift") begin
+      test_prpg_shift();
+      $display("prpg_shift: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "prpg_load") begin
+      test_prpg_load();
+      $display("prpg_load: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "prpg_selftest") begin
+      test_prpg_selftest();
+      $display("prpg_selftest: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "prpg_hold") begin
+      test_prpg_hold();
+      $display("prpg_hold: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
+    if (test_name == "all" || test_name == "prpg_random") begin
+      test_random(random_jobs, 1'b1, 1'b0, 1'b1);
+      $display("prpg_random: %0d jobs so far, %0d errors", jobs_run, model.errors);
+    end
 
     // Require that the checks saw what they are for
     covered = (jobs_run > 0) && (model.cycles_checked > 0);
@@ -2144,6 +2438,18 @@ module tb_sgi_port;
           && model.poll_matches > 10 && model.held_seen > 50;
     end
 
+    if (test_name == "all" || test_name == "prpg_shift") begin
+      covered &= model.prpg_widths_seen[1] > 400 && model.prpg_periods > 1500;
+      covered &= model.prpg_widths_seen[(MAX_PORT_W < 16) ? MAX_PORT_W : 16] > 400;
+      covered &= model.prpg_widths_seen[MAX_PORT_W] > 400;
+    end
+    if (test_name == "all" || test_name == "prpg_load") covered &= model.prpg_loads >= 40;
+    if (test_name == "all" || test_name == "prpg_selftest") covered &= model.prpg_loop_beats >= 40;
+    if (test_name == "all" || test_name == "prpg_hold") covered &= model.prpg_held > 100;
+    if (test_name == "all" || test_name == "prpg_random") begin
+      covered &= model.prpg_periods > 1000 && model.prpg_loads > 50 && model.prpg_held > 20;
+    end
+
     $display("tb_sgi_port: %0d jobs, %0d cycles, %0d beats, %0d windows, %0d timeouts", jobs_run,
              model.cycles_checked, model.beats_checked, model.windows_checked, model.timeouts_seen);
     $display(
@@ -2161,6 +2467,10 @@ module tb_sgi_port;
         "tb_sgi_port: self-test %0d beats, %0d with lanes cut, %0d POLL samples, %0d windows, %0d pin cycles",
         model.loop_beats, model.loop_lanes_cut, model.loop_polls, model.loop_windows,
         model.loop_pin_cycles);
+    $display(
+        "tb_sgi_port: PRPG %0d loads, %0d periods, %0d held cycles, %0d looped-back beats, %0d state checks",
+        model.prpg_loads, model.prpg_periods, model.prpg_held, model.prpg_loop_beats,
+        model.prpg_state_checks);
     if (!covered) begin
       $error("too little seen for a verdict");
     end
