@@ -155,6 +155,8 @@ localparam bit [7:0] R_HOLD_COUNT = 8'h70;
 localparam bit [7:0] R_PROG_CRC = 8'h74;
 localparam bit [7:0] R_VERIFY_LEAD = 8'h78;
 localparam bit [7:0] R_CRC_RESULT = 8'h7C;
+localparam bit [7:0] R_PRPG_LO = 8'h80;
+localparam bit [7:0] R_PRPG_HI = 8'h84;
 
 localparam bit [31:0] CTRL_START = 32'h1;
 localparam bit [31:0] CTRL_ABORT = 32'h2;
