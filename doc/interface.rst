@@ -2340,9 +2340,17 @@ Stimulus timing
 The PRPG steps at the clock edge at which its period's stimulus appears on
 WSI or WPI (the first cycle, k = 0, of the period), and in no cycle of a
 collect hold. A read of PRPG_LO in the first cycle of a period's k = 0 or
-later therefore sees the state stepped by that period. In the first cycle
-of the step behind a PRPG instruction the state reads as the new seed, or
-as the seed stepped once when that step is a SHIFT with the PRPG source.
+later therefore sees the state stepped by that period. A period that does
+not begin, because the job has ended or been aborted before it or because
+its record is missing (UNDERRUN), does not step the PRPG.
+
+In the first cycle of the step behind a PRPG instruction the state reads as
+the new seed, or as the seed stepped once when that step is a SHIFT with the
+PRPG source and its first period begins. The step behind can be of any
+kind. END, and the abort of an instruction that fails with ILLEGAL_INSTR or
+LENGTH_ERROR, count as steps here, so a PRPG right before END leaves the
+seed in the state after the job. A PRPG whose step never begins, because
+the job is aborted first, loads nothing.
 
 A SHIFT with the PRPG source and the steps of an LBIST are ordinary steps in
 every other respect: ShiftWR, WRCK, SelectWIR, ``dcmp_o``, the sample point,

@@ -972,6 +972,72 @@ entries before the first timed step. ``lone_bounds``, ``lone_long``,
 ``lone_leading``, ``lone_commit``, ``queue_bounds``, ``late_pattern`` and
 ``budget`` run on the small build too (names ending in ``_small``).
 
+Logic BIST pattern source cases
+-------------------------------
+
+The PRPG and its phase shifter have a testbench of their own
+(``dv/unit/prpg/tb_sgi_prpg.sv``). Its model (``prpg_model.svh``) steps the
+state by the rule of the interface specification and forms the lanes from
+the phase shifter table typed from that specification, which
+``python3 dv/scripts/gen_phase_table.py --format list`` also prints. The
+port engine's cycle model and the stimulus order checker
+(``dv/sva/sgi_order_check.sv``) use the same model, so every port engine,
+channel path and top-level test checks the PRPG stimulus of each shift
+period it runs against it, and the port engine testbench also checks
+``prpg_state_o`` and ``prpg_taken_o`` in every cycle.
+
+.. code-block:: console
+
+   make test TESTS='^(prpg_|port_prpg_)'
+
+=================== ==========================================================
+Test                What it checks
+=================== ==========================================================
+prpg_directed       Zero after reset and while stepping from zero, seed 1 with
+                    the recommended taps reaching bit 63 after 63 steps and
+                    the taps after 64, a load with a step in the same cycle
+                    (lanes of the seed, state of the seed stepped with the new
+                    taps), the state held without a step, the later of two
+                    loads, and the clear.
+prpg_widths         200 periods each at W = 1 (serial, lane 0), 16 and 32,
+                    with the lanes at or above W cleared as the port does.
+prpg_random         Random clears, loads and steps in every cycle, with all
+                    32 lanes and the state compared in each cycle (seeds 1
+                    and 2).
+port_prpg_shift     PRPG SHIFTs at W = 1 (serial), 16 and 32 and every divide
+                    from 2 to 16, loaded by the first, continued across a
+                    CAPTURE and around a SHIFT of streamed stimulus. The
+                    wrapper model must take every PRPG value once and in
+                    order. The records carry noise in their stimulus field.
+port_prpg_load      The register taken in the first cycle of a loading CAPTURE,
+                    IDLE 1, streamed SHIFT, at-speed capture, POLL, END and
+                    ERROR step, behind a boundary wait, in two loads one shift
+                    period apart, with a late first record (the seed loaded,
+                    no step, UNDERRUN), an abort in each cycle of a PRPG
+                    SHIFT, and a job without a load after a loaded one, whose
+                    PRPG SHIFT then drives zeros.
+port_prpg_selftest  Self-test jobs at W = 1, 16, 32 and every width of the
+                    build, serial and parallel: each sampled PRPG period must
+                    loop back its own lanes.
+port_prpg_hold      Collecting PRPG SHIFTs held by a full response queue at
+                    divides 2, 3 and 5: no step in a held cycle, the held
+                    period's lanes kept, HOLD_COUNT as the model counts it.
+port_prpg_random    The random jobs of ``poll_random`` with half the SHIFTs
+                    from the PRPG and loads on some SHIFTs and CAPTUREs
+                    (seeds 1 and 2, and on the small build).
+=================== ==========================================================
+
+``port_prpg_small`` runs ``port_prpg_shift`` on the small build, where
+the widths are cut to its MAX_PORT_W of 4.
+
+The register testbench (``regs_random``, ``regs_small`` and their second
+seeds) reads PRPG_LO and PRPG_HI of every channel after reset, with the high
+half latched only by the PRPG_LO read of its own channel. A torn-read case
+steps the state in every cycle, also during the PRPG_LO transfer, and
+requires PRPG_HI:PRPG_LO to equal the state of the PRPG_LO read's first
+access cycle while the live high half has moved. The random traffic reads
+PRPG_HI right behind PRPG_LO of the same page in about half the cases.
+
 Memory BIST engine model
 ========================
 
