@@ -85,6 +85,24 @@ proof asserts that:
 The port mode is fixed for a whole trace, and both modes are proved. SHIFT
 counts, divides and windows keep their full ranges.
 
+A SHIFT can take its stimulus from the PRPG (release 1.6). The steps'
+``prpg`` and ``prpg_load`` flags and the PRPG register are free inputs, and
+the records of a PRPG period are popped and counted like any other, so the
+first assertion above covers them too. In place of the record's stimulus
+bit the harness checks a PRPG period against a PRPG of its own. It loads the
+taps and seed from the register where the engine loads its register, steps
+the state by the rule of the interface specification at each launch of a
+PRPG period, and forms the lanes from the phase shifter table typed from
+that specification (``dv/unit/prpg/prpg_lanes.svh``). Both points in time
+come from the engine (``prpg_load`` and ``prpg_step``), and the proof
+asserts that:
+
+* every WRCK rise of a PRPG period follows exactly one launch since the
+  previous such rise, so the PRPG steps once per period and never in a held
+  cycle;
+* the followed lane shows, in that cycle and the one before, the lane of
+  the state that the launch stepped from, and a lane at or above W is low.
+
 The order_timing proof uses the same harness with ``ORDER_TIMING`` defined.
 It shows that a stimulus lane changes only in the first low WRCK cycle of a
 shift period, never while WRCK is high under ShiftWR, and that WRCK rises
@@ -92,8 +110,10 @@ only after a low cycle of the same period. The stimulus of a period is
 therefore on the lane for the whole period. To make the proof inductive, it
 also asserts a few facts about the port engine's sequencer (divide range,
 phase and the launch-off-shift window count) through hierarchical
-references. You must update those lines when the sequencer's internal names
-or state codes change.
+references. The PRPG check of the order proof reads the engine's
+``prpg_q``, ``seq_q``, ``cfg_q``, ``prpg_load`` and ``prpg_step`` in the same
+way. You must update those lines when the sequencer's internal names or
+state codes change.
 
 Strobe gating
 =============
@@ -106,8 +126,9 @@ rule, and it is also proved low in every cycle in which WRSTN is low, which
 includes the cycle after every abort cycle. The isolation controller, port engine and
 capture sequencer are connected as in ``sgi_chan``. The scheduler, fetch,
 interpreter, response side, PRM and OCC inputs are free, the POLL
-parameters, the response queue's free count, the fetch path's ECC error
-and the channel's self-test level of release 1.5 included, except that
+parameters, the response queue's free count, the fetch path's ECC error,
+the channel's self-test level of release 1.5, and the steps' PRPG flags and
+the PRPG register of release 1.6 included, except that
 admission, dispatch and a miss come only in the states in which the
 scheduler gives them.
 

@@ -253,42 +253,56 @@ module order_harness
   end
 
 `ifndef ORDER_TIMING
-  // Follow the PRPG sequence that the chain must see: loaded where the engine
-  // loads its register, stepped at each point of a PRPG SHIFT period. The
-  // engine's sequencer runs a cycle ahead of the outputs, so its SHIFT state
-  // and PRPG flag in the cycle before a point describe that point's period.
+  // Follow the PRPG sequence: a register of the harness loaded where the
+  // engine loads its own, stepped by the specification's rule at each launch
+  // of a PRPG SHIFT period, and the lane value that each launch owes to the
+  // chain. The engine's sequencer runs a cycle ahead of the outputs, so its
+  // SHIFT state and PRPG flag in the cycle before a point describe that
+  // point's period.
   localparam logic [3:0] SeqShift = 4'd2;
 
-  logic                 prpg_period_q;
-  logic [  WIDTH_W-1:0] prpg_width_q;
-  logic [   PRPG_W-1:0] shadow_taps_q;
-  logic [   PRPG_W-1:0] shadow_state_q;
-  logic [         31:0] shadow_lanes;
-  logic                 shadow_value;
-  logic                 prpg_point;
+  logic              prpg_period_q;
+  logic              launched_q;
+  logic              owed_q;
+  logic [PRPG_W-1:0] shadow_taps_q;
+  logic [PRPG_W-1:0] shadow_state_q;
+  logic [PRPG_W-1:0] shadow_taps;
+  logic [PRPG_W-1:0] shadow_state;
+  logic [      31:0] shadow_lanes;
+  logic              shadow_value;
+  logic              launch;
+  logic              prpg_point;
 
-  assign prpg_point   = point && prpg_period_q;
-  assign shadow_lanes = prpg_lanes(shadow_state_q);
+  assign launch       = u_wport.prpg_step;
+  assign prpg_point   = shift_point && prpg_period_q;
+  assign shadow_taps  = u_wport.prpg_load ? prpg_param_i.taps : shadow_taps_q;
+  assign shadow_state = u_wport.prpg_load ? prpg_param_i.seed : shadow_state_q;
+  assign shadow_lanes = prpg_lanes(shadow_state);
   assign shadow_value = !parallel_i ? shadow_lanes[0]
-                      : ((32'(lane_i) < 32'(prpg_width_q)) && shadow_lanes[lane_i]);
+                      : ((32'(lane_i) < 32'(u_wport.cfg_q.width)) && shadow_lanes[lane_i]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prpg_period_q  <= 1'b0;
-      prpg_width_q   <= '0;
+      launched_q     <= 1'b0;
+      owed_q         <= 1'b0;
       shadow_taps_q  <= '0;
       shadow_state_q <= '0;
     end else begin
       prpg_period_q <= u_wport.prpg_q && (4'(u_wport.seq_q) == SeqShift);
-      prpg_width_q  <= u_wport.cfg_q.width;
       if (job_start_i) begin
+        launched_q     <= 1'b0;
         shadow_taps_q  <= '0;
         shadow_state_q <= '0;
-      end else if (u_wport.prpg_load) begin
-        shadow_taps_q  <= prpg_param_i.taps;
-        shadow_state_q <= prpg_param_i.seed;
-      end else if (prpg_point) begin
-        shadow_state_q <= prpg_next(shadow_state_q, shadow_taps_q);
+      end else begin
+        launched_q    <= launch || (launched_q && !prpg_point);
+        shadow_taps_q <= shadow_taps;
+        if (launch) begin
+          shadow_state_q <= prpg_next(shadow_state, shadow_taps);
+          owed_q         <= shadow_value;
+        end else begin
+          shadow_state_q <= shadow_state;
+        end
       end
     end
   end
@@ -366,8 +380,11 @@ module order_harness
       due_stimulus : assert (!due || prpg_period_q || (lane_value == stim_q));
       due_shift : assert (!due || shiftwr);
       due_stable : assert (!due || !shift_point || prpg_period_q || (lane_q == stim_q));
-      prpg_lane : assert (!prpg_point || (lane_value == shadow_value));
-      prpg_stable : assert (!prpg_point || !shift_point || (lane_q == shadow_value));
+      // Each PRPG point follows exactly one launch and shows the lane it owes
+      prpg_launched : assert (!prpg_point || launched_q);
+      prpg_launch_once : assert (!launch || !launched_q || prpg_point);
+      prpg_lane : assert (!prpg_point || (lane_value == owed_q));
+      prpg_stable : assert (!prpg_point || (lane_q == owed_q));
 `endif
     end
   end
