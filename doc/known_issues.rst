@@ -299,7 +299,11 @@ Verification
   in three runs of ``.ci/run``, and 312 s beside test runs, but in one
   ``.ci/run`` with five more simulation and model jobs on the machine (load
   average about 45 on 8 cores) it got about half a core and ran out of
-  time. ``make formal`` limits each proof to 2400 s, and a proof that runs
+  time. In release 1.6, with its PRPG check, the order proof took 419 s in
+  ``make formal`` on a machine with a load average of about 29 on 8 cores,
+  and a first form of that check, which stepped the harness's PRPG at the
+  WRCK rise instead of at the launch, had not finished after 30 minutes.
+  ``make formal`` limits each proof to 2400 s, and a proof that runs
   out of time fails, so ``.ci/run`` needs a machine that runs little else.
 * The channel's check that POLL responses never reach the compare unit
   (``beat_account_a`` of ``sgi_chan``) compares the beats of a job with the
