@@ -305,9 +305,12 @@ Verification
   one ``.ci/run`` with five more simulation and model jobs on the machine
   (load average about 45 on 8 cores) it ran out of time. It now needs
   about 55 s of processor time and took 228 s in ``make formal`` at a load
-  of 41 (see Formal proofs, Results). The order proof needs about 80 s of
-  processor time and is now the longest. ``make formal`` limits each proof
-  to 2400 s, and a proof that runs out of time fails.
+  of 41 (see Formal proofs, Results). In release 1.6, with its PRPG check,
+  the order proof took 419 s in ``make formal`` at a load average of about
+  29 on 8 cores, and a first form of that check, which stepped the
+  harness's PRPG at the WRCK rise instead of at the launch, had not
+  finished after 30 minutes. ``make formal`` limits each proof to 2400 s,
+  and a proof that runs out of time fails.
 * The channel's check that POLL responses never reach the compare unit
   (``beat_account_a`` of ``sgi_chan``) compares the beats of a job with the
   sampled shift cycles of the steps the port engine has taken. The engine
