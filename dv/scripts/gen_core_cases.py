@@ -430,6 +430,9 @@ class Step:
     # Parallel scan shift or capture of the core
     scan: bool = False
     value: int = 0
+    # SHIFT: stimulus from the PRPG; capture: OCC pulses, zero for a WRCK capture
+    prpg: bool = False
+    pulses: int = 0
 
 
 class Program:
@@ -457,10 +460,11 @@ class Program:
         self.steps.append(Step("dcmp", level | follow << 8))
 
     def shift(self, width, divide, stim=None, fill=-1, count=0, rsp=False, expect=False, scan=True,
-              mask=0):
+              mask=0, prpg=False):
         count = len(stim) if stim is not None else count
         self.timed(count * divide)
-        step = Step("shift", width=width, stim=stim, fill=fill, rsp=rsp, scan=scan, mask=mask)
+        step = Step("shift", width=width, stim=stim, fill=fill, rsp=rsp, scan=scan, mask=mask,
+                    prpg=prpg)
         step.expect = [0] * count if expect else None
         step.value = count
         self.steps.append(step)
@@ -469,6 +473,26 @@ class Program:
     def capture(self, divide):
         self.timed(divide)
         self.steps.append(Step("capture", scan=True))
+
+    def atspeed(self, pulses, spacing, window):
+        """Launch-off-capture at-speed step of 1 to 4 pulses."""
+        self.timed(window)
+        self.steps.append(Step("atspeed", (pulses - 1) | spacing << 8, extra=(window,), scan=True,
+                               pulses=pulses))
+
+    def static_mask(self, lanes):
+        self.steps.append(Step("mask", value=lanes))
+
+    def prpg(self, taps, seed):
+        self.steps.append(Step("prpg", extra=(taps, seed)))
+
+    def lbist(self, width, divide, patterns, length, mask=0, pulses=0, spacing=0, window=0):
+        """Block of patterns from the PRPG; pulses 0 captures through WRCK, 1 to 4 at speed."""
+        capture = window if pulses else divide
+        self.timed((patterns + 1) * length * divide + patterns * capture)
+        operand = mask | (pulses > 0) << 3 | (max(pulses, 1) - 1) << 5 | spacing << 8
+        self.steps.append(Step("lbist", operand, extra=(patterns, length, window), width=width,
+                               mask=mask, scan=True, pulses=pulses, value=divide))
 
     def update(self, divide):
         self.timed(2 * divide)
@@ -487,15 +511,16 @@ class Program:
         self.steps.append(Step("end"))
 
     def words(self):
-        opcodes = {"port": 0x01, "select": 0x02, "dcmp": 0x04, "shift": 0x10, "capture": 0x11,
-                   "update": 0x12, "idle": 0x14, "pattern": 0x20, "misr": 0x30, "check": 0x31, "end": 0x3F}
+        opcodes = {"port": 0x01, "select": 0x02, "mask": 0x03, "dcmp": 0x04, "prpg": 0x05,
+                   "shift": 0x10, "capture": 0x11, "update": 0x12, "atspeed": 0x13, "idle": 0x14,
+                   "lbist": 0x16, "pattern": 0x20, "misr": 0x30, "check": 0x31, "end": 0x3F}
         words = []
         pattern_words = []
         for step in self.steps:
             opcode = opcodes[step.kind]
             if step.kind == "shift":
                 operand = ((step.fill >= 0) | ((step.expect is not None) << 1) | (step.mask << 2)
-                           | (step.rsp << 4))
+                           | (step.rsp << 4) | (step.prpg << 6))
                 words += [opcode << 24 | operand, step.value]
                 if step.fill >= 0:
                     words.append(step.fill)
@@ -503,9 +528,13 @@ class Program:
             elif step.kind == "pattern":
                 pattern_words.append(len(words))
                 words += [opcode << 24 | step.operand, 0]
-            elif step.kind == "misr":
+            elif step.kind in ("misr", "prpg"):
                 taps, seed = step.extra
                 words += [opcode << 24, taps & 0xFFFF_FFFF, taps >> 32, seed & 0xFFFF_FFFF, seed >> 32]
+            elif step.kind in ("lbist", "atspeed"):
+                words += [opcode << 24 | step.operand] + list(step.extra)
+            elif step.kind == "mask":
+                words += [opcode << 24, step.value]
             elif step.kind == "check":
                 words += [opcode << 24, step.value & 0xFFFF_FFFF, step.value >> 32]
             else:
@@ -525,7 +554,7 @@ def pack_records(step):
     """Shift records back to back: stimulus, then expected data, W bits each."""
     bits = []
     for cycle in range(step.value):
-        if step.fill < 0:
+        if step.fill < 0 and not step.prpg:
             bits += [(step.stim[cycle] >> lane) & 1 for lane in range(step.width)]
         if step.expect is not None:
             bits += [(step.expect[cycle] >> lane) & 1 for lane in range(step.width)]
@@ -542,6 +571,7 @@ class Outcome:
     records: list
     responses: list
     check_values: list
+    prpg_state: int = 0
 
 
 class Chains:
@@ -584,31 +614,67 @@ class CompressedChains(Chains):
             self.state = 0
 
 
-def run(program, lengths, capture, mode, scan=None):
-    """Run the scan steps against the wrapper chains, with the MISR and compare of the interface."""
+def prpg_step(state, taps):
+    """One PRPG step: s <- (s << 1) xor (s[63] ? taps : 0)."""
+    return ((state << 1) & MASK64) ^ (taps if state >> 63 else 0)
+
+
+def block_steps(step):
+    """The SHIFT and capture steps that an LBIST block stands for."""
+    patterns, length, window = step.extra
+    capture = Step("atspeed", extra=(window,), scan=True, pulses=step.pulses) if step.pulses \
+        else Step("capture", scan=True)
+    for p in range(patterns + 1):
+        yield Step("shift", width=step.width, rsp=p > 0, mask=step.mask, scan=True, prpg=True,
+                   value=length)
+        if p < patterns:
+            yield capture
+
+
+def run(program, lengths, capture, mode, scan=None, lanes=None):
+    """Run the scan steps against the wrapper chains, with the MISR and compare of the interface.
+
+    lanes gives the phase shifter's 32 lanes of a PRPG state, for programs
+    that shift from the PRPG.
+    """
     chains = Chains(lengths) if scan is None else scan
     level = follow = 0
     signature = taps = seed = 0
+    prpg_state = prpg_taps = 0
+    static = 0
     fail_count = 0
     pattern = 0
     records = []
     responses = []
     check_values = []
-    for step in program.steps:
+
+    def execute(step):
+        nonlocal level, follow, signature, taps, seed, prpg_state, prpg_taps, static, fail_count
+        nonlocal pattern
         if step.kind == "pattern":
             pattern = step.operand
         elif step.kind == "misr":
             taps, seed = step.extra
             signature = seed
+        elif step.kind == "prpg":
+            prpg_taps, prpg_state = step.extra
+        elif step.kind == "mask":
+            static = step.value
         elif step.kind == "dcmp":
             level = step.operand & 0xF
             follow = step.operand >> 8
+        elif step.kind == "lbist":
+            for inner in block_steps(step):
+                execute(inner)
         elif step.kind == "shift" and step.scan:
-            if step.mask not in (0, 3):
-                raise SystemExit(f"MASK mode {step.mask} is not modelled")
+            # Lanes that enter the MISR and the compare
             lane_mask = (1 << step.width) - 1
-            if step.mask == 3:
+            if step.mask == 1:
+                lane_mask &= ~static
+            elif step.mask == 3:
                 lane_mask = 0
+            elif step.mask != 0:
+                raise SystemExit(f"MASK mode {step.mask} is not modelled")
             for cycle in range(step.value):
                 response = chains.response()
                 if step.rsp:
@@ -621,10 +687,19 @@ def run(program, lengths, capture, mode, scan=None):
                             fail_count += 1
                             records.append(pattern | 2 << 28 | cycle << 32 | failing << 64
                                            | response << 96)
-                stimulus = step.fill if step.fill >= 0 else step.stim[cycle]
+                if step.prpg:
+                    if lanes is None:
+                        raise SystemExit("a PRPG shift without the phase shifter table")
+                    stimulus = lanes(prpg_state) & ((1 << step.width) - 1)
+                    prpg_state = prpg_step(prpg_state, prpg_taps)
+                else:
+                    stimulus = step.fill if step.fill >= 0 else step.stim[cycle]
                 chains.shift(stimulus, level)
         elif step.kind == "capture":
             chains.capture(capture, level | follow)
+        elif step.kind == "atspeed":
+            for _ in range(step.pulses):
+                chains.capture(capture, level | follow)
         elif step.kind == "check":
             check_values.append(signature)
             if signature != step.value:
@@ -633,7 +708,10 @@ def run(program, lengths, capture, mode, scan=None):
                     records.append(pattern | 1 << 28 | signature << 64)
             if mode == PATTERN_MODE:
                 signature = seed
-    return Outcome(signature, fail_count, records, responses, check_values)
+
+    for step in program.steps:
+        execute(step)
+    return Outcome(signature, fail_count, records, responses, check_values, prpg_state)
 
 
 def flatten(chains):
@@ -840,12 +918,34 @@ def compressed_programs(name, core, netlist, lengths, loads, good, channel_data,
     return programs, list(zip(extra, extra_good))
 
 
-def generate(name, core, netlist_path, out, seed, all_faults=False):
-    rng = random.Random(f"{seed}:{name}")
-    netlist = Netlist(netlist_path, core)
-    lengths = netlist.chain_lengths
+def draw_loads(core, lengths, rng):
+    """Distinct loaded states, or channel data that the decompressor expands into them."""
     total = sum(lengths)
     depth = max(lengths)
+    loads = []
+    channel_data = []
+    while len(loads) < core.patterns:
+        if core.compress_opcode != 0:
+            data = [rng.getrandbits(CHANNELS) for _ in range(depth + core.init_cycles)]
+            load = decompress(data, lengths)
+        else:
+            load = rng.getrandbits(total)
+        if load not in loads:
+            loads.append(load)
+            if core.compress_opcode != 0:
+                channel_data.append(data)
+    return loads, channel_data
+
+
+def stored_rng(seed, name):
+    """Random stream of a core's stored patterns and programs."""
+    return random.Random(f"{seed}:{name}")
+
+
+def generate(name, core, netlist_path, out, seed, all_faults=False):
+    rng = stored_rng(seed, name)
+    netlist = Netlist(netlist_path, core)
+    lengths = netlist.chain_lengths
     compressed = core.compress_opcode != 0
     print(f"gen_core_cases: {name}: {len(netlist.cells)} wrapper cells in chains of {lengths}",
           flush=True)
@@ -854,19 +954,7 @@ def generate(name, core, netlist_path, out, seed, all_faults=False):
             raise SystemExit(f"{name}: {len(lengths)} chains, the decompressor drives {COMPRESSED_CHAINS}")
         check_codec(netlist_path.with_name(f"{name}_codec.v"), random.Random(f"{seed}:{name}:codec"))
 
-    # Draw distinct loaded states, or channel data that the decompressor expands into them
-    loads = []
-    channel_data = []
-    while len(loads) < core.patterns:
-        if compressed:
-            data = [rng.getrandbits(CHANNELS) for _ in range(depth + core.init_cycles)]
-            load = decompress(data, lengths)
-        else:
-            load = rng.getrandbits(total)
-        if load not in loads:
-            loads.append(load)
-            if compressed:
-                channel_data.append(data)
+    loads, channel_data = draw_loads(core, lengths, rng)
     if compressed:
         check_loads(name, lengths, loads, channel_data)
     good = netlist.capture(loads)
