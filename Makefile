@@ -265,10 +265,12 @@ CORES_MAP = mkdir -p $(BUILD)/cores; \
       write_verilog -noattr $(BUILD)/cores/$$core.v" || exit 1; \
   done
 
-# The test cases of the cores from kyupy
+# The test cases of the cores from kyupy, stored patterns and logic BIST
 cores:
 	@$(CORES_MAP)
 	$(CORES_VENV)/bin/python dv/scripts/gen_core_cases.py --netlists $(BUILD)/cores \
+	  --out dv/tests/cases $(CORES)
+	$(CORES_VENV)/bin/python dv/scripts/gen_lbist_cases.py --netlists $(BUILD)/cores \
 	  --out dv/tests/cases $(CORES)
 
 # Every detected fault of every core in bit mode, FAULT_SLICES simulations of
