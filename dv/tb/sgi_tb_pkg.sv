@@ -24,6 +24,7 @@ package sgi_tb_pkg;
   `include "sgi_tests_errors.svh"
   `include "sgi_tests_aborts.svh"
   `include "sgi_tests_cores.svh"
+  `include "sgi_tests_cores_lbist.svh"
   `include "sgi_tests_review.svh"
   `include "sgi_tests_buserr.svh"
   `include "sgi_tests_fetch.svh"

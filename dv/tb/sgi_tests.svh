@@ -51,6 +51,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_cores test = new(env, name);
       return test;
     end
+    "cores_lbist_core", "cores_lbist_pattern", "cores_lbist_bit", "cores_lbist_faulty",
+        "cores_lbist_faults": begin
+      sgi_test_cores_lbist test = new(env, name);
+      return test;
+    end
     "comp_abort", "comp_isolation": begin
       sgi_test_comp test = new(env, name);
       return test;

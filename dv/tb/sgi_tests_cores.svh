@@ -44,6 +44,10 @@ class sgi_core_result;
   bit [ 63:0] sig;
   int         num_records;
   bit [127:0] records     [$];
+  // Logic BIST: PRPG state at the end and the failing blocks of a pattern-mode program
+  bit [ 63:0] prpg;
+  bit         has_blocks;
+  int         blocks      [$];
 endclass
 
 // Programs of a case file: the three resolutions, then the decompressor bypass and the
@@ -88,7 +92,7 @@ class sgi_core_case;
     this.path = path;
   endfunction
 
-  local function void problem(string text);
+  protected function void problem(string text);
     problems++;
     sgi_report::fail(path, text);
   endfunction
@@ -108,13 +112,13 @@ class sgi_core_case;
     end
   endfunction
 
-  local function int dec(string token);
+  protected function int dec(string token);
     int value;
     if ($sscanf(token, "%d", value) != 1) problem($sformatf("%s is not a number", token));
     return value;
   endfunction
 
-  local function bit [127:0] hex(string token);
+  protected function bit [127:0] hex(string token);
     bit [127:0] value;
     if ($sscanf(token, "%h", value) != 1) problem($sformatf("%s is not a hex number", token));
     return value;
@@ -334,8 +338,13 @@ class sgi_core_case;
     return number < CASE_PROG_BYPASS ? number : RES_CORE_MODE;
   endfunction
 
+  // Resolution of a program of this case file
+  virtual function int mode_of(int number);
+    return program_mode(number);
+  endfunction
+
   // Port width of a program; response lanes at or above it are not specified
-  function int port_width(int number);
+  virtual function int port_width(int number);
     if (compressed && number != CASE_PROG_BYPASS) return sgi_codec_model::LANES;
     return chain_len.size();
   endfunction
@@ -356,15 +365,20 @@ class sgi_core_case;
   endfunction
 
   // Wrapper in front of the core, good (fault 0) or with one fault
-  function sgi_wrapper_model make_wrapper(int fault, int channel);
-    sgi_core_table    core = new($sformatf("ch%0d.%s", channel, name));
-    sgi_wrapper_model wrapper;
+  virtual function sgi_wrapper_model make_wrapper(int fault, int channel);
+    sgi_core_table core = new($sformatf("ch%0d.%s", channel, name));
     core.set_lengths(chain_len);
     foreach (loads[p]) begin
       bit has_fault = faulty.exists(fault) && faulty[fault].exists(p);
       core.captured[loads[p]] = has_fault ? faulty[fault][p] : good[p];
     end
     if (fault == 0) foreach (extra_loads[i]) core.captured[extra_loads[i]] = extra_good[i];
+    return wrap(core, channel);
+  endfunction
+
+  // The case file's wrapper around a table core
+  protected function sgi_wrapper_model wrap(sgi_core_table core, int channel);
+    sgi_wrapper_model wrapper;
     wrapper = new($sformatf("wrapper%0d", channel), core, wir_len, 0);
     wrapper.op_bypass = op_bypass;
     wrapper.op_extest = op_extest;
@@ -376,6 +390,11 @@ class sgi_core_case;
     end
     wrapper.wrapper_reset();
     return wrapper;
+  endfunction
+
+  // PATTERN indices that the fail log of a program must name for a fault
+  virtual function void logged_patterns(int number, int fault, ref int indices[$]);
+    failing_patterns(fault, indices);
   endfunction
 
   // PATTERN indices whose capture the fault changes, in program order
@@ -415,7 +434,7 @@ class sgi_core_run;
   function new(sgi_core_case case_data, int number, int fault);
     this.case_data = case_data;
     this.program_number = number;
-    this.mode = sgi_core_case::program_mode(number);
+    this.mode = case_data.mode_of(number);
     this.fault = fault;
   endfunction
 
@@ -435,6 +454,8 @@ class sgi_test_cores extends sgi_test_base;
   int           records_checked;
   int           runs_checked;
   int           rounds;
+  // Cycles that each job of a round may take
+  int           job_cycles      = 100000;
   // Accept records dropped as the fail log allows, and leave the run incomplete
   bit           allow_drops;
 
@@ -453,7 +474,7 @@ class sgi_test_cores extends sgi_test_base;
     endcase
   endtask
 
-  function string program_name(int number);
+  virtual function string program_name(int number);
     case (number)
       RES_CORE_MODE: return "core";
       RES_PATTERN_MODE: return "pattern";
@@ -464,19 +485,19 @@ class sgi_test_cores extends sgi_test_base;
   endfunction
 
   // The case folder, looked up from the run folder towards the repository
-  function string find_cases();
+  function string find_cases(string index = "cores.txt");
     string dir = "dv/tests/cases";
     string prefix = "";
     void'($value$plusargs("CASES=%s", dir));
     for (int up = 0; up <= 6; up++) begin
-      int fd = $fopen({prefix, dir, "/cores.txt"}, "r");
+      int fd = $fopen({prefix, dir, "/", index}, "r");
       if (fd != 0) begin
         $fclose(fd);
         return {prefix, dir};
       end
       prefix = {prefix, "../"};
     end
-    sgi_report::fail(name, $sformatf("no %s/cores.txt above the run folder", dir));
+    sgi_report::fail(name, $sformatf("no %s/%s above the run folder", dir, index));
     return "";
   endfunction
 
@@ -568,7 +589,8 @@ class sgi_test_cores extends sgi_test_base;
     end
     sgi_report::info(name, $sformatf("round %0d: %0d jobs", rounds, jobs.size()));
     foreach (jobs[i]) env.start_job(jobs[i]);
-    finish_jobs(jobs, 100000);
+    finish_jobs(jobs, job_cycles);
+    read_more(runs);
     foreach (jobs[i]) check_start_timing(jobs[i]);
 
     // Log against the reference model, then every run against kyupy
@@ -582,6 +604,10 @@ class sgi_test_cores extends sgi_test_base;
       runs[i].matched = round_clean && sgi_report::errors == run_errors;
     end
     env.wr(A_LOG_RPTR, wptr);
+  endtask
+
+  // Registers that a derived test checks beside the results, read before the next round starts
+  virtual task automatic read_more(sgi_core_run runs[$]);
   endtask
 
   // Fail records of one channel between two log counts
@@ -599,7 +625,7 @@ class sgi_test_cores extends sgi_test_base;
     return 1;
   endfunction
 
-  function void check_run(sgi_core_run run, int c, bit [31:0] from, bit [31:0] to);
+  virtual function void check_run(sgi_core_run run, int c, bit [31:0] from, bit [31:0] to);
     sgi_core_result         expected = run.expected();
     sgi_job                 job = run.job;
     string                  who = job.name;
@@ -645,13 +671,13 @@ class sgi_test_cores extends sgi_test_base;
     if (run.mode != RES_CORE_MODE && run.complete) begin
       int want[$];
       int got [$];
-      run.case_data.failing_patterns(run.fault, want);
+      run.case_data.logged_patterns(run.program_number, run.fault, want);
       foreach (seen[i]) begin
         int index = int'(seen[i][23:0]);
         if (!(index inside {got})) got.push_back(index);
       end
       sgi_report::check(same_list(got, want), who, $sformatf(
-                        "failing patterns %p in the log, kyupy changes the capture of %p", got, want
+                        "failing patterns %p in the log, kyupy predicts %p", got, want
                         ));
     end
 
