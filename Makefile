@@ -53,7 +53,7 @@ PYTHON ?= python3
 
 include tools/flow.mk
 
-.PHONY: all check-tools lint test elab model synth pnr pnr-block gate coverage formal mutants selftest-faults cores faults clean
+.PHONY: all check-tools lint test elab model synth pnr pnr-block gate coverage formal mutants selftest-faults cores faults lbist-faults clean
 
 all: lint test elab
 
@@ -299,6 +299,37 @@ faults:
 	  all_total=$$(( $${all_total:-0} + total )); all_matched=$$(( $${all_matched:-0} + matched )); \
 	done; \
 	echo "faults: $$all_matched of $$all_total detected faults matched kyupy in all"; \
+	exit $$status
+
+# The core-mode logic BIST block of every core with every fault that changes a
+# capture, FAULT_SLICES simulations; every signature must match the generator
+LBIST_FAULTS_DIR  ?= $(BUILD)/lbist_faults
+LBIST_FAULT_CASES  = $(abspath $(LBIST_FAULTS_DIR)/cases)
+LBIST_FAULT_LIST   = $(LBIST_FAULTS_DIR)/faults.list
+
+lbist-faults:
+	@$(CORES_MAP)
+	$(CORES_VENV)/bin/python dv/scripts/gen_lbist_cases.py --netlists $(BUILD)/cores \
+	  --out $(LBIST_FAULT_CASES) --all-faults $(CORES)
+	@for slice in $$(seq 0 $$(($(FAULT_SLICES) - 1))); do \
+	  echo "lbist_faults_$$slice tb_sgi_top dv/tb/tb.f $$((slice + 1)) +TEST=cores_lbist_faults" \
+	    "+CASES=$(LBIST_FAULT_CASES) +SLICE=$$slice +SLICES=$(FAULT_SLICES)"; \
+	done > $(LBIST_FAULT_LIST)
+	@rm -rf $(LBIST_FAULTS_DIR)/runs; status=0; start=$$(date +%s); \
+	$(PYTHON) dv/scripts/run_tests.py --sim '$(SIM_CMD)' --list $(LBIST_FAULT_LIST) --known /dev/null \
+	  --out $(LBIST_FAULTS_DIR)/runs --jobs $(JOBS) --timeout $(FAULT_TIMEOUT) || status=1; \
+	echo "lbist-faults: simulations took $$(( $$(date +%s) - start )) s"; \
+	for core in $(CORES); do \
+	  case_file=$(LBIST_FAULT_CASES)/$${core}_lbist.case; \
+	  total=$$(grep -c '^fault ' $$case_file); \
+	  matched=$$({ cat $(LBIST_FAULTS_DIR)/runs/lbist_faults_*/sim.log 2>/dev/null || true; } | awk -v core="$$core:" \
+	    '$$1 == "RESULT" && $$3 == core && $$5 == "of" { sum += $$4 } END { print sum + 0 }'); \
+	  awk -v core=$$core -v matched=$$matched -v total=$$total '$$1 == "coverage" { \
+	    printf "lbist-faults: %s: K %d, L %d: %d of %d faults (%.1f%%) change the signature, %d of the %d " \
+	      "that the stored patterns detect; %d of %d matched the generator at the top level\n", \
+	      core, $$2, $$3, $$5, $$4, 100 * $$5 / $$4, $$7, $$6, matched, total }' $$case_file; \
+	  test "$$matched" -eq "$$total" || status=1; \
+	done; \
 	exit $$status
 
 clean:
