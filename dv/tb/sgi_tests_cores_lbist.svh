@@ -374,6 +374,7 @@ class sgi_test_cores_lbist extends sgi_test_cores;
   virtual function void check_run(sgi_core_run run, int c, bit [31:0] from, bit [31:0] to);
     sgi_lbist_run   lbist;
     sgi_core_result expected = run.expected();
+    bit     [127:0] care = {128{1'b1}};
     super.check_run(run, c, from, to);
     if (!$cast(lbist, run)) return;
     sgi_report::check(lbist.prpg_seen == expected.prpg, run.job.name, $sformatf(
@@ -381,6 +382,18 @@ class sgi_test_cores_lbist extends sgi_test_cores;
                       lbist.prpg_seen,
                       expected.prpg
                       ));
+
+    // The reference model's records against the generator's, one by one
+    care[127:96] = low_mask(run.case_data.port_width(run.program_number));
+    for (int i = 0; i < expected.records.size() && i < run.job.pred.rsp.records.size(); i++) begin
+      sgi_report::check((run.job.pred.rsp.records[i] & care) == (expected.records[i] & care),
+                        run.job.name, $sformatf(
+                        "record %0d: the reference model predicts %h, the generator %h",
+                        i,
+                        run.job.pred.rsp.records[i],
+                        expected.records[i]
+                        ));
+    end
   endfunction
 
   function sgi_lbist_run new_run(sgi_lbist_case case_data, int number, int fault);
@@ -422,15 +435,16 @@ class sgi_test_cores_lbist extends sgi_test_cores;
       sgi_report::check(runs[i].job.verdict() == VD_PASS, runs[i].job.name,
                         "good gate-level core did not pass its logic BIST block");
       result($sformatf(
-             "%s: %s block of %0d patterns of %0d shifts, %0d pulse%s, MASK mode %0d: PASS with signature %h",
+             "%s: %s block of %0d patterns of %0d shifts, %0d pulses, MASK mode %0d: VERDICT %0d, signature %h, %s",
              case_data.name,
              program_name(number),
              case_data.patterns[number],
              case_data.shift_length[number],
              case_data.pulses[number],
-             case_data.pulses[number] == 1 ? "" : "s",
              case_data.mask_mode[number],
-             runs[i].job.sig
+             runs[i].job.verdict(),
+             runs[i].job.sig,
+             runs[i].matched ? "as the generator predicts" : "not as the generator predicts"
              ));
     end
     check_lbist_tables(runs.size());
@@ -455,11 +469,13 @@ class sgi_test_cores_lbist extends sgi_test_cores;
       sgi_report::check(runs[i].job.verdict() == VD_PASS, runs[i].job.name,
                         "good gate-level core did not pass its pattern-mode blocks");
       result($sformatf(
-             "%s: %0d blocks of %0d patterns PASS, PRPG at %h after the last",
+             "%s: %0d blocks of %0d patterns, VERDICT %0d, PRPG at %h after the last, %s",
              case_data.name,
              case_data.blocks[LBIST_PATTERN],
              case_data.patterns[LBIST_PATTERN],
-             runs[i].prpg_seen
+             runs[i].job.verdict(),
+             runs[i].prpg_seen,
+             runs[i].matched ? "as the generator predicts" : "not as the generator predicts"
              ));
     end
     check_lbist_tables(runs.size());
@@ -530,12 +546,13 @@ class sgi_test_cores_lbist extends sgi_test_cores;
                           block_sig
                           ));
         result($sformatf(
-               "%s: fault %0d (%s) fails %0d shift cycles of block %0d",
+               "%s: fault %0d (%s) fails %0d shift cycles of block %0d, %s",
                case_data.name,
                fault,
                case_data.fault_site[fault],
                runs[i].expected().records.size(),
-               case_data.rerun_block
+               case_data.rerun_block,
+               runs[i].matched ? "as the generator predicts" : "not as the generator predicts"
                ));
       end else begin
         sgi_report::check(runs[i].job.verdict() == VD_PASS, runs[i].job.name,
@@ -553,6 +570,8 @@ class sgi_test_cores_lbist extends sgi_test_cores;
     sgi_lbist_run runs     [$];
     int           detected;
     int           passed;
+    int           matched  [string];
+    int           planned  [string];
     load_lbist_cases();
     setup_log();
     foreach (lbist_cases[k]) begin
@@ -578,6 +597,8 @@ class sgi_test_cores_lbist extends sgi_test_cores;
       int             number = runs[i].program_number;
       void'($cast(case_data, runs[i].case_data));
       good = case_data.results[number][0];
+      planned[case_data.name]++;
+      if (runs[i].matched) matched[case_data.name]++;
       if (expected.verdict == VD_FAIL) begin
         detected++;
         if (runs[i].mode == RES_CORE_MODE) begin
@@ -601,12 +622,9 @@ class sgi_test_cores_lbist extends sgi_test_cores;
                           ));
       end
     end
-    foreach (lbist_cases[k]) begin
-      result($sformatf(
-             "%s: %0d faults at the signatures and failing blocks the generator predicts",
-             lbist_cases[k].name,
-             lbist_cases[k].fault_ids.size()
-             ));
+    foreach (planned[core]) begin
+      result($sformatf("%s: %0d of %0d faulty jobs matched the generator's signatures and blocks",
+                       core, matched.exists(core) ? matched[core] : 0, planned[core]));
     end
     result($sformatf("%0d faulty jobs failed, %0d passed as predicted, %0d PATTERN records", detected,
                      passed, records_checked));
