@@ -304,13 +304,14 @@ faults:
 # The core-mode logic BIST block of every core with every fault that changes a
 # capture, FAULT_SLICES simulations; every signature must match the generator
 LBIST_FAULTS_DIR  ?= $(BUILD)/lbist_faults
+LBIST_PATTERNS    ?= 256
 LBIST_FAULT_CASES  = $(abspath $(LBIST_FAULTS_DIR)/cases)
 LBIST_FAULT_LIST   = $(LBIST_FAULTS_DIR)/faults.list
 
 lbist-faults:
 	@$(CORES_MAP)
 	$(CORES_VENV)/bin/python dv/scripts/gen_lbist_cases.py --netlists $(BUILD)/cores \
-	  --out $(LBIST_FAULT_CASES) --all-faults $(CORES)
+	  --out $(LBIST_FAULT_CASES) --all-faults --core-patterns $(LBIST_PATTERNS) $(CORES)
 	@for slice in $$(seq 0 $$(($(FAULT_SLICES) - 1))); do \
 	  echo "lbist_faults_$$slice tb_sgi_top dv/tb/tb.f $$((slice + 1)) +TEST=cores_lbist_faults" \
 	    "+CASES=$(LBIST_FAULT_CASES) +SLICE=$$slice +SLICES=$(FAULT_SLICES)"; \

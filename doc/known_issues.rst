@@ -637,3 +637,34 @@ These points are left open by the compare self-test of release 1.5.
   them, although the specification allows all three in a self-test job.
   ``selftest_mission`` lets RELEASE_TIMEOUT be posted but does not
   require it.
+
+Logic BIST of the gate-level cores
+----------------------------------
+
+* ``sgi_core_crc`` reaches a logic BIST coverage of 88.4% (610 of 690
+  faults) with the 256 patterns of its core-mode block, against 98.6% to
+  100% for the other cores. Its match flop compares two 8-bit values for
+  equality (the next CRC byte with the high CRC byte, and the low CRC byte
+  with the count and three data bits). A random pattern makes either
+  comparison true with a probability of 1/256, and most of the faults
+  inside the comparators are seen only when one is true. The generator
+  gives 687 of 690 (99.6%) at K = 1,024 and every fault at K = 4,096
+  (``make lbist-faults LBIST_PATTERNS=1024``, or
+  ``gen_lbist_cases.py --all-faults --core-patterns 1024`` for its kyupy
+  figure alone).
+* Of the faults that the stored patterns detect, one of ``sgi_core_alu``
+  and one of ``sgi_core_comp`` change no core-mode logic BIST signature at
+  K = 256.
+* The bit-mode re-run of the interface specification (Diagnosis with logic
+  BIST) loads the PRPG with the block's starting state and runs the block.
+  That gives the block's own loads only when nothing else in the load path
+  keeps state from the block before. The compressed core's decompressor
+  keeps its state across the unload of the block before, which its next
+  load continues from, so the generator's re-run of that core starts one
+  shift length earlier and repeats that unload, unsampled. A re-run from the
+  block's starting state alone would load other states into the block's
+  first pattern than the block did, so its BIT records would not be those
+  of the failing block.
+* The core tables hold only the states that the generator's programs load,
+  so the gate-level logic BIST tests run the case files' programs and no
+  drawn ones.

@@ -302,6 +302,16 @@ cores_bit_faults    A fixed draw of 25 more detected faults per gate-level
 comp_bypass         The compressed core's decompressor bypass (parallel
                     INTEST) in core resolution: PASS with the predicted
                     signature.
+cores_lbist_core    Logic BIST blocks of the good gate-level cores in core
+                    mode, with a WRCK and an at-speed capture: PASS with the
+                    generator's signature (see `Logic BIST of the cores`_).
+cores_lbist_pattern Eight logic BIST blocks of every good core in pattern
+                    mode, the PRPG running on across them.
+cores_lbist_bit     A failing block run again as PRPG shifts with streamed
+                    expected data: the generator's BIT records.
+cores_lbist_faulty  Kept faults of every core in core, at-speed and pattern
+                    mode: the signature changes, and the failing blocks are
+                    exactly the generator's.
 comp_no_update      The compressed core's core-resolution program with and
                     without its DCMP, side by side on the good core. Without
                     DCMP the decompressor never leaves its reset state, so
@@ -1249,6 +1259,166 @@ Line                                             Content
 ``expect P FAULT VERDICT FAILCOUNT SIG NREC``    fault 0 only for programs 3 and 4
 ================================================ ==================================
 
+Logic BIST of the cores
+-----------------------
+
+``dv/scripts/gen_lbist_cases.py`` writes a logic BIST case file for every
+core (``dv/tests/cases/<core>_lbist.case``, listed in ``lbist.txt``). ``make
+cores`` runs it after the stored-pattern generator, on the same mapped
+netlists and fault lists. It models the stimulus from the interface
+specification alone and never from the RTL or the testbench's reference
+model:
+
+* the PRPG step rule, with the recommended taps 0x1B and a drawn seed;
+* the phase shifter lanes, read from ``gen_phase_table.py --format list``.
+  The generator stops if they differ from the table of the interface
+  specification;
+* the wrapper chains as the stored-pattern programs shift them. Lane l
+  feeds chain l, so after L shift cycles bit i of a chain of n cells holds
+  the stimulus of shift cycle L − n + i;
+* the capture of the loaded state through the netlist in kyupy;
+* the unload into the MISR with the block's mask, the first SHIFT of every
+  block unsampled.
+
+The blocks use the port of the stored-pattern programs, the parallel INTEST
+opcode with one lane per chain at the core's divide, and L is the longest
+chain. The compressed core runs in compressed INTEST on three lanes, with
+DCMP LEVEL = 2 and FOLLOW = 1, and L is its chain length plus its four
+initialization cycles, 22. Its responses in all 22 cycles enter the MISR.
+The last four hold bits of the same load, which are equal for the good and
+the faulty core.
+
+======= ========== ============================================================
+Program Resolution Steps
+======= ========== ============================================================
+0       core       WIR load, PORT, MISR, PRPG, one LBIST of K = 256 with a
+                   WRCK capture and MASK mode 0, and CHECK
+1       core       as program 0 with a static MASK of the top lane, MASK mode
+                   1, and an at-speed LOC capture of two pulses (spacing 3,
+                   window 24), K = 48
+2       pattern    PRPG, then eight blocks, each PATTERN b (b from 1 to 8), an
+                   LBIST of K = 32 and CHECK
+3       bit        PATTERN b, PRPG with the starting state of a failing block
+                   b of program 2, then the block as 32 pairs of a SHIFT with
+                   the PRPG source and a CAPTURE, and the unload SHIFT. Every
+                   SHIFT but the first has RSP and EXP with the good core's
+                   responses. MISR and CHECK as in program 2
+======= ========== ============================================================
+
+The testbench's core model looks up every capture in a table, so the
+generator runs each program against its own chain model, captures every
+state that the run meets in kyupy, and runs it again until it meets no new
+state. The case file holds the good capture of each such state, and for
+each kept fault every capture that differs, including the states that only
+the faulty core reaches between two pulses.
+
+Each fault's results come from the loads of programs 0 and 2. The chains,
+the decompressor, the compactor and the MISR are linear, and the stimulus
+does not depend on the core, so a faulty core's signature is the good
+signature XOR the MISR image of the response bits that its changed
+captures flip. The generator computes the core-mode signature and the
+failing pattern-mode blocks of every fault in this way, and compares them
+with a full program run of every kept fault. It keeps the fault with the
+fewest failing blocks, the one with the most, two drawn from the rest (all
+four change the core-mode signature) and one fault that changes no capture.
+``sgi_core_mac`` has no such fault, because its block detects every fault.
+Each kept fault runs in all four programs.
+
+Block b of program 2 starts from the seed stepped (b − 1) × (K + 1) × L
+times. The generator checks this against the state that its run of program
+2 reaches in front of the block, and checks that the re-run of every kept
+fault ends with the signature of the block's PATTERN record and has BIT
+records exactly when the block fails. Program 3 re-runs the first failing
+block of the kept fault with the fewest failing blocks. A decompressor keeps
+its state across the unload of the block before, so the compressed core's
+re-run starts L steps earlier and repeats that unload, unsampled, from the
+decompressor's reset state of the job.
+
+A logic BIST case file has these lines, each in hex where it holds a state,
+a signature or a record.
+
+============================================== ==================================
+Line                                           Content
+============================================== ==================================
+``core``, ``wir``, ``compress``, ``chains``    as in the stored-pattern case file
+``port W D``                                   the blocks' port width and divide
+``coverage K L FAULTS SIG STORED BOTH ALIAS``  program 0's coverage, see below
+``state LOAD GOOD``                            the good capture of a state
+``fault N SITE``                               a kept fault
+``capture N STATE VALUE``                      fault N's capture of a state
+``program P MODE BASE NWORDS``                 program P, its resolution and
+                                               base offset, then ``words``
+``lbist P K L BLOCKS MASK PULSES STATE``       the blocks of program P and the
+                                               PRPG state that it loads
+``rerun 3 2 BLOCK LEAD``                       the block that program 3 re-runs,
+                                               and the unsampled shift cycles in
+                                               front of it
+``expect P N VERDICT FAILCOUNT SIG PRPG NREC`` results of fault N (0 for the
+                                               good core), the PRPG state after
+                                               the job, then NREC ``record``
+``blocks P N INDEX...``                        PATTERN indices of the failing
+                                               blocks, pattern mode only
+============================================== ==================================
+
+The tests run these programs at the top level, sixteen channels at once,
+on the full and the small build. Each job is checked for OUTCOME DONE,
+VERDICT, SIG, FAIL_COUNT, OVERFLOW_COUNT zero, every fail record in order,
+the PATTERN indices in the log against the failing blocks, the PRPG state
+read through PRPG_LO and PRPG_HI after the job, and the reference model's
+signature and records against the generator's.
+
+======================= =========================================================
+Test                    What it checks
+======================= =========================================================
+``cores_lbist_core``    Programs 0 and 1 of every good core: PASS with the
+                        generator's signature.
+``cores_lbist_pattern`` Program 2 of every good core: PASS, no record, the PRPG
+                        state after eight blocks.
+``cores_lbist_bit``     Program 3 of the good core and every kept fault. The test
+                        steps the PRPG from program 2's seed to the block and
+                        compares the state with the case file's. A fault that
+                        fails the block in pattern mode gives the predicted BIT
+                        records and ends with the SIG of the block's PATTERN
+                        record, and any other fault passes.
+``cores_lbist_faulty``  Programs 0 to 2 of every kept fault. A detected fault
+                        changes the signature and logs exactly its failing
+                        blocks as PATTERN records, and the fault that changes
+                        no capture passes with the good signature.
+======================= =========================================================
+
+Fault coverage
+~~~~~~~~~~~~~~
+
+The logic BIST fault coverage of a core is the share of its stuck-at
+faults whose program 0 signature differs from the good one, at K = 256 and
+the L of the core. The fault list is not collapsed. The table gives it over
+every fault and over the faults that the core's stored patterns detect
+(the Detected column of the table above). No fault's changes cancel in the
+MISR.
+
+============== == ======================= ===============================
+Core           L  Every fault             Detected by stored patterns
+============== == ======================= ===============================
+sgi_core_alu   12 1239 of 1244 (99.6%)    973 of 974
+sgi_core_crc   19 610 of 690 (88.4%)      508 of 508
+sgi_core_mac   8  1120 of 1120 (100.0%)   900 of 900
+sgi_core_comp  22 2180 of 2210 (98.6%)    1857 of 1858
+============== == ======================= ===============================
+
+``make lbist-faults`` runs outside CI and gives these figures. It writes a
+case file of program 0 with every fault that changes one of its captures to
+``build/lbist_faults/cases`` (``gen_lbist_cases.py --all-faults``, not
+committed), and runs ``cores_lbist_faults`` on it in FAULT_SLICES
+simulations. Each simulation takes the good cores and every FAULT_SLICES-th
+fault, sixteen channels a round, and checks each job as above. The target
+prints one line per core with the generator's coverage and the faults whose
+top-level signature matched the generator, and fails if one did not match
+or a simulation failed. LBIST_PATTERNS sets K (256 by default).
+
+.. code-block:: console
+
+   make lbist-faults JOBS=6
+
 Sites that are not modelled
 ---------------------------
 
@@ -1267,9 +1437,10 @@ following are not modelled:
   clock edge.
 * The wrapper. WIR, WBY, the WBR and the wrapper cells that hold the core's
   ports belong to the wrapper model and carry no fault.
-* Other fault models. Only single stuck-at faults are simulated, with one
-  capture per pattern, so there is no transition, bridging or multiple
-  fault and no at-speed capture.
+* Other fault models. Only single stuck-at faults are simulated, and every
+  capture, each pulse of an at-speed capture included, is one ideal clock
+  of the same logic, so there is no transition, bridging or multiple
+  fault.
 
 An undetected fault leaves kyupy's capture table equal to the good one, so
 its run at the top level is the run of the good core. ``cores_faulty``

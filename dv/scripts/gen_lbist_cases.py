@@ -572,14 +572,21 @@ def generate_all(name, core, netlist_path, out, seed, lanes):
 
 
 def main():
+    global CORE_PATTERNS
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlists", required=True, help="folder of the mapped netlists")
     parser.add_argument("--out", required=True, help="folder of the case files")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--all-faults", action="store_true",
                         help="the core-mode block with every fault that changes a capture")
+    parser.add_argument("--core-patterns", type=int, default=CORE_PATTERNS,
+                        help="patterns K of the core-mode block")
     parser.add_argument("cores", nargs="*", default=list(cores.CORES))
     args = parser.parse_args()
+    if not 1 <= args.core_patterns < 1 << 24:
+        print(f"gen_lbist_cases: K = {args.core_patterns} is out of range", file=sys.stderr)
+        return 1
+    CORE_PATTERNS = args.core_patterns
 
     lanes = phase_lanes(phase_table())
     out = Path(args.out)
