@@ -383,8 +383,10 @@ class sgi_test_cores_lbist extends sgi_test_cores;
                       expected.prpg
                       ));
 
-    // The reference model's records against the generator's, one by one
+    // The reference model's records against the generator's, one by one, but for the
+    // channel, which the generator leaves zero
     care[127:96] = low_mask(run.case_data.port_width(run.program_number));
+    care[27:24]  = 4'h0;
     for (int i = 0; i < expected.records.size() && i < run.job.pred.rsp.records.size(); i++) begin
       sgi_report::check((run.job.pred.rsp.records[i] & care) == (expected.records[i] & care),
                         run.job.name, $sformatf(
