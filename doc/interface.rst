@@ -1078,8 +1078,9 @@ in cycle d + 2 at the earliest, and the next instruction is decoded in the
 cycle after the last record of the unload SHIFT. The rules above for step
 j and record k hold for these steps and records as for any, and every
 record of a block carries only the block's mask. A block whose first step
-is in time therefore never waits inside: at L = 1 and D = 2 it issues three
-entries in three cycles for every pattern of four cycles.
+is in time therefore never waits inside: at L = 1 and D = 2 it issues the
+three entries of every four-cycle pattern (the SHIFT step with its record,
+and the capture step) in two cycles.
 
 A POLL is decoded in two cycles, like MISR, and pushes its one step in
 the second. Its parameters go to the channel's POLL register, which the port engine takes
