@@ -26,6 +26,7 @@ sgi_fetch.sv
 sgi_crc.sv
 sgi_interp_extract.sv
 sgi_interp_out.sv
+sgi_lbist.sv
 sgi_interp.sv
 sgi_prpg.sv
 sgi_wport_poll.sv

@@ -224,11 +224,10 @@ module sgi_chan
       .ready_o          (interp_ready),
       .pc_o             (result_o.pc),
       .poll_param_o     (poll_param),
-      .poll_taken_i     (poll_taken)
+      .poll_taken_i     (poll_taken),
+      .prpg_param_o     (prpg_param),
+      .prpg_taken_i     (prpg_taken)
   );
-
-  // Hold the PRPG register at zero: no step of the interpreter sets prpg_load
-  assign prpg_param = '0;
 
   sgi_wport u_wport (
       .clk_i            (clk_i),

@@ -49,7 +49,12 @@ module sgi_interp
 
     // POLL parameters, taken by the port engine as a POLL step begins
     output poll_param_t poll_param_o,
-    input  logic        poll_taken_i
+    input  logic        poll_taken_i,
+
+    // PRPG taps and seed, taken by the port engine in the first cycle of the
+    // step that carries prpg_load
+    output prpg_param_t prpg_param_o,
+    input  logic        prpg_taken_i
 );
 
   // Program geometry
@@ -108,7 +113,8 @@ module sgi_interp
   } dcmp_arg_t;
 
   typedef struct packed {
-    logic [17:0] reserved;
+    logic [16:0] reserved;
+    logic        prpg;
     logic        collect;
     logic        respond;
     mask_mode_e  mask_mode;
@@ -130,6 +136,17 @@ module sgi_interp
   } count_word_t;
 
   typedef struct packed {
+    logic [7:0] reserved_hi;
+    logic [7:0] spacing;
+    logic       reserved_lo;
+    logic [1:0] pulses_m1;
+    logic       los;
+    logic       at_speed;
+    logic       collect;
+    mask_mode_e mask_mode;
+  } lbist_arg_t;
+
+  typedef struct packed {
     logic [22:0] reserved;
     logic        update;
   } poll_arg_t;
@@ -146,7 +163,8 @@ module sgi_interp
     SEQ_SEED   = 3'd2,
     SEQ_RECORD = 3'd3,
     SEQ_STOP   = 3'd4,
-    SEQ_POLL   = 3'd5
+    SEQ_POLL   = 3'd5,
+    SEQ_LBIST  = 3'd6
   } seq_e;
 
   // Words left after taking up to seven, with the upper bits borrow-selected
@@ -228,6 +246,8 @@ module sgi_interp
   poll_arg_t                                        poll_arg;
   poll_rate_t                                       poll_rate;
   count_word_t                                      count_word;
+  count_word_t                                      length_word;
+  lbist_arg_t                                       lbist_arg;
   logic                                             count_ok;
   logic         [     WINDOW_W-1:0]                 capture_window;
   logic         [      LINES_W-1:0]                 pattern_lines;
@@ -239,6 +259,7 @@ module sgi_interp
   logic                                             instr_op;
   logic                                             instr_mark;
   logic                                             instr_poll;
+  logic                                             instr_prpg;
   logic                                             decode_go;
   logic                                             words_here;
   logic                                             need_ok;
@@ -252,6 +273,8 @@ module sgi_interp
   logic                                             poll_fire;
   logic                                             is_shift;
   logic                                             is_los;
+  logic                                             is_lbist;
+  logic                                             no_stim;
   logic         [    STREAMS_W-1:0]                 streams;
   logic         [   REC_BITS_W-1:0]                 record_bits;
   logic         [   REC_BITS_W-1:0]                 expect_offset;
@@ -269,6 +292,7 @@ module sgi_interp
   logic         [SHIFT_COUNT_W-1:0]                 shift_count_q;
   logic                                             shift_rsp_q;
   logic                                             shift_collect_q;
+  logic                                             shift_prpg_q;
   logic         [    STREAMS_W-1:0]                 shift_streams_q;
   logic         [ PROG_WORDS_W-1:0]                 shift_left_q;
   logic                                             shift_pending_q;
@@ -310,6 +334,21 @@ module sgi_interp
   logic                                             poll_busy_q;
   logic                                             poll_push;
   step_t                                            poll_step;
+
+  // PRPG register and LBIST blocks
+  prpg_param_t                                      prpg_param_q;
+  logic                                             prpg_pending_q;
+  logic                                             prpg_busy_q;
+  logic                                             seed_prpg_q;
+  logic                                             lbist_busy;
+  logic                                             lbist_window_wait;
+  logic                                             lbist_window_fire;
+  logic                                             lbist_push;
+  step_t                                            lbist_step;
+  logic                                             lbist_issue;
+  logic                                             lbist_done;
+  logic                                             lbist_error;
+  logic                                             real_push;
 
   // Queue side
   logic                                             out_busy;
@@ -396,6 +435,8 @@ module sgi_interp
   assign poll_arg       = instr.operand;
   assign poll_rate      = window[2];
   assign count_word     = window[1];
+  assign length_word    = window[2];
+  assign lbist_arg      = instr.operand;
   assign capture_window = window[1][WINDOW_W-1:0];
   assign pattern_lines  = window[1][LINES_W-1:0];
   assign count_ok       = (count_word.reserved == '0) && (count_word.count != '0);
@@ -410,6 +451,7 @@ module sgi_interp
     instr_op    = 1'b0;
     instr_mark  = 1'b0;
     instr_poll  = 1'b0;
+    instr_prpg  = 1'b0;
     case (instr.opcode)
       OP_PORT: begin
         head_ok = (port_arg.reserved_hi == '0) && (port_arg.reserved_lo == '0)
@@ -431,8 +473,21 @@ module sgi_interp
       OP_SHIFT: begin
         instr_words = INSTR_WORDS_W'(2) + INSTR_WORDS_W'(shift_arg.stim_fill);
         instr_need  = instr_words;
-        head_ok     = (shift_arg.reserved == '0);
+        head_ok     = (shift_arg.reserved == '0) && !(shift_arg.stim_fill && shift_arg.prpg);
         ext_ok      = count_ok;
+      end
+      OP_LBIST: begin
+        instr_words = INSTR_WORDS_W'(3);
+        instr_need = INSTR_WORDS_W'(4);
+        head_ok     = (lbist_arg.reserved_hi == '0) && !lbist_arg.reserved_lo && !lbist_arg.los
+                      && (lbist_arg.mask_mode != MASK_STREAM);
+        ext_ok = count_ok && (length_word.reserved == '0) && (length_word.count != '0);
+      end
+      OP_PRPG: begin
+        instr_words = INSTR_WORDS_W'(3);
+        instr_need  = INSTR_WORDS_W'(5);
+        head_ok     = (instr.operand == '0);
+        instr_prpg  = 1'b1;
       end
       OP_CAPTURE, OP_UPDATE, OP_END: begin
         head_ok    = (instr.operand == '0);
@@ -489,7 +544,7 @@ module sgi_interp
   assign need_ok = (left_q >= PROG_WORDS_W'(instr_need));
   assign words_here = ((32'(word_sel) + 32'(instr_words)) <= LINE_WORDS) ? have_first : have_second;
   assign room = (!instr_step || step_room) && (!instr_op || op_room) && (!instr_mark || rel_room)
-                && (!instr_poll || (step_room && !poll_busy_q));
+                && (!instr_poll || (step_room && !poll_busy_q)) && (!instr_prpg || !prpg_busy_q);
   assign length_error = decode_go && (left_zero || (have_first && head_ok && !need_ok));
   assign illegal_error = decode_go && !left_zero && have_first
                          && (!head_ok || (need_ok && words_here && !ext_ok));
@@ -498,16 +553,19 @@ module sgi_interp
   assign error_push = (length_error || illegal_error || end_error || crc_error) && step_room;
   assign decode_fire   = decode_go && !left_zero && have_first && head_ok && need_ok
                          && words_here && ext_ok && room && !end_error && !crc_error;
-  assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && op_room
+  assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && (seed_prpg_q || op_room)
                          && (((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second);
+  assign lbist_window_fire = (seq_q == SEQ_LBIST) && lbist_window_wait && !out_busy && have_first;
   assign poll_fire     = (seq_q == SEQ_POLL) && !out_busy && step_room
                          && (((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second);
 
   // Size the records of a SHIFT or an LOS capture
   assign is_shift = (instr.opcode == OP_SHIFT);
   assign is_los = (instr.opcode == OP_ATSPEED) && atspeed_arg.los;
+  assign is_lbist = (instr.opcode == OP_LBIST);
+  assign no_stim = shift_arg.stim_fill || shift_arg.prpg;
   assign streams  = is_los ? STREAMS_W'(1)
-                  : STREAMS_W'(!shift_arg.stim_fill) + STREAMS_W'(shift_arg.expect_data)
+                  : STREAMS_W'(!no_stim) + STREAMS_W'(shift_arg.expect_data)
                     + STREAMS_W'(shift_arg.mask_mode == MASK_STREAM);
 
   always_comb begin
@@ -519,7 +577,7 @@ module sgi_interp
     endcase
   end
 
-  assign expect_offset = shift_arg.stim_fill ? '0 : REC_BITS_W'(cfg_q.width);
+  assign expect_offset = no_stim ? '0 : REC_BITS_W'(cfg_q.width);
 
   // Records of at most 128 bits each fit if count < left / 4, which needs no
   // multiply; otherwise the exact check decides a few cycles later.
@@ -674,12 +732,14 @@ module sgi_interp
       advance_words = INSTR_WORDS_W'(2);
     end else if (poll_fire) begin
       advance_words = INSTR_WORDS_W'(3);
+    end else if (lbist_window_fire) begin
+      advance_words = INSTR_WORDS_W'(1);
     end
   end
 
   assign used_words = rec_fire ? rec_words : USED_W'(advance_words);
 
-  assign advance = decode_fire || seed_fire || poll_fire || rec_fire;
+  assign advance = decode_fire || seed_fire || poll_fire || lbist_window_fire || rec_fire;
   assign advance_sum = rec_fire ? rec_sum_up : SUM_W'(cursor_q) + SUM_W'({advance_words, BIT_SEL_W'(0)});
   assign line_pop = advance && advance_sum[CURSOR_W];
 
@@ -693,8 +753,10 @@ module sgi_interp
         end else if (decode_fire) begin
           if (is_shift || is_los) begin
             seq_d = SEQ_RECORD;
-          end else if (instr.opcode == OP_MISR) begin
+          end else if ((instr.opcode == OP_MISR) || instr_prpg) begin
             seq_d = SEQ_SEED;
+          end else if (is_lbist) begin
+            seq_d = SEQ_LBIST;
           end else if (instr_poll) begin
             seq_d = SEQ_POLL;
           end else if (instr.opcode == OP_END) begin
@@ -710,6 +772,13 @@ module sgi_interp
       SEQ_POLL: begin
         if (poll_fire) begin
           seq_d = SEQ_DECODE;
+        end
+      end
+      SEQ_LBIST: begin
+        if (lbist_done) begin
+          seq_d = SEQ_DECODE;
+        end else if (lbist_error) begin
+          seq_d = SEQ_STOP;
         end
       end
       SEQ_RECORD: begin
@@ -806,6 +875,8 @@ module sgi_interp
       end
       if (shift_push && shift_fits && (shift_rsp_q || shift_collect_q)) begin
         tag_q <= tag_q + COUNT_W'(shift_count_q);
+      end else if (lbist_push && lbist_step.respond) begin
+        tag_q <= tag_q + COUNT_W'(lbist_step.count);
       end
     end
   end
@@ -823,7 +894,7 @@ module sgi_interp
     end else if (decode_fire && is_shift) begin
       rec_left_q <= count_word.count;
       rec_bits_q <= record_bits;
-      rec_fill_q <= shift_arg.stim_fill;
+      rec_fill_q <= no_stim;
       rec_expect_q <= shift_arg.expect_data;
       rec_mask_mode_q <= shift_arg.mask_mode;
       rec_expect_offset_q <= expect_offset;
@@ -836,19 +907,28 @@ module sgi_interp
       rec_mask_mode_q     <= MASK_NONE;
       rec_expect_offset_q <= '0;
       rec_mask_offset_q   <= '0;
+    end else if (decode_fire && is_lbist) begin
+      rec_fill_q      <= 1'b1;
+      rec_expect_q    <= 1'b0;
+      rec_mask_mode_q <= lbist_arg.mask_mode;
     end else if (rec_fire) begin
       rec_left_q <= rec_left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (decode_fire && is_shift) begin
+    if (decode_fire && (is_lbist || shift_arg.prpg)) begin
+      rec_fill_value_q <= '0;
+    end else if (decode_fire && is_shift) begin
       rec_fill_value_q <= window[2];
-      shift_count_q    <= count_word.count;
-      shift_rsp_q      <= shift_arg.respond;
-      shift_collect_q  <= shift_arg.collect;
-      shift_streams_q  <= streams;
-      shift_left_q     <= take_words(left_q, USED_W'(instr_words));
+    end
+    if (decode_fire && is_shift) begin
+      shift_count_q   <= count_word.count;
+      shift_rsp_q     <= shift_arg.respond;
+      shift_collect_q <= shift_arg.collect;
+      shift_prpg_q    <= shift_arg.prpg;
+      shift_streams_q <= streams;
+      shift_left_q    <= take_words(left_q, USED_W'(instr_words));
     end
   end
 
@@ -913,6 +993,7 @@ module sgi_interp
     shift_step.count   = shift_count_q;
     shift_step.respond = shift_rsp_q;
     shift_step.collect = shift_collect_q;
+    shift_step.prpg    = shift_prpg_q;
     shift_step.error   = shift_fits ? CAUSE_DONE : CAUSE_LENGTH_ERROR;
   end
 
@@ -966,6 +1047,73 @@ module sgi_interp
     poll_step.error   = CAUSE_DONE;
   end
 
+  // Fill the PRPG register over the two decode cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prpg_param_q <= '0;
+    end else begin
+      if (decode_fire && instr_prpg) begin
+        prpg_param_q.taps <= {window[2], window[1]};
+      end
+      if (seed_fire && seed_prpg_q) begin
+        prpg_param_q.seed <= {window[1], window[0]};
+      end
+    end
+  end
+
+  // Mark the next step, then hold the register until the port engine takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_prpg_q    <= 1'b0;
+      prpg_pending_q <= 1'b0;
+      prpg_busy_q    <= 1'b0;
+    end else if (job_start_i || flush_i) begin
+      seed_prpg_q    <= 1'b0;
+      prpg_pending_q <= 1'b0;
+      prpg_busy_q    <= 1'b0;
+    end else begin
+      if (decode_fire) begin
+        seed_prpg_q <= instr_prpg;
+      end
+      if (seed_fire && seed_prpg_q) begin
+        prpg_pending_q <= 1'b1;
+      end else if (real_push) begin
+        prpg_pending_q <= 1'b0;
+      end
+      if (real_push && prpg_pending_q) begin
+        prpg_busy_q <= 1'b1;
+      end else if (prpg_taken_i) begin
+        prpg_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  sgi_lbist u_lbist (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (job_start_i || flush_i || verify_start_i),
+      .load_i       (decode_fire && is_lbist),
+      .collect_i    (lbist_arg.collect),
+      .at_speed_i   (lbist_arg.at_speed),
+      .pulses_i     (lbist_arg.pulses_m1),
+      .spacing_i    (lbist_arg.spacing),
+      .patterns_i   (count_word.count),
+      .length_i     (length_word.count),
+      .window_take_i(lbist_window_fire),
+      .window_i     (window[0][WINDOW_W-1:0]),
+      .window_wait_o(lbist_window_wait),
+      .port_i       (cfg_q),
+      .pattern_i    (pattern_q),
+      .step_room_i  (step_room && !out_busy),
+      .rec_credit_i (rec_credit && !out_busy),
+      .step_push_o  (lbist_push),
+      .step_o       (lbist_step),
+      .rec_issue_o  (lbist_issue),
+      .busy_o       (lbist_busy),
+      .done_o       (lbist_done),
+      .error_o      (lbist_error)
+  );
+
   // Test the start rule of a PATTERN in its decode cycle
   // C - P is taken from registers, so the line count from the window meets
   // only a compare on its way to the release register.
@@ -979,12 +1127,21 @@ module sgi_interp
   end
 
   // Feed the queues
-  assign step_push  = shift_push || error_push || poll_push || (decode_fire && instr_step);
-  assign step_value = shift_push ? shift_step : (poll_push ? poll_step : decode_step);
-  assign op_push    = seed_fire || (decode_fire && instr_op);
-  assign rel_push   = decode_fire && instr_mark;
-  assign rel_lines  = REL_W'(line_index_q) + REL_W'(pattern_lines);
-  assign rel_level  = REL_W'(line_index_q) + REL_W'(start_level_q);
+  assign step_push  = shift_push || error_push || poll_push || lbist_push || (decode_fire && instr_step);
+  assign real_push = step_push && (step_value.kind != STEP_BOUNDARY);
+
+  always_comb begin
+    step_value = shift_push ? shift_step : (poll_push ? poll_step : decode_step);
+    if (lbist_push) begin
+      step_value = lbist_step;
+    end
+    step_value.prpg_load = prpg_pending_q && (step_value.kind != STEP_BOUNDARY);
+  end
+
+  assign op_push   = (seed_fire && !seed_prpg_q) || (decode_fire && instr_op);
+  assign rel_push  = decode_fire && instr_mark;
+  assign rel_lines = REL_W'(line_index_q) + REL_W'(pattern_lines);
+  assign rel_level = REL_W'(line_index_q) + REL_W'(start_level_q);
 
   always_comb begin
     op_value         = '0;
@@ -1003,7 +1160,7 @@ module sgi_interp
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
-      .issue_i        (rec_fire),
+      .issue_i        (rec_fire || lbist_issue),
       .pair_i         (pair),
       .offset_i       (cursor_q),
       .width_i        (cfg_q.width),
@@ -1063,6 +1220,7 @@ module sgi_interp
 
   assign pc_o         = pc_q;
   assign poll_param_o = poll_param_q;
+  assign prpg_param_o = prpg_param_q;
 
   `SGI_ASSERT_KNOWN(job_start_known_a, job_start_i)
   `SGI_ASSERT_KNOWN(flush_known_a, flush_i)
@@ -1070,8 +1228,9 @@ module sgi_interp
   `SGI_ASSERT_KNOWN(poll_taken_known_a, poll_taken_i)
   `SGI_ASSERT(start_flush_apart_a, !(job_start_i && flush_i))
   `SGI_ASSERT(line_known_a, line_take |-> !$isunknown(line_data_i))
-  `SGI_ASSERT(one_advance_a, $onehot0({decode_fire, seed_fire, poll_fire, rec_fire}))
-  `SGI_ASSERT(one_step_source_a, $onehot0({shift_push, error_push, poll_push,
+  `SGI_ASSERT(one_advance_a, $onehot0({decode_fire, seed_fire, poll_fire, lbist_window_fire,
+                                       rec_fire, lbist_issue}))
+  `SGI_ASSERT(one_step_source_a, $onehot0({shift_push, error_push, poll_push, lbist_push,
                                            decode_fire && instr_step}))
   `SGI_ASSERT(pop_has_line_a, line_pop |-> have_first)
   `SGI_ASSERT(reads_committed_a, (seq_q == SEQ_DECODE) |-> (committed_i >= line_index_q))
@@ -1111,5 +1270,17 @@ module sgi_interp
   `SGI_ASSERT(poll_second_free_a, (seq_q == SEQ_POLL) |-> !poll_busy_q)
   `SGI_ASSERT(poll_step_legal_a, poll_push |-> (poll_count_q != '0) && (poll_param_q.limit != '0))
   `SGI_ASSERT(poll_known_a, !$isunknown({poll_busy_q, poll_param_o}))
+
+  // PRPG register and LBIST blocks
+  `SGI_ASSERT_KNOWN(prpg_taken_known_a, prpg_taken_i)
+  `SGI_ASSERT(prpg_decode_free_a, decode_fire && instr_prpg |-> !prpg_busy_q)
+  `SGI_ASSERT(prpg_taken_busy_a, prpg_taken_i |-> prpg_busy_q)
+  `SGI_ASSERT(prpg_held_stable_a, prpg_busy_q |=> $stable(prpg_param_q))
+  `SGI_ASSERT(lbist_busy_a, lbist_busy == (seq_q == SEQ_LBIST))
+  `SGI_ASSERT(lbist_in_turn_a,
+              lbist_push || lbist_issue || lbist_window_fire |-> (seq_q == SEQ_LBIST))
+  `SGI_ASSERT(
+      lbist_records_plain_a,
+      lbist_issue |-> rec_fill_q && (rec_fill_value_q == '0) && !rec_expect_q && (rec_mask_mode_q != MASK_STREAM))
 
 endmodule

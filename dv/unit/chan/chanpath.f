@@ -7,6 +7,7 @@
 ../../../rtl/sgi_crc.sv
 ../../../rtl/sgi_interp_extract.sv
 ../../../rtl/sgi_interp_out.sv
+../../../rtl/sgi_lbist.sv
 ../../../rtl/sgi_interp.sv
 ../../../rtl/sgi_prpg.sv
 ../../../rtl/sgi_wport_poll.sv

@@ -107,11 +107,10 @@ module tb_sgi_chanpath;
       .ready_o          (interp_ready),
       .pc_o             (pc),
       .poll_param_o     (poll_param),
-      .poll_taken_i     (poll_taken)
+      .poll_taken_i     (poll_taken),
+      .prpg_param_o     (prpg_param),
+      .prpg_taken_i     (prpg_taken)
   );
-
-  // The interpreter loads no PRPG: no step it issues sets prpg_load
-  assign prpg_param = '0;
 
   sgi_wport u_wport (
       .clk_i            (clk),

@@ -1,8 +1,10 @@
 +incdir+../../../rtl
++incdir+.
 ../../../rtl/sgi_pkg.sv
 ../../../rtl/sgi_fifo.sv
 ../../../rtl/sgi_crc.sv
 ../../../rtl/sgi_interp_extract.sv
 ../../../rtl/sgi_interp_out.sv
+../../../rtl/sgi_lbist.sv
 ../../../rtl/sgi_interp.sv
 tb_sgi_interp.sv

@@ -4,5 +4,6 @@
 ../../../rtl/sgi_crc.sv
 ../../../rtl/sgi_interp_extract.sv
 ../../../rtl/sgi_interp_out.sv
+../../../rtl/sgi_lbist.sv
 ../../../rtl/sgi_interp.sv
 tb_sgi_interp_crc.sv

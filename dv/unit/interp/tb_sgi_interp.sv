@@ -8,12 +8,14 @@ class sgi_prog_builder;
   int        width;
   int        max_width;
   int        poll_percent;
+  int        lbist_percent;
 
   function new(int max_width);
     this.max_width = max_width;
     width          = 1;
     end_at         = -1;
     poll_percent   = 3;
+    lbist_percent  = 0;
   endfunction
 
   function void put(bit [31:0] value);
@@ -40,16 +42,16 @@ class sgi_prog_builder;
 
   // Append a SHIFT and its packed records, padded with zeros
   function void shift(int count, bit fill, bit [31:0] fill_value, bit expect_data, int mask_mode,
-                      bit respond, bit collect = 1'b0);
+                      bit respond, bit collect = 1'b0, bit prpg = 1'b0);
     int     record_bits;
     longint total_bits;
     int     data_words;
-    put({8'h10, 18'h0, collect, respond, 2'(mask_mode), expect_data, fill});
+    put({8'h10, 17'h0, prpg, collect, respond, 2'(mask_mode), expect_data, fill});
     put({8'h00, 24'(count)});
     if (fill) begin
       put(fill_value);
     end
-    record_bits = width * (int'(!fill) + int'(expect_data) + int'(mask_mode == 2));
+    record_bits = width * (int'(!fill && !prpg) + int'(expect_data) + int'(mask_mode == 2));
     total_bits  = longint'(count) * record_bits;
     data_words  = int'((total_bits + 31) / 32);
     for (int i = 0; i < data_words; i++) begin
@@ -66,6 +68,42 @@ class sgi_prog_builder;
 
   function void capture();
     put(32'h1100_0000);
+  endfunction
+
+  function void prpg(bit [63:0] taps, bit [63:0] seed);
+    put(32'h0500_0000);
+    put(taps[31:0]);
+    put(taps[63:32]);
+    put(seed[31:0]);
+    put(seed[63:32]);
+  endfunction
+
+  // LBIST block; the window word's upper half is ignored, so it carries noise
+  function void lbist(int patterns, int length, int mask_mode, bit collect, bit at_speed,
+                      int pulses, int spacing, int window);
+    put({8'h16, 8'h00, 8'(spacing), 1'b0, 2'(pulses - 1), 1'b0, at_speed, collect, 2'(mask_mode)});
+    put(32'(patterns));
+    put(32'(length));
+    put({16'($urandom()), 16'(window)});
+  endfunction
+
+  function void random_lbist();
+    int  mask_mode;
+    bit  at_speed;
+    mask_mode = $urandom_range(2);
+    if (mask_mode == 2) mask_mode = 3;
+    at_speed = $urandom_range(1);
+    lbist(1 + $urandom_range(($urandom_range(4) == 0) ? 12 : 3),
+          1 + $urandom_range(($urandom_range(4) == 0) ? 40 : 5), mask_mode, $urandom_range(1),
+          at_speed, 1 + $urandom_range(3), $urandom_range(255),
+          at_speed ? 4 + $urandom_range(300) : $urandom_range(16'hFFFF));
+  endfunction
+
+  function void random_prpg_shift();
+    int mask_mode;
+    mask_mode = $urandom_range(3);
+    shift(1 + $urandom_range(($urandom_range(3) == 0) ? 60 : 6), 1'b0, 0, $urandom_range(1),
+          mask_mode, $urandom_range(1), ($urandom_range(3) == 0), 1'b1);
   endfunction
 
   function void update();
@@ -153,7 +191,7 @@ class sgi_prog_builder;
   function void illegal(int variant);
     int lanes;
     case (variant)
-      0:  put({8'h05 + 8'($urandom_range(10)), 24'($urandom())});
+      0:  put({8'h06 + 8'($urandom_range(9)), 24'($urandom())});
       1:  put({8'h01, 12'h000, 4'h1, 2'b01, 1'b1, 5'h03});
       2:  put({8'h01, 12'h800, 4'h1, 2'b00, 1'b1, 5'h03});
       3:  put({8'h01, 12'h000, 4'h1, 2'b00, 1'b0, 5'(1 + $urandom_range(max_width - 2))});
@@ -164,7 +202,7 @@ class sgi_prog_builder;
         put(32'h0);
       end
       7: begin
-        put({8'h10, 17'h0, 1'b1, 6'h00});
+        put({8'h10, 16'h0, 1'b1, 7'h00});
         put(32'h1);
       end
       8: begin
@@ -221,6 +259,33 @@ class sgi_prog_builder;
         put({16'h0000, 16'($urandom())});
         repeat (3) put($urandom());
       end
+      25: shift(3, 1'b1, $urandom(), 1'b0, 0, 1'b1, 1'b0, 1'b1);
+      26: begin
+        put({8'h05, 24'h1 << $urandom_range(23)});
+        repeat (4) put($urandom());
+      end
+      27: lbist(0, 5, 0, 1'b0, 1'b0, 1, 0, 0);
+      28: lbist(3, 0, 1, 1'b1, 1'b1, 2, 7, 30);
+      29: begin
+        lbist(3, 5, 0, 1'b0, 1'b0, 1, 0, 0);
+        words[words.size()-3][31:24] = 8'h01 << $urandom_range(7);
+      end
+      30: begin
+        lbist(3, 5, 0, 1'b0, 1'b0, 1, 0, 0);
+        words[words.size()-2][31:24] = 8'h01 << $urandom_range(7);
+      end
+      31: lbist(2, 2, 2, 1'b0, 1'b0, 1, 0, 9);
+      32: begin
+        lbist(2, 2, 0, 1'b0, 1'b1, 1, 0, 9);
+        words[words.size()-4][4] = 1'b1;
+      end
+      33: lbist(2, 2, 3, 1'b1, 1'b1, 4, 255, $urandom_range(3));
+      34: begin
+        int bit_index;
+        lbist(2, 2, 1, 1'b0, 1'b0, 1, 0, 9);
+        bit_index = ($urandom_range(8) == 0) ? 7 : 16 + $urandom_range(7);
+        words[words.size()-4][bit_index] = 1'b1;
+      end
       default: begin
         lanes = max_width + 1;
         put({8'h01, 12'h000, 4'h1, 2'b00, 1'b1, 5'(lanes - 1)});
@@ -236,6 +301,12 @@ class sgi_prog_builder;
       random_shift();
     end else if ($urandom_range(99) < poll_percent) begin
       random_poll();
+    end else if ($urandom_range(99) < lbist_percent) begin
+      case ($urandom_range(2))
+        0: random_lbist();
+        1: random_prpg_shift();
+        default: prpg({$urandom(), $urandom()}, {$urandom(), $urandom()});
+      endcase
     end else if ($urandom_range(99) < 8) begin
       dcmp(($urandom_range(1) == 0) ? 4'h0 : 4'($urandom()), 4'($urandom()));
     end else begin
@@ -322,6 +393,13 @@ class sgi_interp_model;
   bit                          first_seen;
   bit                          spare_records;
 
+  // PRPG register loads, one for each step that takes one, and LBIST blocks
+  sgi_pkg::prpg_param_t        prpgs           [$];
+  int                          prpg_pc         [$];
+  bit                          prpg_pending;
+  int                          lbist_blocks;
+  longint                      lbist_entries;
+
   // Corner cases met by this program
   int                          word_straddles;
   int                          line_straddles;
@@ -354,6 +432,10 @@ class sgi_interp_model;
   endfunction
 
   function void push_step(sgi_pkg::step_t step);
+    if (step.kind != sgi_pkg::STEP_BOUNDARY) begin
+      step.prpg_load = prpg_pending;
+      prpg_pending   = 1'b0;
+    end
     if (!first_seen) begin
       if (step.kind == sgi_pkg::STEP_BOUNDARY) begin
         lead_boundaries++;
@@ -417,6 +499,7 @@ class sgi_interp_model;
     first_need      = 0;
     first_seen      = 1'b0;
     spare_records   = 1'b0;
+    prpg_pending    = 1'b0;
     pc_final        = -1;
     forever begin
       bit [31:0] head;
@@ -580,6 +663,32 @@ class sgi_interp_model;
           pat_lines.push_back(int'(lines_word[15:0]));
           index += 2;
         end
+        8'h05: begin
+          sgi_pkg::prpg_param_t param;
+          if (arg != 0) begin
+            stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+            return;
+          end
+          if (index + 5 > words) begin
+            stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+            return;
+          end
+          param.taps = {mem[index+2], mem[index+1]};
+          param.seed = {mem[index+4], mem[index+3]};
+          // Of two loads with no step between them the later one applies
+          if (prpg_pending) begin
+            void'(prpgs.pop_back());
+          end
+          prpgs.push_back(param);
+          prpg_pc.push_back(index * 4);
+          prpg_pending = 1'b1;
+          index += 5;
+        end
+        8'h16: begin
+          if (!lbist(index, arg, cfg, static_mask, pattern, tag)) begin
+            return;
+          end
+        end
         8'h30: begin
           if (arg != 0) begin
             stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
@@ -633,10 +742,12 @@ class sgi_interp_model;
     int                    first;
     bit             [31:0] lanes_mask;
     sgi_pkg::step_t        step;
+    bit                    prpg;
     fill        = arg[0];
     expect_data = arg[1];
     mask_mode   = int'(arg[3:2]);
-    if (arg[23:6] != 0) begin
+    prpg        = arg[6];
+    if ((arg[23:7] != 0) || (fill && prpg)) begin
       stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
       return 1'b0;
     end
@@ -653,7 +764,7 @@ class sgi_interp_model;
     count       = int'(count_word[23:0]);
     fill_value  = fill ? mem[index+2] : 32'h0;
     lanes       = int'(cfg.width);
-    record_bits = lanes * (int'(!fill) + int'(expect_data) + int'(mask_mode == 2));
+    record_bits = lanes * (int'(!fill && !prpg) + int'(expect_data) + int'(mask_mode == 2));
     data_words  = (longint'(count) * record_bits + 31) / 32;
     first       = index + need;
     if (first + data_words > words) begin
@@ -665,6 +776,7 @@ class sgi_interp_model;
     step.count   = count_word[23:0];
     step.respond = arg[4];
     step.collect = arg[5];
+    step.prpg    = prpg;
     push_step(step);
     collects += int'(arg[5]);
     lanes_mask                 = lane_mask(lanes);
@@ -685,7 +797,7 @@ class sgi_interp_model;
       rec = '0;
       if (fill) begin
         rec.stim = fill_value & lanes_mask;
-      end else begin
+      end else if (!prpg) begin
         rec.stim = field(first, offset, lanes) & lanes_mask;
         offset += lanes;
       end
@@ -708,6 +820,77 @@ class sgi_interp_model;
       tag += count;
     end
     index = first + int'(data_words);
+    return 1'b1;
+  endfunction
+
+  // One LBIST block: K times a SHIFT of L from the PRPG and the capture, then
+  // the unload; returns 0 when the program stops here
+  function bit lbist(inout int index, input bit [23:0] arg, input sgi_pkg::port_cfg_t cfg,
+                     input bit [31:0] static_mask, input bit [23:0] pattern, inout longint tag);
+    int                    mask_mode;
+    bit                    at_speed;
+    bit             [31:0] patterns_word;
+    bit             [31:0] length_word;
+    bit             [31:0] window_word;
+    int                    patterns;
+    int                    length;
+    bit             [31:0] mask_bits;
+    sgi_pkg::step_t        step;
+    sgi_pkg::step_t        capture;
+    mask_mode = int'(arg[1:0]);
+    at_speed  = arg[3];
+    if ((arg[23:16] != 0) || arg[7] || arg[4] || (mask_mode == 2)) begin
+      stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+      return 1'b0;
+    end
+    if (index + 4 > words) begin
+      stop(sgi_pkg::CAUSE_LENGTH_ERROR, cfg, pattern);
+      return 1'b0;
+    end
+    patterns_word = mem[index+1];
+    length_word   = mem[index+2];
+    window_word   = mem[index+3];
+    if ((patterns_word[31:24] != 0) || (patterns_word[23:0] == 0) || (length_word[31:24] != 0)
+        || (length_word[23:0] == 0) || (at_speed && (window_word[15:0] < 4))) begin
+      stop(sgi_pkg::CAUSE_ILLEGAL_INSTR, cfg, pattern);
+      return 1'b0;
+    end
+    patterns = int'(patterns_word[23:0]);
+    length   = int'(length_word[23:0]);
+    case (mask_mode)
+      0:       mask_bits = '0;
+      1:       mask_bits = static_mask;
+      default: mask_bits = '1;
+    endcase
+    capture = base_step(at_speed ? sgi_pkg::STEP_ATSPEED : sgi_pkg::STEP_CAPTURE, cfg, pattern);
+    if (at_speed) begin
+      capture.pulses  = arg[6:5];
+      capture.spacing = arg[15:8];
+      capture.window  = window_word[15:0];
+    end
+    for (int p = 0; p <= patterns; p++) begin
+      step         = base_step(sgi_pkg::STEP_SHIFT, cfg, pattern);
+      step.count   = length_word[23:0];
+      step.respond = (p != 0);
+      step.collect = (p != 0) && arg[2];
+      step.prpg    = 1'b1;
+      push_step(step);
+      for (int r = 0; r < length; r++) begin
+        sgi_pkg::record_t rec;
+        rec      = '0;
+        rec.mask = mask_bits | ~lane_mask(int'(cfg.width));
+        recs.push_back(rec);
+        rec_launch.push_back(1'b0);
+      end
+      if (p < patterns) begin
+        push_step(capture);
+      end
+    end
+    collects += arg[2] ? patterns : 0;
+    tag += longint'(patterns) * length;
+    lbist_blocks++;
+    lbist_entries += longint'(patterns + 1) * length + patterns;
+    index += 4;
     return 1'b1;
   endfunction
 endclass
@@ -745,6 +928,8 @@ module tb_sgi_interp;
 
   poll_param_t                    poll_param;
   logic                           poll_taken;
+  prpg_param_t                    prpg_param;
+  logic                           prpg_taken;
 
   sgi_interp dut (
       .clk_i            (clk),
@@ -778,7 +963,9 @@ module tb_sgi_interp;
       .ready_o          (ready),
       .pc_o             (pc),
       .poll_param_o     (poll_param),
-      .poll_taken_i     (poll_taken)
+      .poll_taken_i     (poll_taken),
+      .prpg_param_o     (prpg_param),
+      .prpg_taken_i     (prpg_taken)
   );
 
   initial begin
@@ -854,7 +1041,24 @@ module tb_sgi_interp;
   int                               held_polls;
   int                               collect_steps;
 
+  // PRPG register
+  int                               prpg_takes;
+  int                               prpg_take_wait;
+  int                               prpg_take_max;
+  bit                               prpg_take_now;
+  bit                               prpg_take_at_pop;
+  int                               prpg_decodes;
+  int                               prpg_out_now;
+  int                               prpg_out_before;
+  int                               total_prpg_takes;
+  int                               held_prpgs;
+  longint                           last_prpg_take_cycle;
+  int                               lbist_percent;
+  int                               total_lbist_blocks;
+  longint                           total_lbist_entries;
+
   assign poll_taken = take_now || (take_at_pop && step_valid && step_ready && (step.kind == STEP_POLL));
+  assign prpg_taken = prpg_take_now || (prpg_take_at_pop && step_valid && step_ready && step.prpg_load);
 
   function automatic void fail(string text);
     errors++;
@@ -863,7 +1067,7 @@ module tb_sgi_interp;
 
   function automatic string step_text(step_t value);
     return $sformatf(
-        "%s port=%0d/%0d/%0d/%0d dcmp=%h/%h count=%0d rsp=%0d collect=%0d pulses=%0d los=%0d spacing=%0d window=%0d pattern=%0d error=%0d",
+        "%s port=%0d/%0d/%0d/%0d dcmp=%h/%h count=%0d rsp=%0d collect=%0d pulses=%0d los=%0d spacing=%0d window=%0d pattern=%0d error=%0d prpg=%0d load=%0d",
         value.kind.name(),
         value.port.parallel,
         value.port.width,
@@ -879,7 +1083,9 @@ module tb_sgi_interp;
         value.spacing,
         value.window,
         value.pattern,
-        value.error
+        value.error,
+        value.prpg,
+        value.prpg_load
     );
   endfunction
 
@@ -925,11 +1131,12 @@ module tb_sgi_interp;
     if ((want.port.dcmp_level != '0) || (want.port.dcmp_follow != '0)) begin
       dcmp_steps++;
     end
-    same = (got.kind == want.kind) && (got.port == want.port) && (got.pattern == want.pattern);
+    same = (got.kind == want.kind) && (got.port == want.port) && (got.pattern == want.pattern)
+           && (got.prpg_load == want.prpg_load);
     case (want.kind)
       STEP_SHIFT: begin
         same &= (got.count == want.count) && (got.respond == want.respond)
-                && (got.collect == want.collect);
+                && (got.collect == want.collect) && (got.prpg == want.prpg);
       end
       STEP_IDLE:  same &= (got.count == want.count);
       STEP_POLL:  same &= (got.count == want.count);
@@ -1040,6 +1247,36 @@ module tb_sgi_interp;
            cycle - last_taken_cycle,
            polls_taken - 1
            ));
+    end
+  endfunction
+
+  function automatic string prpg_text(prpg_param_t value);
+    return $sformatf("taps=%h seed=%h", value.taps, value.seed);
+  endfunction
+
+  // The register must hold the load whose step is pushed and not yet taken
+  function automatic void check_prpg_param(string when);
+    if (prpg_takes >= model.prpgs.size()) begin
+      fail($sformatf("PRPG register %s with no load left", when));
+    end else if (prpg_param !== model.prpgs[prpg_takes]) begin
+      fail($sformatf("PRPG load %0d register %s is %s, expected %s", prpg_takes, when, prpg_text(
+           prpg_param), prpg_text(model.prpgs[prpg_takes])));
+    end
+  endfunction
+
+  // A PRPG decodes only while no pushed step waits to take the register. The
+  // PC shows a decode in the cycle after it, so the test is on the register's
+  // state at the start of the cycle before.
+  function automatic void check_prpg_hold();
+    if ((prpg_decodes < model.prpg_pc.size()) && (pc == 32'(model.prpg_pc[prpg_decodes]))) begin
+      if (prpg_out_before != 0) begin
+        fail($sformatf("PRPG %0d at byte %0d decoded while the register was held", prpg_decodes, pc
+             ));
+      end
+      if ((prpg_decodes > 0) && (cycle == last_prpg_take_cycle + 2)) begin
+        held_prpgs++;
+      end
+      prpg_decodes++;
     end
   endfunction
 
@@ -1179,6 +1416,26 @@ module tb_sgi_interp;
       if (step_valid && step_ready && (step.kind == STEP_POLL) && !poll_taken) begin
         take_wait = 1 + $urandom_range(take_max);
       end
+      if (job_on && !job_start) begin
+        check_prpg_hold();
+      end
+      if (prpg_taken) begin
+        check_prpg_param("at its take");
+        prpg_takes++;
+        last_prpg_take_cycle = cycle;
+      end else if (prpg_out_now > 0) begin
+        check_prpg_param("while its step waits");
+      end
+      if (step_valid && step_ready && step.prpg_load && !prpg_taken) begin
+        prpg_take_wait = 1 + $urandom_range(prpg_take_max);
+      end
+      prpg_out_before = prpg_out_now;
+      if (job_on && dut.u_out.step_push_i && dut.u_out.step_i.prpg_load) begin
+        prpg_out_now++;
+      end
+      if (prpg_taken) begin
+        prpg_out_now--;
+      end
       if (step_valid && step_ready) begin
         check_step(step);
       end
@@ -1216,6 +1473,8 @@ module tb_sgi_interp;
       op_ready    <= 1'b0;
       take_now    <= 1'b0;
       take_at_pop <= 1'b0;
+      prpg_take_now    <= 1'b0;
+      prpg_take_at_pop <= 1'b0;
     end else begin
       take_now <= 1'b0;
       if (take_wait > 0) begin
@@ -1223,6 +1482,12 @@ module tb_sgi_interp;
         take_now <= job_on && (take_wait == 0);
       end
       take_at_pop <= take_at_once || ($urandom_range(2) == 0);
+      prpg_take_now <= 1'b0;
+      if (prpg_take_wait > 0) begin
+        prpg_take_wait--;
+        prpg_take_now <= job_on && (prpg_take_wait == 0);
+      end
+      prpg_take_at_pop <= take_at_once || ($urandom_range(2) == 0);
       if (job_on && (commit_count < num_lines) && (commit_count < taken + int'(RING))
           && ($urandom_range(
               99
@@ -1283,6 +1548,7 @@ module tb_sgi_interp;
     set_traffic(20 + $urandom_range(80), 20 + $urandom_range(80), 20 + $urandom_range(80),
                 20 + $urandom_range(80), 10 + $urandom_range(90));
     take_max = ($urandom_range(3) == 0) ? $urandom_range(60) : $urandom_range(6);
+    prpg_take_max = ($urandom_range(3) == 0) ? $urandom_range(60) : $urandom_range(6);
   endtask
 
   // Start a job; returns once it is running
@@ -1313,6 +1579,12 @@ module tb_sgi_interp;
     polls_taken             = 0;
     take_wait               = 0;
     last_taken_cycle        = -10;
+    prpg_takes              = 0;
+    prpg_take_wait          = 0;
+    prpg_decodes            = 0;
+    prpg_out_now            = 0;
+    prpg_out_before         = 0;
+    last_prpg_take_cycle    = -10;
     armed                   = 1'b0;
     job_on                  = 1'b1;
     job_start               = 1'b1;
@@ -1334,6 +1606,7 @@ module tb_sgi_interp;
     job_on    = 1'b0;
     armed     = 1'b0;
     take_wait = 0;
+    prpg_take_wait = 0;
     flush     = 1'b1;
     @(negedge clk);
     flush = 1'b0;
@@ -1345,7 +1618,7 @@ module tb_sgi_interp;
   function automatic bit job_done();
     return (steps_got >= model.steps.size()) && (ops_got >= model.ops.size())
            && (recs_got >= model.recs.size()) && (releases >= model.pat_line.size())
-           && (polls_taken >= model.polls.size());
+           && (polls_taken >= model.polls.size()) && (prpg_takes >= model.prpgs.size());
   endfunction
 
   // Run one job to its end and check the totals
@@ -1360,7 +1633,7 @@ module tb_sgi_interp;
     end
     if (!job_done()) begin
       fail($sformatf(
-           "watchdog: steps %0d/%0d records %0d/%0d ops %0d/%0d releases %0d/%0d polls %0d/%0d ready=%0d",
+           "watchdog: steps %0d/%0d records %0d/%0d ops %0d/%0d releases %0d/%0d polls %0d/%0d prpg %0d/%0d ready=%0d",
            steps_got,
            model.steps.size(),
            recs_got,
@@ -1371,6 +1644,8 @@ module tb_sgi_interp;
            model.pat_line.size(),
            polls_taken,
            model.polls.size(),
+           prpg_takes,
+           model.prpgs.size(),
            armed
            ));
     end
@@ -1396,6 +1671,12 @@ module tb_sgi_interp;
     total_ops += ops_got;
     total_releases += releases;
     total_polls += polls_taken;
+    total_prpg_takes += prpg_takes;
+    total_lbist_blocks += model.lbist_blocks;
+    total_lbist_entries += model.lbist_entries;
+    if (prpg_decodes != model.prpg_pc.size()) begin
+      fail($sformatf("%0d of %0d PRPG decodes seen on the PC", prpg_decodes, model.prpg_pc.size()));
+    end
     collect_steps += model.collects;
     word_straddles += model.word_straddles;
     line_straddles += model.line_straddles;
@@ -1464,7 +1745,7 @@ module tb_sgi_interp;
   // Each kind of illegal instruction after a short valid prefix
   task automatic illegal_sweep();
     int kinds;
-    kinds = (MAX_PORT_W < 32) ? 26 : 25;
+    kinds = (MAX_PORT_W < 32) ? 36 : 35;
     $display("directed: %0d illegal instruction kinds", kinds);
     for (int variant = 0; variant < kinds; variant++) begin
       sgi_prog_builder prog;
@@ -2060,8 +2341,9 @@ module tb_sgi_interp;
     sgi_prog_builder prog;
     int              count;
     int              flavor;
-    prog              = new(MAX_PORT_W);
-    prog.poll_percent = poll_percent;
+    prog               = new(MAX_PORT_W);
+    prog.poll_percent  = poll_percent;
+    prog.lbist_percent = lbist_percent;
     count             = 1 + $urandom_range(($urandom_range(3) == 0) ? 80 : 25);
     flavor            = $urandom_range(99);
     if ($urandom_range(1)) begin
@@ -2071,7 +2353,7 @@ module tb_sgi_interp;
       prog.random_instruction(25 + $urandom_range(30));
     end
     if (flavor < 8) begin
-      prog.illegal($urandom_range((MAX_PORT_W < 32) ? 25 : 24));
+      prog.illegal($urandom_range((MAX_PORT_W < 32) ? 35 : 34));
       prog.random_instruction(30);
     end
     if (flavor != 8) begin
@@ -2127,6 +2409,7 @@ module tb_sgi_interp;
     job_on    = 1'b0;
     armed     = 1'b0;
     take_wait = 0;
+    prpg_take_wait = 0;
     rst_n     = 1'b0;
     repeat (1 + $urandom_range(3)) @(negedge clk);
     if (step_valid || rec_valid || op_valid || pattern_release || ready || line_ready) begin
@@ -2152,7 +2435,9 @@ module tb_sgi_interp;
       test = "all";
     end
     poll_percent = 3;
+    lbist_percent = 0;
     take_max     = 3;
+    prpg_take_max = 3;
     take_at_once = 1'b0;
     rst_n        = 1'b0;
     job_start    = 1'b0;
@@ -2185,6 +2470,25 @@ module tb_sgi_interp;
         boundary_places();
         leading_boundaries();
       end
+      "lbist_errors": begin
+        lbist_errors();
+        illegal_sweep();
+      end
+      "lbist_timing": begin
+        lbist_timing();
+      end
+      "lbist_random": begin
+        lbist_percent = 25;
+        random_jobs(random_count);
+        if (total_lbist_blocks == 0) fail("no LBIST block ran");
+      end
+      "prpg": begin
+        prpg_handoff(24);
+        prpg_rate();
+        lbist_percent = 25;
+        random_jobs(random_count);
+        if (total_prpg_takes == 0) fail("no PRPG load was taken");
+      end
       "collect": begin
         collect_tags();
         illegal_sweep();
@@ -2206,6 +2510,7 @@ module tb_sgi_interp;
         poll_hold(8);
         poll_rate();
         collect_tags();
+        lbist_percent = 3;
         random_jobs(random_count);
         run_corner_checks();
       end
@@ -2222,6 +2527,9 @@ module tb_sgi_interp;
     $display("POLLs taken %0d, held at a take %0d; collecting SHIFTs %0d", total_polls, held_polls,
              collect_steps);
     $display("flushes %0d, resets in mid-job %0d", flushes, resets);
+    $display("PRPG loads taken %0d, PRPGs decoded in the cycle after a take %0d", total_prpg_takes,
+             held_prpgs);
+    $display("LBIST blocks %0d with %0d entries", total_lbist_blocks, total_lbist_entries);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -2229,6 +2537,8 @@ module tb_sgi_interp;
     end
     $finish;
   end
+
+`include "interp_lbist.svh"
 
   // Corner cases the full run must have met
   task automatic run_corner_checks();

@@ -70,7 +70,9 @@ module tb_sgi_interp_crc;
       .ready_o          (ready),
       .pc_o             (pc),
       .poll_param_o     (poll_param),
-      .poll_taken_i     (1'b0)
+      .poll_taken_i     (1'b0),
+      .prpg_param_o     (),
+      .prpg_taken_i     (1'b0)
   );
 
   initial begin
