@@ -12,6 +12,7 @@ class chan_instr;
   rsp_op_t ops        [$];
   int      occ_delay  [$];
   int      occ_hold   [$];
+  prpg_param_t prpgs      [$];
 endclass
 
 class chan_program;
@@ -29,6 +30,7 @@ class chan_program;
   rsp_op_t          ops           [$];
   int               occ_delay     [$];
   int               occ_hold      [$];
+  prpg_param_t      prpgs         [$];
   int               stop_pc;
   bit               stop_pc_known;
   bit               ends;
@@ -39,6 +41,8 @@ class chan_program;
   logic      [31:0] static_mask;
   int               pattern;
   int               beats;
+  bit               prpg_pending;
+  prpg_param_t      prpg_next;
 
   function new(int base_offset, int start_level);
     this.base_offset = base_offset;
@@ -51,6 +55,7 @@ class chan_program;
     static_mask      = '0;
     pattern          = 0;
     beats            = 0;
+    prpg_pending     = 1'b0;
   endfunction
 
   function chan_instr begin_instr();
@@ -61,8 +66,16 @@ class chan_program;
     return instr;
   endfunction
 
+  // The first step behind a PRPG, boundaries left out, takes its load
   function void finish_instr(chan_instr instr);
     instr.words = words.size() - instr.first_word;
+    foreach (instr.steps[i]) begin
+      if (prpg_pending && instr.steps[i].kind != STEP_BOUNDARY) begin
+        instr.steps[i].prpg_load = 1'b1;
+        instr.prpgs.push_back(prpg_next);
+        prpg_pending = 1'b0;
+      end
+    end
   endfunction
 
   function step_t base_step(step_kind_e kind);
@@ -238,6 +251,73 @@ class chan_program;
     finish_instr(instr);
   endfunction
 
+  // PRPG taps and seed for the following steps
+  function void prpg(logic [63:0] taps, logic [63:0] seed);
+    chan_instr instr;
+    instr = begin_instr();
+    words.push_back({8'h05, 24'd0});
+    words.push_back(taps[31:0]);
+    words.push_back(taps[63:32]);
+    words.push_back(seed[31:0]);
+    words.push_back(seed[63:32]);
+    prpg_next.taps = taps;
+    prpg_next.seed = seed;
+    prpg_pending   = 1'b1;
+    finish_instr(instr);
+  endfunction
+
+  // LBIST block: K times a SHIFT of L from the PRPG and the capture, then the
+  // unload. Each LOC capture takes the clock controller's delay and hold.
+  function void lbist(int patterns, int length, int mask_mode, bit collect, bit at_speed,
+                      int pulses, int spacing, int window, int delay = 2, int hold = 2);
+    chan_instr              instr;
+    logic      [PORT_W-1:0] lanes;
+    step_t                  step;
+    step_t                  capture;
+    record_t                rec;
+    instr = begin_instr();
+    lanes = port_lanes(cfg.width);
+    words.push_back({8'h16, 8'd0, 8'(spacing), 1'b0, 2'(pulses - 1), 1'b0, at_speed, collect,
+                     2'(mask_mode)});
+    words.push_back(32'(patterns));
+    words.push_back(32'(length));
+    words.push_back(32'(window));
+    capture = base_step(at_speed ? STEP_ATSPEED : STEP_CAPTURE);
+    if (at_speed) begin
+      capture.pulses  = 2'(pulses - 1);
+      capture.spacing = 8'(spacing);
+      capture.window  = WINDOW_W'(window);
+    end
+    rec = '0;
+    case (mask_mode)
+      0: rec.mask = '0;
+      1: rec.mask = static_mask;
+      default: rec.mask = '1;
+    endcase
+    rec.mask |= ~lanes;
+    for (int p = 0; p <= patterns; p++) begin
+      step         = base_step(STEP_SHIFT);
+      step.count   = SHIFT_COUNT_W'(length);
+      step.respond = (p != 0);
+      step.collect = (p != 0) && collect;
+      step.prpg    = 1'b1;
+      instr.steps.push_back(step);
+      for (int n = 0; n < length; n++) begin
+        instr.recs.push_back(rec);
+        instr.launch.push_back(1'b0);
+      end
+      if (p < patterns) begin
+        instr.steps.push_back(capture);
+        if (at_speed) begin
+          instr.occ_delay.push_back(delay);
+          instr.occ_hold.push_back(hold);
+        end
+      end
+    end
+    beats += patterns * length;
+    finish_instr(instr);
+  endfunction
+
   function void misr(logic [63:0] taps, logic [63:0] seed);
     chan_instr instr;
     rsp_op_t   op;
@@ -344,6 +424,7 @@ class chan_program;
     ops.delete();
     occ_delay.delete();
     occ_hold.delete();
+    prpgs.delete();
     stop_pc_known = 1'b0;
     ends          = 1'b0;
     patterns_run  = 0;
@@ -369,6 +450,7 @@ class chan_program;
         launch.push_back(instrs[j].launch[k]);
       end
       foreach (instrs[j].ops[k]) ops.push_back(instrs[j].ops[k]);
+      foreach (instrs[j].prpgs[k]) prpgs.push_back(instrs[j].prpgs[k]);
       foreach (instrs[j].occ_delay[k]) begin
         occ_delay.push_back(instrs[j].occ_delay[k]);
         occ_hold.push_back(instrs[j].occ_hold[k]);

@@ -249,6 +249,9 @@ module tb_sgi_chanpath;
   // PATTERN decode seen in mid-cycle
   logic        rel_push_mid;
 
+  // Wrapper side of the last program run
+  port_cycle_t last_trace       [$];
+
   function automatic void stream_fail(string text);
     stream_errors++;
     if (stream_errors <= 20) $error("%s", text);
@@ -264,8 +267,11 @@ module tb_sgi_chanpath;
       default: ;
     endcase
     if (got.port !== want.port || got.pattern !== want.pattern) return 1'b0;
+    if (got.prpg_load !== want.prpg_load) return 1'b0;
     case (want.kind)
-      STEP_SHIFT: return got.count === want.count && got.respond === want.respond;
+      STEP_SHIFT:
+      return got.count === want.count && got.respond === want.respond && got.prpg === want.prpg
+          && got.collect === want.collect;
       STEP_IDLE: return got.count === want.count;
       STEP_ATSPEED:
       return got.pulses === want.pulses && got.los === want.los && got.spacing === want.spacing
@@ -526,6 +532,8 @@ module tb_sgi_chanpath;
       now.abort_pulse   = port_abort;
       now.abort_cause   = port_abort_cause;
       now.bwait         = bwait_count;
+      now.prpg_taken    = prpg_taken;
+      now.prpg_state    = prpg_state;
       trace.push_back(now);
       committed_at.push_back(commit_count);
 
@@ -688,12 +696,14 @@ module tb_sgi_chanpath;
     job.self_test = loop_mode;
     foreach (prog.steps[i]) job.add_step(prog.steps[i], 1);
     foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
+    foreach (prog.prpgs[i]) job.prpgs.push_back(prog.prpgs[i]);
     if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
     else foreach (releases[i]) job.releases.push_back(releases[i]);
     if (budget_plan) budget_schedule(prog, job);
     else if (slow_commit) late_line_times(prog, job, popped_steps, step_shown, rec_shown);
     model.plan(job);
     model.check(job, trace);
+    last_trace = trace;
     if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
     if (model.errors + stream_errors != errors_before) job.show();
     jobs_run++;
@@ -1019,6 +1029,7 @@ module tb_sgi_chanpath;
   endtask
   `include "chanpath_budget.svh"
   `include "chanpath_lone_bounds.svh"
+  `include "chanpath_lbist.svh"
 
   // Shape of a random program that waits at a boundary behind a long SHIFT
   class past_shape;
@@ -1234,6 +1245,7 @@ module tb_sgi_chanpath;
     if (test_name == "budget") test_budget();
     if (test_name == "queue_bounds") test_queue_bounds();
     if (test_name == "late_pattern") test_late_pattern();
+    if (test_name == "lbist") test_lbist();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         chan_program prog;
@@ -1304,6 +1316,11 @@ module tb_sgi_chanpath;
       for (int m = 1; m <= 3; m++) covered &= late_pattern_runs.exists(m) && late_pattern_runs[m] >= 6;
       covered &= budget_directed == 0;
     end
+    if (test_name == "lbist") begin
+      covered &= lbist_blocks == 4 * 3 * 3 * 2 + 3 && lbist_loc_blocks == 4 * 3 * 3 + 2
+          && model.windows_checked > 0 && model.prpg_loads == lbist_blocks
+          && model.prpg_periods > 1000;
+    end
     if (test_name == "budget") begin
       covered &= budget_programs > 1000 && budget_at_limit > 500 && budget_past_waits > 20
           && budget_record_waits > 20 && budget_past_underruns > 20;
@@ -1326,7 +1343,8 @@ module tb_sgi_chanpath;
     $display("tb_sgi_chanpath: self-test %0d beats, %0d with lanes cut, %0d windows, %0d pin cycles",
              model.loop_beats, model.loop_lanes_cut, model.loop_windows, model.loop_pin_cycles);
     if (!covered) $error("too little seen for a verdict");
-    if (model.errors == 0 && stream_errors == 0 && fold_errors == 0 && budget_errors == 0 && covered) begin
+    if (model.errors == 0 && stream_errors == 0 && fold_errors == 0 && budget_errors == 0
+        && lbist_length_errors == 0 && covered) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d model errors, %0d stream errors, %0d wait errors, %0d budget errors",
