@@ -6,7 +6,10 @@ Each channel has one interpreter, ``sgi_interp``. It reads the channel's
 program as 128-bit lines from the prefetch ring, decodes it, and fills three
 queues: steps for the port engine, shift records for the port engine, and
 response operations for the compare unit. It holds the channel's POLL
-register, which the port engine reads as a POLL step begins. It also tells
+register, which the port engine reads as a POLL step begins, and the PRPG
+register, which the port engine takes at the first step behind a PRPG. An
+LBIST instruction is expanded into the ordinary steps and records of its
+block, so the port engine never sees the instruction itself. It also tells
 the port engine when each pattern may start, and tells the channel
 controller when the job is ready to be dispatched.
 
@@ -22,6 +25,7 @@ sgi_interp            line buffer, cursor, instruction decode, SHIFT length chec
                       POLL register, CRC compare
 sgi_interp_extract    record alignment and field split
 sgi_interp_out        step, record, operation and pattern-start queues, ready
+sgi_lbist             expansion of an LBIST block into steps and record issues
 sgi_crc               CRC-32 of one line per cycle
 ===================== ===========================================================
 
@@ -34,7 +38,10 @@ Pipeline
              (3 lines)                |                     +--> op queue (4)
                                       |                     +--> start queue (8)
                                       |                     +--> POLL register
-                                      +--> align --> split ----> record queue (8)
+                                      |                     +--> PRPG register
+                                      |                     +--> LBIST expansion --+
+                                      |                                            |
+                                      +--> align --> split ----> record queue (8) <+
 
 The line buffer holds up to three lines. The first two form a 256-bit window,
 and the cursor gives the bit position of the next item in the first line. Each
@@ -42,9 +49,10 @@ cycle the sequencer does one of three things:
 
 * decodes one instruction, reading the instruction word and all its
   extension words (up to three words) from the window at once;
-* reads the two seed words of a MISR instruction, or the FILL, EXPECT and
-  MASK words of a POLL;
-* issues one shift record of B bits at any bit offset.
+* reads the two seed words of a MISR or PRPG instruction, the FILL, EXPECT
+  and MASK words of a POLL, or the window word of an LBIST;
+* issues one shift record of B bits at any bit offset;
+* lets the LBIST expansion push one step or issue one record.
 
 The cursor then moves by the words or bits used. When it passes the end of
 the first line, that line leaves the buffer. The count of program words left
@@ -78,7 +86,10 @@ PATTERN                         d (BOUNDARY), or folded    d
 ATSPEED, LOC                    d                          d
 ATSPEED, LOS                    d, record in d + 2         d, d + 1
 MISR                            TAPS in d, SEED in d + 1   d, d + 1
+PRPG                            none                       d, d + 1
 POLL                            d + 1                      d, d + 1
+LBIST of K patterns of L        from d + 2, see `LBIST     d to d + 1 + (K + 1) L
+                                expansion`_                + K
 CHECK                           CHECK op in d              d
 SHIFT of N cycles               d + 1                      d to d + N
 SHIFT near the program end      d + 4                      d to max(d + N, d + 4)
@@ -100,14 +111,18 @@ With lines in the buffer and room in the queues, the interpreter guarantees
 these decode costs:
 
 * one cycle for every instruction, whatever its extension words, except
-  MISR and POLL, which take two;
+  MISR, PRPG, POLL and LBIST, which take two;
 * one more cycle for every shift cycle of a SHIFT, fills included, and one
   for the record of an LOS at-speed capture;
 * for a SHIFT near the program end, at least five cycles from its decode to
   the next decode;
 * for a POLL behind an earlier POLL, a decode no earlier than the cycle after
   the earlier one's take, so three cycles per POLL when each step is taken
-  as soon as it is queued.
+  as soon as it is queued;
+* for a PRPG behind a step that carries an earlier PRPG's load, a decode no
+  earlier than the cycle after that load is taken;
+* for an LBIST, one more cycle for every entry of its block, (K + 1) × L +
+  K in all.
 
 The sequencer issues a record only against free space in the record queue
 (``rec_credit``), and it decodes nothing behind a SHIFT until the SHIFT's
@@ -123,6 +138,7 @@ The decoder stops when a queue it needs is full: the step queue for a step
 or a PATTERN when it holds eight steps, the operation queue for MISR and CHECK, the start queue for PATTERN, and the
 record queue for records. It also stops at a POLL while the POLL register
 still waits for the port engine to take an earlier POLL (see `POLL
+register`_), and at a PRPG while the PRPG register does (see `PRPG
 register`_).
 
 Queues
@@ -170,16 +186,21 @@ A record of a SHIFT has stim set to the streamed stimulus or to the fill
 value, expect_bits to the streamed expected data (zero with EXP = 0), and
 mask to the effective mask, with every lane at or above W masked. The record
 of an LOS at-speed capture has the launch stimulus in stim, expect_valid
-low, no expected data and only the lanes at or above W masked.
+low, no expected data and only the lanes at or above W masked. A SHIFT with
+the PRPG source streams no stimulus, so its records have stim zero, and a
+record of an LBIST block has stim and expect_bits zero, expect_valid low
+and the block's mask in mask.
 
-A SHIFT step carries RSP in ``respond`` and COLLECT in ``collect``. A SHIFT
+A SHIFT step carries RSP in ``respond``, COLLECT in ``collect`` and the
+PRPG source bit in ``prpg``. A SHIFT
 with COLLECT set issues its records exactly as any other SHIFT, because
 COLLECT changes only what the compare unit does with the responses.
 
 An operation carries as tag the number of sampled cycles decoded before its
 instruction, and the current pattern index. The sampled cycles are the shift
 cycles of SHIFTs with RSP = 1 or COLLECT = 1, each counted once, because
-the compare unit counts every beat it takes.
+the compare unit counts every beat it takes. An LBIST block adds K × L, one
+SHIFT of L at a time as its steps are pushed.
 
 Flush
 -----
@@ -234,6 +255,83 @@ instruction behind it. It is decoded no earlier than the cycle after the
 take, so the new values never reach the port engine while it still needs
 the old ones. ``job_start_i`` and ``flush_i`` clear the busy state. A POLL
 that fails a check does not wait, because it never writes the register.
+
+PRPG register
+=============
+
+A PRPG is decoded in two cycles, like MISR. The first reads the PRPG word
+and the two taps words into ``prpg_param_o.taps``, and the second reads the
+two seed words into ``prpg_param_o.seed``. The register is then pending,
+and the next step pushed into the step queue carries ``prpg_load``. A
+STEP_BOUNDARY entry never carries it, so the load goes with the step behind
+a PATTERN. A STEP_END or STEP_ERROR that follows the PRPG carries it like
+any other step. Of two PRPGs with no step between them the later one
+overwrites the register, and one step carries the load.
+
+=================== ===== ===================================================
+Port                Dir   Use
+=================== ===== ===================================================
+``prpg_param_o``    out   the PRPG register (``prpg_param_t``)
+``prpg_taken_i``    in    pulse from the port engine in the first cycle of
+                          the step that carries ``prpg_load``
+=================== ===== ===================================================
+
+The register is busy from the push of the step with ``prpg_load`` until
+``prpg_taken_i``. A PRPG that reaches decode while it is busy waits there,
+and so does every instruction behind it, so the new taps and seed never
+reach the port engine while it still needs the old ones. The decode comes
+no earlier than the cycle after the take. ``job_start_i`` and ``flush_i``
+clear the pending and busy states.
+
+LBIST expansion
+===============
+
+The decoder checks an LBIST in its first cycle d: the operand (reserved
+bits, LOS and MASK mode 2), four words within PROG_LEN, and the count
+words K and L. It hands the operand fields, K and L to ``sgi_lbist`` and
+moves the cursor past the first three words. In cycle d + 1 the sequencer
+reads the window word, once it is in the line buffer, and ``sgi_lbist``
+checks it when AT is set. A window below 4 becomes a STEP_ERROR with
+ILLEGAL_INSTR, pushed by ``sgi_lbist`` as soon as the step queue has room,
+and the sequencer stops as for any failed check. With AT clear the window
+word is read and ignored.
+
+``sgi_lbist`` then issues the block in order, one entry per cycle:
+
+#. the SHIFT step, together with the issue of its first record;
+#. the other L − 1 records of the SHIFT, one per cycle;
+#. the capture step, unless the SHIFT was the unload.
+
+Steps 1 to 3 run K times, and steps 1 and 2 once more for the unload. The
+first entry comes in d + 2 at the earliest. A SHIFT step waits for room in
+the step queue and a record credit at once, a record for a credit, and a
+capture for room, so an entry goes out in the first cycle in which its
+queue can take it. In the cycle of the last record of the unload
+``sgi_lbist`` raises ``done_o``, and the sequencer decodes again in the
+next cycle. At full queue rate a block of K patterns of L cycles issues its
+last record in d + 1 + (K + 1) × L + K.
+
+=================== ==========================================================
+Step                Fields
+=================== ==========================================================
+SHIFT               ``count`` L, ``prpg`` 1, ``respond`` 0 for the first
+                    SHIFT of the block and 1 for the others, ``collect``
+                    COLLECT for all but the first
+CAPTURE (AT = 0)    ``STEP_CAPTURE``
+LOC (AT = 1)        ``STEP_ATSPEED`` with ``pulses``, ``spacing`` and
+                    ``window`` of the instruction and ``los`` 0
+=================== ==========================================================
+
+Every step carries the port set-up and the pattern index current at the
+LBIST, as for any step. The records go through the same align and split
+stages as those of a SHIFT. The decoder loads the record format at d with
+no streamed field (the fill path with a zero value), no expected data and
+the block's MASK mode, and the cursor does not move on these issues.
+
+K and L are 24-bit counters. Each counter is decremented once per entry
+and compared with one, both from registers, so no stage is longer than a
+24-bit decrement. ``job_start_i``, ``flush_i`` and ``verify_start_i`` clear
+the expansion, and nothing is pushed or issued in the cycle of the clear.
 
 Program CRC
 ===========
@@ -358,7 +456,8 @@ gives the cause:
    a field out of range (ILLEGAL_INSTR);
 #. one of its extension words lies beyond PROG_LEN (LENGTH_ERROR);
 #. an extension word is out of range: a count of zero or with bits 31:24
-   set, a window below 4, or a POLL LIMIT of zero (ILLEGAL_INSTR);
+   set (K and L of an LBIST included), a window below 4 (of an LBIST only
+   with AT set), or a POLL LIMIT of zero (ILLEGAL_INSTR);
 #. the data words of a SHIFT run past PROG_LEN (LENGTH_ERROR);
 #. with MODE.CRC_EN set, an END is not the last word of the program
    (LENGTH_ERROR);
@@ -367,7 +466,12 @@ gives the cause:
 
 Bits 31:16 of the window and line-count words and the bits of the fill
 value and of the LOS launch word above W are not checked. All six words of
-a POLL count in the third check.
+a POLL, all five of a PRPG and all four of an LBIST count in the third
+check. The operand checks of the second include a SHIFT with both STIM and
+PRPG set, a PRPG operand other than zero, and an LBIST with a reserved bit
+(7 or 23:16), LOS set or MASK mode 2. The window of an LBIST is checked a
+cycle after the rest, and its STEP_ERROR still stands in the place of the
+block's first step.
 
 The STEP_ERROR takes the place of the failing instruction's step, after every
 earlier step, and nothing is pushed after it. If a SHIFT fails the last
@@ -438,6 +542,8 @@ Rate, every queue drained at once         Measured
 201 one-word steps                        201 cycles
 102 steps of two-cycle SHIFTs             302 cycles
 100 POLLs and END, each taken at once     299 cycles
+50 PRPG and CAPTURE pairs and END         198 cycles
+LBIST of 100 patterns at L = 1 and END    202 cycles
 ========================================= ==============
 
 These figures are printed by the unit test (``make test``, tests
@@ -447,6 +553,72 @@ followed by random programs in which POLL is frequent, and
 ``interp_collect`` runs the COLLECT job followed by random programs.
 ``interp_boundary_places`` runs the jobs with a boundary entry beside eight
 steps and the eleven leading PATTERN instructions on their own.
+
+The model expands PRPG, SHIFT with the PRPG source and LBIST from the
+program format, marks ``prpg_load`` on the first step behind each PRPG
+that the port engine takes, and keeps one register value per load. The
+step consumer pulses ``prpg_taken_i`` when it pops such a step, or up to 60
+cycles later. The testbench checks the PRPG register at every take and
+while a loaded step waits to be taken, and that no PRPG is decoded (seen
+on ``pc_o``) while the register is held.
+
+=========================== ====================================================
+Test                        What it runs
+=========================== ====================================================
+``interp_lbist_errors``     every ILLEGAL_INSTR case of LBIST, PRPG and SHIFT
+                            with the PRPG source (zero K or L, bits 31:24 of
+                            K or L, MASK mode 2, LOS, windows 0 to 3 with AT,
+                            reserved bits 7 and 23:16, STIM with PRPG, a
+                            PRPG operand bit) at every base offset; windows
+                            0 to 3 with AT clear, which are legal; LBIST and
+                            PRPG cut after each of their words, with an
+                            operand error, a bad extension word or neither,
+                            so that every order of the checks is met; then
+                            the illegal-instruction sweep
+``interp_lbist_timing``     blocks of K = 1, 3 and L = 1, 2, 5 with WRCK and
+                            LOC captures and every MASK mode, at full queue
+                            rate and with slow consumers, and one block of
+                            100 one-cycle patterns
+``interp_lbist_random``     random programs in which a quarter of the other
+                            instructions are LBIST, PRPG or SHIFTs from the
+                            PRPG
+``interp_prpg_handoff``     PRPG before a SHIFT from the PRPG, two PRPGs in a
+                            row, a PRPG before a PATTERN, an LBIST, a POLL
+                            and END, with takes delayed by up to 60 cycles;
+                            50 PRPG and CAPTURE pairs taken at once; then the
+                            random programs
+=========================== ====================================================
+
+In ``interp_lbist_timing`` the testbench follows each block cycle by cycle.
+From the cycle in which ``pc_o`` shows the LBIST it knows d, and from d + 2
+on it expects the block's next entry in every cycle in which the step
+queue's room and the record credit allow it, and nothing in the others. A
+record issued in cycle c must reach the record queue in c + 1. The
+instruction behind the block must push its step in the cycle after the
+last record when the queue has room. At full rate the first SHIFT must come
+in d + 2 and the last record in d + 1 + (K + 1) × L + K. The tests with
+names ending in ``_small`` run the same sets on the small build.
+
+``dv/unit/lbist/tb_sgi_lbist.sv`` drives ``sgi_lbist`` alone. It expands
+each block from the LBIST sequence into its entries, draws the step room
+and the record credit at random in every cycle (from always to one cycle
+in five), and expects each entry in the first cycle from d + 2 in which its
+room is there, with every step field, ``done_o`` with the last record, and
+nothing else. At full rate the block must end in d + 1 + (K + 1) × L + K.
+It also delays the window word, gives every window from 0 to 4 with and
+without AT, clears and resets blocks in mid-run, and loads blocks back to
+back.
+
+=================== ============================================================
+Test                What it runs
+=================== ============================================================
+``lbist_corners``   K = 1, 2, 3 with L = 1, 2, 5, both capture kinds, at full
+                    and reduced rate; the window sweep; six blocks back to back
+``lbist_random``    the corners, then 2,000 random blocks with clears and
+                    resets (``lbist_random_s2`` with seed 2)
+``lbist_long``      L of 2\ :sup:`17` + 5, 2\ :sup:`23` + 3 and 2\ :sup:`16` + 1,
+                    and K of 70,000, so that every counter bit above 16 is used
+=================== ============================================================
 
 The CRC has two testbenches of its own, both with a bytewise CRC-32 written
 from the definition of the standard as their reference. The reference is

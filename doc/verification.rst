@@ -990,8 +990,7 @@ period it runs against it, and the port engine testbench also checks
 
    make test TESTS='^(prpg_|port_prpg_)'
 
-=================== ==========================================================
-Test                What it checks
+=================== ===================================================Test                What it checks
 =================== ==========================================================
 prpg_directed       Zero after reset and while stepping from zero, seed 1 with
                     the recommended taps reaching bit 63 after 63 steps and
@@ -1037,6 +1036,42 @@ steps the state in every cycle, also during the PRPG_LO transfer, and
 requires PRPG_HI:PRPG_LO to equal the state of the PRPG_LO read's first
 access cycle while the live high half has moved. The random traffic reads
 PRPG_HI right behind PRPG_LO of the same page in about half the cases.
+=======
+Logic BIST blocks through the port engine
+-----------------------------------------
+
+The ``lbist`` set of the channel path testbench runs LBIST blocks through
+the interpreter and the port engine together, with every line committed and
+read at full rate. Each program loads the PRPG and the MISR, runs one block
+between two UPDATEs and checks the signature. The cycle model plans the
+block from its expansion with no wait, and the wrapper outputs must follow
+it in every cycle, so the port engine never waits for a step or a record
+inside the block. The test also measures each block at the pins, from the
+UpdateWR pulses of the UPDATEs around it, and requires exactly
+(K + 1) × L × D + K × C cycles, with C = D for a WRCK capture and the window
+for an LOC capture. BWAIT_COUNT must stay 0.
+
+.. code-block:: console
+
+   make test TESTS='^chanpath_lbist'
+
+================= ============================================================
+Test              What it checks
+================= ============================================================
+lbist             K = 1, 3 and 8 with L = 1, 2 and 5 at divides 2, 3, 5 and
+                  16, each with a WRCK capture and with an LOC capture of a
+                  window from 4 to 16, a third of them right behind a
+                  streamed SHIFT of 24 cycles; then 60 patterns of L = 1 at
+                  divide 2 with each capture kind and 40 patterns of L = 2
+                  with LOC captures of 6 cycles. The program's own
+                  expansion gives every step, its PRPG flags and every
+                  record, which the popped streams must match.
+================= ============================================================
+
+``lbist`` also runs on the small build (``chanpath_lbist_small``). The
+unit tests of the expansion and the interpreter's decode are described in
+the interpreter's document (``lbist_*``, ``interp_lbist_*`` and
+``interp_prpg_*``).
 
 Memory BIST engine model
 ========================
