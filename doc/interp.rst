@@ -16,13 +16,13 @@ controller when the job is ready to be dispatched.
 It also computes the program's CRC-32, both in the verify pass that comes
 before a job with MODE.CRC_EN set and again during its run.
 
-The unit is split into four modules.
+The unit is split into five modules.
 
 ===================== ===========================================================
 Module                Contents
 ===================== ===========================================================
 sgi_interp            line buffer, cursor, instruction decode, SHIFT length check,
-                      POLL register, CRC compare
+                      POLL and PRPG registers, CRC compare
 sgi_interp_extract    record alignment and field split
 sgi_interp_out        step, record, operation and pattern-start queues, ready
 sgi_lbist             expansion of an LBIST block into steps and record issues
