@@ -452,6 +452,42 @@ class sgi_env;
     if (job.crc_en) chan_rd(c, R_CRC_RESULT, job.crc_result);
   endtask
 
+  // PRPG_LO first, so that PRPG_HI returns the half latched with it
+  task automatic read_prpg(sgi_job job);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    chan_rd(job.channel, R_PRPG_LO, lo);
+    chan_rd(job.channel, R_PRPG_HI, hi);
+    job.prpg_state = {hi, lo};
+    job.prpg_read  = 1;
+  endtask
+
+  // PRPG state after the job where the steps that ran decide it. After a capture timeout the
+  // next step may have begun in the abort cycle, so its load and first step are allowed too.
+  function void check_prpg_state(sgi_job job, int exp_cause);
+    sgi_job_prediction pred = job.pred;
+    bit         [63:0] expected[$];
+    if (!job.prpg_read || !job.dispatched) return;
+    if (exp_cause inside {CA_DONE, CA_ILLEGAL_INSTR, CA_LENGTH_ERROR, CA_CRC_ERROR,
+                          CA_POLL_TIMEOUT} && job.abort_step < 0) begin
+      if (!pred.prpg_known) return;
+      expected.push_back(pred.prpg_final);
+    end else if (exp_cause == CA_CAPTURE_TIMEOUT && job.abort_step >= 0) begin
+      expected.push_back(pred.steps[job.abort_step].prpg_after);
+      for (int n = job.abort_step + 1; n < pred.steps.size(); n++) begin
+        sgi_step next = pred.steps[n];
+        if (!next.timed()) continue;
+        expected.push_back(next.kind == SK_SHIFT && next.prpg ? next.prpg_first :
+                           next.prpg_before);
+        break;
+      end
+    end else return;
+    sgi_report::check(job.prpg_state inside {expected}, job.name, $sformatf(
+                      "PRPG %h after the job (%s), expected %h%s", job.prpg_state,
+                      cause_name(exp_cause), expected[0],
+                      expected.size() > 1 ? $sformatf(" or %h", expected[1]) : ""));
+  endfunction
+
   // Everything low while a channel has no job
   function void check_quiet(int c, longint from, longint to);
     for (longint cycle = from; cycle <= to; cycle++) begin
@@ -487,6 +523,7 @@ class sgi_env;
     int c = job.channel;
     read_results(job);
     job.predict();
+    if (job.pred.uses_prpg || job.check_prpg) read_prpg(job);
     job.dispatch_cycle = cycle_of(longint'(job.start_stamp));
     job.dispatched = job.dispatch_cycle > job.start_cycle;
     job.post_cycle = job.self_test ? irq_post_cycle(job) : find_post_cycle(job);
@@ -711,6 +748,7 @@ class sgi_env;
       sgi_report::check(job.fail_count == 32'(exp_fails), who, $sformatf(
                         "FAIL_COUNT %0d, expected %0d", job.fail_count, exp_fails));
     end
+    check_prpg_state(job, exp_cause);
     // POLL registers hold the latest POLL of the steps that ran in full
     if (job.dispatched && exp_cause inside {CA_DONE, CA_ILLEGAL_INSTR, CA_LENGTH_ERROR,
                                            CA_CAPTURE_TIMEOUT, CA_POLL_TIMEOUT, CA_CRC_ERROR}) begin

@@ -125,6 +125,11 @@ class sgi_job;
   bit                [31:0] poll_resp;
   bit                [31:0] hold_count;
   bit                [31:0] crc_result;
+  // PRPG_HI and PRPG_LO read after the job, read for every job that uses the PRPG and for
+  // jobs whose test asks for it
+  bit                [63:0] prpg_state;
+  bit                       prpg_read;
+  bit                       check_prpg;
   int                       logged;
   // Log split: records logged as a plain prefix, and DATA records logged behind the first
   // fail record that was left out

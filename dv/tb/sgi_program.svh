@@ -12,6 +12,7 @@ class sgi_instr;
   int        mask_mode;
   bit        rsp;
   bit        collect;
+  bit        prpg;
   bit [31:0] fill;
   bit [31:0] stim       [$];
   bit [31:0] expv       [$];
@@ -21,7 +22,7 @@ class sgi_instr;
   int        word_index;
 
   function int streamed_bits();
-    int fields = (stim_fill ? 0 : 1) + (exp_en ? 1 : 0) + (mask_mode == 2 ? 1 : 0);
+    int fields = (stim_fill || prpg ? 0 : 1) + (exp_en ? 1 : 0) + (mask_mode == 2 ? 1 : 0);
     return fields * width;
   endfunction
 
@@ -45,7 +46,7 @@ class sgi_instr;
     repeat (nwords) words.push_back(32'h0);
     if (bits_per_record == 0) return;
     for (int cycle = 0; cycle < count; cycle++) begin
-      if (!stim_fill) put_field(words, first, position, stim[cycle]);
+      if (!stim_fill && !prpg) put_field(words, first, position, stim[cycle]);
       if (exp_en) put_field(words, first, position, expv[cycle]);
       if (mask_mode == 2) put_field(words, first, position, maskv[cycle]);
     end
@@ -121,14 +122,15 @@ class sgi_program;
 
   // Returns the instruction so that expected data can be filled in later
   function sgi_instr shift(int count, bit stim_fill, bit exp_en, int mask_mode, bit rsp,
-                           bit [31:0] fill = 0, bit collect = 0);
+                           bit [31:0] fill = 0, bit collect = 0, bit prpg = 0);
     sgi_instr instr = add(
         OPC_SHIFT,
         24'(!stim_fill ? 0 : 1) | (24'(exp_en) << 1) | (24'(mask_mode) << 2) | (24'(rsp) << 4) |
-            (24'(collect) << 5)
+            (24'(collect) << 5) | (24'(prpg) << 6)
     );
     instr.count = count;
     instr.collect = collect;
+    instr.prpg = prpg;
     instr.stim_fill = stim_fill;
     instr.exp_en = exp_en;
     instr.mask_mode = mask_mode;
@@ -141,6 +143,36 @@ class sgi_program;
       instr.expv.push_back(0);
       instr.maskv.push_back(0);
     end
+    return instr;
+  endfunction
+
+  // SHIFT whose stimulus comes from the phase shifter
+  function sgi_instr prpg_shift(int count, bit exp_en, int mask_mode, bit rsp, bit collect = 0);
+    return shift(count, 0, exp_en, mask_mode, rsp, 0, collect, 1);
+  endfunction
+
+  function void prpg(bit [63:0] taps, bit [63:0] seed);
+    sgi_instr instr = add(OPC_PRPG, 0);
+    instr.ext.push_back(taps[31:0]);
+    instr.ext.push_back(taps[63:32]);
+    instr.ext.push_back(seed[31:0]);
+    instr.ext.push_back(seed[63:32]);
+  endfunction
+
+  // Block of K patterns of L shift cycles; at = 0 captures through WRCK and ignores the window
+  function sgi_instr lbist(int patterns, int length, int mask_mode, bit collect = 0, bit at = 0,
+                           int pulses = 1, bit [7:0] spacing = 0, int window = 0);
+    sgi_instr instr = add(
+        OPC_LBIST,
+        24'(mask_mode & 3) | (24'(collect) << 2) | (24'(at) << 3) | (24'((pulses - 1) & 3) << 5) |
+            (24'(spacing) << 8)
+    );
+    instr.count = patterns;
+    instr.mask_mode = mask_mode;
+    instr.collect = collect;
+    instr.ext.push_back(32'(patterns));
+    instr.ext.push_back(32'(length));
+    instr.ext.push_back(32'(window));
     return instr;
   endfunction
 

@@ -11,8 +11,23 @@ typedef enum int {
   SK_ERROR,
   SK_MISR,
   SK_CHECK,
-  SK_POLL
+  SK_POLL,
+  SK_PRPG
 } tb_step_kind_e;
+
+// Why an instruction of the logic BIST was refused
+typedef enum int {
+  ILL_NONE,
+  ILL_OTHER,
+  ILL_ZERO_K,
+  ILL_ZERO_L,
+  ILL_MASK_MODE_2,
+  ILL_LOS,
+  ILL_WINDOW,
+  ILL_RESERVED,
+  ILL_COUNT_HIGH,
+  ILL_PRPG_STIM
+} tb_illegal_e;
 
 class sgi_step;
   tb_step_kind_e        kind;
@@ -57,6 +72,21 @@ class sgi_step;
   bit                   matched;
   // Every cycle of the step was compared on the pins
   bit                   played;
+  // Stimulus from the phase shifter, and the LBIST block the step belongs to (-1 for none)
+  bit                   prpg;
+  int                   block             = -1;
+  int                   block_step;
+  int                   block_patterns;
+  int                   block_length;
+  // PRPG state once the step has taken a pending PRPG, and after its last period; for a
+  // step without run time, whether a PRPG instruction is still waiting for its step
+  bit            [63:0] prpg_before;
+  bit            [63:0] prpg_after;
+  bit            [63:0] prpg_first;
+  bit                   prpg_pending;
+  tb_illegal_e          illegal           = ILL_NONE;
+  // First cycle of the step on the pins, when the replay reached it
+  longint               begin_cycle       = -1;
   // Response state when the step begins
   bit            [63:0] sig_before;
   int                   fails_before;
@@ -114,7 +144,8 @@ class sgi_step;
     case (kind)
       SK_SHIFT:
       return $sformatf(
-          "SHIFT n=%0d w=%0d par=%0b d=%0d sel=%0b fill=%0b exp=%0b mask=%0d rsp=%0b collect=%0b",
+          "%sSHIFT n=%0d w=%0d par=%0b d=%0d sel=%0b fill=%0b exp=%0b mask=%0d rsp=%0b collect=%0b%s",
+          block >= 0 ? $sformatf("LBIST %0d.%0d ", block, block_step) : "",
           count,
           width,
           par,
@@ -124,15 +155,32 @@ class sgi_step;
           exp_en,
           mask_mode,
           rsp,
-          collect
+          collect,
+          prpg ? " prpg" : ""
       );
-      SK_CAPTURE: return $sformatf("CAPTURE d=%0d sel=%0b", divide, select);
+      SK_CAPTURE:
+      return $sformatf(
+          "%sCAPTURE d=%0d sel=%0b",
+          block >= 0 ? $sformatf("LBIST %0d.%0d ", block, block_step) : "",
+          divide,
+          select
+      );
       SK_UPDATE: return $sformatf("UPDATE d=%0d sel=%0b", divide, select);
       SK_IDLE: return $sformatf("IDLE %0d", count);
-      SK_ATSPEED: return $sformatf("ATSPEED window=%0d pulses=%0d los=%0b", count, pulses, los);
+      SK_ATSPEED:
+      return $sformatf(
+          "%sATSPEED window=%0d pulses=%0d los=%0b",
+          block >= 0 ? $sformatf("LBIST %0d.%0d ", block, block_step) : "",
+          count,
+          pulses,
+          los
+      );
+      SK_PRPG: return $sformatf("PRPG taps=%h seed=%h", arg_a, arg_b);
       SK_BOUNDARY: return $sformatf("PATTERN %0d line %0d L=%0d", pattern, line_index, line_count);
       SK_END: return "END";
-      SK_ERROR: return $sformatf("ERROR %s", cause_name(cause));
+      SK_ERROR:
+      return $sformatf(
+          "ERROR %s%s", cause_name(cause), illegal > ILL_OTHER ? {" ", illegal.name()} : "");
       SK_MISR: return "MISR";
       SK_CHECK: return "CHECK";
       SK_POLL:
@@ -164,6 +212,15 @@ class sgi_decoder;
   bit             crc_en;
   bit      [31:0] prog_crc;
   bit      [31:0] run_crc;
+  // PRPG as the steps leave it, and a PRPG instruction waiting for the next step
+  bit      [63:0] prpg_state;
+  bit      [63:0] prpg_taps;
+  bit             prpg_pending;
+  bit      [63:0] pending_taps;
+  bit      [63:0] pending_seed;
+  int             blocks;
+  // Most shift periods that one LBIST block may give the model
+  longint         block_limit = 4_000_000;
 
   function bit [31:0] word_at(int index);
     return words[index];
@@ -185,10 +242,55 @@ class sgi_decoder;
   endfunction
 
   local function void stop(int cause, int width, bit par, int divide, bit select, int pattern,
-                           int index);
+                           int index, tb_illegal_e why = ILL_OTHER);
     sgi_step step = new_step(SK_ERROR, width, par, divide, select, pattern, index);
     step.cause = cause;
+    if (cause == CA_ILLEGAL_INSTR) step.illegal = why;
+    push_step(step);
+  endfunction
+
+  // Queue a step: a step with run time first takes a pending PRPG, and a SHIFT from the
+  // PRPG gets its stimulus and steps the state once per period
+  local function void push_step(sgi_step step);
+    if (step.timed()) begin
+      if (prpg_pending) begin
+        prpg_taps = pending_taps;
+        prpg_state = pending_seed;
+        prpg_pending = 0;
+      end
+      step.prpg_before = prpg_state;
+      if (step.kind == SK_SHIFT && step.prpg) begin
+        for (int p = 0; p < step.count; p++) begin
+          step.stim[p] = phase_lanes(prpg_state) & low_mask(step.width);
+          prpg_state = prpg_step(prpg_state, prpg_taps);
+          if (p == 0) step.prpg_first = prpg_state;
+        end
+      end
+    end else begin
+      step.prpg_before  = prpg_state;
+      step.prpg_pending = prpg_pending;
+    end
+    step.prpg_after = prpg_state;
     steps.push_back(step);
+  endfunction
+
+  // One SHIFT of an LBIST block, with no streamed field
+  local function sgi_step block_shift(int width, bit par, int divide, bit select, int pattern,
+                                      int index, int length, bit sampled, int mask_mode,
+                                      bit collect, bit [31:0] static_mask);
+    sgi_step step = new_step(SK_SHIFT, width, par, divide, select, pattern, index);
+    step.count = length;
+    step.prpg = 1;
+    step.rsp = sampled;
+    step.collect = sampled && collect;
+    step.mask_mode = mask_mode;
+    step.static_mask = static_mask;
+    for (int p = 0; p < length; p++) begin
+      step.stim.push_back(0);
+      step.expv.push_back(0);
+      step.maskv.push_back(0);
+    end
+    return step;
   endfunction
 
   function void decode(bit [31:0] image[$], int prog_len_bytes, int base_offset);
@@ -205,6 +307,10 @@ class sgi_decoder;
     steps.delete();
     dcmp_level = 0;
     dcmp_follow = 0;
+    prpg_state = 0;
+    prpg_taps = 0;
+    prpg_pending = 0;
+    blocks = 0;
     forever begin
       bit [31:0] word;
       bit [ 7:0] opcode;
@@ -260,6 +366,101 @@ class sgi_decoder;
           dcmp_follow = operand[11:8];
           pc++;
         end
+        OPC_PRPG: begin
+          sgi_step step;
+          if (operand != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_RESERVED);
+            return;
+          end
+          if (pc + 4 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          step = new_step(SK_PRPG, width, par, divide, select, pattern, pc);
+          step.arg_a = {words[pc+2], words[pc+1]};
+          step.arg_b = {words[pc+4], words[pc+3]};
+          push_step(step);
+          prpg_pending = 1;
+          pending_taps = step.arg_a;
+          pending_seed = step.arg_b;
+          pc += 5;
+        end
+        OPC_LBIST: begin
+          bit [31:0] k_word;
+          bit [31:0] l_word;
+          bit [31:0] window;
+          int        mode = int'(operand[1:0]);
+          bit        collect = operand[2];
+          bit        at = operand[3];
+          if (operand[23:16] != 0 || operand[7]) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_RESERVED);
+            return;
+          end
+          if (mode == 2) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_MASK_MODE_2);
+            return;
+          end
+          if (operand[4]) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_LOS);
+            return;
+          end
+          if (pc + 3 >= nwords) begin
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+          k_word = words[pc+1];
+          l_word = words[pc+2];
+          window = words[pc+3];
+          if (k_word[31:24] != 0 || l_word[31:24] != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_COUNT_HIGH);
+            return;
+          end
+          if (k_word == 0 || l_word == 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc,
+                 k_word == 0 ? ILL_ZERO_K : ILL_ZERO_L);
+            return;
+          end
+          if (at && window[15:0] < 4) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_WINDOW);
+            return;
+          end
+          if ((longint'(k_word) + 1) * longint'(l_word) > block_limit) begin
+            sgi_report::fail("model", $sformatf(
+                             "LBIST of K = %0d, L = %0d is beyond what the model expands",
+                             k_word,
+                             l_word
+                             ));
+            stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
+            return;
+          end
+
+          // K times a SHIFT and its capture, then the unload; the first SHIFT samples nothing
+          for (int i = 0; i <= int'(k_word); i++) begin
+            sgi_step shift = block_shift(width, par, divide, select, pattern, pc, int'(l_word),
+                                         i > 0, mode, collect, static_mask);
+            shift.block = blocks;
+            shift.block_step = 2 * i;
+            shift.block_patterns = int'(k_word);
+            shift.block_length = int'(l_word);
+            push_step(shift);
+            if (i < int'(k_word)) begin
+              sgi_step capture = new_step(at ? SK_ATSPEED : SK_CAPTURE, width, par, divide,
+                                          select, pattern, pc);
+              if (at) begin
+                capture.count = int'(window[15:0]);
+                capture.pulses = int'(operand[6:5]) + 1;
+                capture.spacing = operand[15:8];
+              end
+              capture.block = blocks;
+              capture.block_step = 2 * i + 1;
+              capture.block_patterns = int'(k_word);
+              capture.block_length = int'(l_word);
+              push_step(capture);
+            end
+          end
+          blocks++;
+          pc += 4;
+        end
         OPC_SHIFT: begin
           sgi_step        step;
           bit      [31:0] count_word;
@@ -267,8 +468,12 @@ class sgi_decoder;
           int             ndata;
           int             first;
           int             position;
-          if (operand[23:6] != 0) begin
-            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+          if (operand[23:7] != 0) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_RESERVED);
+            return;
+          end
+          if (operand[6] && operand[0]) begin
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc, ILL_PRPG_STIM);
             return;
           end
           if (pc + 1 >= nwords) begin
@@ -277,11 +482,13 @@ class sgi_decoder;
           end
           count_word = words[pc+1];
           if (count_word[31:24] != 0 || count_word == 0) begin
-            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
+            stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc,
+                 count_word[31:24] != 0 ? ILL_COUNT_HIGH : ILL_OTHER);
             return;
           end
           step = new_step(SK_SHIFT, width, par, divide, select, pattern, pc);
           step.count = int'(count_word);
+          step.prpg = operand[6];
           step.stim_fill = operand[0];
           step.exp_en = operand[1];
           step.mask_mode = int'(operand[3:2]);
@@ -297,8 +504,8 @@ class sgi_decoder;
             step.fill = words[first];
             first++;
           end
-          bits_per_record = width * ((step.stim_fill ? 0 : 1) + (step.exp_en ? 1 : 0) +
-                                     (step.mask_mode == 2 ? 1 : 0));
+          bits_per_record = width * ((step.stim_fill || step.prpg ? 0 : 1) +
+                                     (step.exp_en ? 1 : 0) + (step.mask_mode == 2 ? 1 : 0));
           ndata = int'((longint'(step.count) * bits_per_record + 31) / 32);
           if (first + ndata > nwords) begin
             stop(CA_LENGTH_ERROR, width, par, divide, select, pattern, pc);
@@ -306,12 +513,13 @@ class sgi_decoder;
           end
           position = 0;
           for (int cycle = 0; cycle < step.count; cycle++) begin
-            step.stim.push_back(step.stim_fill ? (step.fill & low_mask(width)) : take_field(
-                                first, position, width));
+            if (step.prpg) step.stim.push_back(0);
+            else if (step.stim_fill) step.stim.push_back(step.fill & low_mask(width));
+            else step.stim.push_back(take_field(first, position, width));
             step.expv.push_back(step.exp_en ? take_field(first, position, width) : 0);
             step.maskv.push_back(step.mask_mode == 2 ? take_field(first, position, width) : 0);
           end
-          steps.push_back(step);
+          push_step(step);
           pc = first + ndata;
         end
         OPC_CAPTURE, OPC_UPDATE: begin
@@ -319,7 +527,7 @@ class sgi_decoder;
             stop(CA_ILLEGAL_INSTR, width, par, divide, select, pattern, pc);
             return;
           end
-          steps.push_back(new_step(
+          push_step(new_step(
                           opcode == OPC_CAPTURE ? SK_CAPTURE : SK_UPDATE,
                           width,
                           par,
@@ -353,7 +561,7 @@ class sgi_decoder;
           step.los = los;
           step.spacing = operand[15:8];
           step.launch = los ? (words[pc+2] & low_mask(width)) : 0;
-          steps.push_back(step);
+          push_step(step);
           pc += los ? 3 : 2;
         end
         OPC_IDLE: begin
@@ -364,7 +572,7 @@ class sgi_decoder;
           end
           step = new_step(SK_IDLE, width, par, divide, select, pattern, pc);
           step.count = int'(operand);
-          steps.push_back(step);
+          push_step(step);
           pc++;
         end
         OPC_POLL: begin
@@ -393,7 +601,7 @@ class sgi_decoder;
           step.poll_expect = words[pc+4];
           step.poll_mask = words[pc+5];
           step.poll_update = operand[0];
-          steps.push_back(step);
+          push_step(step);
           pc += 6;
         end
         OPC_PATTERN: begin
@@ -406,7 +614,7 @@ class sgi_decoder;
           step = new_step(SK_BOUNDARY, width, par, divide, select, pattern, pc);
           step.line_index = (base_offset / 4 + pc) / 4;
           step.line_count = int'(words[pc+1] & 32'hFFFF);
-          steps.push_back(step);
+          push_step(step);
           pc += 2;
         end
         OPC_MISR: begin
@@ -422,7 +630,7 @@ class sgi_decoder;
           step = new_step(SK_MISR, width, par, divide, select, pattern, pc);
           step.arg_a = {words[pc+2], words[pc+1]};
           step.arg_b = {words[pc+4], words[pc+3]};
-          steps.push_back(step);
+          push_step(step);
           pc += 5;
         end
         OPC_CHECK: begin
@@ -437,7 +645,7 @@ class sgi_decoder;
           end
           step = new_step(SK_CHECK, width, par, divide, select, pattern, pc);
           step.arg_a = {words[pc+2], words[pc+1]};
-          steps.push_back(step);
+          push_step(step);
           pc += 3;
         end
         OPC_END: begin
@@ -458,7 +666,7 @@ class sgi_decoder;
               return;
             end
           end
-          steps.push_back(new_step(SK_END, width, par, divide, select, pattern, pc));
+          push_step(new_step(SK_END, width, par, divide, select, pattern, pc));
           return;
         end
         default: begin
@@ -608,6 +816,12 @@ class sgi_job_prediction;
   // CRC of the verify pass and whether it matched PROG_CRC
   bit           [31:0] pass_crc;
   bit                  pass_match;
+  // The program loads or steps the PRPG; its state after the job, and whether the
+  // interface decides it (not with a PRPG instruction still waiting for a step)
+  bit                  uses_prpg;
+  bit           [63:0] prpg_final;
+  bit                  prpg_known;
+  int                  blocks;
 endclass
 
 // Runs the steps against a wrapper model at transaction level
@@ -628,6 +842,10 @@ class sgi_ref_model;
     result.steps = decoder.steps;
     result.rsp = new(channel, mode);
     result.num_lines = (base_offset + prog_len_bytes + 15) / 16;
+    result.blocks = decoder.blocks;
+    foreach (result.steps[i]) begin
+      if (result.steps[i].kind == SK_PRPG || result.steps[i].prpg) result.uses_prpg = 1;
+    end
     foreach (result.steps[i]) begin
       sgi_step step = result.steps[i];
       bit      poll_timeout = 0;
@@ -639,6 +857,8 @@ class sgi_ref_model;
         result.final_kind = step.kind;
         result.cause = step.kind == SK_END ? CA_DONE : step.cause;
         result.last_step = i;
+        result.prpg_final = step.prpg_before;
+        result.prpg_known = !step.prpg_pending;
         break;
       end
       case (step.kind)
@@ -734,6 +954,8 @@ class sgi_ref_model;
         result.final_kind = SK_ERROR;
         result.cause = CA_POLL_TIMEOUT;
         result.last_step = i;
+        result.prpg_final = step.prpg_after;
+        result.prpg_known = 1;
         break;
       end
     end

@@ -178,7 +178,7 @@ class sgi_replay;
     for (int j = i + 1; j < steps.size(); j++) begin
       sgi_step s = steps[j];
       case (s.kind)
-        SK_MISR, SK_CHECK, SK_BOUNDARY: continue;
+        SK_MISR, SK_CHECK, SK_BOUNDARY, SK_PRPG: continue;
         SK_END, SK_ERROR: begin
           to_end = 1;
           return total;
@@ -335,7 +335,7 @@ class sgi_replay;
         end
         underrun_from = underrun_step;
         while (underrun_from > 0 && pred.steps[underrun_from-1].kind inside {SK_BOUNDARY, SK_MISR,
-                                                                             SK_CHECK}) begin
+                                                                             SK_CHECK, SK_PRPG}) begin
           underrun_from--;
         end
       end
@@ -373,7 +373,7 @@ class sgi_replay;
         underrun_end = 1;
         break;
       end
-      if (step.kind inside {SK_MISR, SK_CHECK}) continue;
+      if (step.kind inside {SK_MISR, SK_CHECK, SK_PRPG}) continue;
       if (step.kind == SK_END || step.kind == SK_ERROR) begin
         end_point = cyc;
         end_kind  = step.kind;
@@ -476,6 +476,7 @@ class sgi_replay;
         bit     occ_closed = 0;
         int     mismatches_before = job.pin_mismatches;
         int     compared = 0;
+        step.begin_cycle = first;
         if (step.kind == SK_ATSPEED) begin
           occ_known = env.frame(c, first - 1).occ_ack === 1'b0;
           occ_exp   = occ_known;

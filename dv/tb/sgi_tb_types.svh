@@ -15,8 +15,8 @@ localparam int TB_MAX_PORT_W = 32;
 localparam int TB_START_LEVEL_MAX = 48;
 `endif
 
-// ID of release 1.5
-localparam bit [31:0] TB_ID_VALUE = 32'h5347_4915;
+// ID of release 1.6
+localparam bit [31:0] TB_ID_VALUE = 32'h5347_4916;
 
 // Decision gap of every POLL attempt
 localparam int TB_G_POLL = 4;
@@ -90,12 +90,14 @@ localparam bit [7:0] OPC_PORT = 8'h01;
 localparam bit [7:0] OPC_SELECT = 8'h02;
 localparam bit [7:0] OPC_MASK = 8'h03;
 localparam bit [7:0] OPC_DCMP = 8'h04;
+localparam bit [7:0] OPC_PRPG = 8'h05;
 localparam bit [7:0] OPC_SHIFT = 8'h10;
 localparam bit [7:0] OPC_CAPTURE = 8'h11;
 localparam bit [7:0] OPC_UPDATE = 8'h12;
 localparam bit [7:0] OPC_ATSPEED = 8'h13;
 localparam bit [7:0] OPC_IDLE = 8'h14;
 localparam bit [7:0] OPC_POLL = 8'h15;
+localparam bit [7:0] OPC_LBIST = 8'h16;
 localparam bit [7:0] OPC_PATTERN = 8'h20;
 localparam bit [7:0] OPC_MISR = 8'h30;
 localparam bit [7:0] OPC_CHECK = 8'h31;
@@ -155,6 +157,8 @@ localparam bit [7:0] R_HOLD_COUNT = 8'h70;
 localparam bit [7:0] R_PROG_CRC = 8'h74;
 localparam bit [7:0] R_VERIFY_LEAD = 8'h78;
 localparam bit [7:0] R_CRC_RESULT = 8'h7C;
+localparam bit [7:0] R_PRPG_LO = 8'h80;
+localparam bit [7:0] R_PRPG_HI = 8'h84;
 
 localparam bit [31:0] CTRL_START = 32'h1;
 localparam bit [31:0] CTRL_ABORT = 32'h2;
@@ -218,6 +222,41 @@ function automatic string outcome_name(int outcome);
     OC_MISSED: return "MISSED";
     default: return "?";
   endcase
+endfunction
+
+// Phase shifter table of the interface: lane l is s[A_l] ^ s[B_l] ^ s[C_l]
+localparam int PHASE_A[32] = '{
+    62, 51, 48, 49, 60, 58, 50, 57, 48, 63, 15, 57, 23, 49, 44, 62,
+    25, 56, 57, 54, 63, 63, 55, 59, 30, 54, 57, 55, 49, 45, 44, 53
+};
+localparam int PHASE_B[32] = '{
+    14, 43, 4, 43, 10, 20, 20, 37, 46, 32, 14, 29, 18, 46, 35, 55,
+    18, 45, 44, 47, 43, 62, 24, 58, 27, 22, 50, 33, 35, 41, 39, 40
+};
+localparam int PHASE_C[32] = '{
+    9, 26, 1, 2, 2, 17, 9, 30, 33, 29, 11, 7, 5, 1, 32, 49,
+    0, 40, 36, 16, 23, 1, 19, 33, 13, 17, 23, 17, 27, 29, 34, 13
+};
+
+// Recommended PRPG taps, x^64 + x^4 + x^3 + x + 1
+localparam bit [63:0] PRPG_TAPS = 64'h1B;
+
+// One PRPG step
+function automatic bit [63:0] prpg_step(bit [63:0] state, bit [63:0] taps);
+  return (state << 1) ^ (state[63] ? taps : 64'h0);
+endfunction
+
+// A state stepped a number of times
+function automatic bit [63:0] prpg_advance(bit [63:0] state, bit [63:0] taps, longint steps);
+  for (longint i = 0; i < steps; i++) state = prpg_step(state, taps);
+  return state;
+endfunction
+
+// The 32 lanes of the phase shifter for a state
+function automatic bit [31:0] phase_lanes(bit [63:0] state);
+  bit [31:0] lanes;
+  for (int l = 0; l < 32; l++) lanes[l] = state[PHASE_A[l]] ^ state[PHASE_B[l]] ^ state[PHASE_C[l]];
+  return lanes;
 endfunction
 
 // Random integer in [low, high]
