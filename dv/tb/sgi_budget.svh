@@ -15,7 +15,10 @@ typedef enum int {
   SGI_BUDGET_SHIFT,
   SGI_BUDGET_LOS,
   SGI_BUDGET_POLL,
-  SGI_BUDGET_END
+  SGI_BUDGET_END,
+  SGI_BUDGET_PRPG,
+  SGI_BUDGET_BLOCK_SHIFT,
+  SGI_BUDGET_BLOCK_CAPTURE
 } sgi_budget_kind_e;
 
 // One instruction as the budget sees it
@@ -27,6 +30,9 @@ typedef struct {
   int               records;
   bit               near_end;
   int               release_floor;
+  // First SHIFT of an LBIST block, and the unload that ends it
+  bit               block_first;
+  bit               block_last;
 } sgi_budget_item_t;
 
 // Walks a program through the decode account and the boundary and underrun
@@ -163,6 +169,26 @@ class sgi_budget;
     add(SGI_BUDGET_POLL, 2, length, 0, 0, 1'b0, SGI_BUDGET_EARLY);
   endfunction
 
+  // A PRPG, decoded in two cycles
+  function void add_prpg();
+    add(SGI_BUDGET_PRPG, 2, 0, 0, 0, 1'b0, SGI_BUDGET_EARLY);
+  endfunction
+
+  // A SHIFT of an LBIST block; the first is decoded with the LBIST in two cycles, and its
+  // step is pushed together with its first record
+  function void add_block_shift(int count, int divide, bit first, bit last);
+    add(SGI_BUDGET_BLOCK_SHIFT, first ? 2 : 0, count * divide, divide, count, 1'b0,
+        SGI_BUDGET_EARLY);
+    items[$].block_first = first;
+    items[$].block_last  = last;
+  endfunction
+
+  // The capture of a pattern of an LBIST block, pushed in the cycle after the SHIFT's last
+  // record
+  function void add_block_capture(int length);
+    add(SGI_BUDGET_BLOCK_CAPTURE, 0, length, 0, 0, 1'b0, SGI_BUDGET_EARLY);
+  endfunction
+
   // END, or an instruction that ends the job with a program error
   function void add_end();
     add(SGI_BUDGET_END, 1, 0, 0, 0, 1'b0, SGI_BUDGET_EARLY);
@@ -189,6 +215,7 @@ class sgi_budget;
     case (item.kind)
       SGI_BUDGET_SHIFT: push_after = item.near_end ? 4 : 1;
       SGI_BUDGET_POLL: push_after = 1;
+      SGI_BUDGET_BLOCK_SHIFT: push_after = 2;
       default: push_after = 0;
     endcase
     case (item.kind)
@@ -196,6 +223,9 @@ class sgi_budget;
       SGI_BUDGET_LOS: needed = 1;
       default: needed = 0;
     endcase
+
+    // The records of a block's SHIFT start with its push
+    if (item.kind == SGI_BUDGET_BLOCK_SHIFT) return most(5, (item.records >= 2) ? 7 : 6);
     return most(push_after + 3, (needed > 0) ? needed + 4 : 0);
   endfunction
 
@@ -217,6 +247,9 @@ class sgi_budget;
     int period;
     int back;
     int run_push;
+    int prpg_step;
+    bit prpg_waiting;
+    int block_issue;
     bit boundary;
     bit started;
     reset_results();
@@ -227,6 +260,9 @@ class sgi_budget;
     boundary     = 1'b0;
     run_push     = SGI_BUDGET_NONE;
     started      = 1'b0;
+    prpg_step    = -1;
+    prpg_waiting = 1'b0;
+    block_issue  = SGI_BUDGET_EARLY;
 
     foreach (items[i]) begin
       push.push_back(SGI_BUDGET_NONE);
@@ -242,6 +278,17 @@ class sgi_budget;
       if (items[i].kind == SGI_BUDGET_UNTIMED) begin
         decoded[i] = decode_at;
         decode_at += items[i].decode;
+        continue;
+      end
+
+      // A PRPG waits at decode while the register is held for a step already pushed, until
+      // the cycle after that step begins and takes it
+      if (items[i].kind == SGI_BUDGET_PRPG) begin
+        if (prpg_step >= 0) decode_at = most(decode_at, begins[prpg_step] + 1);
+        decoded[i]   = decode_at;
+        decode_at += items[i].decode;
+        prpg_waiting = 1'b1;
+        prpg_step    = -1;
         continue;
       end
 
@@ -270,11 +317,25 @@ class sgi_budget;
         decode_at = most(decode_at, free_at - start_lead - dispatch_offset(items[i]));
       end
 
-      // Decode and push; a SHIFT is decoded without room and pushed with it
+      // Decode and push; a SHIFT is decoded without room and pushed with it. The steps of a
+      // block are pushed one entry a cycle behind the LBIST's two decode cycles, a SHIFT
+      // together with its first record.
       case (items[i].kind)
         SGI_BUDGET_SHIFT: begin
           d       = decode_at;
           push[i] = most(items[i].near_end ? d + 4 : d + 1, room);
+        end
+        SGI_BUDGET_BLOCK_SHIFT: begin
+          if (items[i].block_first) begin
+            d = most(decode_at, room);
+            block_issue = d + 2;
+          end else d = block_issue;
+          back = issue.size() - SGI_BUDGET_DEPTH;
+          push[i] = most(most(block_issue, room), (back >= 0) ? due[back] : SGI_BUDGET_EARLY);
+        end
+        SGI_BUDGET_BLOCK_CAPTURE: begin
+          d       = block_issue;
+          push[i] = most(block_issue, room);
         end
         SGI_BUDGET_POLL: begin
           d       = most(most(decode_at, room - 1), poll_taken + 1);
@@ -287,8 +348,14 @@ class sgi_budget;
       endcase
       decoded[i] = d;
 
+      // The first step behind a PRPG takes its register
+      if (prpg_waiting) begin
+        prpg_step    = i;
+        prpg_waiting = 1'b0;
+      end
+
       // Issue times of the records that do not depend on this step
-      next_issue = d + 1;
+      next_issue = (items[i].kind == SGI_BUDGET_BLOCK_SHIFT) ? push[i] : d + 1;
       if (items[i].records > 0) begin
         first_record[i] = issue.size();
         back            = issue.size() - SGI_BUDGET_DEPTH;
@@ -328,7 +395,8 @@ class sgi_budget;
       for (int p = 0; p < items[i].records; p++) begin
         back = issue.size() - SGI_BUDGET_DEPTH;
         if (back >= 0) next_issue = most(next_issue, due[back]);
-        period = (items[i].kind == SGI_BUDGET_SHIFT) ? begin_at + p * items[i].divide : begin_at;
+        period = (items[i].kind inside {SGI_BUDGET_SHIFT, SGI_BUDGET_BLOCK_SHIFT}) ?
+            begin_at + p * items[i].divide : begin_at;
         issue.push_back(next_issue);
         due.push_back(period);
         if (started && period - next_issue - 4 < slack) slack = most(0, period - next_issue - 4);
@@ -341,10 +409,16 @@ class sgi_budget;
       end
 
       // Decode on behind the last record; a POLL holds the next POLL until
-      // the port engine takes its register
+      // the port engine takes its register. Inside a block the next entry follows the last
+      // one, and the instruction behind the block is decoded after its unload.
       if (items[i].kind == SGI_BUDGET_POLL) begin
         decode_at  = d + 2;
         poll_taken = begin_at - 2;
+      end else if (items[i].kind == SGI_BUDGET_BLOCK_SHIFT) begin
+        block_issue = next_issue;
+        if (items[i].block_last) decode_at = next_issue;
+      end else if (items[i].kind == SGI_BUDGET_BLOCK_CAPTURE) begin
+        block_issue = push[i] + 1;
       end else begin
         decode_at = most(next_issue, push[i] + 1);
       end

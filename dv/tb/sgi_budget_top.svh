@@ -31,11 +31,14 @@ class sgi_budget_top;
   static function int step_words(sgi_step step);
     case (step.kind)
       SK_SHIFT: begin
-        int bits = step.width * ((step.stim_fill ? 0 : 1) + (step.exp_en ? 1 : 0) +
+        int bits = step.width * ((step.stim_fill || step.prpg ? 0 : 1) + (step.exp_en ? 1 : 0) +
                                  (step.mask_mode == 2 ? 1 : 0));
+        if (step.block >= 0) return 4;
         return 2 + (step.stim_fill ? 1 : 0) + int'((longint'(step.count) * bits + 31) / 32);
       end
-      SK_ATSPEED: return step.los ? 3 : 2;
+      SK_CAPTURE: return step.block >= 0 ? 4 : 1;
+      SK_PRPG: return 5;
+      SK_ATSPEED: return step.block >= 0 ? 4 : (step.los ? 3 : 2);
       SK_POLL: return 6;
       SK_BOUNDARY: return 2;
       SK_MISR: return 5;
@@ -47,7 +50,8 @@ class sgi_budget_top;
   // A SHIFT with streamed data whose count reaches a quarter of the words left takes the
   // slow length check, which pushes its step four cycles after the decode
   static function bit near_end(sgi_step step, int prog_words);
-    int streams = (step.stim_fill ? 0 : 1) + (step.exp_en ? 1 : 0) + (step.mask_mode == 2 ? 1 : 0);
+    int streams = (step.stim_fill || step.prpg ? 0 : 1) + (step.exp_en ? 1 : 0) +
+        (step.mask_mode == 2 ? 1 : 0);
     return streams > 0 && step.count >= (prog_words - step.word_index) / 4;
   endfunction
 
@@ -71,12 +75,22 @@ class sgi_budget_top;
       // The step itself
       item_of_step.push_back(budget.items.size());
       case (step.kind)
-        SK_SHIFT: budget.add_shift(step.count, step.divide, near_end(step, prog_words));
-        SK_CAPTURE, SK_UPDATE, SK_IDLE: budget.add_step(step.length());
+        SK_SHIFT: begin
+          if (step.block >= 0) begin
+            budget.add_block_shift(step.count, step.divide, step.block_step == 0,
+                                   step.block_step == 2 * step.block_patterns);
+          end else budget.add_shift(step.count, step.divide, near_end(step, prog_words));
+        end
+        SK_CAPTURE, SK_UPDATE, SK_IDLE: begin
+          if (step.block >= 0) budget.add_block_capture(step.length());
+          else budget.add_step(step.length());
+        end
         SK_ATSPEED: begin
-          if (step.los) budget.add_los(step.count);
+          if (step.block >= 0) budget.add_block_capture(step.count);
+          else if (step.los) budget.add_los(step.count);
           else budget.add_step(step.count);
         end
+        SK_PRPG: budget.add_prpg();
         SK_POLL: begin
           int length = step.length();
           budget.add_poll(length > 0 ? length : step.attempt_length());
