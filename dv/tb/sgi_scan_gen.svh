@@ -31,6 +31,12 @@ class sgi_gen_cfg;
   int      poll_pct         = 0;
   int      collect_pct      = 0;
   int      poll_timeout_pct = 0;
+  // Patterns replaced by an LBIST block, loads taken from the PRPG, and PRPG reloads between
+  // patterns. Also drawn only when set.
+  int      lbist_pct        = 0;
+  int      prpg_shift_pct   = 0;
+  int      prpg_reload_pct  = 0;
+  int      lbist_max_k      = 4;
 
   constraint c_mode {mode inside {[0 : 2]};}
   constraint c_patterns {num_patterns inside {[1 : 6]};}
@@ -116,12 +122,12 @@ class sgi_scan_gen;
   endfunction
 
   function sgi_instr add_shift(int count, bit stim_fill, bit exp_en, int mask_mode, bit rsp,
-                               bit [31:0] fill = 0, bit collect = 0);
+                               bit [31:0] fill = 0, bit collect = 0, bit prpg = 0);
     sgi_instr instr;
-    int bits = width * ((stim_fill ? 0 : 1) + (exp_en ? 1 : 0) + (mask_mode == 2 ? 1 : 0));
+    int bits = width * ((stim_fill || prpg ? 0 : 1) + (exp_en ? 1 : 0) + (mask_mode == 2 ? 1 : 0));
     int need = min_divide_for(bits);
     if (divide < need) set_port(width, par, need);
-    instr = prog.shift(count, stim_fill, exp_en, mask_mode, rsp, fill, collect);
+    instr = prog.shift(count, stim_fill, exp_en, mask_mode, rsp, fill, collect, prpg);
     foreach (instr.stim[i]) begin
       instr.stim[i]  = $urandom() & low_mask(width);
       instr.maskv[i] = mask_mode == 2 ? ($urandom() & $urandom() & low_mask(width)) : 0;
@@ -265,6 +271,30 @@ class sgi_scan_gen;
     return urand(1, 3);
   endfunction
 
+  // Whether the PRPG source is drawn at all, so that older settings keep their draws
+  function bit uses_prpg();
+    return cfg.lbist_pct > 0 || cfg.prpg_shift_pct > 0;
+  endfunction
+
+  function void load_prpg();
+    bit [63:0] prpg_seed = {$urandom(), $urandom()};
+    if (prpg_seed == 0) prpg_seed = 1;
+    prog.prpg(chance(70) ? PRPG_TAPS : ({$urandom(), $urandom()} | 64'h1), prpg_seed);
+  endfunction
+
+  // One LBIST block in place of a stored pattern: every chain bit loaded from the PRPG
+  function void lbist_pattern(int depth);
+    int  mask_mode = pick_mask_mode();
+    int  patterns = urand(1, cfg.lbist_max_k);
+    bit  at = chance(cfg.atspeed_pct);
+    bit  collect = cfg.collect_pct > 0 && chance(cfg.collect_pct);
+    int  window = urand(24, 60);
+    if (mask_mode == 2) mask_mode = 1;
+    void'(prog.lbist(patterns, depth, mask_mode, collect, at, at ? urand(1, 4) : 1,
+                     at ? 8'(urand(0, 255)) : 8'h0, at ? window : (chance(50) ? 0 : $urandom())));
+    note_step(depth * divide);
+  endfunction
+
   // Scan test of the core chains
   function void scan_patterns();
     int chains = wrapper.core.num_chains();
@@ -285,6 +315,7 @@ class sgi_scan_gen;
       int mask_mode;
       pattern_index += urand(1, 5);
       if (cfg.random_steps && chance(cfg.pattern_run_pct)) pattern_run();
+      if (uses_prpg() && p > 0 && chance(cfg.prpg_reload_pct)) load_prpg();
       prog.pattern(pattern_index);
       if (cfg.random_steps && chance(30)) begin
         bit [31:0] lanes_masked = $urandom() & low_mask(width);
@@ -297,14 +328,23 @@ class sgi_scan_gen;
         set_port(width, par, new_divide);
       end
 
+      // A block of pseudo-random patterns, with the pattern's CHECK in pattern mode
+      if (cfg.lbist_pct > 0 && chance(cfg.lbist_pct)) begin
+        lbist_pattern(depth);
+        if (cfg.mode == RES_PATTERN_MODE) void'(prog.check());
+        continue;
+      end
+
       // Load, then capture at WRCK or at speed
       mask_mode = pick_mask_mode();
       if (cfg.overlap && p > 0) begin
-        void'(add_shift(depth, cfg.fill_stim && chance(20), exp_en, mask_mode, 1, $urandom(),
-                        cfg.collect_pct > 0 && chance(cfg.collect_pct)));
+        bit prpg = cfg.prpg_shift_pct > 0 && chance(cfg.prpg_shift_pct);
+        void'(add_shift(depth, !prpg && cfg.fill_stim && chance(20), exp_en, mask_mode, 1,
+                        $urandom(), cfg.collect_pct > 0 && chance(cfg.collect_pct), prpg));
       end else begin
+        bit prpg = cfg.prpg_shift_pct > 0 && chance(cfg.prpg_shift_pct);
         void'(add_shift(depth + (cfg.random_steps ? urand(0, 3) : 0), 0, 0, 0, 0, 0,
-                        cfg.collect_pct > 0 && chance(cfg.collect_pct / 3)));
+                        cfg.collect_pct > 0 && chance(cfg.collect_pct / 3), prpg));
       end
       maybe_dcmp(cfg.dcmp_pct);
       if (chance(cfg.atspeed_pct)) add_atspeed(chance(cfg.los_pct));
@@ -336,6 +376,7 @@ class sgi_scan_gen;
     dcmp_state = taps[31:0] ^ seed[63:32] ^ 32'h9E37_79B9;
     if (dcmp_state == 0) dcmp_state = 1;
     maybe_dcmp(cfg.dcmp_pct);
+    if (uses_prpg()) load_prpg();
   endfunction
 
   function sgi_program build();
@@ -365,7 +406,9 @@ class sgi_scan_gen;
                                     good);
     foreach (prog.instrs[i]) begin
       sgi_instr instr = prog.instrs[i];
-      if (instr.opcode == OPC_SHIFT && instr.rsp) begin
+      if (instr.raw.size() == 0 && instr.opcode == OPC_LBIST) begin
+        k += int'(instr.ext[0]) * int'(instr.ext[1]);
+      end else if (instr.opcode == OPC_SHIFT && instr.rsp) begin
         for (int p = 0; p < instr.count; p++) instr.expv[p] = result.responses[k++];
       end else if (instr.opcode == OPC_SHIFT && instr.exp_en) begin
         foreach (instr.expv[p]) instr.expv[p] = $urandom() & low_mask(instr.width);
