@@ -46,6 +46,26 @@ typedef enum int {
   SELF_FAIL
 } tb_self_event_e;
 
+// Logic BIST steps played on the pins as the model gave them
+typedef enum int {
+  LB_CAPTURE_WRCK,
+  LB_CAPTURE_LOC,
+  LB_MASK_0,
+  LB_MASK_1,
+  LB_MASK_3,
+  LB_COLLECT,
+  LB_K_ONE,
+  LB_K_MANY,
+  LB_L_ONE,
+  LB_PRPG_W1,
+  LB_PRPG_W16,
+  LB_PRPG_W32,
+  LB_PRPG_EXP,
+  LB_SELF_TEST,
+  LB_PATTERN_MODE,
+  LB_BIT_RERUN
+} tb_lbist_event_e;
+
 class sgi_coverage;
   sgi_env env;
   // Cycles in which AW or W was valid and not ready
@@ -55,6 +75,8 @@ class sgi_coverage;
   int     data_after_drop_jobs;
   bit     ecc_seen[tb_ecc_event_e];
   bit     self_seen[tb_self_event_e];
+  bit     lbist_seen[tb_lbist_event_e];
+  bit     illegal_seen[tb_illegal_e];
 
   covergroup cg_corner with function sample (int corner);
     cp_corner: coverpoint corner {
@@ -82,6 +104,7 @@ class sgi_coverage;
       bins misr = {SK_MISR};
       bins check = {SK_CHECK};
       bins poll = {SK_POLL};
+      bins prpg = {SK_PRPG};
       bins end_step = {SK_END};
       bins error = {SK_ERROR};
     }
@@ -201,7 +224,44 @@ class sgi_coverage;
     }
   endgroup
 
+  covergroup cg_lbist with function sample (int event_kind);
+    cp_event: coverpoint event_kind {
+      bins capture_wrck = {LB_CAPTURE_WRCK};
+      bins capture_loc = {LB_CAPTURE_LOC};
+      bins mask_none = {LB_MASK_0};
+      bins mask_static = {LB_MASK_1};
+      bins mask_all = {LB_MASK_3};
+      bins collect = {LB_COLLECT};
+      bins k_one = {LB_K_ONE};
+      bins k_many = {LB_K_MANY};
+      bins l_one = {LB_L_ONE};
+      bins prpg_w1 = {LB_PRPG_W1};
+      bins prpg_w16 = {LB_PRPG_W16};
+      bins prpg_w32 = {LB_PRPG_W32};
+      bins prpg_shift_exp = {LB_PRPG_EXP};
+      bins self_test = {LB_SELF_TEST};
+      bins pattern_mode = {LB_PATTERN_MODE};
+      bins bit_rerun = {LB_BIT_RERUN};
+    }
+  endgroup
+
+  // Causes of ILLEGAL_INSTR of the logic BIST instructions, from jobs that ended with it
+  covergroup cg_lbist_illegal with function sample (int reason);
+    cp_reason: coverpoint reason {
+      bins zero_k = {ILL_ZERO_K};
+      bins zero_l = {ILL_ZERO_L};
+      bins mask_mode_2 = {ILL_MASK_MODE_2};
+      bins los = {ILL_LOS};
+      bins window = {ILL_WINDOW};
+      bins reserved = {ILL_RESERVED};
+      bins count_high = {ILL_COUNT_HIGH};
+      bins prpg_and_stim = {ILL_PRPG_STIM};
+    }
+  endgroup
+
   function new();
+    cg_lbist  = new();
+    cg_lbist_illegal = new();
     cg_self   = new();
     cg_ecc    = new();
     cg_crc    = new();
@@ -380,6 +440,50 @@ class sgi_coverage;
     sample_bist(job);
     sample_crc(job);
     sample_self_test(job);
+    sample_lbist(job);
+  endfunction
+
+  local function void lbist_hit(tb_lbist_event_e event_kind);
+    cg_lbist.sample(int'(event_kind));
+    lbist_seen[event_kind] = 1;
+  endfunction
+
+  // Only jobs whose outcome agreed with the model, and steps that matched on the pins (every
+  // step of a self-test job whose stimulus matched)
+  local function void sample_lbist(sgi_job job);
+    int expected = job.expect_cause >= 0 ? job.expect_cause : job.pred.cause;
+    bit self_played = job.self_test && job.data_cycles_checked > 0;
+    if (job.cause() != expected || !job.dispatched || job.pin_mismatches != 0) return;
+    if (expected == CA_ILLEGAL_INSTR && job.pred.last_step >= 0 &&
+        job.pred.steps[job.pred.last_step].illegal > ILL_OTHER) begin
+      tb_illegal_e why = job.pred.steps[job.pred.last_step].illegal;
+      cg_lbist_illegal.sample(int'(why));
+      illegal_seen[why] = 1;
+    end
+    foreach (job.pred.steps[i]) begin
+      sgi_step step = job.pred.steps[i];
+      if (i > job.pred.last_step) break;
+      if (!(step.played || (self_played && step.timed()))) continue;
+      if (step.kind == SK_SHIFT && step.prpg) begin
+        if (step.width == 1) lbist_hit(LB_PRPG_W1);
+        if (step.width == 16) lbist_hit(LB_PRPG_W16);
+        if (step.width == 32) lbist_hit(LB_PRPG_W32);
+        if (step.exp_en) lbist_hit(LB_PRPG_EXP);
+        if (step.exp_en && job.mode == RES_BIT_MODE && step.block < 0) lbist_hit(LB_BIT_RERUN);
+      end
+      if (step.block < 0) continue;
+      if (job.self_test) lbist_hit(LB_SELF_TEST);
+      if (job.mode == RES_PATTERN_MODE) lbist_hit(LB_PATTERN_MODE);
+      if (step.kind == SK_CAPTURE) lbist_hit(LB_CAPTURE_WRCK);
+      if (step.kind == SK_ATSPEED) lbist_hit(LB_CAPTURE_LOC);
+      if (step.kind != SK_SHIFT || step.block_step != 2 * step.block_patterns) continue;
+
+      // The unload ends a block that played whole
+      lbist_hit(step.mask_mode == 0 ? LB_MASK_0 : step.mask_mode == 1 ? LB_MASK_1 : LB_MASK_3);
+      if (step.collect) lbist_hit(LB_COLLECT);
+      lbist_hit(step.block_patterns == 1 ? LB_K_ONE : LB_K_MANY);
+      if (step.block_length == 1) lbist_hit(LB_L_ONE);
+    end
   endfunction
 
   local function void self_hit(tb_self_event_e event_kind);
@@ -485,6 +589,12 @@ class sgi_coverage;
       string seen = "";
       foreach (self_seen[kind]) seen = {seen, " ", kind.name()};
       $display("COVER %s: self-test %0.1f%%,%s", name, cg_self.get_coverage(), seen);
+    end
+    if (lbist_seen.num() > 0 || illegal_seen.num() > 0) begin
+      string seen = "";
+      foreach (lbist_seen[kind]) seen = {seen, " ", kind.name()};
+      foreach (illegal_seen[why]) seen = {seen, " ", why.name()};
+      $display("COVER %s: logic BIST%s", name, seen);
     end
     if (ecc_seen.num() > 0) begin
       string seen = "";
