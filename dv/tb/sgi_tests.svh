@@ -3,6 +3,7 @@
 `include "sgi_tests_crc_load.svh"
 `include "sgi_tests_ecc.svh"
 `include "sgi_tests_selftest.svh"
+`include "sgi_tests_lbist.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -87,6 +88,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
         "selftest_beside_real", "selftest_timed", "selftest_crc", "selftest_causes",
         "selftest_random", "selftest_fault_causes": begin
       sgi_test_selftest test = new(env, name);
+      return test;
+    end
+    "prpg_stimulus", "prpg_torn_read", "lbist_timing", "lbist_diagnosis", "lbist_collect_hold",
+        "lbist_illegal", "lbist_abort", "lbist_selftest", "lbist_delivery", "lbist_random": begin
+      sgi_test_lbist test = new(env, name);
       return test;
     end
     default: begin
