@@ -169,7 +169,7 @@ class sgi_test_aborts extends sgi_test_base;
       sgi_program prog = short_scan(c, RES_CORE_MODE, "illegal_then_abort");
       sgi_instr   raw = new();
       sgi_job     job;
-      raw.raw.push_back(32'h1600_0000);
+      raw.raw.push_back(32'h1700_0000);
       prog.instrs.insert(prog.instrs.size() - 2, raw);
       prog.pack();
       job = new_job("abort_after_illegal", c, prog, 40'h60_4000_0000, RES_CORE_MODE);

@@ -21,7 +21,7 @@ class sgi_test_sched extends sgi_test_base;
     string         what[$];
     sgi_job        jobs[$];
     bad = '{
-        32'h1600_0000,
+        32'h1700_0000,
         32'h0100_0040,
         32'h0100_0003,
         32'h0100_0021,

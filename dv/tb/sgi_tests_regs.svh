@@ -54,7 +54,9 @@ class sgi_test_regs extends sgi_test_base;
         '{R_HOLD_COUNT, 0, 0, "HOLD_COUNT"},
         '{R_PROG_CRC, 0, 32'hFFFF_FFFF, "PROG_CRC"},
         '{R_VERIFY_LEAD, 0, 32'hFFFF_FFFF, "VERIFY_LEAD"},
-        '{R_CRC_RESULT, 0, 0, "CRC_RESULT"}
+        '{R_CRC_RESULT, 0, 0, "CRC_RESULT"},
+        '{R_PRPG_LO, 0, 0, "PRPG_LO"},
+        '{R_PRPG_HI, 0, 0, "PRPG_HI"}
     };
   endfunction
 
@@ -567,9 +569,9 @@ class sgi_test_regs extends sgi_test_base;
           13'h001,
           13'h00A,
           13'h103,
-          chan_addr(0, 8'h80),
+          chan_addr(0, 8'h88),
           chan_addr(NCH - 1, 8'hFC),
-          chan_addr(urand(0, NCH - 1), 8'(urand('h20, 'h3F) * 4))
+          chan_addr(urand(0, NCH - 1), 8'(urand('h22, 'h3F) * 4))
       };
       for (int page = NCH + 1; page < 32; page++)
       bad.push_back(13'(page * 'h100 + urand(0, 63) * 4));

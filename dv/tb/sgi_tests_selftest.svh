@@ -847,7 +847,7 @@ class sgi_test_selftest extends sgi_test_base;
       sgi_job           job;
       if (k == 0) begin
         sgi_instr raw = new();
-        raw.raw.push_back(32'h1600_0000);
+        raw.raw.push_back(32'h1700_0000);
         kap.prog.instrs.insert(kap.prog.instrs.size() - 1, raw);
         kap.prog.pack();
       end
