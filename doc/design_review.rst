@@ -409,3 +409,76 @@ They are fixed as follows (R4 rows).
      - The flag is cleared only when a job enters VERIFY or WAIT from
        IDLE, and a correction in the posting cycle still counts.
      - top_ecc_crc, top_ecc_small_crc, top_ecc_inject, regs_ecc
+
+Logic BIST and test access port
+===============================
+
+The plan for the logic BIST pattern source of release 1.6 and the test
+access port of release 1.7 was reviewed before their design by a reviewer
+who had only the requirements and the plan. Release 1.6 covers DR-27 and
+DR-28. DR-25, DR-26 and DR-29 belong to the test access port of the next
+release, which is not built yet, so no test covers them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 36 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-25
+     - high
+     - Each end of the test access port's request and acknowledge toggles
+       was reset by its own domain alone. After an odd number of accesses a
+       START written through the port set the request to 0, ``rst_ni`` fell
+       before the clk side took it and cleared that side to 0, so the port
+       reported an access done that was never made. With an even count the
+       same steps gave an error, an idle ``rst_ni`` could replay the held
+       write, and TRST_N alone read as a new request.
+     - Either reset clears both toggles and every synchronizer flop of the
+       crossing, released through each domain's reset synchronizer. The
+       held write data is never reset by the port. An access in flight at a
+       crossing reset is made in full or not at all and reports the error
+       flag, and an Update-DR while the crossing is in reset sets the error
+       flag at once.
+     - none yet, test access port of release 1.7
+   * - DR-26
+     - medium
+     - TIMER_HI returned the value latched by the last TIMER_LO read of
+       either host. The test access port read TIMER_LO at 0x6_FFFF_FFF0,
+       the host read TIMER_LO after the carry, and the port's TIMER_HI read
+       gave 7, so a START_TIME came 2\ :sup:`32` cycles (13.4 s) late.
+     - One TIMER_HI latch per host, set only by that host's TIMER_LO read.
+     - none yet, test access port of release 1.7
+   * - DR-27
+     - low
+     - PRPG_LO and PRPG_HI could be read at any time while the PRPG steps
+       every second cycle, so a pair came from two states.
+     - A PRPG_LO read latches the high half for the next PRPG_HI read.
+     - top_prpg_torn_read
+   * - DR-28
+     - low
+     - A collecting LBIST block at W = 32 and D = 2 under a long WREADY
+       stall is lengthened by the collect hold, so the block did not take
+       exactly the cycles of its sequence.
+     - The exact length is stated for blocks without COLLECT. A collecting
+       block is held as a collecting SHIFT is, and the held cycles are
+       counted in HOLD_COUNT.
+     - top_lbist_collect_hold, top_lbist_timing
+   * - DR-29
+     - low
+     - The safety controller was to judge a job from IRQ_STATUS, which shows
+       only the causes enabled in the host's CAUSE_EN. Enabling them
+       interrupts the host for jobs it did not start, and the host's clear
+       removes them.
+     - The safety controller judges a job from the channel's STATUS
+       (outcome, verdict and cause), which no host clears. IRQ_STATUS and
+       CAUSE_EN stay the host's.
+     - none yet, test access port of release 1.7
+
+The review found the LBIST step rate within the decode account (three
+entries for every four-cycle pattern at L = 1 and D = 2), the PRPG step
+and the three-input phase shifter within the clock, and the ILLEGAL_INSTR
+list complete.
