@@ -91,7 +91,7 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       return test;
     end
     "prpg_stimulus", "prpg_torn_read", "lbist_timing", "lbist_diagnosis", "lbist_collect_hold",
-        "lbist_illegal", "lbist_abort", "lbist_selftest", "lbist_delivery", "lbist_random": begin
+        "lbist_illegal", "lbist_abort", "lbist_selftest", "lbist_delivery", "lbist_random", "lbist_budget": begin
       sgi_test_lbist test = new(env, name);
       return test;
     end

@@ -31,6 +31,7 @@ class sgi_test_lbist extends sgi_test_base;
       "lbist_selftest": test_selftest();
       "lbist_delivery": test_delivery();
       "lbist_random": test_random();
+      "lbist_budget": test_budget();
       default: super.body();
     endcase
   endtask
@@ -1361,5 +1362,180 @@ class sgi_test_lbist extends sgi_test_base;
            jobs.size(), blocks, prpg_shifts, in_ring, budget_waits));
     require(blocks > 0 && prpg_shifts > 0, "LBIST blocks and PRPG SHIFTs in the programs");
     require(env.jobs_checked == jobs.size(), "every job checked");
+  endtask
+  // Decode budget
+
+  // PRPG a, a step of the given kind (0 IDLE, 1 CAPTURE), PRPG b, maybe a PATTERN, then a SHIFT
+  // from the PRPG at divide D. The second PRPG waits at decode until the step between begins,
+  // so the SHIFT is decoded three cycles into that step.
+  function sgi_program hold_program(int c, int divide, int kind, int idle, bit boundary,
+                                    string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_program       prog = new_program(prog_name);
+    int               width = narrower(wrapper.core.num_chains(), TB_MAX_PORT_W);
+    load_wir(prog, wrapper, wrapper.op_intest_parallel);
+    prog.port(width, 1, divide);
+    prog.idle(24);
+    prog.prpg(PRPG_TAPS, {$urandom(), $urandom()});
+    if (kind == 0) prog.idle(idle);
+    else prog.capture();
+    prog.prpg(PRPG_TAPS, {$urandom(), $urandom()});
+    if (boundary) prog.pattern(1);
+    void'(prog.prpg_shift(8, 0, 0, 1));
+    prog.idle(8);
+    prog.end_program();
+    prog.pack();
+    return prog;
+  endfunction
+
+  // An LBIST behind a SHIFT of 24 cycles at D = 2, whose records run nine ahead, so that the
+  // instruction behind the SHIFT is decoded 19 cycles before it ends. Padding words, short
+  // steps and a PATTERN then move the LBIST's decode towards the end of the SHIFT.
+  function sgi_program block_behind_program(int c, int pad, int short_steps, int kind,
+                                            int length, bit boundary, string prog_name);
+    sgi_wrapper_model wrapper = env.agent[c].wrapper;
+    sgi_program       prog = new_program(prog_name);
+    int               width = narrower(wrapper.core.num_chains(), TB_MAX_PORT_W);
+    load_wir(prog, wrapper, wrapper.op_intest_parallel);
+    prog.port(width, 1, 2);
+    prog.prpg(PRPG_TAPS, {$urandom(), $urandom()});
+    prog.idle(24);
+    void'(prog.prpg_shift(24, 0, 0, 0));
+    repeat (pad) prog.select(0);
+    repeat (short_steps) begin
+      if (kind == 0) prog.idle(1);
+      else prog.capture();
+    end
+    if (boundary) prog.pattern(1);
+    void'(prog.lbist(3, length, 0));
+    if (boundary) prog.pattern(2);
+    prog.capture();
+    prog.end_program();
+    prog.pack();
+    return prog;
+  endfunction
+
+  // Programs on the edge of the decode budget: each must end as the budget gives, with its
+  // waits, or with UNDERRUN where it gives one
+  task automatic test_budget();
+    sgi_program programs[$];
+    string      labels[$];
+    int         total = 0;
+    int         matched = 0;
+    int         underruns = 0;
+
+    // PRPG held behind the step between two PRPGs: in time from D = 8 or IDLE 8 on
+    for (int n = 0; n < 4; n++) begin
+      int divides[4] = '{2, 3, 7, 8};
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int boundary = 0; boundary < 2; boundary++) begin
+          int    divide = divides[n];
+          int    idle = kind == 0 ? divide : 0;
+          string label = $sformatf("PRPG held behind %s at D = %0d%s",
+                                   kind == 0 ? $sformatf("IDLE %0d", idle) : "CAPTURE", divide,
+                                   boundary ? ", PATTERN" : "");
+          sgi_program    prog = hold_program(programs.size() % NCH, divide, kind, idle, boundary,
+                                             label);
+          sgi_budget_top plan = sgi_budget_top::of_program(prog);
+          if (!boundary) begin
+            sgi_report::check(plan.budget.underrun == (divide < 8), label, $sformatf(
+                              "the decode budget gives %s, worked out by hand %s",
+                              plan.budget.underrun ? "an UNDERRUN" : "no UNDERRUN",
+                              divide < 8 ? "an UNDERRUN" : "none"));
+          end else begin
+            // The PATTERN itself is decoded three cycles into the step in front of it
+            sgi_report::check(plan.budget.underrun == (divide < 6) &&
+                              (divide < 6 || plan.total_wait == 9 - divide), label, $sformatf(
+                              "the decode budget gives %s, worked out by hand %s",
+                              plan.budget.underrun ? "an UNDERRUN" :
+                              $sformatf("%0d wait cycles", plan.total_wait),
+                              divide < 6 ? "an UNDERRUN" : $sformatf("%0d wait cycles",
+                                                                      9 - divide)));
+          end
+          programs.push_back(prog);
+          labels.push_back(label);
+          if (programs.size() == NCH) run_budget_batch(programs, labels, total, matched, underruns);
+        end
+      end
+    end
+
+    // LBIST decoded from 19 to 12 cycles before the SHIFT in front ends: its first record,
+    // issued two cycles after the decode, is late from 14 padding words on, or from 13 with
+    // the PATTERN's decode cycle, which then waits instead
+    for (int pad = 10; pad <= 17; pad++) begin
+      for (int boundary = 0; boundary < 2; boundary++) begin
+        int            length = 1 + pad % 2;
+        string         label = $sformatf("LBIST L = %0d behind %0d padding words%s", length, pad,
+                                         boundary ? ", PATTERN" : "");
+        sgi_program    prog = block_behind_program(programs.size() % NCH, pad, 0, 0, length,
+                                                   boundary, label);
+        sgi_budget_top plan = sgi_budget_top::of_program(prog);
+        bit            late = boundary ? pad > 16 : pad > 13;
+        int            wait_cycles = boundary && !late && pad > 12 ? pad - 12 : 0;
+        sgi_report::check(plan.budget.underrun == late && plan.total_wait == wait_cycles, label,
+                          $sformatf("the decode budget gives %s, worked out by hand %s",
+                                    plan.budget.underrun ? "an UNDERRUN" :
+                                    $sformatf("%0d wait cycles", plan.total_wait),
+                                    late ? "an UNDERRUN" : $sformatf("%0d wait cycles",
+                                                                     wait_cycles)));
+        programs.push_back(prog);
+        labels.push_back(label);
+        if (programs.size() == NCH) run_budget_batch(programs, labels, total, matched, underruns);
+      end
+    end
+
+    // Short steps between the padding and the LBIST
+    for (int short_steps = 1; short_steps <= 2; short_steps++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int boundary = 0; boundary < 2; boundary++) begin
+          string      label = $sformatf("LBIST L = 1 behind 12 padding words and %0d %s%s",
+                                        short_steps, kind == 0 ? "IDLE 1" : "CAPTURE",
+                                        boundary ? ", PATTERN" : "");
+          sgi_program prog = block_behind_program(programs.size() % NCH, 12, short_steps, kind,
+                                                  1, boundary, label);
+          programs.push_back(prog);
+          labels.push_back(label);
+          if (programs.size() == NCH) run_budget_batch(programs, labels, total, matched, underruns);
+        end
+      end
+    end
+    if (programs.size() > 0) run_budget_batch(programs, labels, total, matched, underruns);
+    result($sformatf("%0d of %0d programs ran as the decode budget gives, %0d of them ending in UNDERRUN",
+                     matched, total, underruns));
+    require(total == 40 && matched == total, "every program as the decode budget gives");
+    require(underruns > 0, "PRPGs held into an UNDERRUN");
+  endtask
+
+  task automatic run_budget_batch(ref sgi_program programs[$], ref string labels[$],
+                                  ref int total, ref int matched, ref int underruns);
+    sgi_job jobs[$];
+    foreach (programs[i]) begin
+      sgi_job        job = new_job(labels[i], i, programs[i],
+                                   40'h7A_0000_0000 + 40'(total) * 40'h10_0000, RES_CORE_MODE);
+      sgi_budget_top plan = sgi_budget_top::of_program(programs[i]);
+      sgi_report::info(name, $sformatf("%s: the decode budget gives %s", labels[i],
+                                       plan.budget.underrun ? "an UNDERRUN" :
+                                       $sformatf("%0d wait cycles", plan.total_wait)));
+      if (plan.budget.underrun) begin
+        job.expect_cause = CA_UNDERRUN;
+        env.underrun_expected[i]++;
+        underruns++;
+      end
+      jobs.push_back(job);
+      total++;
+    end
+    foreach (jobs[i]) env.start_job(jobs[i]);
+    finish_jobs(jobs, 20000);
+    foreach (jobs[i]) begin
+      sgi_job job = jobs[i];
+      int     expected = job.expect_cause >= 0 ? job.expect_cause : CA_DONE;
+      require(env.replayer.plan_of(job) != null, $sformatf("%s: held to the decode budget",
+                                                          job.name));
+      if (job.cause() == expected && job.pin_mismatches == 0) matched++;
+      else sgi_report::fail(job.name, $sformatf("ended %s, the decode budget gives %s",
+                                                cause_name(job.cause()), cause_name(expected)));
+    end
+    programs.delete();
+    labels.delete();
   endtask
 endclass
