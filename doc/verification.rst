@@ -54,14 +54,17 @@ PRM model          One quiesce and one isolate partner per channel, with
                    acknowledge left high across jobs and resets, and an
                    acknowledge dropped to cause a loss of isolation.
 Program builder    Writes every instruction of the program format, packs
-                   shift records as specified and fills in each PATTERN's
-                   line count for any base offset.
+                   shift records as specified (without a stimulus field for
+                   a SHIFT from the PRPG) and fills in each PATTERN's line
+                   count for any base offset.
 Scan generator     Builds WIR loads, WBR accesses and scan patterns for a
                    core, and fills expected data and signatures from a run
                    of the reference model on the fault-free core. With
                    random steps, about a third of the patterns are entered
                    through a run of up to eight PATTERNs right behind steps
-                   of one cycle or one WRCK period.
+                   of one cycle or one WRCK period. It can also load the
+                   PRPG, take loads from it and put LBIST blocks in place
+                   of stored patterns.
 Reference model    Decodes a program image, turns it into steps and runs
                    them against its own copy of the wrapper. Each step
                    carries the SelectWIR value and the DCMP levels and
@@ -71,7 +74,9 @@ Reference model    Decodes a program image, turns it into steps and runs
                    the cause of the outcome. It runs every POLL attempt
                    against the wrapper, so it predicts the attempt that
                    matches or the POLL_TIMEOUT, POLL_ATTEMPTS and
-                   POLL_RESP.
+                   POLL_RESP. It expands an LBIST into its steps and
+                   steps its own PRPG through every period of a SHIFT
+                   from the PRPG (see `Logic BIST`_).
 Replay checker     Compares every wrapper output of a channel, ``dcmp_o``
                    included, in every cycle of a job with the schedule, from
                    the dispatch cycle in START_STAMP, then checks the
@@ -811,6 +816,157 @@ S7   the PATTERN records dropped        records missing from the log of the
 
 All seven change the answer (``make selftest-faults``).
 
+Logic BIST
+----------
+
+The reference model keeps the PRPG state and taps of the job. A PRPG
+instruction leaves its taps and seed pending, and the first step with run
+time behind it takes them in its first cycle, so two PRPGs with no step
+between them leave the later one. For every period of a SHIFT from the PRPG
+the model takes the stimulus from the phase shifter of the state before
+the period's step, W lanes of it on WPI or lane 0 on WSI, and then steps
+the state once. The phase shifter table is typed into
+``dv/tb/sgi_tb_types.svh`` from the interface specification, and
+``top_prpg_stimulus`` checks it at hand-worked states (state bit 0 drives
+lane 16 alone, bit 63 drives lanes 9, 20 and 21) and checks the step
+formula from state 1 with the recommended taps over 64 steps. The model
+also decodes the logic BIST example of the interface and must find its
+26,024 cycles and 12,012 PRPG steps.
+
+An LBIST is expanded at decode into the steps it stands for: K times a
+SHIFT of L cycles from the PRPG and its capture, then the unload. The first
+SHIFT samples nothing, and each later one samples with RSP = 1, no expected
+data, the block's MASK mode and, with COLLECT, packs DATA records. The
+capture is a CAPTURE step, or an at-speed LOC step with the block's pulses,
+spacing and window. Every step of a block carries the block's number and
+place, so the replay, the decode budget and the cover points can find it,
+and everything else (responses, MISR, fail and DATA records, the replay on
+the pins, self-test loopback) treats these steps as any other. The model
+refuses a block of more than 4,000,000 shift periods, which no test needs.
+
+After each job that loads or steps the PRPG, the environment reads PRPG_LO
+and then PRPG_HI and compares the pair with the state that the model leaves
+after the steps that ran: after END, after an ILLEGAL_INSTR, LENGTH_ERROR
+or CRC_ERROR at the abort point, and after a POLL_TIMEOUT. A PRPG still
+pending at that point is not compared (see the known issues). After a
+CAPTURE_TIMEOUT the state either before or after the first cycle of the
+next step is accepted, because that cycle is the abort cycle.
+
+The decode budget (``dv/tb/sgi_budget.svh``) takes a PRPG in two decode
+cycles, held at decode while the register still waits for the step behind
+an earlier PRPG, until the cycle after that step begins. An LBIST is decoded
+in two cycles and then issues one entry a cycle: each SHIFT's step together
+with its first record, its other records, then the capture's step. The
+step and record queue rules apply to these entries as to any, and the
+instruction behind the block is decoded in the cycle after the last record
+of the unload.
+
+.. code-block:: console
+
+   make test TESTS='^top_(lbist|prpg)_'
+
+========================== ===================================================
+Test                       What it checks
+========================== ===================================================
+prpg_stimulus              SHIFTs from the PRPG at W = 1, 16 and 32 (1, 4 and
+                           4 in the small build): a SHIFT before any PRPG
+                           drives zeros, two PRPGs with no step between them
+                           leave the second, a streamed SHIFT leaves the
+                           PRPG alone and a PRPG between two SHIFTs reloads
+                           it. The stimulus of every period on WSI or WPI is
+                           compared with a PRPG stepped in the test, the
+                           32-lane job runs in bit mode with streamed
+                           expected data on a faulty core, and a job without
+                           PRPG behind each finds the PRPG cleared.
+prpg_torn_read             PRPG_LO and PRPG_HI read in pairs, some with a
+                           wait between them and some with PRPG_HI read
+                           twice, while a PRPG SHIFT steps every second
+                           cycle: every pair is one state of the model's
+                           sequence and the state of the first access cycle
+                           of the PRPG_LO read (DR-27).
+lbist_timing               Twelve blocks back to back at D = 2, 3, 4, 5, 7
+                           and 16, with L = 1 at D = 2, a block of 300
+                           patterns, MASK modes 0, 1 and 3, WRCK captures and
+                           LOC captures of 1 to 4 pulses: each block takes
+                           exactly (K + 1) × L × D + K × C cycles on the pins,
+                           with no gap and no boundary wait, and every OCC
+                           handshake closes.
+lbist_diagnosis            A behavioral core in core mode (PASS, then FAIL
+                           with faults), in pattern mode (PATTERN b, LBIST,
+                           CHECK for four blocks, with one PATTERN record for
+                           each failing block and each block starting from
+                           the seed stepped b × (K + 1) × L times), then the
+                           first failing block run again in bit mode from its
+                           starting state as PRPG SHIFTs with streamed
+                           expected data, and once more as an LBIST with
+                           COLLECT. The re-run must repeat the block's
+                           responses, and its BIT records must name the bits
+                           in which the DATA records differ from the good
+                           core.
+lbist_collect_hold         A collecting block at W = 32 and D = 2 whose
+                           write channel stops for 600 cycles: HOLD_COUNT
+                           equals the held cycles on the pins, every DATA
+                           record is logged, and the block takes its
+                           sequence's cycles plus HOLD_COUNT (DR-28).
+lbist_illegal              Every ILLEGAL_INSTR case of PRPG, LBIST and a
+                           SHIFT from the PRPG (zero K and L, MASK mode 2, LOS
+                           with and without AT, windows below 4, reserved
+                           operand bits, count words with bits 31:24 set,
+                           PRPG with STIM), the order of the checks at the
+                           end of PROG_LEN, and truncated PRPG, LBIST and
+                           PRPG SHIFT: the cause, PC at the instruction, the
+                           steps before it in full and the outputs parked in
+                           the cycle where it would have run. Three legal
+                           controls (a window with bits 31:16 set, a window
+                           below 4 without AT, and pulses and spacing without
+                           AT) must end DONE.
+lbist_abort                ABORT written inside blocks at D = 2, 7 and in an
+                           LOC block at D = 3: WRSTN low within 64 cycles, the
+                           strobes parked and ``dcmp_o`` zero from the next
+                           cycle. An OCC that answers too late from the
+                           first and from the third capture of an LOC block:
+                           CAPTURE_TIMEOUT at that capture, with SIG,
+                           FAIL_COUNT and the PRPG of the steps before it.
+lbist_selftest             Self-test jobs: two blocks in pattern mode whose
+                           signatures are worked out in the test from the
+                           phase shifter's stimulus, one CHECK changed on
+                           purpose, and a bit-mode PRPG SHIFT whose expected
+                           data is the stimulus with chosen bits flipped,
+                           followed by a collecting block.
+lbist_delivery             The delivery set-up of ``top_delivery`` on seven
+                           channels and a block of 170 patterns of 64 cycles
+                           on 16 lanes at D = 2 on the eighth: the seven
+                           deliver at least 95% of the programmed rate over
+                           20,000 cycles with no pause inside a pattern, and
+                           the block takes exactly its sequence's cycles.
+lbist_budget               Programs on the edge of the decode budget, each
+                           held whole in the ring: a PRPG held at decode
+                           behind the step between it and an earlier PRPG, at
+                           D = 2, 3, 7 and 8 and with and without a PATTERN,
+                           and an LBIST decoded 19 to 12 cycles before the end
+                           of a 24-cycle SHIFT in front of it, with and
+                           without a PATTERN and behind short steps. The test
+                           checks the budget against closed forms worked out
+                           for these programs (UNDERRUN below D = 8, or below
+                           D = 6 with the PATTERN late, and waits of 9 − D; an
+                           LBIST's first record late from 14 padding words
+                           on), and each job must end as the budget gives,
+                           with its waits or its UNDERRUN.
+lbist_random               Generated programs in all three resolutions, some
+                           on faulty cores, where half of the patterns are
+                           LBIST blocks (random K, MASK mode, COLLECT and
+                           capture kind), loads come from the PRPG and the
+                           PRPG is reloaded between patterns. Every program
+                           held whole in the ring must be within the decode
+                           budget.
+========================== ===================================================
+
+Each name above is run as ``top_<name>``. ``lbist_diagnosis`` also runs
+with seed 2 and ``lbist_random`` with seeds 2 and 3, and
+``prpg_stimulus``, ``lbist_timing``, ``lbist_illegal``, ``lbist_selftest``
+and ``lbist_random`` also run on the small build (``top_prpg_small_`` and
+``top_lbist_small_``).
+
 Fetch path cases
 ----------------
 
@@ -1328,7 +1484,16 @@ The class ``sgi_coverage`` samples every checked job:
 * the self-test jobs: each resolution, serial and parallel ports and the
   widest port, a POLL that matches and one that times out, COLLECT, LOC,
   LOS, an abort in PREP, ARMED and RUN, CRC_EN, a timed job and a FAIL
-  verdict.
+  verdict;
+* the logic BIST (``cg_lbist``), from jobs whose outcome agreed with the
+  model and steps that matched on the pins: WRCK and LOC captures of a
+  block, MASK modes 0, 1 and 3 and COLLECT of a whole block, K = 1, K > 1
+  and L = 1, SHIFTs from the PRPG at W = 1, 16 and 32 and with expected
+  data, a block in a self-test job and in pattern mode, and a bit-mode
+  re-run from the PRPG;
+* the ILLEGAL_INSTR causes of the logic BIST (``cg_lbist_illegal``): zero K,
+  zero L, MASK mode 2, LOS, a window below 4, a reserved operand bit, a
+  count word with bits 31:24 set and a SHIFT with both PRPG and STIM.
 
 The simulator prints the coverage of each group at the end of a test.
 Verilator collects the same points with ``--coverage-user`` for the
