@@ -267,6 +267,14 @@ class sgi_decoder;
         end
       end
     end else begin
+      // END and the abort point of a program error count as the step behind a PRPG
+      if (prpg_pending && (step.kind == SK_END || (step.kind == SK_ERROR &&
+                                                   step.cause inside {CA_ILLEGAL_INSTR,
+                                                                      CA_LENGTH_ERROR}))) begin
+        prpg_taps = pending_taps;
+        prpg_state = pending_seed;
+        prpg_pending = 0;
+      end
       step.prpg_before  = prpg_state;
       step.prpg_pending = prpg_pending;
     end

@@ -274,6 +274,9 @@ class sgi_test_lbist extends sgi_test_base;
       prog.capture();
       void'(prog.shift(depth, 1, mode == RES_BIT_MODE, 0, 1, $urandom()));
       void'(prog.check());
+
+      // A PRPG right before END leaves its seed after the job
+      if (n == 0) prog.prpg(taps_b, seed_a);
       prog.end_program();
 
       // The same periods stepped here: zero state, then seed b, then seed c
@@ -301,6 +304,11 @@ class sgi_test_lbist extends sgi_test_base;
       sgi_report::check(job.cause() == CA_DONE, job.name, "job did not end DONE");
       sgi_report::check(job.prpg_read && job.pred.prpg_known, job.name,
                         "PRPG state not compared after the job");
+      if (n == 0) begin
+        sgi_report::check(job.prpg_state == seed_a, job.name, $sformatf(
+                          "PRPG %h after a PRPG right before END, expected its seed %h",
+                          job.prpg_state, seed_a));
+      end
 
       // Each PRPG period on the pins
       foreach (job.pred.steps[i]) begin
@@ -923,6 +931,9 @@ class sgi_test_lbist extends sgi_test_base;
       prog.misr({$urandom(), $urandom()} | 64'h1, {$urandom(), $urandom()});
       void'(prog.lbist(urand(1, 3), urand(1, 6), chance(50) ? 0 : 3, 0, chance(50), 2, 8'd5, 20));
       void'(prog.prpg_shift(urand(1, 4), 0, 0, 1));
+
+      // Half of the cases load the PRPG right in front, which their abort point takes
+      if (i % 2 == 1) prog.prpg(PRPG_TAPS, {$urandom(), $urandom()});
       raw.raw = cases[i];
       prog.instrs.push_back(raw);
       if (!cuts[i]) begin
