@@ -847,10 +847,12 @@ refuses a block of more than 4,000,000 shift periods, which no test needs.
 After each job that loads or steps the PRPG, the environment reads PRPG_LO
 and then PRPG_HI and compares the pair with the state that the model leaves
 after the steps that ran: after END, after an ILLEGAL_INSTR, LENGTH_ERROR
-or CRC_ERROR at the abort point, and after a POLL_TIMEOUT. A PRPG still
-pending at that point is not compared (see the known issues). After a
-CAPTURE_TIMEOUT the state either before or after the first cycle of the
-next step is accepted, because that cycle is the abort cycle.
+or CRC_ERROR at the abort point, and after a POLL_TIMEOUT. END and the
+abort point of an ILLEGAL_INSTR or LENGTH_ERROR take a PRPG pending in
+front of them, as the step behind it does. A PRPG pending at a CRC_ERROR
+of END is not compared (see the known issues). After a CAPTURE_TIMEOUT the
+state either before or after the first cycle of the next step is accepted,
+because that cycle is the abort cycle.
 
 The decode budget (``dv/tb/sgi_budget.svh``) takes a PRPG in two decode
 cycles, held at decode while the register still waits for the step behind
