@@ -383,8 +383,15 @@ class sgi_test_cores_lbist extends sgi_test_cores;
                       expected.prpg
                       ));
 
-    // The reference model's records against the generator's, one by one, but for the
+    // The reference model's PRPG state and records against the generator's, the records
+    // one by one, but for the
     // channel, which the generator leaves zero
+    sgi_report::check(run.job.pred.prpg_known && run.job.pred.prpg_final == expected.prpg,
+                      run.job.name, $sformatf(
+                      "the reference model predicts PRPG state %h, the generator %h",
+                      run.job.pred.prpg_final,
+                      expected.prpg
+                      ));
     care[127:96] = low_mask(run.case_data.port_width(run.program_number));
     care[27:24]  = 4'h0;
     for (int i = 0; i < expected.records.size() && i < run.job.pred.rsp.records.size(); i++) begin
