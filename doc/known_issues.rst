@@ -665,6 +665,13 @@ Logic BIST of the gate-level cores
   block's starting state alone would load other states into the block's
   first pattern than the block did, so its BIT records would not be those
   of the failing block.
+* ``top_small_cores_lbist_bit`` runs the bit-mode re-runs with a read
+  latency of 10 to 30 cycles instead of the memory model's 100 to 300. The
+  small build's ring of eight lines holds about 180 cycles of a re-run's
+  data, and at the longer latency both re-runs, the one with a pattern
+  boundary in front of every pattern included, ended with UNDERRUN there.
+  The interface specification gives the delivery figures for the full
+  build only. The full build runs them at 100 to 300 cycles.
 * The core tables hold only the states that the generator's programs load,
   so the gate-level logic BIST tests run the case files' programs and no
   drawn ones.

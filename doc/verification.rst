@@ -1562,6 +1562,9 @@ Program Resolution Steps
                    the PRPG source and a CAPTURE, and the unload SHIFT. Every
                    SHIFT but the first has RSP and EXP with the good core's
                    responses. MISR and CHECK as in program 2
+4       bit        program 3 with a PATTERN b in front of every pattern, so
+                   that the block can wait at a boundary while its data is
+                   read
 ======= ========== ============================================================
 
 The testbench's core model looks up every capture in a table, so the
@@ -1587,8 +1590,9 @@ Block b of program 2 starts from the seed stepped (b − 1) × (K + 1) × L
 times. The generator checks this against the state that its run of program
 2 reaches in front of the block, and checks that the re-run of every kept
 fault ends with the signature of the block's PATTERN record and has BIT
-records exactly when the block fails. Program 3 re-runs the first failing
-block of the kept fault with the fewest failing blocks. A decompressor keeps
+records exactly when the block fails. Programs 3 and 4 re-run the first
+failing block of the kept fault with the fewest failing blocks, and must
+give the same results. A decompressor keeps
 its state across the unload of the block before, so the compressed core's
 re-run starts L steps earlier and repeats that unload, unsampled, from the
 decompressor's reset state of the job.
@@ -1609,7 +1613,7 @@ Line                                           Content
                                                base offset, then ``words``
 ``lbist P K L BLOCKS MASK PULSES STATE``       the blocks of program P and the
                                                PRPG state that it loads
-``rerun 3 2 BLOCK LEAD``                       the block that program 3 re-runs,
+``rerun P 2 BLOCK LEAD``                       the block that program P re-runs,
                                                and the unsampled shift cycles in
                                                front of it
 ``expect P N VERDICT FAILCOUNT SIG PRPG NREC`` results of fault N (0 for the
@@ -1633,12 +1637,14 @@ Test                    What it checks
                         generator's signature.
 ``cores_lbist_pattern`` Program 2 of every good core: PASS, no record, the PRPG
                         state after eight blocks.
-``cores_lbist_bit``     Program 3 of the good core and every kept fault. The test
-                        steps the PRPG from program 2's seed to the block and
-                        compares the state with the case file's. A fault that
-                        fails the block in pattern mode gives the predicted BIT
-                        records and ends with the SIG of the block's PATTERN
-                        record, and any other fault passes.
+``cores_lbist_bit``     Programs 3 and 4 of the good core and every kept fault,
+                        on the small build with a read latency of 10 to 30
+                        cycles (see Known issues). The test steps the
+                        PRPG from program 2's seed to the block and compares the
+                        state with the case file's. A fault that fails the
+                        block in pattern mode gives the predicted BIT records
+                        and ends with the SIG of the block's PATTERN record,
+                        and any other fault passes.
 ``cores_lbist_faulty``  Programs 0 to 2 of every kept fault. A detected fault
                         changes the signature and logs exactly its failing
                         blocks as PATTERN records, and the fault that changes

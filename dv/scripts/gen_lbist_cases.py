@@ -17,9 +17,9 @@ LANES = 32
 PRPG_TAPS = 0x1B
 
 # Programs of a case file, with their resolution
-CORE, LOC, PATTERN, BIT = 0, 1, 2, 3
-PROGRAM_NAMES = ("core", "loc", "pattern", "bit")
-PROGRAM_MODES = (cores.CORE_MODE, cores.CORE_MODE, cores.PATTERN_MODE, cores.BIT_MODE)
+CORE, LOC, PATTERN, BIT, BIT_BOUNDS = 0, 1, 2, 3, 4
+PROGRAM_NAMES = ("core", "loc", "pattern", "bit", "bit_bounds")
+PROGRAM_MODES = (cores.CORE_MODE, cores.CORE_MODE, cores.PATTERN_MODE, cores.BIT_MODE, cores.BIT_MODE)
 
 # Block sizes: the core-mode block is the one whose fault coverage is reported
 CORE_PATTERNS = 256
@@ -208,13 +208,15 @@ def build_programs(setup, rng):
     return programs
 
 
-def bit_program(setup, source, block, rng):
+def bit_program(setup, source, block, rng, bounds=False):
     """Block of the pattern-mode program again, as PRPG shifts with streamed expected data.
 
     A decompressor keeps its state from the unload of the block before, so
     for a compressed core the re-run first repeats that unload, unsampled,
     from the job's reset state of the decompressor, which is the state after
-    the capture in front of the unload.
+    the capture in front of the unload. With bounds, every pattern after the
+    first starts with PATTERN of the same index, so the records are those of
+    the re-run without them.
     """
     misr = next(step.extra for step in source.steps if step.kind == "misr")
     taps, seed = next(step.extra for step in source.steps if step.kind == "prpg")
@@ -226,6 +228,8 @@ def bit_program(setup, source, block, rng):
     if lead:
         program.shift(setup.width, setup.core.divide, count=lead, prpg=True)
     for p in range(BLOCK_PATTERNS + 1):
+        if bounds and p > 0:
+            program.pattern(block)
         program.shift(setup.width, setup.core.divide, count=setup.length, rsp=p > 0, expect=p > 0,
                       prpg=True)
         if p < BLOCK_PATTERNS:
@@ -476,6 +480,13 @@ def generate(name, core, netlist_path, out, seed, lanes):
     if good[BIT].fail_count:
         raise SystemExit(f"{name}: the good core fails the bit-mode re-run")
 
+    # The same re-run with a pattern boundary in front of every pattern
+    programs[BIT_BOUNDS] = bit_program(setup, programs[PATTERN], block, rng, bounds=True)[0]
+    fill_expected(programs[BIT_BOUNDS], good[BIT])
+    good[BIT_BOUNDS] = setup.run(programs[BIT_BOUNDS], cores.BIT_MODE, setup.good)
+    if good[BIT_BOUNDS].fail_count:
+        raise SystemExit(f"{name}: the good core fails the bit-mode re-run with pattern boundaries")
+
     # Expected signatures of the good core, then the results of every core
     for number in (CORE, LOC, PATTERN):
         fill_expected(programs[number], good[number])
@@ -483,10 +494,15 @@ def generate(name, core, netlist_path, out, seed, lanes):
         if good[number].fail_count:
             raise SystemExit(f"{name}: the good core fails program {PROGRAM_NAMES[number]}")
     for number, index in enumerate(kept, 1):
-        for program_number in (CORE, LOC, PATTERN, BIT):
+        for program_number in (CORE, LOC, PATTERN, BIT, BIT_BOUNDS):
             outcomes[program_number, number] = setup.run(
                 programs[program_number], PROGRAM_MODES[program_number], tables[number],
                 effects[index].fault)
+        bounded = outcomes[BIT_BOUNDS, number]
+        if (bounded.signature, bounded.fail_count, bounded.records) != \
+                (outcomes[BIT, number].signature, outcomes[BIT, number].fail_count,
+                 outcomes[BIT, number].records):
+            raise SystemExit(f"{name}: fault {number}: the re-run with pattern boundaries differs")
 
         # The re-run ends with the block's signature and fails only in a failing block
         outcome = outcomes[BIT, number]
@@ -503,10 +519,11 @@ def generate(name, core, netlist_path, out, seed, lanes):
     for number, index in enumerate(kept, 1):
         lines.append(f"fault {number} {effects[index].fault[2]}")
         lines += table_lines(setup, number, tables[number])
-    for number in (CORE, LOC, PATTERN, BIT):
-        lines += program_lines(number, programs[number], start if number == BIT else None)
-        if number == BIT:
-            lines.append(f"rerun {BIT} {PATTERN} {block} {lead}")
+    for number in (CORE, LOC, PATTERN, BIT, BIT_BOUNDS):
+        rerun = number in (BIT, BIT_BOUNDS)
+        lines += program_lines(number, programs[number], start if rerun else None)
+        if rerun:
+            lines.append(f"rerun {number} {PATTERN} {block} {lead}")
         blocks = number == PATTERN
         lines += expect_lines(number, 0, good[number], [] if blocks else None)
         for fault_number, index in enumerate(kept, 1):

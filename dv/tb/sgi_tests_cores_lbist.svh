@@ -5,7 +5,8 @@ localparam int LBIST_CORE = 0;
 localparam int LBIST_LOC = 1;
 localparam int LBIST_PATTERN = 2;
 localparam int LBIST_BIT = 3;
-localparam int LBIST_PROGRAMS = 4;
+localparam int LBIST_BIT_BOUNDS = 4;
+localparam int LBIST_PROGRAMS = 5;
 
 // One core of the logic BIST case files. Its table holds the good capture
 // of every state that the programs load, and each fault's captures where
@@ -21,11 +22,12 @@ class sgi_lbist_case extends sgi_core_case;
   int             mask_mode     [LBIST_PROGRAMS];
   int             pulses        [LBIST_PROGRAMS];
   bit     [ 63:0] prpg_start    [LBIST_PROGRAMS];
-  // Bit-mode re-run: the program and the PATTERN index of the block it runs again, and
-  // the unsampled shift cycles ahead of the block
+  // Bit-mode re-runs: the program and the PATTERN index of the block they run again,
+  // and the unsampled shift cycles ahead of the block
   int             rerun_source;
   int             rerun_block;
   int             rerun_lead;
+  int             reruns;
   bit     [127:0] good_capture  [bit [127:0]];
   bit     [127:0] fault_capture [int][bit [127:0]];
   // Core-mode coverage of the case file: K, L, faults, detected, stored-pattern detected,
@@ -137,11 +139,16 @@ class sgi_lbist_case extends sgi_core_case;
           end
         end
         "rerun": begin
-          ok = tokens.size() == 5 && dec(tokens[1]) == LBIST_BIT;
+          ok = tokens.size() == 5 && dec(tokens[1]) inside {LBIST_BIT, LBIST_BIT_BOUNDS};
+          if (ok && reruns > 0) begin
+            ok = rerun_source == dec(tokens[2]) && rerun_block == dec(tokens[3]) &&
+                rerun_lead == dec(tokens[4]);
+          end
           if (ok) begin
             rerun_source = dec(tokens[2]);
             rerun_block  = dec(tokens[3]);
             rerun_lead   = dec(tokens[4]);
+            reruns++;
           end
         end
         "words": begin
@@ -194,7 +201,7 @@ class sgi_lbist_case extends sgi_core_case;
     if (good_capture.num() == 0) problem("no captured states");
     if (!has_program[LBIST_CORE]) problem("no core-mode program");
     if (!has_coverage) problem("no coverage line");
-    if (has_program[LBIST_BIT] && !has_program[rerun_source]) problem("re-run of a missing program");
+    if (reruns > 0 && !has_program[rerun_source]) problem("re-run of a missing program");
     for (int m = 0; m < LBIST_PROGRAMS; m++) begin
       if (!has_program[m]) continue;
       if (words[m].size() != num_words[m] || num_words[m] == 0) begin
@@ -245,7 +252,7 @@ class sgi_lbist_case extends sgi_core_case;
   virtual function void logged_patterns(int number, int fault, ref int indices[$]);
     indices.delete();
     if (modes[number] == RES_PATTERN_MODE) indices = results[number][fault].blocks;
-    else if (number == LBIST_BIT && results[rerun_source].exists(fault)) begin
+    else if (number inside {LBIST_BIT, LBIST_BIT_BOUNDS} && results[rerun_source].exists(fault)) begin
       if (rerun_block inside {results[rerun_source][fault].blocks}) indices.push_back(rerun_block);
     end
   endfunction
@@ -298,7 +305,8 @@ class sgi_test_cores_lbist extends sgi_test_cores;
       LBIST_CORE: return "lbist_core";
       LBIST_LOC: return "lbist_loc";
       LBIST_PATTERN: return "lbist_pattern";
-      default: return "lbist_bit";
+      LBIST_BIT: return "lbist_bit";
+      default: return "lbist_bit_bounds";
     endcase
   endfunction
 
@@ -496,10 +504,20 @@ class sgi_test_cores_lbist extends sgi_test_cores;
     return state;
   endfunction
 
-  // A failing block again in bit mode, for the good core and every kept fault
+  // A failing block again in bit mode, for the good core and every kept fault, without
+  // and with a pattern boundary in front of every pattern
   task automatic test_bit();
-    sgi_lbist_run runs[$];
+    sgi_lbist_run runs    [$];
     int           failing = 0;
+    int           programs[$] = '{LBIST_BIT, LBIST_BIT_BOUNDS};
+
+    // Shorten the read latency on the small build. Its ring of eight lines holds about
+    // 180 cycles of a re-run, so at the default latency of 100 to 300 cycles the lines
+    // arrive too late, with or without the boundaries, and the job ends with UNDERRUN.
+    if (TB_RING_LINES < 64) begin
+      env.mem.lat_min = 10;
+      env.mem.lat_max = 30;
+    end
     load_lbist_cases();
     setup_log();
     foreach (lbist_cases[k]) begin
@@ -507,23 +525,29 @@ class sgi_test_cores_lbist extends sgi_test_cores;
       int            source = case_data.rerun_source;
       longint        steps;
       bit     [63:0] start;
-      require(case_data.has_program[LBIST_BIT], $sformatf("%s: a bit-mode re-run", case_data.name));
-      if (!case_data.has_program[LBIST_BIT]) continue;
+      require(case_data.has_program[LBIST_BIT] && case_data.has_program[LBIST_BIT_BOUNDS],
+              $sformatf("%s: the bit-mode re-runs", case_data.name));
+      if (!case_data.has_program[LBIST_BIT] || !case_data.has_program[LBIST_BIT_BOUNDS]) continue;
 
       // The re-run starts where the pattern-mode program starts the block, less the
       // repeated unload of a compressed core
       steps = longint'(case_data.rerun_block - 1) * (case_data.patterns[source] + 1) *
           case_data.shift_length[source] - case_data.rerun_lead;
       start = prpg_after(case_data.prpg_start[source], PRPG_TAPS, steps);
-      sgi_report::check(start == case_data.prpg_start[LBIST_BIT], name, $sformatf(
-                        "%s: block %0d starts at PRPG state %h, the case file re-runs it from %h",
-                        case_data.name,
-                        case_data.rerun_block,
-                        start,
-                        case_data.prpg_start[LBIST_BIT]
-                        ));
-      runs.push_back(new_run(case_data, LBIST_BIT, 0));
-      foreach (case_data.fault_ids[i]) runs.push_back(new_run(case_data, LBIST_BIT, case_data.fault_ids[i]));
+      foreach (programs[n]) begin
+        sgi_report::check(start == case_data.prpg_start[programs[n]], name, $sformatf(
+                          "%s: block %0d starts at PRPG state %h, program %0d re-runs it from %h",
+                          case_data.name,
+                          case_data.rerun_block,
+                          start,
+                          programs[n],
+                          case_data.prpg_start[programs[n]]
+                          ));
+        runs.push_back(new_run(case_data, programs[n], 0));
+        foreach (case_data.fault_ids[i]) begin
+          runs.push_back(new_run(case_data, programs[n], case_data.fault_ids[i]));
+        end
+      end
     end
     run_lbist_all(runs);
 
@@ -555,8 +579,9 @@ class sgi_test_cores_lbist extends sgi_test_cores;
                           block_sig
                           ));
         result($sformatf(
-               "%s: fault %0d (%s) fails %0d shift cycles of block %0d, %s",
+               "%s: %s: fault %0d (%s) fails %0d shift cycles of block %0d, %s",
                case_data.name,
+               program_name(runs[i].program_number),
                fault,
                case_data.fault_site[fault],
                runs[i].expected().records.size(),
