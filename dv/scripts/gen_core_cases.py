@@ -474,12 +474,6 @@ class Program:
         self.timed(divide)
         self.steps.append(Step("capture", scan=True))
 
-    def atspeed(self, pulses, spacing, window):
-        """Launch-off-capture at-speed step of 1 to 4 pulses."""
-        self.timed(window)
-        self.steps.append(Step("atspeed", (pulses - 1) | spacing << 8, extra=(window,), scan=True,
-                               pulses=pulses))
-
     def static_mask(self, lanes):
         self.steps.append(Step("mask", value=lanes))
 
@@ -512,7 +506,7 @@ class Program:
 
     def words(self):
         opcodes = {"port": 0x01, "select": 0x02, "mask": 0x03, "dcmp": 0x04, "prpg": 0x05,
-                   "shift": 0x10, "capture": 0x11, "update": 0x12, "atspeed": 0x13, "idle": 0x14,
+                   "shift": 0x10, "capture": 0x11, "update": 0x12, "idle": 0x14,
                    "lbist": 0x16, "pattern": 0x20, "misr": 0x30, "check": 0x31, "end": 0x3F}
         words = []
         pattern_words = []
@@ -531,7 +525,7 @@ class Program:
             elif step.kind in ("misr", "prpg"):
                 taps, seed = step.extra
                 words += [opcode << 24, taps & 0xFFFF_FFFF, taps >> 32, seed & 0xFFFF_FFFF, seed >> 32]
-            elif step.kind in ("lbist", "atspeed"):
+            elif step.kind == "lbist":
                 words += [opcode << 24 | step.operand] + list(step.extra)
             elif step.kind == "mask":
                 words += [opcode << 24, step.value]
