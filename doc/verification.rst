@@ -1661,14 +1661,14 @@ every fault and over the faults that the core's stored patterns detect
 (the Detected column of the table above). No fault's changes cancel in the
 MISR.
 
-============== == ======================= ===============================
-Core           L  Every fault             Detected by stored patterns
-============== == ======================= ===============================
-sgi_core_alu   12 1239 of 1244 (99.6%)    973 of 974
-sgi_core_crc   19 610 of 690 (88.4%)      508 of 508
-sgi_core_mac   8  1120 of 1120 (100.0%)   900 of 900
-sgi_core_comp  22 2180 of 2210 (98.6%)    1857 of 1858
-============== == ======================= ===============================
+============== == ======================= =========================== ===========
+Core           L  Every fault             Detected by stored patterns Matched
+============== == ======================= =========================== ===========
+sgi_core_alu   12 1239 of 1244 (99.6%)    973 of 974                  1239
+sgi_core_crc   19 610 of 690 (88.4%)      508 of 508                  610
+sgi_core_mac   8  1120 of 1120 (100.0%)   900 of 900                  1120
+sgi_core_comp  22 2180 of 2210 (98.6%)    1857 of 1858                2180
+============== == ======================= =========================== ===========
 
 ``make lbist-faults`` runs outside CI and gives these figures. It writes a
 case file of program 0 with every fault that changes one of its captures to
@@ -1678,11 +1678,17 @@ simulations. Each simulation takes the good cores and every FAULT_SLICES-th
 fault, sixteen channels a round, and checks each job as above. The target
 prints one line per core with the generator's coverage and the faults whose
 top-level signature matched the generator, and fails if one did not match
-or a simulation failed. LBIST_PATTERNS sets K (256 by default).
+or a simulation failed. LBIST_PATTERNS sets K (256 by default). The
+Matched column counts the faults whose signature at the top level was the
+generator's, on the RTL of release 1.6. Every fault that changes a capture
+of program 0 matched.
 
 .. code-block:: console
 
-   make lbist-faults JOBS=6
+   make lbist-faults JOBS=3
+
+Its 16 simulations took 540 s, three at a time, on the 8-core machine
+shared with other runs, and the whole target took 10 min 40 s.
 
 Sites that are not modelled
 ---------------------------
