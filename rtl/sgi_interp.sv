@@ -993,7 +993,7 @@ module sgi_interp
     shift_step.count   = shift_count_q;
     shift_step.respond = shift_rsp_q;
     shift_step.collect = shift_collect_q;
-    shift_step.prpg    = shift_prpg_q;
+    shift_step.prpg    = shift_fits && shift_prpg_q;
     shift_step.error   = shift_fits ? CAUSE_DONE : CAUSE_LENGTH_ERROR;
   end
 
@@ -1274,6 +1274,7 @@ module sgi_interp
   // PRPG register and LBIST blocks
   `SGI_ASSERT_KNOWN(prpg_taken_known_a, prpg_taken_i)
   `SGI_ASSERT(prpg_decode_free_a, decode_fire && instr_prpg |-> !prpg_busy_q)
+  `SGI_ASSERT(prpg_source_shift_a, step_push && step_value.prpg |-> (step_value.kind == STEP_SHIFT))
   `SGI_ASSERT(prpg_taken_busy_a, prpg_taken_i |-> prpg_busy_q)
   `SGI_ASSERT(prpg_held_stable_a, prpg_busy_q |=> $stable(prpg_param_q))
   `SGI_ASSERT(lbist_busy_a, lbist_busy == (seq_q == SEQ_LBIST))

@@ -282,6 +282,29 @@
         runs++;
       end
     end
+
+    // A SHIFT from the PRPG with streamed expected data and mask, cut at each
+    // of its data words: the STEP_ERROR in its place is no PRPG step
+    begin
+      sgi_prog_builder prog;
+      int              at;
+      int              after;
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, (MAX_PORT_W < 5) ? MAX_PORT_W : 5, 2);
+      prog.prpg({$urandom(), $urandom()}, {$urandom(), $urandom()});
+      at = prog.words.size();
+      prog.shift(9, 1'b0, 0, 1'b1, 2, 1'b1, 1'b0, 1'b1);
+      after = prog.words.size();
+      prog.capture();
+      prog.finish();
+      for (int cut = at + 2; cut < after; cut++) begin
+        random_traffic();
+        run_job(prog, cut % 4, cut, 24);
+        expect_stop($sformatf("PRPG SHIFT cut %0d words into its data", cut - at - 2),
+                    CAUSE_LENGTH_ERROR, at);
+        runs++;
+      end
+    end
     $display("  %0d jobs", runs);
   endtask
 

@@ -1132,7 +1132,7 @@ module tb_sgi_interp;
       dcmp_steps++;
     end
     same = (got.kind == want.kind) && (got.port == want.port) && (got.pattern == want.pattern)
-           && (got.prpg_load == want.prpg_load);
+           && (got.prpg_load == want.prpg_load) && (got.prpg == want.prpg);
     case (want.kind)
       STEP_SHIFT: begin
         same &= (got.count == want.count) && (got.respond == want.respond)
