@@ -573,8 +573,11 @@ Test                        What it runs
                             0 to 3 with AT clear, which are legal; LBIST and
                             PRPG cut after each of their words, with an
                             operand error, a bad extension word or neither,
-                            so that every order of the checks is met; then
-                            the illegal-instruction sweep
+                            so that every order of the checks is met; a
+                            SHIFT from the PRPG with streamed expected data
+                            and mask cut at each data word, whose STEP_ERROR
+                            must not carry ``prpg``; then the
+                            illegal-instruction sweep
 ``interp_lbist_timing``     blocks of K = 1, 3 and L = 1, 2, 5 with WRCK and
                             LOC captures and every MASK mode, at full queue
                             rate and with slow consumers, and one block of
