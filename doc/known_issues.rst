@@ -19,9 +19,16 @@ either, so every test of the list must pass in ``make coverage`` as well.
 Missed targets
 ==============
 
-None. Every target of the requirements is met by the figures in the README,
-each measured by the make target named with it. The full build meets the
-clock in synthesis with small margins (see Weaknesses).
+Every figure of the requirements is met by the figures in the README, each
+measured by the make target named with it. The full build meets the clock
+in synthesis with small margins (see Weaknesses).
+
+The requirements split a file past about 600 lines of logic. The
+interpreter (``rtl/sgi_interp.sv``, about 1,130 lines of code with the
+decode of PRPG and LBIST) and the port engine (``rtl/sgi_wport.sv``, about
+1,000) are past that limit. The LBIST expansion is a module of its own
+(``sgi_lbist``), but the split of the two files by function has not been
+made yet.
 
 Features not built yet
 ======================
@@ -36,6 +43,15 @@ Weaknesses
 
 Design
 ------
+
+* A response sampled in the abort cycle of a CAPTURE_TIMEOUT reaches the
+  MISR. At D = 2 the first shift period of the step behind the capture is
+  sampled in its first cycle, which is the abort cycle, so SIG after the
+  abort also holds that period's response, while the interface
+  specification keeps SIG to the responses of the steps before the abort
+  point. It was seen at the top level with an LOC capture that times out
+  inside an LBIST block and with the same steps written out as SHIFT,
+  ATSPEED and SHIFT, so it is not particular to LBIST.
 
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the
