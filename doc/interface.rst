@@ -1078,8 +1078,9 @@ in cycle d + 2 at the earliest, and the next instruction is decoded in the
 cycle after the last record of the unload SHIFT. The rules above for step
 j and record k hold for these steps and records as for any, and every
 record of a block carries only the block's mask. A block whose first step
-is in time therefore never waits inside: at L = 1 and D = 2 it issues three
-entries in three cycles for every pattern of four cycles.
+is in time therefore never waits inside: at L = 1 and D = 2 it issues the
+three entries of every four-cycle pattern (the SHIFT step with its record,
+and the capture step) in two cycles.
 
 A POLL is decoded in two cycles, like MISR, and pushes its one step in
 the second. Its parameters go to the channel's POLL register, which the port engine takes
@@ -2340,9 +2341,17 @@ Stimulus timing
 The PRPG steps at the clock edge at which its period's stimulus appears on
 WSI or WPI (the first cycle, k = 0, of the period), and in no cycle of a
 collect hold. A read of PRPG_LO in the first cycle of a period's k = 0 or
-later therefore sees the state stepped by that period. In the first cycle
-of the step behind a PRPG instruction the state reads as the new seed, or
-as the seed stepped once when that step is a SHIFT with the PRPG source.
+later therefore sees the state stepped by that period. A period that does
+not begin, because the job has ended or been aborted before it or because
+its record is missing (UNDERRUN), does not step the PRPG.
+
+In the first cycle of the step behind a PRPG instruction the state reads as
+the new seed, or as the seed stepped once when that step is a SHIFT with the
+PRPG source and its first period begins. The step behind can be of any
+kind. END, and the abort of an instruction that fails with ILLEGAL_INSTR or
+LENGTH_ERROR, count as steps here, so a PRPG right before END leaves the
+seed in the state after the job. A PRPG whose step never begins, because
+the job is aborted first, loads nothing.
 
 A SHIFT with the PRPG source and the steps of an LBIST are ordinary steps in
 every other respect: ShiftWR, WRCK, SelectWIR, ``dcmp_o``, the sample point,

@@ -107,6 +107,8 @@ module sgi_chan
   logic                         pattern_release;
   poll_param_t                  poll_param;
   logic                         poll_taken;
+  prpg_param_t                  prpg_param;
+  logic                         prpg_taken;
 
   // Port engine to response side and capture sequencer
   logic                         beat_valid;
@@ -222,7 +224,9 @@ module sgi_chan
       .ready_o          (interp_ready),
       .pc_o             (result_o.pc),
       .poll_param_o     (poll_param),
-      .poll_taken_i     (poll_taken)
+      .poll_taken_i     (poll_taken),
+      .prpg_param_o     (prpg_param),
+      .prpg_taken_i     (prpg_taken)
   );
 
   sgi_wport u_wport (
@@ -244,6 +248,9 @@ module sgi_chan
       .poll_param_i     (poll_param),
       .poll_taken_o     (poll_taken),
       .rsp_free_i       (rsp_free),
+      .prpg_param_i     (prpg_param),
+      .prpg_taken_o     (prpg_taken),
+      .prpg_state_o     (result_o.prpg),
       .wrck_o           (wrck_o),
       .selectwir_o      (selectwir_o),
       .shiftwr_o        (shiftwr_o),
