@@ -856,6 +856,8 @@ class sgi_test_lbist extends sgi_test_base;
   task automatic test_illegal();
     sgi_job      jobs[$];
     string       labels[$];
+    int          only;
+    int          numbers[$];
     bit   [31:0] cases[$][$];
     int          causes[$];
     int          cuts[$];
@@ -870,7 +872,7 @@ class sgi_test_lbist extends sgi_test_base;
         "SHIFT PRPG and STIM at the end", "LBIST K = 0, window beyond PROG_LEN",
         "PRPG with three words", "PRPG with one word", "PRPG alone", "LBIST with two words",
         "LBIST alone", "PRPG SHIFT with expected data past the end",
-        "LBIST AT, window 0xFFFF_0004", "LBIST window 2 without AT",
+        "LBIST AT, window 0xFFFF_0018", "LBIST window 2 without AT",
         "LBIST pulses and spacing without AT"
     };
     cases = '{
@@ -902,7 +904,7 @@ class sgi_test_lbist extends sgi_test_base;
         '{block, 2, 3},
         '{block},
         '{32'h1000_0052, 40},
-        '{block | 32'h08, 2, 3, 32'hFFFF_0004},
+        '{block | 32'h08, 2, 3, 32'hFFFF_0018},
         '{block, 2, 3, 2},
         '{block | 32'h0000_AB60, 2, 3, 0}
     };
@@ -918,6 +920,9 @@ class sgi_test_lbist extends sgi_test_base;
     cuts = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1,
              0, 0, 0};
     log_on(12);
+
+    // +CASE=n runs one case alone
+    if (!$value$plusargs("CASE=%d", only)) only = -1;
     foreach (cases[i]) begin
       int               c = i % NCH;
       sgi_wrapper_model wrapper = env.agent[c].wrapper;
@@ -925,6 +930,7 @@ class sgi_test_lbist extends sgi_test_base;
       sgi_instr         raw = new();
       sgi_job           job;
       int               width = narrower(wrapper.core.num_chains(), TB_MAX_PORT_W);
+      if (only >= 0 && i != only) continue;
       load_wir(prog, wrapper, wrapper.op_intest_parallel);
       prog.port(width, 1, urand(2, 4));
       prog.prpg(PRPG_TAPS, {$urandom(), $urandom()});
@@ -947,14 +953,15 @@ class sgi_test_lbist extends sgi_test_base;
       sgi_report::info(name, $sformatf("case %0d on ch%0d: %s", i, c, labels[i]));
       env.start_job(job);
       jobs.push_back(job);
-      if (jobs.size() == NCH || i == cases.size() - 1) begin
+      numbers.push_back(i);
+      if (jobs.size() == NCH || i == cases.size() - 1 || i == only) begin
         finish_jobs(jobs, 100000);
-        foreach (jobs[j]) check_illegal(jobs[j], labels[j+i+1-jobs.size()],
-                                        causes[j+i+1-jobs.size()]);
+        foreach (jobs[j]) check_illegal(jobs[j], labels[numbers[j]], causes[numbers[j]]);
         jobs.delete();
+        numbers.delete();
       end
     end
-    require(env.jobs_checked == cases.size(), "every case checked");
+    require(env.jobs_checked == (only >= 0 ? 1 : cases.size()), "every case checked");
   endtask
 
   // Cause, PC and the abort cycle of one case
@@ -962,6 +969,8 @@ class sgi_test_lbist extends sgi_test_base;
     bit [31:0] pc;
     sgi_step   last = job.pred.steps[job.pred.last_step];
     env.chan_rd(job.channel, R_PC, pc);
+    sgi_report::info(job.name, $sformatf("%s: dispatch in cycle %0d, abort point %0d, PC %h",
+                                         label, job.dispatch_cycle, job.end_cycle, pc));
     sgi_report::check(job.pred.cause == cause, job.name, $sformatf(
                       "%s: the model gives %s, the specification %s", label,
                       cause_name(job.pred.cause), cause_name(cause)));
@@ -1024,21 +1033,27 @@ class sgi_test_lbist extends sgi_test_base;
                        wrstn_latency(c, job.abort_cycle)));
     end
 
-    // The OCC answers too late from a chosen capture of an LOC block on
-    for (int n = 0; n < 2; n++) begin
+    // The OCC answers too late from a chosen capture of an LOC block on, and behind a plain
+    // ATSPEED followed by a sampled SHIFT, the same case written out
+    for (int n = 0; n < 3; n++) begin
       int               c = (5 * n + 4) % NCH;
       sgi_wrapper_model wrapper = env.agent[c].wrapper;
       sgi_occ_model     occ = env.agent[c].occ;
       int               width = narrower(wrapper.core.num_chains(), TB_MAX_PORT_W);
       sgi_program       prog = new_program($sformatf("timeout%0d", n));
       sgi_job           job;
-      int               late_from = n == 0 ? 0 : 2;
+      int               late_from = n == 1 ? 2 : 0;
       int               trains_before = occ.trains_complete;
       load_wir(prog, wrapper, wrapper.op_intest_parallel);
       prog.port(width, 1, 2 + n);
-      prog.prpg(PRPG_TAPS, {$urandom(), $urandom()});
+      if (n < 2) prog.prpg(PRPG_TAPS, {$urandom(), $urandom()});
       prog.misr({$urandom(), $urandom()} | 64'h1, {$urandom(), $urandom()});
-      void'(prog.lbist(5, 6, 0, 0, 1, 2, 8'd40, 16));
+      if (n < 2) void'(prog.lbist(5, 6, 0, 0, 1, 2, 8'd40, 16));
+      else begin
+        void'(prog.shift(6, 0, 0, 0, 1));
+        prog.atspeed(2, 0, 8'd40, 16);
+        void'(prog.shift(6, 1, 0, 0, 1, $urandom()));
+      end
       void'(prog.check());
       prog.end_program();
       void'(complete(prog, wrapper, RES_CORE_MODE));
@@ -1064,16 +1079,19 @@ class sgi_test_lbist extends sgi_test_base;
       env.check_job(job);
       sgi_report::check(job.cause() == CA_CAPTURE_TIMEOUT, job.name, $sformatf(
                         "cause %s, expected CAPTURE_TIMEOUT", cause_name(job.cause())));
-      sgi_report::check(job.abort_step >= 0 && job.pred.steps[job.abort_step].block == 0 &&
-                        job.pred.steps[job.abort_step].block_step == 2 * late_from + 1, job.name,
-                        $sformatf("timeout not at capture %0d of the block", late_from));
+      if (n < 2) begin
+        sgi_report::check(job.abort_step >= 0 && job.pred.steps[job.abort_step].block == 0 &&
+                          job.pred.steps[job.abort_step].block_step == 2 * late_from + 1,
+                          job.name, $sformatf("timeout not at capture %0d of the block",
+                                              late_from));
+      end
       if (job.end_cycle >= 0) begin
         int latency = wrstn_latency(c, job.end_cycle);
         sgi_report::check(latency >= 0 && latency <= 64, job.name, $sformatf(
                           "WRSTN low %0d cycles after the capture timeout", latency));
       end
     end
-    require(env.jobs_checked == 5, "five abort jobs checked");
+    require(env.jobs_checked == 6, "six abort jobs checked");
   endtask
 
   // LBIST in self-test jobs: every response is the phase shifter's stimulus, so the signature,
