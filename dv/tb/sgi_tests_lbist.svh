@@ -589,18 +589,36 @@ class sgi_test_lbist extends sgi_test_base;
     run_job(core_good);
     sgi_report::check(core_good.verdict() == VD_PASS, core_good.name, "good core did not pass");
 
-    // Faults until both programs fail in the model
-    for (int tries = 0; tries < 60; tries++) begin
-      sgi_job_prediction by_pattern;
-      sgi_job_prediction by_core;
-      wrapper.core.add_fault(urand(0, wrapper.core.total_bits() - 1), urand(0, 1));
-      by_pattern = sgi_ref_model::predict(pattern_job.prog.words, pattern_job.prog_len,
-                                          pattern_job.prog.base_offset, c, RES_PATTERN_MODE,
-                                          wrapper.clone());
-      by_core = sgi_ref_model::predict(core_bad.prog.words, core_bad.prog_len,
-                                       core_bad.prog.base_offset, c, RES_CORE_MODE,
-                                       wrapper.clone());
-      if (by_pattern.rsp.fail_count > 0 && by_core.rsp.fail_count > 0) break;
+    // One stuck-at fault that fails the core-mode program and some blocks but not all, or
+    // failing as many as it can
+    begin
+      int best_flat = -1;
+      bit best_value;
+      int best_blocks = 0;
+      for (int tries = 0; tries < 80; tries++) begin
+        int                flat = urand(0, wrapper.core.total_bits() - 1);
+        bit                value = urand(0, 1);
+        sgi_wrapper_model  trial = wrapper.clone();
+        sgi_job_prediction by_pattern;
+        sgi_job_prediction by_core;
+        trial.core.clear_faults();
+        trial.core.add_fault(flat, value);
+        by_pattern = sgi_ref_model::predict(pattern_job.prog.words, pattern_job.prog_len,
+                                            pattern_job.prog.base_offset, c, RES_PATTERN_MODE,
+                                            trial.clone());
+        by_core = sgi_ref_model::predict(core_bad.prog.words, core_bad.prog_len,
+                                         core_bad.prog.base_offset, c, RES_CORE_MODE, trial);
+        if (by_core.rsp.fail_count == 0 || by_pattern.rsp.fail_count == 0) continue;
+        if (best_flat < 0 || (best_blocks == num_blocks && by_pattern.rsp.fail_count < num_blocks)) begin
+          best_flat = flat;
+          best_value = value;
+          best_blocks = by_pattern.rsp.fail_count;
+        end
+        if (best_blocks < num_blocks) break;
+      end
+      if (best_flat >= 0) wrapper.core.add_fault(best_flat, best_value);
+      sgi_report::info(name, $sformatf("stuck-at-%0d on core bit %0d fails %0d of %0d blocks",
+                                       best_value, best_flat, best_blocks, num_blocks));
     end
 
     // Core mode with the faults, then pattern mode
