@@ -11,10 +11,26 @@ it is taken off the list.
 Failing tests
 =============
 
-``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
-every test of ``dv/tests/tests.list``. ``dv/tests/known_failing_coverage.txt``,
-which lists the tests that fail in the coverage build only, lists no test
-either, so every test of the list must pass in ``make coverage`` as well.
+``dv/tests/known_failing.txt`` lists one test, and ``make test`` passes
+every other test of ``dv/tests/tests.list``.
+
+================ ==============================================================
+Test             Reason
+================ ==============================================================
+top_lbist_abort  After a CAPTURE_TIMEOUT the job's SIG holds one response more
+                 than the interface allows: the first response of the sampled
+                 SHIFT behind the timed-out capture, which begins in the abort
+                 cycle. The specification keeps SIG and FAIL_COUNT at the
+                 responses of the steps before the abort point. The job's
+                 outcome, cause, pins and PRPG state are as specified. A plain
+                 ATSPEED followed by a sampled SHIFT at D = 4 gives the same
+                 result on the release 1.5 RTL, so the port engine had it
+                 before the logic BIST. In an LOC block a SHIFT follows every
+                 capture, so every CAPTURE_TIMEOUT inside such a block shows it.
+================ ==============================================================
+
+``dv/tests/known_failing_coverage.txt``, which lists the tests that fail in
+the coverage build only, lists no test.
 
 Missed targets
 ==============
@@ -637,3 +653,30 @@ These points are left open by the compare self-test of release 1.5.
   them, although the specification allows all three in a self-test job.
   ``selftest_mission`` lets RELEASE_TIMEOUT be posted but does not
   require it.
+
+Logic BIST
+----------
+
+These points are left open by the top-level tests of the logic BIST of
+release 1.6.
+
+* The PRPG state after a job is compared wherever the steps that ran decide
+  it. A PRPG instruction in front of END counts as taken, and so does one
+  in front of an ILLEGAL_INSTR or LENGTH_ERROR. Whether a PRPG in front of
+  an END that fails the run's CRC check is taken is not stated, so that
+  state is not compared. After a CAPTURE_TIMEOUT the abort cycle is the
+  first cycle of the next step, and the state before or after that step's
+  first period is accepted.
+* The reference model expands an LBIST block only up to 4,000,000 shift
+  periods, so no block with the largest legal K or L (2\ :sup:`24` − 1) is
+  run. ``top_lbist_illegal`` checks only that a count word with bit 24 set
+  is refused.
+* ``top_lbist_collect_hold`` runs on the full build only. At four lanes a
+  period brings too few bits to fill the response queue within the stall.
+* In ``top_lbist_diagnosis`` with seed 1 the drawn fault fails all four
+  blocks. Seed 2 fails three of four, so a block that passes in pattern
+  mode beside failing ones is shown by that seed alone.
+* The budget tests hold the decode account of an LBIST and of a held PRPG
+  to closed forms worked out for the programs of ``top_lbist_budget``. A
+  block whose records are late inside the block, beyond its first step, is
+  not reached, because a block that starts in time stays in time.
