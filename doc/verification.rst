@@ -1640,7 +1640,30 @@ fill a ring of 16 or more.
 Status
 ======
 
-Every top-level test passes (``make test TESTS='^top_'``).
+Every top-level test passes (``make test TESTS='^top_'``) except
+``top_lbist_abort``, whose signature after a capture timeout is listed in
+the known issues. The logic BIST tests measured the figures below on the
+merged release 1.6 RTL (``make test TESTS='^top_(lbist|prpg)_'``):
+
+=========================== =================================================
+Figure                      Measured
+=========================== =================================================
+Delivery beside LBIST       100% of the programmed shift cycles over 20,000
+                            cycles on each of seven channels, and every shift
+                            cycle of the block on the eighth
+                            (``top_lbist_delivery``)
+Block length                (K + 1) × L × D + K × C exactly for all twelve
+                            blocks of ``top_lbist_timing``, 6 cycles for the
+                            shortest (K = 1, L = 1, D = 2)
+Collecting block under a    572 cycles of sequence plus 452 held cycles,
+600-cycle WREADY stall      HOLD_COUNT 452, all 120 DATA records logged
+                            (``top_lbist_collect_hold``)
+PRPG_LO and PRPG_HI pairs   331 pairs, 323 of them across a step of the high
+                            half, each one state of the sequence
+                            (``top_prpg_torn_read``)
+Abort inside a block        WRSTN low 1 cycle after the ABORT write
+                            (``top_lbist_abort``)
+=========================== =================================================
 
 ==================== =========================================== ============
 Figure               Measured (``make test TESTS='^top_'``)      Target
