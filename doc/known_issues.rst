@@ -11,17 +11,40 @@ it is taken off the list.
 Failing tests
 =============
 
-``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
-every test of ``dv/tests/tests.list``. ``dv/tests/known_failing_coverage.txt``,
-which lists the tests that fail in the coverage build only, lists no test
-either, so every test of the list must pass in ``make coverage`` as well.
+``dv/tests/known_failing.txt`` lists one test, and ``make test`` passes
+every other test of ``dv/tests/tests.list``.
+
+================ ==============================================================
+Test             Reason
+================ ==============================================================
+top_lbist_abort  After a CAPTURE_TIMEOUT the job's SIG holds one response more
+                 than the interface allows: the first response of the sampled
+                 SHIFT behind the timed-out capture, which begins in the abort
+                 cycle. The specification keeps SIG and FAIL_COUNT at the
+                 responses of the steps before the abort point. The job's
+                 outcome, cause, pins and PRPG state are as specified. A plain
+                 ATSPEED followed by a sampled SHIFT at D = 4 gives the same
+                 result on the release 1.5 RTL, so the port engine had it
+                 before the logic BIST. In an LOC block a SHIFT follows every
+                 capture, so every CAPTURE_TIMEOUT inside such a block shows it.
+================ ==============================================================
+
+``dv/tests/known_failing_coverage.txt``, which lists the tests that fail in
+the coverage build only, lists no test.
 
 Missed targets
 ==============
 
-None. Every target of the requirements is met by the figures in the README,
-each measured by the make target named with it. The full build meets the
-clock in synthesis with small margins (see Weaknesses).
+Every figure of the requirements is met by the figures in the README, each
+measured by the make target named with it. The full build meets the clock
+in synthesis with small margins (see Weaknesses).
+
+The requirements split a file past about 600 lines of logic. The
+interpreter (``rtl/sgi_interp.sv``, about 1,130 lines of code with the
+decode of PRPG and LBIST) and the port engine (``rtl/sgi_wport.sv``, about
+1,000) are past that limit. The LBIST expansion is a module of its own
+(``sgi_lbist``), but the split of the two files by function has not been
+made yet.
 
 Features not built yet
 ======================
@@ -36,6 +59,15 @@ Weaknesses
 
 Design
 ------
+
+* A response sampled in the abort cycle of a CAPTURE_TIMEOUT reaches the
+  MISR. At D = 2 the first shift period of the step behind the capture is
+  sampled in its first cycle, which is the abort cycle, so SIG after the
+  abort also holds that period's response, while the interface
+  specification keeps SIG to the responses of the steps before the abort
+  point. It was seen at the top level with an LOC capture that times out
+  inside an LBIST block and with the same steps written out as SHIFT,
+  ATSPEED and SHIFT, so it is not particular to LBIST.
 
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the
@@ -687,3 +719,68 @@ These points are left open by the compare self-test of release 1.5.
   such a miss, which would count in MISSED_COUNT, is not reached. The
   miss is posted a few cycles after START_TIME, so only a PERIOD of a few
   cycles would leave the advanced START_TIME behind the timer.
+
+Logic BIST
+----------
+
+These points are left open by the top-level tests of the logic BIST of
+release 1.6.
+
+* The PRPG state after a job is compared wherever the steps that ran decide
+  it. A PRPG instruction in front of END counts as taken, and so does one
+  in front of an ILLEGAL_INSTR or LENGTH_ERROR. Whether a PRPG in front of
+  an END that fails the run's CRC check is taken is not stated, so that
+  state is not compared. After a CAPTURE_TIMEOUT the abort cycle is the
+  first cycle of the next step, and the state before or after that step's
+  first period is accepted.
+* The reference model expands an LBIST block only up to 4,000,000 shift
+  periods, so no block with the largest legal K or L (2\ :sup:`24` − 1) is
+  run. ``top_lbist_illegal`` checks only that a count word with bit 24 set
+  is refused.
+* ``top_lbist_collect_hold`` runs on the full build only. At four lanes a
+  period brings too few bits to fill the response queue within the stall.
+* In ``top_lbist_diagnosis`` with seed 1 the drawn fault fails all four
+  blocks. Seed 2 fails three of four, so a block that passes in pattern
+  mode beside failing ones is shown by that seed alone.
+* The budget tests hold the decode account of an LBIST and of a held PRPG
+  to closed forms worked out for the programs of ``top_lbist_budget``. A
+  block whose records are late inside the block, beyond its first step, is
+  not reached, because a block that starts in time stays in time.
+
+Logic BIST of the gate-level cores
+----------------------------------
+
+* ``sgi_core_crc`` reaches a logic BIST coverage of 88.4% (610 of 690
+  faults) with the 256 patterns of its core-mode block, against 98.6% to
+  100% for the other cores. Its match flop compares two 8-bit values for
+  equality (the next CRC byte with the high CRC byte, and the low CRC byte
+  with the count and three data bits). A random pattern makes either
+  comparison true with a probability of 1/256, and most of the faults
+  inside the comparators are seen only when one is true. The generator
+  gives 687 of 690 (99.6%) at K = 1,024 and every fault at K = 4,096
+  (``make lbist-faults LBIST_PATTERNS=1024``, or
+  ``gen_lbist_cases.py --all-faults --core-patterns 1024`` for its kyupy
+  figure alone).
+* Of the faults that the stored patterns detect, one of ``sgi_core_alu``
+  and one of ``sgi_core_comp`` change no core-mode logic BIST signature at
+  K = 256.
+* The bit-mode re-run of the interface specification (Diagnosis with logic
+  BIST) loads the PRPG with the block's starting state and runs the block.
+  That gives the block's own loads only when nothing else in the load path
+  keeps state from the block before. The compressed core's decompressor
+  keeps its state across the unload of the block before, which its next
+  load continues from, so the generator's re-run of that core starts one
+  shift length earlier and repeats that unload, unsampled. A re-run from the
+  block's starting state alone would load other states into the block's
+  first pattern than the block did, so its BIT records would not be those
+  of the failing block.
+* ``top_small_cores_lbist_bit`` runs the bit-mode re-runs with a read
+  latency of 10 to 30 cycles instead of the memory model's 100 to 300. The
+  small build's ring of eight lines holds about 180 cycles of a re-run's
+  data, and at the longer latency both re-runs, the one with a pattern
+  boundary in front of every pattern included, ended with UNDERRUN there.
+  The interface specification gives the delivery figures for the full
+  build only. The full build runs them at 100 to 300 cycles.
+* The core tables hold only the states that the generator's programs load,
+  so the gate-level logic BIST tests run the case files' programs and no
+  drawn ones.
