@@ -1687,8 +1687,9 @@ of program 0 matched.
 
    make lbist-faults JOBS=3
 
-Its 16 simulations took 540 s, three at a time, on the 8-core machine
-shared with other runs, and the whole target took 10 min 40 s.
+In two runs on the 8-core machine, shared with other runs, its 16
+simulations took 540 s and 793 s, three at a time, and the whole target
+10 min 40 s and 14 min 32 s.
 
 Sites that are not modelled
 ---------------------------
