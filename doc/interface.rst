@@ -2423,6 +2423,13 @@ that block alone in bit mode:
    pattern of the block by its order in the log, the shift cycle in
    POSITION and the failing lanes.
 
+The re-run gives the block's own loads only when nothing in the core's load
+path keeps state from one pattern to the next. A compressed core whose
+decompressor continues from its state at the end of the previous unload is
+such a case. For it, start the re-run one shift length earlier, with the
+PRPG state at the start of the previous block's unload, and run that unload
+unsampled in front of the block's first SHIFT.
+
 You can instead run the same block again with COLLECT set and compare the
 DATA records with the good core's responses in software.
 

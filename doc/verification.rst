@@ -1239,7 +1239,8 @@ period it runs against it, and the port engine testbench also checks
 
    make test TESTS='^(prpg_|port_prpg_)'
 
-=================== ===================================================Test                What it checks
+=================== ==========================================================
+Test                What it checks
 =================== ==========================================================
 prpg_directed       Zero after reset and while stepping from zero, seed 1 with
                     the recommended taps reaching bit 63 after 63 steps and
