@@ -66,9 +66,12 @@ module tb_sgi_lbist;
     E_ERROR     // STEP_ERROR of a bad window
   } entry_e;
 
+  // A run of further records is one entry with its count, so that a block
+  // of millions of shift cycles does not fill the simulator's memory
   typedef struct {
-    entry_e kind;
-    step_t  step;
+    entry_e      kind;
+    step_t       step;
+    int unsigned count;
   } entry_t;
 
   // A block as the program gives it
@@ -131,11 +134,13 @@ module tb_sgi_lbist;
       e.step.respond = (p != 0);
       e.step.collect = (p != 0) && b.collect;
       e.step.prpg    = 1'b1;
+      e.count        = 1;
       expected.push_back(e);
-      for (int r = 1; r < b.l; r++) begin
+      if (b.l > 1) begin
         entry_t rec;
-        rec.kind = E_RECORD;
-        rec.step = '0;
+        rec.kind  = E_RECORD;
+        rec.step  = '0;
+        rec.count = b.l - 1;
         expected.push_back(rec);
       end
       if (p == b.k) break;
@@ -178,7 +183,12 @@ module tb_sgi_lbist;
     begin
       entry_t e;
       bit     last;
-      e    = expected.pop_front();
+      e = expected[0];
+      if (e.kind == E_RECORD && e.count > 1) begin
+        expected[0].count = e.count - 1;
+      end else begin
+        void'(expected.pop_front());
+      end
       last = (expected.size() == 0);
       entries_seen++;
       if (step_push !== (e.kind != E_RECORD))
