@@ -129,11 +129,12 @@ shift period, never while WRCK is high under ShiftWR, and that WRCK rises
 only after a low cycle of the same period. The stimulus of a period is
 therefore on the lane for the whole period. To make the proof inductive, it
 also asserts a few facts about the port engine's sequencer (divide range,
-phase and the launch-off-shift window count) through hierarchical
-references. The PRPG check of the order proof reads the engine's
-``prpg_q``, ``seq_q``, ``cfg_q``, ``prpg_load`` and ``prpg_step`` in the same
-way. You must update those lines when the sequencer's internal names or
-state codes change.
+phase and the launch-off-shift window count) and its held step through
+hierarchical references into ``u_wport.u_seq`` and ``u_wport.u_intake``.
+The PRPG check of the order proof reads the engine's ``prpg_q``,
+``prpg_load`` and ``prpg_step`` and the sequencer's ``seq_q`` and ``cfg_q``
+in the same way. You must update those lines when these internal names or
+the module structure change.
 
 Strobe gating
 =============

@@ -38,9 +38,12 @@ test      test of ``dv/tests/tests.list`` that must catch the mutant
 status    ``active``, ``equivalent: reason`` or ``waived: reason``
 ========= ==============================================================
 
-Rows are only ever appended, and afterwards only their status changes. A row leaves the table only when its mutant no
-longer builds or its line is gone from the RTL, and the commit that removes
-it says which and why. A later draw adds rows with new numbers and a new seed.
+Rows are only ever appended, and afterwards only their status changes,
+except that a row whose line moves to another file when a unit is split
+takes the new unit, file and line, with its text unchanged. A row leaves
+the table only when its mutant no longer builds or its line is gone from
+the RTL, and the commit that removes it says which and why. A later draw
+adds rows with new numbers and a new seed.
 
 Drawing mutants
 ===============
@@ -234,6 +237,14 @@ copy in the job start branch (line 772). Release 1.4 added lines to
 ``sgi_interp.sv`` between the two copies, which again left the reset copy
 nearest, and the row survived the first run of release 1.4 in the same way.
 It now names the job start copy at line 778, where it is killed.
+
+The port engine was later split into ``sgi_wport``, ``sgi_wport_intake``
+and ``sgi_wport_seq``. M018 and M023 moved to ``sgi_wport_intake``, and
+M019, M020, M035, M036, M038 and M041 to ``sgi_wport_seq``, each with its
+text unchanged and the exact line of its new file. M036 now names the
+decompressor control's copy of its line, the copy it was drawn from. Before
+the split, lines added above both copies had left the SelectWIR copy
+nearest to its old number. M063 stayed in ``sgi_wport.sv``.
 
 M008, an add of the fail log's reserved count, left the table because its
 line is gone: the reserved count now flips bits through carries taken from

@@ -13,31 +13,42 @@ by the channel's isolated state.
 Structure
 =========
 
-The engine has three stages.
+The engine has three stages. The intake and the sequencer are modules of
+their own inside ``sgi_wport``, and the output stage is in ``sgi_wport``
+itself.
 
-* The intake holds one step ahead of the running one, and one shift record
-  ahead of the running period. Every queue entry carries the number of
-  pattern boundaries in front of it (``bounds``). A boundary entry is popped
-  as soon as it reaches the queue head and its count is added to the next
-  real step, so boundaries with release credits take no cycle. Boundaries
-  are popped from ``job_start_i`` on, before the run starts, and nothing
-  else is popped while ``run_i`` is low.
-* The sequencer runs one cycle ahead of the outputs. It keeps the step kind,
-  the WRCK phase ``k`` within the period, the periods or cycles left, the
-  period index and the step's port set-up. In the cycle that describes the
-  last cycle of a step it selects the next step, from the held step or, when
-  none is held, straight from the queue head. The selection of the held step
-  is formed from registers alone, and the pop of the step queue and the load
-  of the holding register depend on that selection only, so neither waits
-  for the sum and compare of the boundary count at the queue head. The
-  holding register loads on every pop of a real step and stays unused when
-  that step begins at once.
-* The output stage registers WRCK, the strobes, WSI and WPI, and a sample
-  flag that captures WSO or WPO on the edge on which WRCK rises.
+* The intake (``sgi_wport_intake``) holds one step ahead of the running one,
+  and one shift record ahead of the running period. Every queue entry
+  carries the number of pattern boundaries in front of it (``bounds``). A
+  boundary entry is popped as soon as it reaches the queue head and its
+  count is added to the next real step, so boundaries with release credits
+  take no cycle. Boundaries are popped from ``job_start_i`` on, before the
+  run starts, and nothing else is popped while ``run_i`` is low. The intake
+  counts the release credits, selects the next step and raises
+  ``cap_start_o`` for an at-speed step.
+* The sequencer (``sgi_wport_seq``) runs one cycle ahead of the outputs. It
+  keeps the step kind, the WRCK phase ``k`` within the period, the periods
+  or cycles left, the period index and the step's port set-up. In the cycle
+  that describes the last cycle of a step it takes the next step, which the
+  intake selects from the held step or, when none is held, straight from the
+  queue head. The selection of the held step is formed from registers
+  alone, and the pop of the step queue and the load of the holding register
+  depend on that selection only, so neither waits for the sum and compare of
+  the boundary count at the queue head. The holding register loads on every
+  pop of a real step and stays unused when that step begins at once. The
+  sequencer also runs the POLL attempts and the collect hold, asks for the
+  records, and registers SelectWIR and ``dcmp_o``, which follow the step
+  from its first cycle.
+* The output stage registers WRCK, ShiftWR, CaptureWR, UpdateWR, WSI and
+  WPI, and a sample flag that captures WSO or WPO on the edge on which WRCK
+  rises. It decodes the sequencer's state, whose codes (``wport_seq_e``) are
+  in the package, and keeps each sampled period's record for its response
+  beat.
 
-The POLL datapath is a unit of its own, ``sgi_wport_poll``, inside the port
-engine. It holds the step's copy of the POLL parameters, rotates the fill,
-registers the sampled lanes, builds the attempt's response R and compares it.
+The POLL datapath is a unit of its own, ``sgi_wport_poll``, inside the
+sequencer. It holds the step's copy of the POLL parameters, rotates the
+fill, registers the sampled lanes, builds the attempt's response R and
+compares it.
 
 The logic BIST pattern source is another unit, ``sgi_prpg``, inside the port
 engine. It holds the PRPG's taps and state and the fixed phase shifter, and

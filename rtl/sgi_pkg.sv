@@ -257,6 +257,22 @@ package sgi_pkg;
     logic                     prpg_load;  // take the PRPG register in the first cycle
   } step_t;
 
+  // Port engine sequencer states; the sequencer runs one cycle ahead of the
+  // wrapper outputs
+  typedef enum logic [3:0] {
+    WPORT_OFF     = 4'd0,
+    WPORT_PRE     = 4'd1,
+    WPORT_SHIFT   = 4'd2,
+    WPORT_CAPTURE = 4'd3,
+    WPORT_UPDATE  = 4'd4,
+    WPORT_IDLE    = 4'd5,
+    WPORT_ATSPEED = 4'd6,
+    WPORT_WAIT    = 4'd7,
+    WPORT_END     = 4'd8,
+    WPORT_ABORT   = 4'd9,
+    WPORT_GAP     = 4'd10
+  } wport_seq_e;
+
   // POLL parameters, filled by the interpreter at decode and taken by the
   // port engine in the first cycle of the POLL step. Fill, expected value
   // and mask are in shift-bit order and never lane-masked.

@@ -211,15 +211,12 @@ module order_harness
 
   assign in_los = (los_left_q != '0);
 `ifdef ORDER_TIMING
-  // Sequencer codes of the port engine, which slang cannot reach through the hierarchy
-  localparam logic [3:0] SeqAtspeed = 4'd6;
-  localparam logic [3:0] SeqWait = 4'd7;
-
   logic los_step;
   logic running;
 
-  assign los_step = (4'(u_wport.seq_q) == SeqAtspeed) && u_wport.los_q;
-  assign running  = u_wport.wrck_step || u_wport.timed_step || (4'(u_wport.seq_q) == SeqWait);
+  assign los_step = (u_wport.u_seq.seq_q == WPORT_ATSPEED) && u_wport.u_seq.los_q;
+  assign running  = u_wport.u_seq.wrck_step || u_wport.u_seq.timed_step
+                  || (u_wport.u_seq.seq_q == WPORT_WAIT);
 `endif
   assign low         = shiftwr && !wrck && !in_los;
   assign lane_value  = parallel_i ? wpi[lane_i] : wsi;
@@ -259,8 +256,6 @@ module order_harness
   // chain. The engine's sequencer runs a cycle ahead of the outputs, so its
   // SHIFT state and PRPG flag in the cycle before a point describe that
   // point's period.
-  localparam logic [3:0] SeqShift = 4'd2;
-
   logic              prpg_period_q;
   logic              launched_q;
   logic              owed_q;
@@ -279,7 +274,7 @@ module order_harness
   assign shadow_state = u_wport.prpg_load ? prpg_param_i.seed : shadow_state_q;
   assign shadow_lanes = prpg_lanes(shadow_state);
   assign shadow_value = !parallel_i ? shadow_lanes[0]
-                      : ((32'(lane_i) < 32'(u_wport.cfg_q.width)) && shadow_lanes[lane_i]);
+                      : ((32'(lane_i) < 32'(u_wport.u_seq.cfg_q.width)) && shadow_lanes[lane_i]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,7 +284,7 @@ module order_harness
       shadow_taps_q  <= '0;
       shadow_state_q <= '0;
     end else begin
-      prpg_period_q <= u_wport.prpg_q && (4'(u_wport.seq_q) == SeqShift);
+      prpg_period_q <= u_wport.prpg_q && (u_wport.u_seq.seq_q == WPORT_SHIFT);
       if (job_start_i) begin
         launched_q     <= 1'b0;
         shadow_taps_q  <= '0;
@@ -354,21 +349,24 @@ module order_harness
 
       // Port engine facts that make the proof inductive
       divide_range :
-      assert ((u_wport.phase_last_q >= DIV_W'(1)) && (u_wport.phase_last_q <= DIV_W'(15)));
-      low_half : assert (u_wport.low_last_q == (u_wport.phase_last_q >> 1));
+      assert ((u_wport.u_seq.phase_last_q >= DIV_W'(1))
+              && (u_wport.u_seq.phase_last_q <= DIV_W'(15)));
+      low_half : assert (u_wport.u_seq.low_last_q == (u_wport.u_seq.phase_last_q >> 1));
       held_divide :
-      assert (!u_wport.next_valid_q
-                            || ((u_wport.next_step_q.port.div >= DIV_W'(2))
-                                && (u_wport.next_step_q.port.div <= DIV_W'(16))));
-      phase_range : assert (!u_wport.wrck_step || (u_wport.phase_q <= u_wport.phase_last_q));
+      assert (!u_wport.u_intake.next_valid_q
+                            || ((u_wport.u_intake.next_step_q.port.div >= DIV_W'(2))
+                                && (u_wport.u_intake.next_step_q.port.div <= DIV_W'(16))));
+      phase_range :
+      assert (!u_wport.u_seq.wrck_step || (u_wport.u_seq.phase_q <= u_wport.u_seq.phase_last_q));
       high_phase :
-      assert (!u_wport.wrck_step || (u_wport.high_q == (u_wport.phase_q > u_wport.low_last_q)));
+      assert (!u_wport.u_seq.wrck_step
+              || (u_wport.u_seq.high_q == (u_wport.u_seq.phase_q > u_wport.u_seq.low_last_q)));
       los_window :
-      assert (!(los_step && !u_wport.first_q && run_q)
-                           || (32'(los_left_q) == 32'(u_wport.remain_q) + 32'd1));
+      assert (!(los_step && !u_wport.u_seq.first_q && run_q)
+                           || (32'(los_left_q) == 32'(u_wport.u_seq.remain_q) + 32'd1));
       los_over :
       assert (!running || los_step
-                         || ((los_left_q <= WINDOW_W'(1)) && (u_wport.first_q || !in_los)));
+                         || ((los_left_q <= WINDOW_W'(1)) && (u_wport.u_seq.first_q || !in_los)));
 `else
       // Every point uses a record popped before it, and none is left behind
       point_has_record : assert (!point || (held_q != '0));

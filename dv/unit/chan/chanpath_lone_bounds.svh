@@ -40,7 +40,7 @@ always @(posedge clk) begin
   end
   if (rst_n && run && step_valid && step_ready && step.kind == STEP_BOUNDARY) begin
     lone_entries <= lone_entries + 1;
-    if (!u_wport.next_valid_q) lone_unheld <= lone_unheld + 1;
+    if (!u_wport.u_intake.next_valid_q) lone_unheld <= lone_unheld + 1;
     if (lone_cycle - lone_last_pop <= 4) lone_close <= lone_close + 1;
     lone_last_pop <= lone_cycle;
   end
