@@ -1078,8 +1078,9 @@ in cycle d + 2 at the earliest, and the next instruction is decoded in the
 cycle after the last record of the unload SHIFT. The rules above for step
 j and record k hold for these steps and records as for any, and every
 record of a block carries only the block's mask. A block whose first step
-is in time therefore never waits inside: at L = 1 and D = 2 it issues three
-entries in three cycles for every pattern of four cycles.
+is in time therefore never waits inside: at L = 1 and D = 2 it issues the
+three entries of every four-cycle pattern (the SHIFT step with its record,
+and the capture step) in two cycles.
 
 A POLL is decoded in two cycles, like MISR, and pushes its one step in
 the second. Its parameters go to the channel's POLL register, which the port engine takes
@@ -2421,6 +2422,13 @@ that block alone in bit mode:
 #. Run it with MODE in bit resolution. Each BIT record gives the failing
    pattern of the block by its order in the log, the shift cycle in
    POSITION and the failing lanes.
+
+The re-run gives the block's own loads only when nothing in the core's load
+path keeps state from one pattern to the next. A compressed core whose
+decompressor continues from its state at the end of the previous unload is
+such a case. For it, start the re-run one shift length earlier, with the
+PRPG state at the start of the previous block's unload, and run that unload
+unsampled in front of the block's first SHIFT.
 
 You can instead run the same block again with COLLECT set and compare the
 DATA records with the good core's responses in software.

@@ -54,14 +54,17 @@ PRM model          One quiesce and one isolate partner per channel, with
                    acknowledge left high across jobs and resets, and an
                    acknowledge dropped to cause a loss of isolation.
 Program builder    Writes every instruction of the program format, packs
-                   shift records as specified and fills in each PATTERN's
-                   line count for any base offset.
+                   shift records as specified (without a stimulus field for
+                   a SHIFT from the PRPG) and fills in each PATTERN's line
+                   count for any base offset.
 Scan generator     Builds WIR loads, WBR accesses and scan patterns for a
                    core, and fills expected data and signatures from a run
                    of the reference model on the fault-free core. With
                    random steps, about a third of the patterns are entered
                    through a run of up to eight PATTERNs right behind steps
-                   of one cycle or one WRCK period.
+                   of one cycle or one WRCK period. It can also load the
+                   PRPG, take loads from it and put LBIST blocks in place
+                   of stored patterns.
 Reference model    Decodes a program image, turns it into steps and runs
                    them against its own copy of the wrapper. Each step
                    carries the SelectWIR value and the DCMP levels and
@@ -71,7 +74,9 @@ Reference model    Decodes a program image, turns it into steps and runs
                    the cause of the outcome. It runs every POLL attempt
                    against the wrapper, so it predicts the attempt that
                    matches or the POLL_TIMEOUT, POLL_ATTEMPTS and
-                   POLL_RESP.
+                   POLL_RESP. It expands an LBIST into its steps and
+                   steps its own PRPG through every period of a SHIFT
+                   from the PRPG (see `Logic BIST`_).
 Replay checker     Compares every wrapper output of a channel, ``dcmp_o``
                    included, in every cycle of a job with the schedule, from
                    the dispatch cycle in START_STAMP, then checks the
@@ -302,6 +307,16 @@ cores_bit_faults    A fixed draw of 25 more detected faults per gate-level
 comp_bypass         The compressed core's decompressor bypass (parallel
                     INTEST) in core resolution: PASS with the predicted
                     signature.
+cores_lbist_core    Logic BIST blocks of the good gate-level cores in core
+                    mode, with a WRCK and an at-speed capture: PASS with the
+                    generator's signature (see `Logic BIST of the cores`_).
+cores_lbist_pattern Eight logic BIST blocks of every good core in pattern
+                    mode, the PRPG running on across them.
+cores_lbist_bit     A failing block run again as PRPG shifts with streamed
+                    expected data: the generator's BIT records.
+cores_lbist_faulty  Kept faults of every core in core, at-speed and pattern
+                    mode: the signature changes, and the failing blocks are
+                    exactly the generator's.
 comp_no_update      The compressed core's core-resolution program with and
                     without its DCMP, side by side on the good core. Without
                     DCMP the decompressor never leaves its reset state, so
@@ -874,6 +889,159 @@ S7   the PATTERN records dropped        records missing from the log of the
 
 All seven change the answer (``make selftest-faults``).
 
+Logic BIST
+----------
+
+The reference model keeps the PRPG state and taps of the job. A PRPG
+instruction leaves its taps and seed pending, and the first step with run
+time behind it takes them in its first cycle, so two PRPGs with no step
+between them leave the later one. For every period of a SHIFT from the PRPG
+the model takes the stimulus from the phase shifter of the state before
+the period's step, W lanes of it on WPI or lane 0 on WSI, and then steps
+the state once. The phase shifter table is typed into
+``dv/tb/sgi_tb_types.svh`` from the interface specification, and
+``top_prpg_stimulus`` checks it at hand-worked states (state bit 0 drives
+lane 16 alone, bit 63 drives lanes 9, 20 and 21) and checks the step
+formula from state 1 with the recommended taps over 64 steps. The model
+also decodes the logic BIST example of the interface and must find its
+26,024 cycles and 12,012 PRPG steps.
+
+An LBIST is expanded at decode into the steps it stands for: K times a
+SHIFT of L cycles from the PRPG and its capture, then the unload. The first
+SHIFT samples nothing, and each later one samples with RSP = 1, no expected
+data, the block's MASK mode and, with COLLECT, packs DATA records. The
+capture is a CAPTURE step, or an at-speed LOC step with the block's pulses,
+spacing and window. Every step of a block carries the block's number and
+place, so the replay, the decode budget and the cover points can find it,
+and everything else (responses, MISR, fail and DATA records, the replay on
+the pins, self-test loopback) treats these steps as any other. The model
+refuses a block of more than 4,000,000 shift periods, which no test needs.
+
+After each job that loads or steps the PRPG, the environment reads PRPG_LO
+and then PRPG_HI and compares the pair with the state that the model leaves
+after the steps that ran: after END, after an ILLEGAL_INSTR, LENGTH_ERROR
+or CRC_ERROR at the abort point, and after a POLL_TIMEOUT. END and the
+abort point of an ILLEGAL_INSTR or LENGTH_ERROR take a PRPG pending in
+front of them, as the step behind it does. A PRPG pending at a CRC_ERROR
+of END is not compared (see the known issues). After a CAPTURE_TIMEOUT the
+state either before or after the first cycle of the next step is accepted,
+because that cycle is the abort cycle.
+
+The decode budget (``dv/tb/sgi_budget.svh``) takes a PRPG in two decode
+cycles, held at decode while the register still waits for the step behind
+an earlier PRPG, until the cycle after that step begins. An LBIST is decoded
+in two cycles and then issues one entry a cycle: each SHIFT's step together
+with its first record, its other records, then the capture's step. The
+step and record queue rules apply to these entries as to any, and the
+instruction behind the block is decoded in the cycle after the last record
+of the unload.
+
+.. code-block:: console
+
+   make test TESTS='^top_(lbist|prpg)_'
+
+========================== ===================================================
+Test                       What it checks
+========================== ===================================================
+prpg_stimulus              SHIFTs from the PRPG at W = 1, 16 and 32 (1, 4 and
+                           4 in the small build): a SHIFT before any PRPG
+                           drives zeros, two PRPGs with no step between them
+                           leave the second, a streamed SHIFT leaves the
+                           PRPG alone and a PRPG between two SHIFTs reloads
+                           it. The stimulus of every period on WSI or WPI is
+                           compared with a PRPG stepped in the test, the
+                           32-lane job runs in bit mode with streamed
+                           expected data on a faulty core, and a job without
+                           PRPG behind each finds the PRPG cleared.
+prpg_torn_read             PRPG_LO and PRPG_HI read in pairs, some with a
+                           wait between them and some with PRPG_HI read
+                           twice, while a PRPG SHIFT steps every second
+                           cycle: every pair is one state of the model's
+                           sequence and the state of the first access cycle
+                           of the PRPG_LO read (DR-27).
+lbist_timing               Twelve blocks back to back at D = 2, 3, 4, 5, 7
+                           and 16, with L = 1 at D = 2, a block of 300
+                           patterns, MASK modes 0, 1 and 3, WRCK captures and
+                           LOC captures of 1 to 4 pulses: each block takes
+                           exactly (K + 1) × L × D + K × C cycles on the pins,
+                           with no gap and no boundary wait, and every OCC
+                           handshake closes.
+lbist_diagnosis            A behavioral core in core mode (PASS, then FAIL
+                           with faults), in pattern mode (PATTERN b, LBIST,
+                           CHECK for four blocks, with one PATTERN record for
+                           each failing block and each block starting from
+                           the seed stepped b × (K + 1) × L times), then the
+                           first failing block run again in bit mode from its
+                           starting state as PRPG SHIFTs with streamed
+                           expected data, and once more as an LBIST with
+                           COLLECT. The re-run must repeat the block's
+                           responses, and its BIT records must name the bits
+                           in which the DATA records differ from the good
+                           core.
+lbist_collect_hold         A collecting block at W = 32 and D = 2 whose
+                           write channel stops for 600 cycles: HOLD_COUNT
+                           equals the held cycles on the pins, every DATA
+                           record is logged, and the block takes its
+                           sequence's cycles plus HOLD_COUNT (DR-28).
+lbist_illegal              Every ILLEGAL_INSTR case of PRPG, LBIST and a
+                           SHIFT from the PRPG (zero K and L, MASK mode 2, LOS
+                           with and without AT, windows below 4, reserved
+                           operand bits, count words with bits 31:24 set,
+                           PRPG with STIM), the order of the checks at the
+                           end of PROG_LEN, and truncated PRPG, LBIST and
+                           PRPG SHIFT: the cause, PC at the instruction, the
+                           steps before it in full and the outputs parked in
+                           the cycle where it would have run. Three legal
+                           controls (a window with bits 31:16 set, a window
+                           below 4 without AT, and pulses and spacing without
+                           AT) must end DONE.
+lbist_abort                ABORT written inside blocks at D = 2, 7 and in an
+                           LOC block at D = 3: WRSTN low within 64 cycles, the
+                           strobes parked and ``dcmp_o`` zero from the next
+                           cycle. An OCC that answers too late from the
+                           first and from the third capture of an LOC block:
+                           CAPTURE_TIMEOUT at that capture, with SIG,
+                           FAIL_COUNT and the PRPG of the steps before it.
+lbist_selftest             Self-test jobs: two blocks in pattern mode whose
+                           signatures are worked out in the test from the
+                           phase shifter's stimulus, one CHECK changed on
+                           purpose, and a bit-mode PRPG SHIFT whose expected
+                           data is the stimulus with chosen bits flipped,
+                           followed by a collecting block.
+lbist_delivery             The delivery set-up of ``top_delivery`` on seven
+                           channels and a block of 170 patterns of 64 cycles
+                           on 16 lanes at D = 2 on the eighth: the seven
+                           deliver at least 95% of the programmed rate over
+                           20,000 cycles with no pause inside a pattern, and
+                           the block takes exactly its sequence's cycles.
+lbist_budget               Programs on the edge of the decode budget, each
+                           held whole in the ring: a PRPG held at decode
+                           behind the step between it and an earlier PRPG, at
+                           D = 2, 3, 7 and 8 and with and without a PATTERN,
+                           and an LBIST decoded 19 to 12 cycles before the end
+                           of a 24-cycle SHIFT in front of it, with and
+                           without a PATTERN and behind short steps. The test
+                           checks the budget against closed forms worked out
+                           for these programs (UNDERRUN below D = 8, or below
+                           D = 6 with the PATTERN late, and waits of 9 − D; an
+                           LBIST's first record late from 14 padding words
+                           on), and each job must end as the budget gives,
+                           with its waits or its UNDERRUN.
+lbist_random               Generated programs in all three resolutions, some
+                           on faulty cores, where half of the patterns are
+                           LBIST blocks (random K, MASK mode, COLLECT and
+                           capture kind), loads come from the PRPG and the
+                           PRPG is reloaded between patterns. Every program
+                           held whole in the ring must be within the decode
+                           budget.
+========================== ===================================================
+
+Each name above is run as ``top_<name>``. ``lbist_diagnosis`` also runs
+with seed 2 and ``lbist_random`` with seeds 2 and 3, and
+``prpg_stimulus``, ``lbist_timing``, ``lbist_illegal``, ``lbist_selftest``
+and ``lbist_random`` also run on the small build (``top_prpg_small_`` and
+``top_lbist_small_``).
+
 Fetch path cases
 ----------------
 
@@ -1118,6 +1286,42 @@ steps the state in every cycle, also during the PRPG_LO transfer, and
 requires PRPG_HI:PRPG_LO to equal the state of the PRPG_LO read's first
 access cycle while the live high half has moved. The random traffic reads
 PRPG_HI right behind PRPG_LO of the same page in about half the cases.
+=======
+Logic BIST blocks through the port engine
+-----------------------------------------
+
+The ``lbist`` set of the channel path testbench runs LBIST blocks through
+the interpreter and the port engine together, with every line committed and
+read at full rate. Each program loads the PRPG and the MISR, runs one block
+between two UPDATEs and checks the signature. The cycle model plans the
+block from its expansion with no wait, and the wrapper outputs must follow
+it in every cycle, so the port engine never waits for a step or a record
+inside the block. The test also measures each block at the pins, from the
+UpdateWR pulses of the UPDATEs around it, and requires exactly
+(K + 1) × L × D + K × C cycles, with C = D for a WRCK capture and the window
+for an LOC capture. BWAIT_COUNT must stay 0.
+
+.. code-block:: console
+
+   make test TESTS='^chanpath_lbist'
+
+================= ============================================================
+Test              What it checks
+================= ============================================================
+lbist             K = 1, 3 and 8 with L = 1, 2 and 5 at divides 2, 3, 5 and
+                  16, each with a WRCK capture and with an LOC capture of a
+                  window from 4 to 16, a third of them right behind a
+                  streamed SHIFT of 24 cycles; then 60 patterns of L = 1 at
+                  divide 2 with each capture kind and 40 patterns of L = 2
+                  with LOC captures of 6 cycles. The program's own
+                  expansion gives every step, its PRPG flags and every
+                  record, which the popped streams must match.
+================= ============================================================
+
+``lbist`` also runs on the small build (``chanpath_lbist_small``). The
+unit tests of the expansion and the interpreter's decode are described in
+the interpreter's document (``lbist_*``, ``interp_lbist_*`` and
+``interp_prpg_*``).
 
 Memory BIST engine model
 ========================
@@ -1396,6 +1600,179 @@ Line                                             Content
 ``expect P FAULT VERDICT FAILCOUNT SIG NREC``    fault 0 only for programs 3 and 4
 ================================================ ==================================
 
+Logic BIST of the cores
+-----------------------
+
+``dv/scripts/gen_lbist_cases.py`` writes a logic BIST case file for every
+core (``dv/tests/cases/<core>_lbist.case``, listed in ``lbist.txt``). ``make
+cores`` runs it after the stored-pattern generator, on the same mapped
+netlists and fault lists. It models the stimulus from the interface
+specification alone and never from the RTL or the testbench's reference
+model:
+
+* the PRPG step rule, with the recommended taps 0x1B and a drawn seed;
+* the phase shifter lanes, read from ``gen_phase_table.py --format list``.
+  The generator stops if they differ from the table of the interface
+  specification;
+* the wrapper chains as the stored-pattern programs shift them. Lane l
+  feeds chain l, so after L shift cycles bit i of a chain of n cells holds
+  the stimulus of shift cycle L − n + i;
+* the capture of the loaded state through the netlist in kyupy;
+* the unload into the MISR with the block's mask, the first SHIFT of every
+  block unsampled.
+
+The blocks use the port of the stored-pattern programs, the parallel INTEST
+opcode with one lane per chain at the core's divide, and L is the longest
+chain. The compressed core runs in compressed INTEST on three lanes, with
+DCMP LEVEL = 2 and FOLLOW = 1, and L is its chain length plus its four
+initialization cycles, 22. Its responses in all 22 cycles enter the MISR.
+The last four hold bits of the same load, which are equal for the good and
+the faulty core.
+
+======= ========== ============================================================
+Program Resolution Steps
+======= ========== ============================================================
+0       core       WIR load, PORT, MISR, PRPG, one LBIST of K = 256 with a
+                   WRCK capture and MASK mode 0, and CHECK
+1       core       as program 0 with a static MASK of the top lane, MASK mode
+                   1, and an at-speed LOC capture of two pulses (spacing 3,
+                   window 24), K = 48
+2       pattern    PRPG, then eight blocks, each PATTERN b (b from 1 to 8), an
+                   LBIST of K = 32 and CHECK
+3       bit        PATTERN b, PRPG with the starting state of a failing block
+                   b of program 2, then the block as 32 pairs of a SHIFT with
+                   the PRPG source and a CAPTURE, and the unload SHIFT. Every
+                   SHIFT but the first has RSP and EXP with the good core's
+                   responses. MISR and CHECK as in program 2
+4       bit        program 3 with a PATTERN b in front of every pattern, so
+                   that the block can wait at a boundary while its data is
+                   read
+======= ========== ============================================================
+
+The testbench's core model looks up every capture in a table, so the
+generator runs each program against its own chain model, captures every
+state that the run meets in kyupy, and runs it again until it meets no new
+state. The case file holds the good capture of each such state, and for
+each kept fault every capture that differs, including the states that only
+the faulty core reaches between two pulses.
+
+Each fault's results come from the loads of programs 0 and 2. The chains,
+the decompressor, the compactor and the MISR are linear, and the stimulus
+does not depend on the core, so a faulty core's signature is the good
+signature XOR the MISR image of the response bits that its changed
+captures flip. The generator computes the core-mode signature and the
+failing pattern-mode blocks of every fault in this way, and compares them
+with a full program run of every kept fault. It keeps the fault with the
+fewest failing blocks, the one with the most, two drawn from the rest (all
+four change the core-mode signature) and one fault that changes no capture.
+``sgi_core_mac`` has no such fault, because its block detects every fault.
+Each kept fault runs in all four programs.
+
+Block b of program 2 starts from the seed stepped (b − 1) × (K + 1) × L
+times. The generator checks this against the state that its run of program
+2 reaches in front of the block, and checks that the re-run of every kept
+fault ends with the signature of the block's PATTERN record and has BIT
+records exactly when the block fails. Programs 3 and 4 re-run the first
+failing block of the kept fault with the fewest failing blocks, and must
+give the same results. A decompressor keeps
+its state across the unload of the block before, so the compressed core's
+re-run starts L steps earlier and repeats that unload, unsampled, from the
+decompressor's reset state of the job.
+
+A logic BIST case file has these lines, each in hex where it holds a state,
+a signature or a record.
+
+============================================== ==================================
+Line                                           Content
+============================================== ==================================
+``core``, ``wir``, ``compress``, ``chains``    as in the stored-pattern case file
+``port W D``                                   the blocks' port width and divide
+``coverage K L FAULTS SIG STORED BOTH ALIAS``  program 0's coverage, see below
+``state LOAD GOOD``                            the good capture of a state
+``fault N SITE``                               a kept fault
+``capture N STATE VALUE``                      fault N's capture of a state
+``program P MODE BASE NWORDS``                 program P, its resolution and
+                                               base offset, then ``words``
+``lbist P K L BLOCKS MASK PULSES STATE``       the blocks of program P and the
+                                               PRPG state that it loads
+``rerun P 2 BLOCK LEAD``                       the block that program P re-runs,
+                                               and the unsampled shift cycles in
+                                               front of it
+``expect P N VERDICT FAILCOUNT SIG PRPG NREC`` results of fault N (0 for the
+                                               good core), the PRPG state after
+                                               the job, then NREC ``record``
+``blocks P N INDEX...``                        PATTERN indices of the failing
+                                               blocks, pattern mode only
+============================================== ==================================
+
+The tests run these programs at the top level, sixteen channels at once,
+on the full and the small build. Each job is checked for OUTCOME DONE,
+VERDICT, SIG, FAIL_COUNT, OVERFLOW_COUNT zero, every fail record in order,
+the PATTERN indices in the log against the failing blocks, the PRPG state
+read through PRPG_LO and PRPG_HI after the job, and the reference model's
+signature and records against the generator's.
+
+======================= =========================================================
+Test                    What it checks
+======================= =========================================================
+``cores_lbist_core``    Programs 0 and 1 of every good core: PASS with the
+                        generator's signature.
+``cores_lbist_pattern`` Program 2 of every good core: PASS, no record, the PRPG
+                        state after eight blocks.
+``cores_lbist_bit``     Programs 3 and 4 of the good core and every kept fault,
+                        on the small build with a read latency of 10 to 30
+                        cycles (see Known issues). The test steps the
+                        PRPG from program 2's seed to the block and compares the
+                        state with the case file's. A fault that fails the
+                        block in pattern mode gives the predicted BIT records
+                        and ends with the SIG of the block's PATTERN record,
+                        and any other fault passes.
+``cores_lbist_faulty``  Programs 0 to 2 of every kept fault. A detected fault
+                        changes the signature and logs exactly its failing
+                        blocks as PATTERN records, and the fault that changes
+                        no capture passes with the good signature.
+======================= =========================================================
+
+Fault coverage
+~~~~~~~~~~~~~~
+
+The logic BIST fault coverage of a core is the share of its stuck-at
+faults whose program 0 signature differs from the good one, at K = 256 and
+the L of the core. The fault list is not collapsed. The table gives it over
+every fault and over the faults that the core's stored patterns detect
+(the Detected column of the table above). No fault's changes cancel in the
+MISR.
+
+============== == ======================= =========================== ===========
+Core           L  Every fault             Detected by stored patterns Matched
+============== == ======================= =========================== ===========
+sgi_core_alu   12 1239 of 1244 (99.6%)    973 of 974                  1239
+sgi_core_crc   19 610 of 690 (88.4%)      508 of 508                  610
+sgi_core_mac   8  1120 of 1120 (100.0%)   900 of 900                  1120
+sgi_core_comp  22 2180 of 2210 (98.6%)    1857 of 1858                2180
+============== == ======================= =========================== ===========
+
+``make lbist-faults`` runs outside CI and gives these figures. It writes a
+case file of program 0 with every fault that changes one of its captures to
+``build/lbist_faults/cases`` (``gen_lbist_cases.py --all-faults``, not
+committed), and runs ``cores_lbist_faults`` on it in FAULT_SLICES
+simulations. Each simulation takes the good cores and every FAULT_SLICES-th
+fault, sixteen channels a round, and checks each job as above. The target
+prints one line per core with the generator's coverage and the faults whose
+top-level signature matched the generator, and fails if one did not match
+or a simulation failed. LBIST_PATTERNS sets K (256 by default). The
+Matched column counts the faults whose signature at the top level was the
+generator's, on the RTL of release 1.6. Every fault that changes a capture
+of program 0 matched.
+
+.. code-block:: console
+
+   make lbist-faults JOBS=3
+
+In two runs on the 8-core machine, shared with other runs, its 16
+simulations took 540 s and 793 s, three at a time, and the whole target
+10 min 40 s and 14 min 32 s.
+
 Sites that are not modelled
 ---------------------------
 
@@ -1414,9 +1791,10 @@ following are not modelled:
   clock edge.
 * The wrapper. WIR, WBY, the WBR and the wrapper cells that hold the core's
   ports belong to the wrapper model and carry no fault.
-* Other fault models. Only single stuck-at faults are simulated, with one
-  capture per pattern, so there is no transition, bridging or multiple
-  fault and no at-speed capture.
+* Other fault models. Only single stuck-at faults are simulated, and every
+  capture, each pulse of an at-speed capture included, is one ideal clock
+  of the same logic, so there is no transition, bridging or multiple
+  fault.
 
 An undetected fault leaves kyupy's capture table equal to the good one, so
 its run at the top level is the run of the good core. ``cores_faulty``
@@ -1475,7 +1853,16 @@ The class ``sgi_coverage`` samples every checked job:
 * the self-test jobs: each resolution, serial and parallel ports and the
   widest port, a POLL that matches and one that times out, COLLECT, LOC,
   LOS, an abort in PREP, ARMED and RUN, CRC_EN, a timed job and a FAIL
-  verdict.
+  verdict;
+* the logic BIST (``cg_lbist``), from jobs whose outcome agreed with the
+  model and steps that matched on the pins: WRCK and LOC captures of a
+  block, MASK modes 0, 1 and 3 and COLLECT of a whole block, K = 1, K > 1
+  and L = 1, SHIFTs from the PRPG at W = 1, 16 and 32 and with expected
+  data, a block in a self-test job and in pattern mode, and a bit-mode
+  re-run from the PRPG;
+* the ILLEGAL_INSTR causes of the logic BIST (``cg_lbist_illegal``): zero K,
+  zero L, MASK mode 2, LOS, a window below 4, a reserved operand bit, a
+  count word with bits 31:24 set and a SHIFT with both PRPG and STIM.
 
 The simulator prints the coverage of each group at the end of a test.
 Verilator collects the same points with ``--coverage-user`` for the
@@ -1519,7 +1906,30 @@ fill a ring of 16 or more.
 Status
 ======
 
-Every top-level test passes (``make test TESTS='^top_'``).
+Every top-level test passes (``make test TESTS='^top_'``) except
+``top_lbist_abort``, whose signature after a capture timeout is listed in
+the known issues. The logic BIST tests measured the figures below on the
+merged release 1.6 RTL (``make test TESTS='^top_(lbist|prpg)_'``):
+
+=========================== =================================================
+Figure                      Measured
+=========================== =================================================
+Delivery beside LBIST       100% of the programmed shift cycles over 20,000
+                            cycles on each of seven channels, and every shift
+                            cycle of the block on the eighth
+                            (``top_lbist_delivery``)
+Block length                (K + 1) × L × D + K × C exactly for all twelve
+                            blocks of ``top_lbist_timing``, 6 cycles for the
+                            shortest (K = 1, L = 1, D = 2)
+Collecting block under a    572 cycles of sequence plus 452 held cycles,
+600-cycle WREADY stall      HOLD_COUNT 452, all 120 DATA records logged
+                            (``top_lbist_collect_hold``)
+PRPG_LO and PRPG_HI pairs   331 pairs, 323 of them across a step of the high
+                            half, each one state of the sequence
+                            (``top_prpg_torn_read``)
+Abort inside a block        WRSTN low 1 cycle after the ABORT write
+                            (``top_lbist_abort``)
+=========================== =================================================
 
 ==================== =========================================== ============
 Figure               Measured (``make test TESTS='^top_'``)      Target

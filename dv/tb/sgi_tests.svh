@@ -4,6 +4,7 @@
 `include "sgi_tests_ecc.svh"
 `include "sgi_tests_selftest.svh"
 `include "sgi_tests_selftest_causes.svh"
+`include "sgi_tests_lbist.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -52,6 +53,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_cores test = new(env, name);
       return test;
     end
+    "cores_lbist_core", "cores_lbist_pattern", "cores_lbist_bit", "cores_lbist_faulty",
+        "cores_lbist_faults": begin
+      sgi_test_cores_lbist test = new(env, name);
+      return test;
+    end
     "comp_abort", "comp_isolation": begin
       sgi_test_comp test = new(env, name);
       return test;
@@ -92,6 +98,11 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "selftest_underrun", "selftest_release_timeout", "selftest_start_missed": begin
       sgi_test_selftest_causes test = new(env, name);
+      return test;
+    end
+    "prpg_stimulus", "prpg_torn_read", "lbist_timing", "lbist_diagnosis", "lbist_collect_hold",
+        "lbist_illegal", "lbist_abort", "lbist_selftest", "lbist_delivery", "lbist_random", "lbist_budget": begin
+      sgi_test_lbist test = new(env, name);
       return test;
     end
     default: begin
