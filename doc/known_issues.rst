@@ -11,23 +11,8 @@ it is taken off the list.
 Failing tests
 =============
 
-``dv/tests/known_failing.txt`` lists one test, and ``make test`` passes
-every other test of ``dv/tests/tests.list``.
-
-================ ==============================================================
-Test             Reason
-================ ==============================================================
-top_lbist_abort  After a CAPTURE_TIMEOUT the job's SIG holds one response more
-                 than the interface allows: the first response of the sampled
-                 SHIFT behind the timed-out capture, which begins in the abort
-                 cycle. The specification keeps SIG and FAIL_COUNT at the
-                 responses of the steps before the abort point. The job's
-                 outcome, cause, pins and PRPG state are as specified. A plain
-                 ATSPEED followed by a sampled SHIFT at D = 4 gives the same
-                 result on the release 1.5 RTL, so the port engine had it
-                 before the logic BIST. In an LOC block a SHIFT follows every
-                 capture, so every CAPTURE_TIMEOUT inside such a block shows it.
-================ ==============================================================
+``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
+every test of ``dv/tests/tests.list``.
 
 ``dv/tests/known_failing_coverage.txt``, which lists the tests that fail in
 the coverage build only, lists no test.
@@ -59,15 +44,6 @@ Weaknesses
 
 Design
 ------
-
-* A response sampled in the abort cycle of a CAPTURE_TIMEOUT reaches the
-  MISR. At D = 2 the first shift period of the step behind the capture is
-  sampled in its first cycle, which is the abort cycle, so SIG after the
-  abort also holds that period's response, while the interface
-  specification keeps SIG to the responses of the steps before the abort
-  point. It was seen at the top level with an LOC capture that times out
-  inside an LBIST block and with the same steps written out as SHIFT,
-  ATSPEED and SHIFT, so it is not particular to LBIST.
 
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the

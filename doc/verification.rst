@@ -1906,9 +1906,7 @@ fill a ring of 16 or more.
 Status
 ======
 
-Every top-level test passes (``make test TESTS='^top_'``) except
-``top_lbist_abort``, whose signature after a capture timeout is listed in
-the known issues. The logic BIST tests measured the figures below on the
+Every top-level test passes (``make test TESTS='^top_'``). The logic BIST tests measured the figures below on the
 merged release 1.6 RTL (``make test TESTS='^top_(lbist|prpg)_'``):
 
 =========================== =================================================

@@ -170,6 +170,7 @@ module sgi_wport
 
   // Beat and counters
   logic                           beat_valid_q;
+  logic                           aborted_q;
   beat_t                          beat_q;
   logic       [      COUNT_W-1:0] bwait_q;
   logic       [    ATTEMPT_W-1:0] poll_attempts_q;
@@ -373,7 +374,8 @@ module sgi_wport
         end
       end
 
-      sample_q <= !park && (seq_state == WPORT_SHIFT) && low_end && sampled && !hold;
+      sample_q <= !park && !job_abort_i && !aborted_q && (seq_state == WPORT_SHIFT) && low_end
+                  && sampled && !hold;
       poll_sample_q <= !park && (seq_state == WPORT_SHIFT) && low_end && poll;
       poll_out_q <= !park && poll && (wrck_step || (seq_state == WPORT_GAP));
       held_out_q <= !park && held;
@@ -411,12 +413,26 @@ module sgi_wport
   assign resp_parallel = self_test_i ? wpi_q : wpo_i;
   assign sample_lanes = period_parallel_q ? (resp_parallel & period_lanes_q) : PORT_W'(resp_serial);
 
-  // Sample the response on the edge on which WRCK rises
+  // Note an abort cycle until the next job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= 1'b0;
+    end else if (job_start_i) begin
+      aborted_q <= 1'b0;
+    end else if (job_abort_i) begin
+      aborted_q <= 1'b1;
+    end
+  end
+
+  // Sample the response on the edge on which WRCK rises. A response sampled
+  // in or after an abort cycle is dropped, because it belongs to a step past
+  // the abort point (the step behind a timed-out capture begins in the
+  // abort cycle).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= sample_q;
+      beat_valid_q <= sample_q && !job_abort_i;
     end
   end
 
@@ -630,8 +646,9 @@ module sgi_wport
   // Check the loopback and the quiet pins in self-test. The level is a
   // set-up bit, so one cycle of it in the past covers the output flops.
   `SGI_ASSERT_KNOWN(self_test_known_a, self_test_i)
-  `SGI_ASSERT(loop_beat_a, sample_q && self_test_i |=> beat_valid_o && (beat_o.resp == $past
-                           (loop_expect)))
+  `SGI_ASSERT(loop_beat_a,
+              sample_q && self_test_i && !job_abort_i |=> beat_valid_o && (beat_o.resp == $past
+              (loop_expect)))
   `SGI_ASSERT(loop_poll_a, poll_sample_q && self_test_i |-> poll_loop == poll_stim_q)
   `SGI_ASSERT(loop_no_isolation_a, self_test_i |-> !isolated_i)
   `SGI_ASSERT(

@@ -1102,7 +1102,7 @@ class port_model;
         sample_index++;
       end
       want = (sample_index < samples.size()) && (int'(samples[sample_index].cycle) == c - 1)
-          && (c - 1 <= run_low) && (c - 1 < park_from);
+          && (c - 1 <= run_low) && (c - 1 < park_from) && (c - 1 < abort_cycle);
       if (now.beat_valid !== want) begin
         fail($sformatf("%s cycle %0d: beat_valid %b, expected %b", job.name, c, now.beat_valid, want
              ));
