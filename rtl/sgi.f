@@ -30,6 +30,8 @@ sgi_lbist.sv
 sgi_interp.sv
 sgi_prpg.sv
 sgi_wport_poll.sv
+sgi_wport_intake.sv
+sgi_wport_seq.sv
 sgi_wport.sv
 sgi_capseq.sv
 sgi_misr.sv
