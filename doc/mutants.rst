@@ -80,7 +80,21 @@ const_0_1    a constant 0 made 1, or 1 made 0
 index_off    a bit or element index moved down by one
 cond_true    an ``if`` condition replaced by ``1'b1``
 cond_false   an ``if`` condition replaced by ``1'b0``
+select_0_1   the condition of a ``?:`` that is the outermost operator
+             of an assignment replaced by ``1'b0`` or ``1'b1``
 ============ ========================================================
+
+The ``select_0_1`` operator was added for the eighth draw, because a line
+whose only fault site is a ``?:`` select had no operator and was never a
+candidate. It makes such lines candidates, and it adds two choices to every
+line that already was one and holds such a select. Draws from the eighth on
+use the list above, which stays fixed. The first seven draws used the list
+without ``select_0_1``, so their candidate checksums and faults are repeated
+only with the draw script of their own commit.
+
+A draw leaves out every line that a row of the table already changes. It
+finds that line as the runner does, as the line nearest to the row's line
+number that holds the row's old text, because edits above a line move it.
 
 With ``--since COMMIT`` the draw takes only the lines that were added or
 changed after that commit, so that a feature's draw falls on its own lines.

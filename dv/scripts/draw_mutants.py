@@ -17,7 +17,7 @@ HEADER = ["# Mutant table: deliberate test bugs, each applied to a copy of rtl/ 
           "# (active, or 'waived: reason', or 'equivalent: reason')."]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "operator", "test", "status"]
 OPERATORS = ["eq_ne", "relation", "add_sub", "and_or", "land_lor", "drop_not", "const_0_1",
-             "index_off", "cond_true", "cond_false"]
+             "index_off", "cond_true", "cond_false", "select_0_1"]
 SWAPS = {"==": ("eq_ne", "!="), "!=": ("eq_ne", "=="), "<": ("relation", ">="),
          ">=": ("relation", "<"), ">": ("relation", "<="), "<=": ("relation", ">"),
          "&": ("and_or", "|"), "|": ("and_or", "&"), "&&": ("land_lor", "||"),
@@ -202,6 +202,17 @@ def choices(kind, toks):
     return options
 
 
+def select_condition(kind, toks):
+    """Condition tokens of the ?: that is an assignment's outermost operator, if on one line."""
+    if kind != "assign":
+        return None
+    texts = [tok.text for tok in toks]
+    mark = first_at(texts, 0, ("?",))
+    if mark <= 0 or len({tok.line for tok in toks[:mark]}) != 1:
+        return None
+    return toks[:mark]
+
+
 def candidates(path):
     """Candidate lines of one file as (line, class, options), and the file's lines."""
     lines = Path(path).read_text().split("\n")
@@ -215,9 +226,13 @@ def candidates(path):
         by_line = collections.defaultdict(list)
         for tok in toks:
             by_line[tok.line].append(tok)
+        select = select_condition(kind, toks)
         for number, line_toks in by_line.items():
             # A forced condition needs the whole condition on this line
             options = choices(kind if len(by_line) == 1 else "expr", line_toks)
+            if select and select[0].line == number:
+                first, last = line_toks.index(select[0]), line_toks.index(select[-1])
+                options += [("select_0_1", first, last, "1'b0"), ("select_0_1", first, last, "1'b1")]
             if options:
                 entry = per_line.setdefault(number, [False, []])
                 entry[0] |= control
@@ -235,6 +250,18 @@ def added_lines(path, since):
     for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
         first, count = int(match[1]), int(match[2] if match[2] is not None else 1)
         numbers.update(range(first, first + count))
+    return numbers
+
+
+def drawn_lines(rows, path, lines):
+    """Lines of a file that rows of the table already change, found as the runner finds them."""
+    numbers = set()
+    for row in rows:
+        if row[2] != path:
+            continue
+        # Follow a row whose line has moved to the nearest line with its text
+        holding = [index + 1 for index, line in enumerate(lines) if line.split() == row[4].split()]
+        numbers.add(min(holding, key=lambda line: abs(line - int(row[3]))) if holding else int(row[3]))
     return numbers
 
 
@@ -288,7 +315,6 @@ def main():
     table, listing = Path(args.table), Path(args.out) / "candidates.txt"
     rows = [line.split("\t") for line in (table.read_text().splitlines() if table.exists() else [])
             if line and not line.startswith(("#", "id\t"))]
-    taken = {tuple(row[2:4]) for row in rows}
     tests = [words[:3] for words in (shlex.split(line, comments=True)
                                      for line in Path(args.list).read_text().splitlines()) if len(words) >= 4]
     overrides = dict(item.split("=", 1) for item in args.test)
@@ -301,8 +327,9 @@ def main():
         if args.since:
             fresh = added_lines(path, args.since)
             found = [entry for entry in found if entry[0] in fresh]
+        taken = drawn_lines(rows, path, sources[path])
         pool.update({(path, number): (klass, options) for number, klass, options in found
-                     if (path, str(number)) not in taken})
+                     if number not in taken})
         for klass in counts:
             counts[klass][path] = sum(key[0] == path and pool[key][0] == klass for key in pool)
         print(f"draw: {path}: {counts['control'][path]} control and {counts['data'][path]} data lines",
