@@ -49,6 +49,7 @@ module tb_sgi_capseq;
   typedef enum int {
     OCC_SILENT,  // never answers
     OCC_ANSWER,  // four-phase answer after a delay shorter than the window
+    OCC_LATE,    // answers, then holds the acknowledge high for fall_delay cycles
     OCC_WILD     // toggles at random, as a clock controller the job does not use may
   } occ_mode_e;
 
@@ -57,7 +58,10 @@ module tb_sgi_capseq;
   longint      cycle = 0;
   occ_mode_e   occ_mode;
   int unsigned answer_delay;
+  int unsigned fall_delay;
   int unsigned ack_count;
+  int unsigned fall_count;
+  string       test_name;
 
   // Expected events, by cycle
   longint      timeout_due[$];
@@ -67,7 +71,13 @@ module tb_sgi_capseq;
   int unsigned self_test_windows;
   int unsigned self_test_cycles;
   int unsigned wild_acks_high;
+  int unsigned busy_cycles;
+  int unsigned late_timeouts;
   bit          req_prev = 1'b0;
+
+  // Handshake model: open while the request is high, and after the acknowledge
+  // is seen high until it is seen low
+  bit          fall_wait = 1'b0;
 
   task automatic fail(string text);
     errors++;
@@ -78,7 +88,13 @@ module tb_sgi_capseq;
   always @(posedge clk) begin
     if (occ_mode == OCC_WILD) begin
       if ($urandom_range(2) == 0) occ_ack <= !occ_ack;
-    end else if (occ_mode == OCC_ANSWER && occ_req && !occ_ack) begin
+    end else if (occ_mode == OCC_LATE && !occ_req && occ_ack) begin
+      fall_count++;
+      if (fall_count >= fall_delay) begin
+        occ_ack    <= 1'b0;
+        fall_count = 0;
+      end
+    end else if (occ_mode inside {OCC_ANSWER, OCC_LATE} && occ_req && !occ_ack) begin
       ack_count++;
       if (ack_count >= answer_delay) begin
         occ_ack   <= 1'b1;
@@ -118,13 +134,25 @@ module tb_sgi_capseq;
       if (idle !== 1'b1) fail("idle_o low in a self-test job");
       if (occ_ack === 1'b1) wild_acks_high++;
     end
+    if (idle !== !(occ_req === 1'b1 || fall_wait))
+      fail($sformatf("idle_o %b with request %b and acknowledge fall %s", idle, occ_req,
+                     fall_wait ? "awaited" : "not awaited"));
+    if (!idle) busy_cycles++;
     req_prev = (occ_req === 1'b1);
   endtask
 
   task automatic next_cycle();
+    bit req_seen;
+    bit ack_seen;
+    req_seen = (occ_req === 1'b1);
+    ack_seen = (occ_ack === 1'b1);
     @(posedge clk);
     #1;
     cycle++;
+
+    // Advance the handshake model on what the edge has sampled
+    if (req_seen && ack_seen) fall_wait = 1'b1;
+    else if (fall_wait && !ack_seen) fall_wait = 1'b0;
     check_cycle();
   endtask
 
@@ -151,9 +179,16 @@ module tb_sgi_capseq;
       first   = cycle + 1;
       if (st) self_test_windows++;
       // A silent clock controller keeps the first handshake open, so later windows raise none
-      if (!st && iso && (mode == OCC_ANSWER || (mode == OCC_SILENT && i == 0)))
+      if (!st && iso && (mode inside {OCC_ANSWER, OCC_LATE} || (mode == OCC_SILENT && i == 0)))
         request_due.push_back(first);
       if (!st && (!iso || mode == OCC_SILENT)) timeout_due.push_back(first + lengths[i]);
+
+      // The acknowledge rises in window cycle answer_delay and is seen low at the end of
+      // cycle answer_delay + 1 + fall_delay, which must be the last cycle or earlier
+      if (!st && iso && mode == OCC_LATE && answer_delay + 1 + fall_delay > lengths[i] - 1) begin
+        timeout_due.push_back(first + lengths[i]);
+        late_timeouts++;
+      end
       next_cycle();
       start = 1'b0;
       repeat (lengths[i] - 1 + gap) next_cycle();
@@ -163,6 +198,38 @@ module tb_sgi_capseq;
     repeat (4) next_cycle();
     if (mode == OCC_SILENT) occ_mode = OCC_ANSWER;
     while (!idle || occ_req || occ_ack) next_cycle();
+  endtask
+
+  // Hold RUN without an at-speed step for the given cycles: no window, no timeout
+  task automatic quiet_run(int unsigned cycles, bit iso);
+    $display("[cycle %0d] RUN for %0d cycles without a step, isolated %b", cycle, cycles, iso);
+    self_test = 1'b0;
+    isolated  = iso;
+    occ_mode  = OCC_ANSWER;
+    run       = 1'b1;
+    repeat (cycles) next_cycle();
+  endtask
+
+  // Leave RUN in the middle of a window, as an abort does, then run on without a step;
+  // the window that was cut short must not time out later
+  task automatic cut_window(int unsigned length, int unsigned cut, int unsigned low,
+                            int unsigned after);
+    $display("[cycle %0d] window %0d cut after %0d cycles, RUN low for %0d", cycle, length, cut,
+             low);
+    self_test = 1'b0;
+    isolated  = 1'b0;
+    occ_mode  = OCC_ANSWER;
+    run       = 1'b1;
+    next_cycle();
+    start  = 1'b1;
+    window = WINDOW_W'(length);
+    next_cycle();
+    start = 1'b0;
+    repeat (cut) next_cycle();
+    run = 1'b0;
+    repeat (low) next_cycle();
+    run = 1'b1;
+    repeat (after) next_cycle();
   endtask
 
   // Leave RUN as DRAIN does
@@ -186,13 +253,57 @@ module tb_sgi_capseq;
     occ_ack     = 1'b0;
     occ_mode    = OCC_ANSWER;
     answer_delay = 1;
+    fall_delay  = 1;
     ack_count   = 0;
+    fall_count  = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "selftest";
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
     lengths = '{4, 5, 7, 16, 33, 4, 100, 4};
     mixed.delete();
     for (int i = 0; i < 40; i++) mixed.push_back($urandom_range(4, 60));
+
+    if (test_name == "handshake") begin
+      // Close the handshake on the last cycle of the window, and one cycle late
+      answer_delay = 2;
+      fall_delay   = 5;
+      run_windows("late fall, closed in time", 0, 1, OCC_LATE, '{30, 9}, 8);
+      drain(2);
+      run_windows("late fall, one cycle late", 0, 1, OCC_LATE, '{8}, 8);
+      fall_delay = 40;
+      run_windows("late fall, long past the window", 0, 1, OCC_LATE, '{12, 16}, 45);
+      drain(2);
+
+      // Answer at once and after a delay, with idle_o checked in every cycle
+      answer_delay = 1;
+      run_windows("answered at once", 0, 1, OCC_ANSWER, '{4, 5, 6, 20}, 2);
+      answer_delay = 3;
+      run_windows("answered late", 0, 1, OCC_ANSWER, mixed, 3);
+      drain(2);
+
+      // Cut a window short, then run without a step for longer than any window
+      cut_window(40, 5, 2, 60);
+      drain(1);
+      quiet_run(70_000, 1'b0);
+      drain(1);
+
+      // Run the longest window that a program can give
+      run_windows("longest window", 0, 0, OCC_ANSWER, '{65535}, 0);
+      drain(2);
+
+      if (timeout_due.size() != 0 || request_due.size() != 0)
+        fail($sformatf("%0d timeouts and %0d requests never came", timeout_due.size(),
+                       request_due.size()));
+      $display("capseq: %0d cycles, %0d checks, %0d timeouts (%0d from a late fall), %0d requests",
+               cycle, checks, timeouts_seen, late_timeouts, requests_seen);
+      $display("capseq: handshake open in %0d cycles", busy_cycles);
+      if (late_timeouts != 3 || timeouts_seen < 4 || requests_seen < 40 || busy_cycles < 200)
+        fail("too little traffic for a verdict");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     // Time windows without a request: each times out in its cycle S + W
     run_windows("normal, not isolated", 0, 0, OCC_ANSWER, lengths, 0);
