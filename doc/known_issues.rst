@@ -19,9 +19,13 @@ either, so every test of the list must pass in ``make coverage`` as well.
 Missed targets
 ==============
 
-None. Every target of the requirements is met by the figures in the README,
-each measured by the make target named with it. The full build meets the
-clock in synthesis with small margins (see Weaknesses).
+The mutation target is missed by two rows. Every mutant must be caught by
+its test or proved equivalent, and M088 and M090 of the capture sequencer
+are neither (see Compare self-test). The waiver limit of two is used, so
+they cannot be waived, and ``make mutants`` fails on them. Every other
+target of the requirements is met by the figures in the README, each
+measured by the make target named with it. The full build meets the clock
+in synthesis with small margins (see Weaknesses).
 
 Features not built yet
 ======================
@@ -270,6 +274,14 @@ Verification
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
+* The runner's equivalence proof matches every flop by name and proves
+  each flop's partition with the ``sat`` strategy. Run by hand on the
+  change of M075 (``closed_q`` never set when a handshake closes), which
+  ``capseq_selftest`` kills, it reports every partition as proved,
+  ``closed_q`` included. A changed next-state function of a flop is
+  therefore not shown to be found by this proof, and the proofs of the
+  rows marked equivalent (M006, M022 and M037) rest on it and are not
+  confirmed by it.
 * The top-level testbench writes START_LEVEL = 24 by default, or 4 in the
   small build, whose maximum that is. ``make gate`` runs its top-level test
   on the full build's netlist. The netlists of the layout
@@ -632,15 +644,24 @@ These points are left open by the compare self-test of release 1.5.
   in a normal job. M072 lies on the capture sequencer's self-test line, the
   gate of its timeout, but changes the handshake term, and
   ``capseq_selftest`` catches it in a normal window.
-* No mutant row lies on the loopback select of the port engine (the choice
-  of ``wsi_q`` and ``wpi_q`` over ``wso_i`` and ``wpo_i``) or on the request
-  gate of the capture sequencer (the isolation term of ``raise`` and
-  ``req_q``). The select has no operator of the draw's list, so it is not a
-  candidate line, and M063 lies on the line after it, the lane mask of the
-  sampled response. The request gate is older than release 1.5, so the
-  self-test draws could not take it, and the first sample did not fall on
-  it. Both are checked by ``port_selftest_`` and ``capseq_selftest`` but
-  not by a mutant.
+* The loopback select of the port engine has a row on each of its two
+  lines. M074 forces the serial select to WSO and is caught by
+  ``port_selftest_serial``. M073 forces the parallel select to the looped
+  WPI, which a normal job sees, and is caught by ``port_random``. No row
+  forces the parallel select to WPO or the serial select to WSI, because
+  the draw picks one fault per line.
+* Every candidate line of the capture sequencer has a row (M027, M072 and
+  M075 to M095). M085 and M087 lie on the two lines of the request gate,
+  but the draw picked the acknowledge and hold terms, so no row removes
+  the isolation term of ``raise`` or ``req_q``. The term that keeps a
+  self-test job's request low is checked by ``capseq_selftest``, the
+  assertion ``self_test_quiet_a`` and the strobe proof, but not by a
+  mutant.
+* M088 and M090 survive. They change ``closed_q`` and ``owned_q`` while
+  RUN is low, which no port shows before the next step reloads both, and
+  no proof of them has closed (see the mutation testing guide). The runner
+  fails on these two rows, in ``--ci`` too, because ``sgi_capseq`` is a CI
+  unit.
 * At the top level a self-test job is ended by HOST_ABORT, POLL_TIMEOUT,
   CRC_ERROR, ILLEGAL_INSTR, LENGTH_ERROR, START_MISSED (in WAIT),
   WEIGHT_ERROR, BUS_ERROR (in PREP and in RUN) and ECC_ERROR (a line read

@@ -234,8 +234,25 @@ line left, took none. Seven lines fell in ``sgi_iso`` and one in each of
 ``sgi_wport``, ``sgi_regs_chan`` and ``sgi_capseq``. The tests of M063
 (``port_selftest_parallel``) and M067 (``iso_selftest``) were set by hand
 before the table was committed, because the mutated term is taken in
-self-test jobs. The two draws together hold every candidate line that
-release 1.5 added or changed in their six files.
+self-test jobs. The two draws together hold every line that release 1.5
+added or changed in their six files and that was a candidate under the
+operators of their time.
+
+The eighth draw (seed ``sweetgum-8``, rows M073 and M074) was made over the
+same files and commit with the operator list that includes ``select_0_1``.
+It took the only two candidate lines that the seventh had not drawn, the
+loopback select of the port engine for WSO and for WPO, both data lines,
+with a count of 4. M074 forces the serial select to WSO, which only a
+self-test job can see, so its test was set by hand to
+``port_selftest_serial`` before the table was committed. The ninth draw
+(seed ``sweetgum-9``, rows M075 to M095) took all 21 remaining candidate
+lines of ``sgi_capseq``, all control lines, with a count of 42 and no
+``--since``, so that the request gate, which is older than release 1.5, is
+covered by a draw of the whole unit. Two rows fell on the gate's lines but
+not on their isolation term, because each line's fault is picked by the
+hash: M085 removes the inversion of the acknowledge in ``raise`` (line
+53), and M087 turns the hold term of ``req_q`` into an OR (line 64). M027 and M072 already lay
+on two other lines of the unit, and the draw left them out.
 
 Three rows of earlier draws (M014, M034 and M036) sit on a line that now
 has two copies in its file, and their line numbers were moved to the copy
@@ -284,6 +301,42 @@ waived     2     M031, a guard of the interpreter's direct release
                  register, whose proof needs the bound that
                  ``staging_bound_a`` checks
 ========== ===== ================================================
+
+The rows of the eighth and ninth draws were run with
+``dv/scripts/run_mutants.py --id``, with the simulator command of
+``make mutants`` and 3 jobs. The earlier rows were not run again, and no
+RTL file has changed since the run above was recorded.
+
+========== ===== ================================================
+Result     Rows  Measured by ``run_mutants.py --id M073 ... M095``
+========== ===== ================================================
+KILLED     21    by the named test, M073 by ``port_random``, M074
+                 by ``port_selftest_serial``, 14 rows by
+                 ``capseq_selftest`` and M076, M078, M081, M084
+                 and M089 by ``capseq_handshake``
+SURVIVED   2     M088 and M090, see below
+========== ===== ================================================
+
+Five rows of the ninth draw first survived ``capseq_selftest``, which runs
+only short windows and checks ``idle_o`` only in self-test jobs.
+``capseq_handshake`` was added for them. It checks ``idle_o`` in every
+cycle against a model of the four-phase handshake, lowers the acknowledge
+late so that the handshake closes on the last cycle of the window or one
+cycle after it, cuts a window short by lowering RUN, holds RUN for 70,000
+cycles without a step and runs the longest window of 65,535 cycles. It
+catches all five, and their rows now name it.
+
+M088 and M090 set ``closed_q`` and ``owned_q`` to 1 instead of 0 while RUN
+is low. Both flops are read only together with a window that ends, and the
+window counter is cleared in the same branch and reloaded, with both flops,
+by the next step, so the change cannot be seen at the unit's ports. With
+the status ``equivalent:`` the runner's eqy configuration reports both rows
+as proved. The same configuration, run by hand on the change of M075, also
+reports every partition as proved, although ``capseq_selftest`` kills M075,
+so that result was not taken. A proof at the unit's ports alone, with no
+internal flop matched and ABC's ``pdr`` engine, did not finish within
+10 minutes. Both rows stay active and survive, and the runner fails on
+them.
 
 M044, which counts a DATA record made with the log disabled against the
 wrong channel, is caught by the fail log's own assertions in
