@@ -266,11 +266,11 @@ Verification
   cycle of the window, stops judging a job once the job runs without
   isolation, and checks for leftover records only at END, so an aborted
   job gets no leftover check.
-* ``dv/scripts/draw_mutants.py`` (353 lines) and
+* ``dv/scripts/draw_mutants.py`` (395 lines) and
   ``dv/scripts/coverage_check.py`` (262 lines) are still longer than their
-  jobs need. The draw's line scanner is kept as it was so that the first
-  draw repeats byte for byte, and the coverage check keeps every failure
-  case it had.
+  jobs need. The draw's line scanner is kept as it was, so that each draw
+  repeats byte for byte with the script of its own commit, and the
+  coverage check keeps every failure case it had.
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
