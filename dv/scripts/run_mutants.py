@@ -114,20 +114,44 @@ def run_baseline(root, test, template, out, timeout):
     return ""
 
 
-# Partitions of XOR networks that the SAT strategy does not close in time,
-# per unit: the CRC unit's state takes a line-wide XOR of its inputs, which
-# ABC proves at once after structural hashing
-XOR_PARTITIONS = {"sgi_interp": ["sgi_interp.u_crc.state_q"]}
+HARNESS_DIR = "dv/mutants/equiv"
 
 
-def prove_equivalent(root, row, test, out, jobs, timeout):
-    """Prove the mutated unit equal to the original with eqy, on the small build."""
-    gold = out / "gold"
-    copy_tree(root, gold)
-    gate = out / "tree"
+def unit_sources(gold, test):
     files = sorted(path.relative_to(gold) for path in filelist_files(gold / test.filelist)
                    if path.suffix == ".sv" and (gold / "rtl") in path.parents)
     files.sort(key=lambda path: path.name != "sgi_pkg.sv")
+    return files
+
+
+def run_proof(command, out, name, timeout):
+    try:
+        result = subprocess.run(command, cwd=out, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return None, f"equivalence proof timed out after {timeout} s"
+    log = out / f"{name}.log"
+    log.write_text(result.stdout + result.stderr)
+    return result.returncode, str(log)
+
+
+def stateless(partition):
+    """True when a partition's netlist holds no flop."""
+    return not any(word.startswith(("$dff", "$adff", "$sdff", "$aldff", "$dlatch", "$ff",
+                                    "$anyinit"))
+                   for line in partition.read_text().splitlines()
+                   if line.lstrip().startswith("cell ")
+                   for word in line.split()[1:2])
+
+
+def prove_by_partitions(row, files, gold, gate, out, jobs, timeout):
+    """Match flops by name and prove every partition unbounded.
+
+    A partition that holds a flop goes to ABC's pdr engine and never to eqy's
+    sat strategy: with an uninitialized gold flop and an anyinit gate flop, its
+    base case has no trace at all, so it passes partitions that differ. The
+    sat strategy is kept for partitions without a flop, where it is exact and
+    much faster than a run of sby each.
+    """
     sections = []
     for name, folder in (("gold", gold), ("gate", gate)):
         sources = " ".join(str(folder / path) for path in files)
@@ -143,24 +167,85 @@ def prove_equivalent(root, row, test, out, jobs, timeout):
     # Cut partitions only at ports and flops, so a changed internal net is compared
     # through to the flops and outputs it feeds
     sections += ["[match *]", r"gold-nomatch /^(?!.*_(q|i|o|ni)(\[\d+\])*$).*$/", ""]
-    xor_parts = XOR_PARTITIONS.get(row["unit"], [])
-    if xor_parts:
-        sections += ["[strategy abc]"] + [f"apply {part}" for part in xor_parts]
-        sections += ["use sby", "depth 5", "engine abc pdr", ""]
-    sections += ["[strategy sat]"] + [f"noapply {part}" for part in xor_parts]
-    sections += ["use sat", "depth 5", ""]
     config = out / "equiv.eqy"
+    workdir = out / "equiv"
+
+    # List the partitions, then give each stateless one to sat
+    config.write_text("\n".join(sections + ["[strategy pdr]", "use sby", "engine abc pdr", ""]))
+    code, detail = run_proof(["eqy", "-f", "-m", "-d", str(workdir), str(config)], out, "equiv_setup",
+                             timeout)
+    if code != 0:
+        return "ERROR", detail if code is None else f"partitioning failed, see {detail}"
+    combinational = sorted(path.stem for path in (workdir / "partitions").glob("*.il")
+                           if stateless(path))
+    sections += ["[strategy sat]"] + [f"apply {name}" for name in combinational]
+    sections += ["use sat", "depth 1", ""]
+    sections += ["[strategy pdr]"] + [f"noapply {name}" for name in combinational]
+    sections += ["use sby", "engine abc pdr", ""]
     config.write_text("\n".join(sections))
-    try:
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(out / "equiv"), str(config)],
-                                cwd=out, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "ERROR", f"equivalence proof timed out after {timeout} s"
-    (out / "equiv.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0:
+    code, detail = run_proof(["eqy", "-f", "-j", str(jobs), "-d", str(workdir), str(config)],
+                             out, "equiv", timeout)
+    if code is None:
+        return "ERROR", detail
+    if code == 0:
+        return "EQUIVALENT", (f"proved by eqy, {len(combinational)} stateless partitions by sat "
+                              f"and the rest by pdr")
+    return "SURVIVED", f"not proved equivalent, see {detail}"
+
+
+def prove_by_harness(row, files, gold, gate, harness, out, timeout):
+    """Prove the ports of both copies equal from reset, with the harness's own assertions."""
+    unit = row["unit"]
+    script = []
+    for name, folder in (("gold", gold), ("gate", gate)):
+        sources = " ".join(str(folder / path) for path in files)
+        script += [
+            f"read_slang -DSYNTHESIS -DSGI_SMALL -I{folder / 'rtl'} {sources} --top {unit}",
+            f"prep -flatten -top {unit}",
+            f"rename {unit} {unit}_{name}",
+            f"expose -dff {unit}_{name}",
+            f"design -stash {name}",
+        ]
+    script += [
+        f"design -copy-from gold -as {unit}_gold {unit}_gold",
+        f"design -copy-from gate -as {unit}_gate {unit}_gate",
+        f"read_verilog -sv -formal {harness}",
+        f"prep -flatten -top {unit}_equiv",
+        "async2sync",
+        "write_rtlil harness.il",
+    ]
+    (out / "harness.ys").write_text("\n".join(script) + "\n")
+    code, detail = run_proof(["yosys", "-q", "-l", "harness_build.log", "harness.ys"],
+                             out, "harness_yosys", timeout)
+    if code != 0:
+        return "ERROR", f"harness build failed, see {out / 'harness_build.log'}" if code else detail
+    (out / "harness.sby").write_text("\n".join([
+        "[options]", "mode prove", "", "[engines]", "abc pdr", "",
+        "[script]", "read_rtlil harness.il", f"prep -top {unit}_equiv", "",
+        "[files]", "harness.il", ""]))
+    code, detail = run_proof(["sby", "-f", "harness.sby"], out, "harness", timeout)
+    if code is None:
+        return "ERROR", detail
+    status = (out / "harness" / "status").read_text().split() if (out / "harness" / "status").is_file() else []
+    if code == 0 and status[:1] == ["PASS"]:
+        return "EQUIVALENT", f"proved at the ports by pdr with {harness.relative_to(gold)}"
+    return "SURVIVED", f"not proved equivalent ({' '.join(status) or 'no status'}), see {detail}"
+
+
+def prove_equivalent(root, row, test, out, jobs, timeout):
+    """Prove the mutated unit equal to the original on the small build."""
+    gold = out / "gold"
+    copy_tree(root, gold)
+    gate = out / "tree"
+    files = unit_sources(gold, test)
+    harness = gold / HARNESS_DIR / f"{row['unit']}.sv"
+    if harness.is_file():
+        result = prove_by_harness(row, files, gold, gate, harness, out, timeout)
+    else:
+        result = prove_by_partitions(row, files, gold, gate, out, jobs, timeout)
+    if result[0] == "EQUIVALENT":
         shutil.rmtree(gold, ignore_errors=True)
-        return "EQUIVALENT", "proved by eqy"
-    return "SURVIVED", f"not proved equivalent, see {out / 'equiv.log'}"
+    return result
 
 
 def run_mutant(root, row, test, template, out, timeout):
