@@ -19,11 +19,7 @@ either, so every test of the list must pass in ``make coverage`` as well.
 Missed targets
 ==============
 
-The mutation target is missed by two rows. Every mutant must be caught by
-its test or proved equivalent, and M088 and M090 of the capture sequencer
-are neither (see Compare self-test). The waiver limit of two is used, so
-they cannot be waived, and ``make mutants`` fails on them. Every other
-target of the requirements is met by the figures in the README, each
+Every target of the requirements is met by the figures in the README, each
 measured by the make target named with it. The full build meets the clock
 in synthesis with small margins (see Weaknesses).
 
@@ -274,14 +270,17 @@ Verification
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
-* The runner's equivalence proof matches every flop by name and proves
-  each flop's partition with the ``sat`` strategy. Run by hand on the
-  change of M075 (``closed_q`` never set when a handshake closes), which
-  ``capseq_selftest`` kills, it reports every partition as proved,
-  ``closed_q`` included. A changed next-state function of a flop is
-  therefore not shown to be found by this proof, and the proofs of the
-  rows marked equivalent (M006, M022 and M037) rest on it and are not
-  confirmed by it.
+* The runner's equivalence proof used eqy's ``sat`` strategy on every
+  partition until release 1.5, and that strategy passes any partition that
+  holds a flop without checking it (see the mutation testing guide). It
+  reported the change of M075 as equivalent, although ``capseq_selftest``
+  kills it. The runner now gives such partitions to ABC's ``pdr`` engine,
+  and M006, M022 and M037 were proved again with it. The reasons of the
+  waivers of M031 and M042 quote eqy results of the old strategy, which
+  were not run again.
+* eqy compares a partition only where the gold output is not X, and a
+  gold flop inside a partition starts at X. A flop without reset is
+  therefore compared only once it has been loaded.
 * The top-level testbench writes START_LEVEL = 24 by default, or 4 in the
   small build, whose maximum that is. ``make gate`` runs its top-level test
   on the full build's netlist. The netlists of the layout
@@ -657,11 +656,10 @@ These points are left open by the compare self-test of release 1.5.
   self-test job's request low is checked by ``capseq_selftest``, the
   assertion ``self_test_quiet_a`` and the strobe proof, but not by a
   mutant.
-* M088 and M090 survive. They change ``closed_q`` and ``owned_q`` while
-  RUN is low, which no port shows before the next step reloads both, and
-  no proof of them has closed (see the mutation testing guide). The runner
-  fails on these two rows, in ``--ci`` too, because ``sgi_capseq`` is a CI
-  unit.
+* M088 and M090 are proved equivalent by the harness of the capture
+  sequencer, on the small build and from reset only. The proof covers the
+  unit's ports with every input free, including inputs that its own
+  assertions restrict, such as a window shorter than 4.
 * At the top level a self-test job is ended by HOST_ABORT, POLL_TIMEOUT,
   CRC_ERROR, ILLEGAL_INSTR, LENGTH_ERROR, START_MISSED (in WAIT),
   WEIGHT_ERROR, BUS_ERROR (in PREP and in RUN) and ECC_ERROR (a line read

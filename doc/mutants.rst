@@ -162,17 +162,52 @@ three ways.
   on the RTL. Then name that test in the row.
 * If the change cannot be seen at the unit's ports, set the status to
   ``equivalent:`` and the reason. The runner then proves the mutated unit
-  equal to the original with eqy on the small build, with the ``sat``
-  strategy, on every run. A proof that fails makes the row a survivor again.
-  The state of the CRC unit inside the interpreter is a line-wide XOR
-  network that the ``sat`` strategy does not close within the runner's
-  1800 s, so that one partition (``XOR_PARTITIONS`` of the runner) is
-  proved by SymbiYosys with ABC's ``pdr`` engine instead, which closes it
-  in seconds after structural hashing.
+  equal to the original on the small build, on every run, and a proof that
+  fails, times out or cannot be run makes the row a survivor again or an
+  error. Every proof is unbounded, as described in `Equivalence proofs`_.
 * Waive the row with ``waived:`` and the reason. At most two rows of the
   table may be waived.
 
 Never weaken the RTL or its assertions to catch a mutant.
+
+Equivalence proofs
+==================
+
+By default the runner proves a row with eqy. Gold and gate are matched at
+the unit's ports and at every flop of the same name (``_q``), and each
+partition is proved on its own:
+
+* a partition that holds no flop is proved by eqy's ``sat`` strategy at
+  depth 1, which is exact for logic without state
+* a partition that holds a flop is proved by SymbiYosys in prove mode with
+  ABC's ``pdr`` engine, which is unbounded
+
+The runner first lets eqy cut the partitions (``eqy -m``), reads each
+partition's netlist for flops and then writes the configuration that gives
+each partition its strategy. Note that eqy's ``sat`` strategy must never get
+a partition with a flop. It turns the gate's flop into an ``$anyinit`` cell
+and then solves with ``-set-init-undef -set-def-formal``, two constraints
+that no initial state meets, so its base case has no trace and it reports
+a differing flop as proved. It passed the change of M075 in this way,
+although ``capseq_selftest`` kills it. With ``pdr`` the partition of
+``closed_q`` fails for M075, as it must.
+
+A change that makes two matched flops differ while the ports stay equal
+cannot be proved partition by partition. For such a unit you add a harness
+``dv/mutants/equiv/<unit>.sv`` with a module ``<unit>_equiv``. When it
+exists, the runner proves the unit's rows with it instead of eqy. It reads
+both copies, renames them ``<unit>_gold`` and ``<unit>_gate``, turns each
+flop output into a port of the same name (``expose -dff``) and proves the
+harness with ABC's ``pdr`` engine. The harness instantiates both copies on
+the same inputs, holds reset in the first cycle and asserts that the ports
+stay equal. Where the proof needs more than that, it asserts relations of
+the flops as well, and these are proved with the ports, never assumed.
+
+``dv/mutants/equiv/sgi_capseq.sv`` asserts equal ports, equal ``req_q``,
+``fall_wait_q``, ``window_q`` and ``timeout_q``, and that ``owned_q`` and
+``closed_q`` differ only while ``window_q`` is zero. The same harness fails
+on the change of M075 and on a change of the ``timeout_q`` term that reads
+``closed_q``.
 
 Results
 =======
@@ -329,14 +364,32 @@ catches all five, and their rows now name it.
 M088 and M090 set ``closed_q`` and ``owned_q`` to 1 instead of 0 while RUN
 is low. Both flops are read only together with a window that ends, and the
 window counter is cleared in the same branch and reloaded, with both flops,
-by the next step, so the change cannot be seen at the unit's ports. With
-the status ``equivalent:`` the runner's eqy configuration reports both rows
-as proved. The same configuration, run by hand on the change of M075, also
-reports every partition as proved, although ``capseq_selftest`` kills M075,
-so that result was not taken. A proof at the unit's ports alone, with no
-internal flop matched and ABC's ``pdr`` engine, did not finish within
-10 minutes. Both rows stay active and survive, and the runner fails on
-them.
+by the next step. Both rows are marked equivalent and are proved by the
+harness of the capture sequencer in about 2 s each.
+
+The rows of the eighth and ninth draws were run again with the new
+equivalence proofs, with ``dv/scripts/run_mutants.py --id`` for M073 to
+M095, the simulator command of ``make mutants`` and 3 jobs.
+
+========== ===== ================================================
+Result     Rows  Measured by ``run_mutants.py --id M073 ... M095``
+========== ===== ================================================
+KILLED     21    by the same tests as above
+EQUIVALENT 2     M088 and M090, proved by the harness
+========== ===== ================================================
+
+The five rows marked equivalent were then run on their own with
+``run_mutants.py --id``, 3 jobs and 2 eqy jobs each.
+
+===== ========== ======= =================================================
+Row   Result     Time    Proof
+===== ========== ======= =================================================
+M006  EQUIVALENT 349 s   eqy, 2498 partitions by ``sat``, 92 by ``pdr``
+M022  EQUIVALENT 392 s   eqy, 2014 partitions by ``sat``, 139 by ``pdr``
+M037  EQUIVALENT 141 s   eqy, 302 partitions by ``sat``, 60 by ``pdr``
+M088  EQUIVALENT 1.4 s   harness of ``sgi_capseq``, ``pdr``
+M090  EQUIVALENT 2.4 s   harness of ``sgi_capseq``, ``pdr``
+===== ========== ======= =================================================
 
 M044, which counts a DATA record made with the log disabled against the
 wrong channel, is caught by the fail log's own assertions in
