@@ -136,7 +136,7 @@ def run_proof(command, out, name, timeout):
 
 def stateless(partition):
     """True when a partition's netlist holds no flop."""
-    return not any(word.startswith(("$dff", "$adff", "$sdff", "$aldff", "$dlatch", "$ff",
+    return not any(word.startswith(("$dff", "$adff", "$sdff", "$aldff", "$dlatch", "$ff", "$mem",
                                     "$anyinit"))
                    for line in partition.read_text().splitlines()
                    if line.lstrip().startswith("cell ")
