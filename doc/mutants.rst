@@ -391,6 +391,18 @@ M088  EQUIVALENT 1.4 s   harness of ``sgi_capseq``, ``pdr``
 M090  EQUIVALENT 2.4 s   harness of ``sgi_capseq``, ``pdr``
 ===== ========== ======= =================================================
 
+The whole table was then run with ``make mutants`` and 3 jobs, and the run
+passed.
+
+========== ===== ================================================
+Result     Rows  Measured by ``make mutants`` (92 rows)
+========== ===== ================================================
+KILLED     85    by the named test
+EQUIVALENT 5     M006, M022, M037, M088 and M090
+waived     2     M031 and M042, as above
+SURVIVED   0
+========== ===== ================================================
+
 M044, which counts a DATA record made with the log disabled against the
 wrong channel, is caught by the fail log's own assertions in
 ``faillog_data_disabled``, which end the run at its hundredth error.

@@ -170,7 +170,7 @@ the make target named with it.
 | Deliberate faults of the compare datapath (a compare lane stuck at match, mask bits stuck at masked and at unmasked, MISR taps stuck at 0 and at 1, dropped bit and PATTERN records), each applied to a copy of the design | all 7 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
 | RTL line and branch coverage | 100% of 2,646 lines and 100% of 771 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins and the self-test bins among them; every one of the 334 tests passes in the coverage build | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
-| Mutants killed | 54 of 59, 3 proved equivalent, 2 waived with their reasons (M031, M042); the eight rows drawn from the lines of release 1.4 and the four of release 1.5 all killed; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
+| Mutants killed | 85 of 92, 5 proved equivalent (M006, M022, M037, M088, M090), 2 waived with their reasons (M031, M042), none surviving; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner | 704,131 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +9.8 ps in the estimate and +79.5 ps in the path report | no negative slack | `make synth` |
