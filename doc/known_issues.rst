@@ -19,9 +19,9 @@ either, so every test of the list must pass in ``make coverage`` as well.
 Missed targets
 ==============
 
-None. Every target of the requirements is met by the figures in the README,
-each measured by the make target named with it. The full build meets the
-clock in synthesis with small margins (see Weaknesses).
+Every target of the requirements is met by the figures in the README, each
+measured by the make target named with it. The full build meets the clock
+in synthesis with small margins (see Weaknesses).
 
 Features not built yet
 ======================
@@ -269,14 +269,25 @@ Verification
   cycle of the window, stops judging a job once the job runs without
   isolation, and checks for leftover records only at END, so an aborted
   job gets no leftover check.
-* ``dv/scripts/draw_mutants.py`` (353 lines) and
+* ``dv/scripts/draw_mutants.py`` (395 lines) and
   ``dv/scripts/coverage_check.py`` (262 lines) are still longer than their
-  jobs need. The draw's line scanner is kept as it was so that the first
-  draw repeats byte for byte, and the coverage check keeps every failure
-  case it had.
+  jobs need. The draw's line scanner is kept as it was, so that each draw
+  repeats byte for byte with the script of its own commit, and the
+  coverage check keeps every failure case it had.
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
+* The runner's equivalence proof used eqy's ``sat`` strategy on every
+  partition until release 1.5, and that strategy passes any partition that
+  holds a flop without checking it (see the mutation testing guide). It
+  reported the change of M075 as equivalent, although ``capseq_selftest``
+  kills it. The runner now gives such partitions to ABC's ``pdr`` engine,
+  and M006, M022 and M037 were proved again with it. The reasons of the
+  waivers of M031 and M042 quote eqy results of the old strategy, which
+  were not run again.
+* eqy compares a partition only where the gold output is not X, and a
+  gold flop inside a partition starts at X. A flop without reset is
+  therefore compared only once it has been loaded.
 * The top-level testbench writes START_LEVEL = 24 by default, or 4 in the
   small build, whose maximum that is. ``make gate`` runs its top-level test
   on the full build's netlist. The netlists of the layout
@@ -639,15 +650,23 @@ These points are left open by the compare self-test of release 1.5.
   in a normal job. M072 lies on the capture sequencer's self-test line, the
   gate of its timeout, but changes the handshake term, and
   ``capseq_selftest`` catches it in a normal window.
-* No mutant row lies on the loopback select of the port engine (the choice
-  of ``wsi_q`` and ``wpi_q`` over ``wso_i`` and ``wpo_i``) or on the request
-  gate of the capture sequencer (the isolation term of ``raise`` and
-  ``req_q``). The select has no operator of the draw's list, so it is not a
-  candidate line, and M063 lies on the line after it, the lane mask of the
-  sampled response. The request gate is older than release 1.5, so the
-  self-test draws could not take it, and the first sample did not fall on
-  it. Both are checked by ``port_selftest_`` and ``capseq_selftest`` but
-  not by a mutant.
+* The loopback select of the port engine has a row on each of its two
+  lines. M074 forces the serial select to WSO and is caught by
+  ``port_selftest_serial``. M073 forces the parallel select to the looped
+  WPI, which a normal job sees, and is caught by ``port_random``. No row
+  forces the parallel select to WPO or the serial select to WSI, because
+  the draw picks one fault per line.
+* Every candidate line of the capture sequencer has a row (M027, M072 and
+  M075 to M095). M085 and M087 lie on the two lines of the request gate,
+  but the draw picked the acknowledge and hold terms, so no row removes
+  the isolation term of ``raise`` or ``req_q``. The term that keeps a
+  self-test job's request low is checked by ``capseq_selftest``, the
+  assertion ``self_test_quiet_a`` and the strobe proof, but not by a
+  mutant.
+* M088 and M090 are proved equivalent by the harness of the capture
+  sequencer, on the small build and from reset only. The proof covers the
+  unit's ports with every input free, including inputs that its own
+  assertions restrict, such as a window shorter than 4.
 * At the top level a self-test job is ended by HOST_ABORT, POLL_TIMEOUT,
   CRC_ERROR, ILLEGAL_INSTR, LENGTH_ERROR, START_MISSED (in WAIT),
   WEIGHT_ERROR, BUS_ERROR (in PREP and in RUN) and ECC_ERROR (a line read
