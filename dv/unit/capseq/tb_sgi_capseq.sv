@@ -48,7 +48,7 @@ module tb_sgi_capseq;
   // Clock controller behaviour of a phase
   typedef enum int {
     OCC_SILENT,  // never answers
-    OCC_ANSWER,  // four-phase answer after a delay shorter than the window
+    OCC_ANSWER,  // four-phase answer, dropping the acknowledge one cycle after the request
     OCC_LATE,    // answers, then holds the acknowledge high for fall_delay cycles
     OCC_WILD     // toggles at random, as a clock controller the job does not use may
   } occ_mode_e;
@@ -73,6 +73,7 @@ module tb_sgi_capseq;
   int unsigned wild_acks_high;
   int unsigned busy_cycles;
   int unsigned late_timeouts;
+  int unsigned short_timeouts;
   bit          req_prev = 1'b0;
 
   // Handshake model: open while the request is high, and after the acknowledge
@@ -184,10 +185,13 @@ module tb_sgi_capseq;
       if (!st && (!iso || mode == OCC_SILENT)) timeout_due.push_back(first + lengths[i]);
 
       // The acknowledge rises in window cycle answer_delay and is seen low at the end of
-      // cycle answer_delay + 1 + fall_delay, which must be the last cycle or earlier
-      if (!st && iso && mode == OCC_LATE && answer_delay + 1 + fall_delay > lengths[i] - 1) begin
+      // cycle answer_delay + 1 + fall_delay, which must be the last cycle or earlier. An
+      // answering clock controller drops it after one cycle, as a late one with fall_delay 1.
+      if (!st && iso && mode inside {OCC_ANSWER, OCC_LATE} &&
+          answer_delay + 1 + (mode == OCC_LATE ? fall_delay : 1) > lengths[i] - 1) begin
         timeout_due.push_back(first + lengths[i]);
-        late_timeouts++;
+        if (mode == OCC_LATE) late_timeouts++;
+        else short_timeouts++;
       end
       next_cycle();
       start = 1'b0;
@@ -282,6 +286,10 @@ module tb_sgi_capseq;
       run_windows("answered late", 0, 1, OCC_ANSWER, mixed, 3);
       drain(2);
 
+      // Close the handshake one cycle after the window, then on its last cycle
+      run_windows("answered late, short windows", 0, 1, OCC_ANSWER, '{5, 6}, 3);
+      drain(2);
+
       // Cut a window short, then run without a step for longer than any window
       cut_window(40, 5, 2, 60);
       drain(1);
@@ -295,10 +303,13 @@ module tb_sgi_capseq;
       if (timeout_due.size() != 0 || request_due.size() != 0)
         fail($sformatf("%0d timeouts and %0d requests never came", timeout_due.size(),
                        request_due.size()));
-      $display("capseq: %0d cycles, %0d checks, %0d timeouts (%0d from a late fall), %0d requests",
-               cycle, checks, timeouts_seen, late_timeouts, requests_seen);
+      $display("capseq: %0d cycles, %0d checks, %0d timeouts, %0d requests", cycle, checks,
+               timeouts_seen, requests_seen);
+      $display("capseq: %0d timeouts from a late fall, %0d from a short window", late_timeouts,
+               short_timeouts);
       $display("capseq: handshake open in %0d cycles", busy_cycles);
-      if (late_timeouts != 3 || timeouts_seen < 4 || requests_seen < 40 || busy_cycles < 200)
+      if (late_timeouts != 3 || short_timeouts < 1 || timeouts_seen < 5 || requests_seen < 40 ||
+          busy_cycles < 200)
         fail("too little traffic for a verdict");
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");
