@@ -30,6 +30,17 @@ With this release every item of the later hardware work of the requirements
 is built and tested at the top level: the decompressor interface, memory
 BIST dispatch, the program CRC check, ring ECC and the compare self-test.
 
+The maintenance of release 1.5 changed the RTL in one place, and the ID
+register still reads 0x53474915. A run of PATTERNs with no step between
+them is now carried whole in one boundary count, whatever its length, where
+a run of more than 255 used to be split into several entries of the step
+queue and could wait at a boundary where the decode budget gives none. The
+maintenance also added top-level tests of a self-test job ended by
+UNDERRUN, RELEASE_TIMEOUT and START_MISSED in PREP, mutant rows on the
+loopback select of the port engine and on the capture sequencer, sound
+unbounded proofs for the equivalent mutants, and the facts that let the
+budget proof close in about a minute of processor time.
+
 The maintenance of release 1.2 changed four behaviours, which the later
 releases keep.
 A SHIFT or LOS capture that is late behind a pattern boundary now waits at
@@ -166,18 +177,23 @@ the make target named with it.
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
-| Tests | 334 of the 334 tests of the list pass, among them the 31 unit and top-level tests of the compare self-test and the 56 of the ring ECC | all | `make test` |
+| Tests | 346 of the 346 tests of the list pass, among them the 38 unit and top-level tests of the compare self-test, the 56 of the ring ECC and the 4 of runs of more than 255 PATTERNs | all | `make test` |
 | Deliberate faults of the compare datapath (a compare lane stuck at match, mask bits stuck at masked and at unmasked, MISR taps stuck at 0 and at 1, dropped bit and PATTERN records), each applied to a copy of the design | all 7 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
-| RTL line and branch coverage | 100% of 2,646 lines and 100% of 771 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins and the self-test bins among them; every one of the 334 tests passes in the coverage build | 90%, every bin | `make coverage` |
+| RTL line and branch coverage | 100% of 2,654 lines and 100% of 771 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins and the self-test bins among them; every one of the 346 tests passes in the coverage build | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
 | Mutants killed | 85 of 92, 5 proved equivalent (M006, M022, M037, M088, M090), 2 waived with their reasons (M031, M042), none surviving; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 704,131 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +9.8 ps in the estimate and +79.5 ps in the path report | no negative slack | `make synth` |
+| Synthesis of the full build at 3125 ps, slow corner | 716,394 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +23.5 ps in the estimate and +47.2 ps in the path report | no negative slack | `make synth` |
 | Layout of the small top (`top`: two channels of four lanes), both corners | 124,487 cells, 17,896 um2, 42.6% utilization, no macro; worst setup +807.9 ps (WC), worst hold +24.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 80,570 cells, 10,004 um2, 43.8% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +961.3 ps (WC), worst hold +19.4 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,936 cells, 5,276 um2, 42.8% utilization, no macro; worst setup +530.7 ps (WC), worst hold +27.3 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
+
+The three layout figures and the gate-level core fault figure above were
+measured on the RTL of release 1.5 before its maintenance. The wider
+boundary count of the maintenance has been synthesized with the full build
+but not laid out.
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
