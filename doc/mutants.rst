@@ -83,7 +83,21 @@ const_0_1    a constant 0 made 1, or 1 made 0
 index_off    a bit or element index moved down by one
 cond_true    an ``if`` condition replaced by ``1'b1``
 cond_false   an ``if`` condition replaced by ``1'b0``
+select_0_1   the condition of a ``?:`` that is the outermost operator
+             of an assignment replaced by ``1'b0`` or ``1'b1``
 ============ ========================================================
+
+The ``select_0_1`` operator was added for the eighth draw, because a line
+whose only fault site is a ``?:`` select had no operator and was never a
+candidate. It makes such lines candidates, and it adds two choices to every
+line that already was one and holds such a select. Draws from the eighth on
+use the list above, which stays fixed. The first seven draws used the list
+without ``select_0_1``, so their candidate checksums and faults are repeated
+only with the draw script of their own commit.
+
+A draw leaves out every line that a row of the table already changes. It
+finds that line as the runner does, as the line nearest to the row's line
+number that holds the row's old text, because edits above a line move it.
 
 With ``--since COMMIT`` the draw takes only the lines that were added or
 changed after that commit, so that a feature's draw falls on its own lines.
@@ -151,17 +165,52 @@ three ways.
   on the RTL. Then name that test in the row.
 * If the change cannot be seen at the unit's ports, set the status to
   ``equivalent:`` and the reason. The runner then proves the mutated unit
-  equal to the original with eqy on the small build, with the ``sat``
-  strategy, on every run. A proof that fails makes the row a survivor again.
-  The state of the CRC unit inside the interpreter is a line-wide XOR
-  network that the ``sat`` strategy does not close within the runner's
-  1800 s, so that one partition (``XOR_PARTITIONS`` of the runner) is
-  proved by SymbiYosys with ABC's ``pdr`` engine instead, which closes it
-  in seconds after structural hashing.
+  equal to the original on the small build, on every run, and a proof that
+  fails, times out or cannot be run makes the row a survivor again or an
+  error. Every proof is unbounded, as described in `Equivalence proofs`_.
 * Waive the row with ``waived:`` and the reason. At most two rows of the
   table may be waived.
 
 Never weaken the RTL or its assertions to catch a mutant.
+
+Equivalence proofs
+==================
+
+By default the runner proves a row with eqy. Gold and gate are matched at
+the unit's ports and at every flop of the same name (``_q``), and each
+partition is proved on its own:
+
+* a partition that holds no flop is proved by eqy's ``sat`` strategy at
+  depth 1, which is exact for logic without state
+* a partition that holds a flop is proved by SymbiYosys in prove mode with
+  ABC's ``pdr`` engine, which is unbounded
+
+The runner first lets eqy cut the partitions (``eqy -m``), reads each
+partition's netlist for flops and then writes the configuration that gives
+each partition its strategy. Note that eqy's ``sat`` strategy must never get
+a partition with a flop. It turns the gate's flop into an ``$anyinit`` cell
+and then solves with ``-set-init-undef -set-def-formal``, two constraints
+that no initial state meets, so its base case has no trace and it reports
+a differing flop as proved. It passed the change of M075 in this way,
+although ``capseq_selftest`` kills it. With ``pdr`` the partition of
+``closed_q`` fails for M075, as it must.
+
+A change that makes two matched flops differ while the ports stay equal
+cannot be proved partition by partition. For such a unit you add a harness
+``dv/mutants/equiv/<unit>.sv`` with a module ``<unit>_equiv``. When it
+exists, the runner proves the unit's rows with it instead of eqy. It reads
+both copies, renames them ``<unit>_gold`` and ``<unit>_gate``, turns each
+flop output into a port of the same name (``expose -dff``) and proves the
+harness with ABC's ``pdr`` engine. The harness instantiates both copies on
+the same inputs, holds reset in the first cycle and asserts that the ports
+stay equal. Where the proof needs more than that, it asserts relations of
+the flops as well, and these are proved with the ports, never assumed.
+
+``dv/mutants/equiv/sgi_capseq.sv`` asserts equal ports, equal ``req_q``,
+``fall_wait_q``, ``window_q`` and ``timeout_q``, and that ``owned_q`` and
+``closed_q`` differ only while ``window_q`` is zero. The same harness fails
+on the change of M075 and on a change of the ``timeout_q`` term that reads
+``closed_q``.
 
 Results
 =======
@@ -223,8 +272,25 @@ line left, took none. Seven lines fell in ``sgi_iso`` and one in each of
 ``sgi_wport``, ``sgi_regs_chan`` and ``sgi_capseq``. The tests of M063
 (``port_selftest_parallel``) and M067 (``iso_selftest``) were set by hand
 before the table was committed, because the mutated term is taken in
-self-test jobs. The two draws together hold every candidate line that
-release 1.5 added or changed in their six files.
+self-test jobs. The two draws together hold every line that release 1.5
+added or changed in their six files and that was a candidate under the
+operators of their time.
+
+The eighth draw (seed ``sweetgum-8``, rows M073 and M074) was made over the
+same files and commit with the operator list that includes ``select_0_1``.
+It took the only two candidate lines that the seventh had not drawn, the
+loopback select of the port engine for WSO and for WPO, both data lines,
+with a count of 4. M074 forces the serial select to WSO, which only a
+self-test job can see, so its test was set by hand to
+``port_selftest_serial`` before the table was committed. The ninth draw
+(seed ``sweetgum-9``, rows M075 to M095) took all 21 remaining candidate
+lines of ``sgi_capseq``, all control lines, with a count of 42 and no
+``--since``, so that the request gate, which is older than release 1.5, is
+covered by a draw of the whole unit. Two rows fell on the gate's lines but
+not on their isolation term, because each line's fault is picked by the
+hash: M085 removes the inversion of the acknowledge in ``raise`` (line
+53), and M087 turns the hold term of ``req_q`` into an OR (line 64). M027 and M072 already lay
+on two other lines of the unit, and the draw left them out.
 
 Three rows of earlier draws (M014, M034 and M036) sit on a line that now
 has two copies in its file, and their line numbers were moved to the copy
@@ -280,6 +346,72 @@ waived     2     M031, a guard of the interpreter's direct release
                  written; eqy proves every partition but that
                  register, whose proof needs the bound that
                  ``staging_bound_a`` checks
+========== ===== ================================================
+
+The rows of the eighth and ninth draws were run with
+``dv/scripts/run_mutants.py --id``, with the simulator command of
+``make mutants`` and 3 jobs. The earlier rows were not run again, and no
+RTL file has changed since the run above was recorded.
+
+========== ===== ================================================
+Result     Rows  Measured by ``run_mutants.py --id M073 ... M095``
+========== ===== ================================================
+KILLED     21    by the named test, M073 by ``port_random``, M074
+                 by ``port_selftest_serial``, 14 rows by
+                 ``capseq_selftest`` and M076, M078, M081, M084
+                 and M089 by ``capseq_handshake``
+SURVIVED   2     M088 and M090, see below
+========== ===== ================================================
+
+Five rows of the ninth draw first survived ``capseq_selftest``, which runs
+only short windows and checks ``idle_o`` only in self-test jobs.
+``capseq_handshake`` was added for them. It checks ``idle_o`` in every
+cycle against a model of the four-phase handshake, lowers the acknowledge
+late so that the handshake closes on the last cycle of the window or one
+cycle after it, cuts a window short by lowering RUN, holds RUN for 70,000
+cycles without a step and runs the longest window of 65,535 cycles. It
+catches all five, and their rows now name it.
+
+M088 and M090 set ``closed_q`` and ``owned_q`` to 1 instead of 0 while RUN
+is low. Both flops are read only together with a window that ends, and the
+window counter is cleared in the same branch and reloaded, with both flops,
+by the next step. Both rows are marked equivalent and are proved by the
+harness of the capture sequencer in about 2 s each.
+
+The rows of the eighth and ninth draws were run again with the new
+equivalence proofs, with ``dv/scripts/run_mutants.py --id`` for M073 to
+M095, the simulator command of ``make mutants`` and 3 jobs.
+
+========== ===== ================================================
+Result     Rows  Measured by ``run_mutants.py --id M073 ... M095``
+========== ===== ================================================
+KILLED     21    by the same tests as above
+EQUIVALENT 2     M088 and M090, proved by the harness
+========== ===== ================================================
+
+The five rows marked equivalent were then run on their own with
+``run_mutants.py --id``, 3 jobs and 2 eqy jobs each.
+
+===== ========== ======= =================================================
+Row   Result     Time    Proof
+===== ========== ======= =================================================
+M006  EQUIVALENT 349 s   eqy, 2498 partitions by ``sat``, 92 by ``pdr``
+M022  EQUIVALENT 392 s   eqy, 2014 partitions by ``sat``, 139 by ``pdr``
+M037  EQUIVALENT 141 s   eqy, 302 partitions by ``sat``, 60 by ``pdr``
+M088  EQUIVALENT 1.4 s   harness of ``sgi_capseq``, ``pdr``
+M090  EQUIVALENT 2.4 s   harness of ``sgi_capseq``, ``pdr``
+===== ========== ======= =================================================
+
+The whole table was then run with ``make mutants`` and 3 jobs, and the run
+passed.
+
+========== ===== ================================================
+Result     Rows  Measured by ``make mutants`` (92 rows)
+========== ===== ================================================
+KILLED     85    by the named test
+EQUIVALENT 5     M006, M022, M037, M088 and M090
+waived     2     M031 and M042, as above
+SURVIVED   0
 ========== ===== ================================================
 
 M044, which counts a DATA record made with the log disabled against the
