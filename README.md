@@ -9,7 +9,7 @@ timing cannot move. Responses are compacted in a MISR or compared bit by
 bit, and results come back in registers, through one interrupt and in a fail
 log in memory.
 
-This is release 1.5 of the block. Its ID register reads 0x53474915, and
+This is release 1.6 of the block. Its ID register reads 0x53474916, and
 the release number is in the register's MAJOR and MINOR fields. Release 1.1
 added the control of compressed cores, whose wrappers hold a linear
 decompressor and an XOR compactor. Release 1.2 added the dispatch of memory
@@ -26,12 +26,18 @@ self-test of each channel's compare datapath: with MODE.SELF_TEST set, a job
 runs an ordinary program with the wrapper port looped back inside the block,
 without touching the core, so that software can check sampling, MISR,
 compare, fail records and the log against an answer it computes itself.
-With this release every item of the later hardware work of the requirements
+With release 1.5 every item of the later hardware work of the requirements
 is built and tested at the top level: the decompressor interface, memory
 BIST dispatch, the program CRC check, ring ECC and the compare self-test.
+Release 1.6 adds a logic BIST pattern source: each channel's port engine
+holds a 64-bit PRPG with programmable taps and a fixed phase shifter over
+its 32 lanes, a SHIFT can take its stimulus from it, and one LBIST
+instruction runs a block of pseudo-random patterns with WRCK or at-speed
+captures from four program words, so a long logic BIST test costs no
+memory bandwidth and runs in the same job as stored top-up patterns.
 
-The maintenance of release 1.5 changed the RTL in one place, and the ID
-register still reads 0x53474915. A run of PATTERNs with no step between
+The maintenance of release 1.5 changed the RTL in one place, before the
+release 1.6 number was given. A run of PATTERNs with no step between
 them is now carried whole in one boundary count, whatever its length, where
 a run of more than 255 used to be split into several entries of the step
 queue and could wait at a boundary where the decode budget gives none. The
@@ -68,6 +74,8 @@ the decode at dispatch, and when a SHIFT is near the program end.
                +---->|  sgi_iso    lifecycle, PRM       |     |
                      |  sgi_interp decode, records, CRC |     |
                      |  sgi_wport  strobes and POLL     |     |
+                     |  sgi_prpg   PRPG, phase shifter  |     |
+                     |  sgi_lbist  LBIST expansion      |     |
                      |  sgi_capseq OCC handshake        |  +--+----------+
                      |  sgi_cmp + sgi_misr  verdict  ---+->| sgi_faillog |
                      +---+--------------+-----------+---+  +-------------+
@@ -139,6 +147,17 @@ the decode at dispatch, and when a SHIFT is near the program end.
   are therefore known in advance, and a stuck compare lane, a wrong mask,
   a broken MISR tap or a lost record shows as a difference, while the core
   stays in mission mode.
+- Logic BIST pattern source: a 64-bit PRPG per channel with programmable
+  taps, loaded in order with the steps by the PRPG instruction and readable
+  as one state through PRPG_LO and PRPG_HI, and a fixed phase shifter that
+  makes each of the 32 lanes the XOR of three PRPG bits, chosen so that no
+  lane repeats another within 4,096 shift cycles. A SHIFT with the PRPG
+  source streams only its expected data and masks. LBIST runs K patterns of
+  L shift cycles with a WRCK or at-speed LOC capture, exactly as the SHIFTs
+  and captures it stands for, with no data words and no gap, and the three
+  resolutions judge it as any other pattern: a signature per job, a PATTERN
+  record per failing block, or a bit-mode re-run of a block from its
+  computed PRPG state.
 
 The specification is [doc/interface.rst](doc/interface.rst), the C register
 header is [include/sgi_regs.h](include/sgi_regs.h), and open points are in
@@ -151,6 +170,7 @@ make lint test elab coverage formal mutants   # the checks CI runs
 make model              # Murphi models of the read protocol
 make synth pnr gate     # synthesis, layout, equivalence and gate-level runs
 make faults             # every kyupy-detected fault of the gate-level cores
+make lbist-faults       # logic BIST fault coverage of the gate-level cores
 make selftest-faults    # deliberate compare faults against the self-test's answer
 ```
 
