@@ -16,18 +16,27 @@ controller when the job is ready to be dispatched.
 It also computes the program's CRC-32, both in the verify pass that comes
 before a job with MODE.CRC_EN set and again during its run.
 
-The unit is split into five modules.
+The unit is split into seven modules.
 
 ===================== ===========================================================
 Module                Contents
 ===================== ===========================================================
-sgi_interp            line buffer, cursor, instruction decode, SHIFT length check,
-                      POLL and PRPG registers, CRC compare
+sgi_interp            instruction decode, sequencer, port set-up and PC, CRC
+                      check of END, operations and pattern-start targets
+sgi_interp_intake     line buffer, cursor, program size, pattern start rule, CRC
+                      feed and compare
+sgi_interp_issue      record format and issue, SHIFT length check, POLL and PRPG
+                      registers, step selection into the queues
 sgi_interp_extract    record alignment and field split
 sgi_interp_out        step, record, operation and pattern-start queues, ready
 sgi_lbist             expansion of an LBIST block into steps and record issues
 sgi_crc               CRC-32 of one line per cycle
 ===================== ===========================================================
+
+``sgi_interp_intake`` and ``sgi_interp_issue`` sit inside ``sgi_interp``.
+The issue side holds ``sgi_interp_extract``, ``sgi_interp_out`` and
+``sgi_lbist``, and the intake holds ``sgi_crc``. The instruction word and
+operand layouts are in the package, next to the opcodes.
 
 Pipeline
 ========
@@ -652,8 +661,8 @@ checked against the standard check value (0xCBF43926 for the ASCII string
   the last step are checked (tests ``interp_crc_run`` and
   ``interp_crc_run_small``).
 
-The assertions of ``sgi_interp`` check that a pass pushes nothing and
-advances nothing, and that the CRC is compared only at an END that is the
+The assertions of ``sgi_interp`` and ``sgi_interp_intake`` check that a
+pass takes no line, pushes nothing and advances nothing, and that the CRC is compared only at an END that is the
 last word, after the last line's fold. Those of ``sgi_crc`` check that its
 mask is a contiguous run of words, that no line follows the last one before
 a clear, and that the result comes once, after the last line.

@@ -24,13 +24,6 @@ Every figure of the requirements is met by the figures in the README, each
 measured by the make target named with it. The full build meets the clock
 in synthesis with small margins (see Weaknesses).
 
-The requirements split a file past about 600 lines of logic. The
-interpreter (``rtl/sgi_interp.sv``, about 1,130 lines of code with the
-decode of PRPG and LBIST) and the port engine (``rtl/sgi_wport.sv``, about
-1,000) are past that limit. The LBIST expansion is a module of its own
-(``sgi_lbist``), but the split of the two files by function has not been
-made yet.
-
 Features not built yet
 ======================
 
@@ -296,6 +289,13 @@ Verification
 * eqy compares a partition only where the gold output is not X, and a
   gold flop inside a partition starts at X. A flop without reset is
   therefore compared only once it has been loaded.
+* The line of M002, which turns an AND of the interpreter's operation push
+  into an OR, is gone, because the decode of PRPG added a term to that
+  line. ``make mutants`` reports the row as LINE GONE, and the row is still
+  in the table.
+* M004, which lets ``sgi_interp_out`` call a job ready with no record in
+  place when its first timed step is an LOS capture, survives ``interp_random`` on the release 1.6 RTL, both before and after
+  the interpreter was split into its intake and issue modules.
 * The top-level testbench writes START_LEVEL = 24 by default, or 4 in the
   small build, whose maximum that is. ``make gate`` runs its top-level test
   on the full build's netlist. The netlists of the layout

@@ -312,6 +312,12 @@ decompressor control's copy of its line, the copy it was drawn from. Before
 the split, lines added above both copies had left the SelectWIR copy
 nearest to its old number. M063 stayed in ``sgi_wport.sv``.
 
+The interpreter was split in the same way into ``sgi_interp``,
+``sgi_interp_intake`` and ``sgi_interp_issue``. M031, M032 and M048 moved
+to ``sgi_interp_intake``, and the other rows of ``sgi_interp`` stayed in
+``sgi_interp.sv``. M034 stays at line 778, and after the split the job
+start copy of its line is again the nearest one.
+
 M008, an add of the fail log's reserved count, left the table because its
 line is gone: the reserved count now flips bits through carries taken from
 the registered count, to meet the clock. M015, an index of the read port's fill-slot count, left

@@ -27,6 +27,8 @@ sgi_crc.sv
 sgi_interp_extract.sv
 sgi_interp_out.sv
 sgi_lbist.sv
+sgi_interp_intake.sv
+sgi_interp_issue.sv
 sgi_interp.sv
 sgi_prpg.sv
 sgi_wport_poll.sv

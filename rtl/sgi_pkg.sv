@@ -217,6 +217,76 @@ package sgi_pkg;
     MASK_ALL    = 2'd3
   } mask_mode_e;
 
+  // Instruction word and operand layouts
+  typedef struct packed {
+    logic [7:0]  opcode;
+    logic [23:0] operand;
+  } instr_t;
+
+  typedef struct packed {
+    logic [11:0] reserved_hi;
+    logic [3:0]  div_m1;
+    logic [1:0]  reserved_lo;
+    logic        parallel;
+    logic [4:0]  width_m1;
+  } port_arg_t;
+
+  typedef struct packed {
+    logic [22:0] reserved;
+    logic        select_wir;
+  } select_arg_t;
+
+  typedef struct packed {
+    logic [11:0]       reserved_hi;
+    logic [DCMP_W-1:0] follow;
+    logic [3:0]        reserved_lo;
+    logic [DCMP_W-1:0] level;
+  } dcmp_arg_t;
+
+  typedef struct packed {
+    logic [16:0] reserved;
+    logic        prpg;
+    logic        collect;
+    logic        respond;
+    mask_mode_e  mask_mode;
+    logic        expect_data;
+    logic        stim_fill;
+  } shift_arg_t;
+
+  typedef struct packed {
+    logic [7:0] reserved_hi;
+    logic [7:0] spacing;
+    logic [4:0] reserved_lo;
+    logic       los;
+    logic [1:0] pulses_m1;
+  } atspeed_arg_t;
+
+  typedef struct packed {
+    logic [7:0]               reserved;
+    logic [SHIFT_COUNT_W-1:0] count;
+  } count_word_t;
+
+  typedef struct packed {
+    logic [7:0] reserved_hi;
+    logic [7:0] spacing;
+    logic       reserved_lo;
+    logic [1:0] pulses_m1;
+    logic       los;
+    logic       at_speed;
+    logic       collect;
+    mask_mode_e mask_mode;
+  } lbist_arg_t;
+
+  typedef struct packed {
+    logic [22:0] reserved;
+    logic        update;
+  } poll_arg_t;
+
+  typedef struct packed {
+    logic [ATTEMPT_W-1:0]  limit;
+    logic [INTERVAL_W-1:0] interval;
+  } poll_rate_t;
+
   // Wrapper port configuration carried by every step
   typedef struct packed {
     logic [DCMP_W-1:0]  dcmp_level;   // dcmp_o in every step

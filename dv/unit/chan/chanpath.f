@@ -8,6 +8,8 @@
 ../../../rtl/sgi_interp_extract.sv
 ../../../rtl/sgi_interp_out.sv
 ../../../rtl/sgi_lbist.sv
+../../../rtl/sgi_interp_intake.sv
+../../../rtl/sgi_interp_issue.sv
 ../../../rtl/sgi_interp.sv
 ../../../rtl/sgi_prpg.sv
 ../../../rtl/sgi_wport_poll.sv

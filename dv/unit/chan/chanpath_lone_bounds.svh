@@ -32,10 +32,10 @@ int unsigned queue_held_programs;
 // straight from the step it runs, which is the case under test.
 always @(posedge clk) begin
   lone_cycle <= lone_cycle + 1;
-  if (rst_n && u_interp.u_out.step_count == 4'(8) && !u_interp.u_out.first_seen_q) begin
+  if (rst_n && u_interp.u_issue.u_out.step_count == 4'(8) && !u_interp.u_issue.u_out.first_seen_q) begin
     full_of_bounds <= full_of_bounds + 1;
   end
-  if (rst_n && u_interp.u_out.ready_now && !u_interp.u_out.ready_q && !u_interp.u_out.first_seen_q) begin
+  if (rst_n && u_interp.u_issue.u_out.ready_now && !u_interp.u_issue.u_out.ready_q && !u_interp.u_issue.u_out.first_seen_q) begin
     ready_on_full <= ready_on_full + 1;
   end
   if (rst_n && run && step_valid && step_ready && step.kind == STEP_BOUNDARY) begin
@@ -405,7 +405,7 @@ endfunction
 // The step queue never fills with boundaries before the first timed step
 before_first_step_a :
 assert property (@(posedge clk) disable iff (!rst_n)
-    !u_interp.u_out.first_seen_q |-> u_interp.u_out.step_count != 4'(8));
+    !u_interp.u_issue.u_out.first_seen_q |-> u_interp.u_issue.u_out.step_count != 4'(8));
 
 // Sweep the cycle in which the last line is committed around the decode of
 // the PATTERN that needs it, and plan the schedule from the start rule

@@ -11,9 +11,9 @@ int unsigned long_most_entries;
 always @(posedge clk) begin
   if (rst_n) begin
     int entries;
-    entries = int'(u_interp.u_out.step_count) - int'(u_interp.u_out.real_count_q);
+    entries = int'(u_interp.u_issue.u_out.step_count) - int'(u_interp.u_issue.u_out.real_count_q);
     if (entries > int'(long_most_entries)) long_most_entries <= entries;
-    if (entries > 0 && u_interp.u_out.real_count_q == 4'(8)) begin
+    if (entries > 0 && u_interp.u_issue.u_out.real_count_q == 4'(8)) begin
       long_beside_full <= long_beside_full + 1;
     end
   end

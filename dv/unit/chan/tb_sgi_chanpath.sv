@@ -1360,6 +1360,6 @@ module tb_sgi_chanpath;
 
   // Sample the PATTERN decodes in mid-cycle, clear of the clock edge. Placed
   // last, so that the processes above keep their random streams.
-  always @(negedge clk) rel_push_mid <= u_interp.u_out.rel_push_i;
+  always @(negedge clk) rel_push_mid <= u_interp.u_issue.u_out.rel_push_i;
 
 endmodule

@@ -5,5 +5,7 @@
 ../../../rtl/sgi_interp_extract.sv
 ../../../rtl/sgi_interp_out.sv
 ../../../rtl/sgi_lbist.sv
+../../../rtl/sgi_interp_intake.sv
+../../../rtl/sgi_interp_issue.sv
 ../../../rtl/sgi_interp.sv
 tb_sgi_interp_crc.sv

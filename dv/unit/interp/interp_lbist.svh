@@ -50,11 +50,11 @@
       bit step_pushed;
       bit step_room_now;
       bit credit_now;
-      step_pushed   = dut.u_out.step_push_i && (dut.u_out.step_i.kind != STEP_BOUNDARY);
-      step_room_now = dut.u_out.step_room_o;
-      credit_now    = dut.u_out.rec_credit_o;
-      if (dut.u_out.rec_push_i !== watch_issue_due) begin
-        fail($sformatf("LBIST record push %b, expected %b", dut.u_out.rec_push_i, watch_issue_due));
+      step_pushed   = dut.u_issue.u_out.step_push_i && (dut.u_issue.u_out.step_i.kind != STEP_BOUNDARY);
+      step_room_now = dut.u_issue.u_out.step_room_o;
+      credit_now    = dut.u_issue.u_out.rec_credit_o;
+      if (dut.u_issue.u_out.rec_push_i !== watch_issue_due) begin
+        fail($sformatf("LBIST record push %b, expected %b", dut.u_issue.u_out.rec_push_i, watch_issue_due));
       end
       watch_issue_due = 1'b0;
       case (watch_phase)

@@ -1378,7 +1378,7 @@ module tb_sgi_interp;
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
-      if (job_on && dut.u_out.step_push_i && (dut.u_out.step_i.kind != STEP_BOUNDARY)) begin
+      if (job_on && dut.u_issue.u_out.step_push_i && (dut.u_issue.u_out.step_i.kind != STEP_BOUNDARY)) begin
         steps_pushed++;
       end
       if (line_valid && line_ready) begin
@@ -1430,7 +1430,7 @@ module tb_sgi_interp;
         prpg_take_wait = 1 + $urandom_range(prpg_take_max);
       end
       prpg_out_before = prpg_out_now;
-      if (job_on && dut.u_out.step_push_i && dut.u_out.step_i.prpg_load) begin
+      if (job_on && dut.u_issue.u_out.step_push_i && dut.u_issue.u_out.step_i.prpg_load) begin
         prpg_out_now++;
       end
       if (prpg_taken) begin
@@ -2264,9 +2264,9 @@ module tb_sgi_interp;
               fail($sformatf("%0d steps queued beside a run of %0d, expected %0d", steps_pushed,
                              run, QUEUE_STEPS));
             end
-            if (int'(dut.u_out.step_count) != steps_pushed + 1) begin
+            if (int'(dut.u_issue.u_out.step_count) != steps_pushed + 1) begin
               fail($sformatf("%0d entries queued for %0d steps, expected a boundary entry beside them",
-                             dut.u_out.step_count, steps_pushed));
+                             dut.u_issue.u_out.step_count, steps_pushed));
             end
             hold_steps = 1'b0;
           end
