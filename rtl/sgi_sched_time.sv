@@ -104,6 +104,9 @@ module sgi_sched_time
   logic [       32:0] written_low;
   logic [       31:0] start_hi_inc_q;
   logic [       31:0] start_hi_inc_next;
+  logic [       31:0] hi_inc_plain;
+  logic [       31:0] hi_inc_carried;
+  logic               hi_carry;
   logic [       31:0] own_hi_inc2;
   logic [       31:0] written_hi_inc;
   logic [       31:0] written_hi_inc2;
@@ -218,16 +221,33 @@ module sgi_sched_time
   end
 
   // Keep the high half plus one beside the start time
+  // The low half's carry is the last select, because it arrives last: both
+  // candidates are chosen first, by the write and the advance.
   always_comb begin
     unique case ({
       advance, start_time_write_i
     })
-      2'b11:   start_hi_inc_next = written_low[32] ? written_hi_inc2 : written_hi_inc;
-      2'b10:   start_hi_inc_next = own_low[32] ? own_hi_inc2 : start_hi_inc_q;
-      2'b01:   start_hi_inc_next = written_hi_inc;
-      default: start_hi_inc_next = start_hi_inc_q;
+      2'b11: begin
+        hi_inc_plain   = written_hi_inc;
+        hi_inc_carried = written_hi_inc2;
+      end
+      2'b10: begin
+        hi_inc_plain   = start_hi_inc_q;
+        hi_inc_carried = own_hi_inc2;
+      end
+      2'b01: begin
+        hi_inc_plain   = written_hi_inc;
+        hi_inc_carried = written_hi_inc;
+      end
+      default: begin
+        hi_inc_plain   = start_hi_inc_q;
+        hi_inc_carried = start_hi_inc_q;
+      end
     endcase
   end
+
+  assign hi_carry = start_time_write_i ? written_low[32] : own_low[32];
+  assign start_hi_inc_next = hi_carry ? hi_inc_carried : hi_inc_plain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
