@@ -101,7 +101,28 @@ number that holds the row's old text, because edits above a line move it.
 
 With ``--since COMMIT`` the draw takes only the lines that were added or
 changed after that commit, so that a feature's draw falls on its own lines.
-The command in the table header gives the full commit name.
+A line counts when ``git blame -w -M -C -C COMMIT..HEAD`` puts it on a
+commit after ``COMMIT``. Blame follows a line that was moved or copied,
+within its file or from another file of the same commit, back to the commit
+that wrote it, so a line that only moved counts only if it was written
+after ``COMMIT``. Changes of white space alone do not count. Every file of
+a draw with ``--since`` must be committed, because blame reads the file of
+``HEAD``.
+
+A unit that is split into submodules also renames some signals, and blame
+cannot follow a line whose text changed. Name each commit that only moves
+and renames code with ``--refactor COMMIT``. A line that blame puts on such
+a commit takes the status of the most similar line that the commit removed
+from ``rtl/`` (a ``difflib`` ratio of at least 0.6), which blame then
+follows further back. A line of the commit that is like no removed line,
+such as the wiring of a new submodule port, does not count. For example,
+after the split of the port engine (``--refactor 9658041``), no line of
+``sgi_wport_seq.sv`` counts for release 1.6, and in ``sgi_wport.sv`` the
+PRPG lines count, although the split renamed the sequencer states in them.
+
+The draws up to the ninth counted the lines of ``git diff COMMIT`` instead,
+which takes every line of a file that a split creates as added. To repeat
+one of them, use the draw script of its own commit.
 
 The test of each row is the unit's own broadest test: the random test of the
 unit's own testbench on the full build. You can name another with

@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import difflib
 import hashlib
 import re
 import shlex
@@ -242,15 +243,79 @@ def candidates(path):
             if "\t" not in lines[number - 1]], lines
 
 
-def added_lines(path, since):
-    """Line numbers of a file that were added or changed after the commit since."""
-    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], check=True,
-                          capture_output=True, text=True).stdout
-    numbers = set()
-    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
-        first, count = int(match[1]), int(match[2] if match[2] is not None else 1)
-        numbers.update(range(first, first + count))
-    return numbers
+def git(*words):
+    return subprocess.run(["git", *words], check=True, capture_output=True, text=True).stdout
+
+
+def blame(path, since, head="HEAD"):
+    """Per line of a file at head: (commit, line in that commit, file in that commit, boundary)."""
+    found, entry = [], None
+    for line in git("blame", "-w", "-M", "-C", "-C", "--line-porcelain", f"{since}..{head}", "--",
+                    path).split("\n"):
+        words = line.split(" ")
+        if line.startswith("\t"):
+            found.append(entry)
+        elif re.fullmatch(r"[0-9a-f]{40}", words[0]) and len(words) >= 3:
+            entry = [words[0], int(words[1]), path, False]
+        elif words[0] == "filename":
+            entry[2] = line[len("filename "):]
+        elif words[0] == "boundary":
+            entry[3] = True
+    return found
+
+
+def removed_lines(commit):
+    """Lines of the RTL that a commit removed, as (file, line, text), against its first parent."""
+    removed, path, number = [], None, 0
+    for line in git("diff", "-w", "-U0", "--no-renames", f"{commit}^", commit, "--", "rtl").split("\n"):
+        header = re.match(r"@@ -(\d+)", line)
+        if line.startswith("--- "):
+            path = line[len("--- a/"):] if line != "--- /dev/null" else None
+        elif header:
+            number = int(header[1])
+        elif line.startswith("-") and not line.startswith("---") and path:
+            removed.append((path, number, " ".join(line[1:].split())))
+            number += 1
+    return removed
+
+
+def added_lines(path, since, refactors=()):
+    """Line numbers of a file that were added or changed after the commit since.
+
+    A line counts when git blame, following moved and copied lines, puts it on
+    a commit after since. A line that blame puts on a refactor commit (one that
+    only moves and renames code) takes the status of the line that commit
+    removed and that is most like it, so that a moved line whose names changed
+    counts only where it was first written after since.
+    """
+    if git("status", "--porcelain", "--", path).strip():
+        sys.exit(f"draw: {path} differs from HEAD; commit it before a draw with --since")
+    refactors = {git("rev-parse", commit).strip() for commit in refactors}
+    blames, removed, texts = {}, {}, {}
+
+    def fresh(file, head, number):
+        if (file, head) not in blames:
+            blames[(file, head)] = blame(file, since, head)
+        commit, origin, source, boundary = blames[(file, head)][number - 1]
+        if boundary:
+            return False
+        if commit not in refactors:
+            return True
+
+        # Follow a refactored line to the removed line most like it
+        if commit not in removed:
+            removed[commit] = removed_lines(commit)
+        if (commit, source) not in texts:
+            texts[(commit, source)] = git("show", f"{commit}:{source}").split("\n")
+        text = " ".join(texts[(commit, source)][origin - 1].split())
+        score, old_file, old_number = max(
+            ((difflib.SequenceMatcher(None, text, old_text).ratio(), old_file, old_number)
+             for old_file, old_number, old_text in removed[commit]), default=(0, None, 0))
+        if score < 0.6:
+            return False
+        return fresh(old_file, f"{commit}^", old_number)
+
+    return {number for number in range(1, len(blame(path, since)) + 1) if fresh(path, "HEAD", number)}
 
 
 def drawn_lines(rows, path, lines):
@@ -311,6 +376,8 @@ def main():
                         help="UNIT=TEST, the test for a unit whose own test cannot be found")
     parser.add_argument("--out", default="build/mutants/draw")
     parser.add_argument("--since", help="draw only from lines added after this commit")
+    parser.add_argument("--refactor", action="append", default=[],
+                        help="with --since, a commit that only moves and renames code")
     args = parser.parse_args()
     table, listing = Path(args.table), Path(args.out) / "candidates.txt"
     rows = [line.split("\t") for line in (table.read_text().splitlines() if table.exists() else [])
@@ -325,7 +392,7 @@ def main():
     for path in args.files:
         found, sources[path] = candidates(path)
         if args.since:
-            fresh = added_lines(path, args.since)
+            fresh = added_lines(path, args.since, args.refactor)
             found = [entry for entry in found if entry[0] in fresh]
         taken = drawn_lines(rows, path, sources[path])
         pool.update({(path, number): (klass, options) for number, klass, options in found
@@ -379,7 +446,8 @@ def main():
     # Append to the table, never touching earlier rows
     lines = [] if rows or table.exists() else HEADER + ["\t".join(COLUMNS)]
     call = " ".join(["dv/scripts/draw_mutants.py", "--count", str(args.count), "--seed", args.seed]
-                    + (["--since", args.since] if args.since else []) + args.files)
+                    + (["--since", args.since] if args.since else [])
+                    + [word for commit in args.refactor for word in ("--refactor", commit)] + args.files)
     lines += [f"# Draw of {args.count} from {len(pool)} candidate lines (sha256 {digest[:16]} of",
               f"# {listing.name}), seed {args.seed}: {call}",
               f"# shuf: {command.replace(str(listing), listing.name)}"] + ["\t".join(row) for row in drawn]
