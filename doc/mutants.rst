@@ -341,7 +341,10 @@ the table for the same reason: release 1.3 removed that count from
 constant of the scheduler's compare of the timer's high half plus one with
 START_TIME, left the table in release 1.4 for the same reason: each
 magnitude compare of ``sgi_sched_time`` is now the carry out of a prefix
-subtraction, to meet the clock, and the old line is gone.
+subtraction, to meet the clock, and the old line is gone. M002, an OR of
+the interpreter's operation push, left the table in release 1.6 for the
+same reason: the PRPG instruction shares the SEED sequence and pushes no
+operation, so the line reads ``(seed_fire && !seed_prpg_q) || (decode_fire && instr_op)``.
 
 The table below gives the ``make mutants`` run after the seventh draw (69
 rows, 3 jobs). Release 1.4's first run also reported M030 as LINE GONE, and
