@@ -114,7 +114,8 @@ cannot follow a line whose text changed. Name each commit that only moves
 and renames code with ``--refactor COMMIT``. A line that blame puts on such
 a commit takes the status of the most similar line that the commit removed
 from ``rtl/`` (a ``difflib`` ratio of at least 0.6), which blame then
-follows further back. A line of the commit that is like no removed line,
+follows further back. Where the commit removed several lines of that text,
+the one whose two lines above and below are most like the new line's wins. A line of the commit that is like no removed line,
 such as the wiring of a new submodule port, does not count. For example,
 after the split of the port engine (``--refactor 9658041``), no line of
 ``sgi_wport_seq.sv`` counts for release 1.6, and in ``sgi_wport.sv`` the

@@ -293,6 +293,15 @@ def added_lines(path, since, refactors=()):
     refactors = {git("rev-parse", commit).strip() for commit in refactors}
     blames, removed, texts = {}, {}, {}
 
+    def show(commit, file):
+        if (commit, file) not in texts:
+            texts[(commit, file)] = git("show", f"{commit}:{file}").split("\n")
+        return texts[(commit, file)]
+
+    def context(lines, number):
+        return " ".join(" ".join(lines[number - 1 + step].split()) for step in (-2, -1, 1, 2)
+                        if 0 <= number - 1 + step < len(lines))
+
     def fresh(file, head, number):
         if (file, head) not in blames:
             blames[(file, head)] = blame(file, since, head)
@@ -302,15 +311,20 @@ def added_lines(path, since, refactors=()):
         if commit not in refactors:
             return True
 
-        # Follow a refactored line to the removed line most like it
+        # Follow a refactored line to the removed line most like it, telling
+        # copies of one text apart by the lines around them
         if commit not in removed:
             removed[commit] = removed_lines(commit)
-        if (commit, source) not in texts:
-            texts[(commit, source)] = git("show", f"{commit}:{source}").split("\n")
-        text = " ".join(texts[(commit, source)][origin - 1].split())
-        score, old_file, old_number = max(
-            ((difflib.SequenceMatcher(None, text, old_text).ratio(), old_file, old_number)
-             for old_file, old_number, old_text in removed[commit]), default=(0, None, 0))
+        lines = show(commit, source)
+        text = " ".join(lines[origin - 1].split())
+        scores = [(difflib.SequenceMatcher(None, text, old_text).ratio(), old_file, old_number)
+                  for old_file, old_number, old_text in removed[commit]]
+        score = max(scores, default=(0,))[0]
+        near = [(context(show(f"{commit}^", old_file), old_number), old_file, old_number)
+                for ratio, old_file, old_number in scores if ratio == score]
+        _, old_file, old_number = max(
+            ((difflib.SequenceMatcher(None, context(lines, origin), old_context).ratio(), old_file,
+              old_number) for old_context, old_file, old_number in near), default=(0, None, 0))
         if score < 0.6:
             return False
         return fresh(old_file, f"{commit}^", old_number)
