@@ -2336,6 +2336,22 @@ module tb_sgi_interp;
     run_job(prog, 1, prog.words.size(), 24);
   endtask
 
+  // Jobs whose first step is an ATSPEED with LOS, so that ready must wait for
+  // the launch record
+  task automatic first_los(int count);
+    sgi_prog_builder prog;
+    $display("directed: %0d jobs that begin with an ATSPEED with LOS", count);
+    for (int k = 0; k < count; k++) begin
+      prog = new(MAX_PORT_W);
+      prog.atspeed(1 + $urandom_range(3), 1'b1, $urandom_range(255), 4 + $urandom_range(60),
+                   $urandom());
+      prog.shift(1 + $urandom_range(4), 1'b0, 0, 1'b1, $urandom_range(3), 1'b1);
+      prog.finish();
+      random_traffic();
+      run_job(prog, $urandom_range(3), prog.words.size(), $urandom_range(LEVEL_MAX));
+    end
+  endtask
+
   // Random programs, some illegal or cut short
   function automatic sgi_prog_builder random_program(int base_word, output int length_words);
     sgi_prog_builder prog;
@@ -2512,6 +2528,7 @@ module tb_sgi_interp;
         collect_tags();
         lbist_percent = 3;
         random_jobs(random_count);
+        first_los(200);
         run_corner_checks();
       end
       default: fail($sformatf("unknown test %s", test));
