@@ -270,7 +270,7 @@ Verification
   cycle of the window, stops judging a job once the job runs without
   isolation, and checks for leftover records only at END, so an aborted
   job gets no leftover check.
-* ``dv/scripts/draw_mutants.py`` (395 lines) and
+* ``dv/scripts/draw_mutants.py`` (477 lines) and
   ``dv/scripts/coverage_check.py`` (262 lines) are still longer than their
   jobs need. The draw's line scanner is kept as it was, so that each draw
   repeats byte for byte with the script of its own commit, and the
@@ -289,13 +289,6 @@ Verification
 * eqy compares a partition only where the gold output is not X, and a
   gold flop inside a partition starts at X. A flop without reset is
   therefore compared only once it has been loaded.
-* The line of M002, which turns an AND of the interpreter's operation push
-  into an OR, is gone, because the decode of PRPG added a term to that
-  line. ``make mutants`` reports the row as LINE GONE, and the row is still
-  in the table.
-* M004, which lets ``sgi_interp_out`` call a job ready with no record in
-  place when its first timed step is an LOS capture, survives ``interp_random`` on the release 1.6 RTL, both before and after
-  the interpreter was split into its intake and issue modules.
 * The top-level testbench writes START_LEVEL = 24 by default, or 4 in the
   small build, whose maximum that is. ``make gate`` runs its top-level test
   on the full build's netlist. The netlists of the layout

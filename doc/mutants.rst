@@ -234,6 +234,9 @@ the flops as well, and these are proved with the ports, never assumed.
 on the change of M075 and on a change of the ``timeout_q`` term that reads
 ``closed_q``.
 
+``dv/mutants/equiv/sgi_prpg.sv`` asserts equal ports and state, and that
+the taps differ only while the state is zero.
+
 Results
 =======
 
@@ -441,6 +444,98 @@ Result     Rows  Measured by ``make mutants`` (92 rows)
 ========== ===== ================================================
 KILLED     85    by the named test
 EQUIVALENT 5     M006, M022, M037, M088 and M090
+waived     2     M031 and M042, as above
+SURVIVED   0
+========== ===== ================================================
+
+The tenth draw (seed ``sweetgum-10``, rows M096 to M107) took 12 of the
+122 candidate lines that release 1.6 added for logic BIST, 6 control and 6
+data. It was the first draw whose ``--since`` follows moved lines, and it
+names both unit splits with ``--refactor``. It was drawn over every RTL file
+of the PRPG, the LBIST expansion, the interpreter, the port engine, the
+register files and the channel, with ``--since b10f8dc``, the head of the
+maintenance of release 1.5, which release 1.6 contains. With ``af9c14d``,
+the last commit of release 1.5 before its maintenance, the maintenance's
+own lines counted too (4 candidate lines in ``sgi_interp_out.sv`` and 15
+that moved from ``sgi_wport.sv`` to ``sgi_wport_intake.sv``).
+
+========================= ========== ======= ====
+File                      Candidates Control Data
+========================= ========== ======= ====
+``sgi_lbist.sv``          46         42      4
+``sgi_interp_issue.sv``   33         22      11
+``sgi_interp.sv``         16         11      5
+``sgi_wport.sv``          14         8       6
+``sgi_prpg.sv``           10         6       4
+``sgi_interp_intake.sv``  2          2       0
+``sgi_regs_chan.sv``      1          1       0
+========================= ========== ======= ====
+
+No line of ``sgi_wport_intake``, ``sgi_wport_seq``, ``sgi_wport_poll``,
+``sgi_interp_extract``, ``sgi_interp_out``, ``sgi_regs`` or ``sgi_chan``
+counted. The lines of ``sgi_wport.sv`` are the PRPG's and those of the
+response drop after an abort cycle. A count of 8 would have given the PRPG
+no row, because its share of the data half rounds to none, so the count
+was 12. The tests of seven rows were set by hand before the table was
+committed, because the units' random tests do not aim at the PRPG and LBIST
+paths.
+
+===== ====================== ===== ================================= =========================
+Row   Unit                   Line  Change                            Test
+===== ====================== ===== ================================= =========================
+M096  ``sgi_interp``         432   LBIST error exit never taken      ``interp_lbist_errors``
+M097  ``sgi_interp``         277   every instruction a PRPG          ``interp_prpg_handoff``
+M098  ``sgi_wport``          314   PRPG loaded whenever RUN is high  ``port_prpg_random``
+M099  ``sgi_interp_issue``   508   PRPG flag of a SEED never taken   ``interp_prpg_handoff``
+M100  ``sgi_interp_issue``   505   PRPG load pending after a clear   ``interp_prpg_handoff``
+M101  ``sgi_lbist``          173   block loaded at its last pattern  ``lbist_random``
+M102  ``sgi_interp_issue``   512   PRPG load never pending           ``interp_prpg_handoff``
+M103  ``sgi_prpg``           46    taps cleared to all ones          ``prpg_random``
+M104  ``sgi_lbist``          183   every capture taken as the last   ``lbist_random``
+M105  ``sgi_lbist``          178   record count never stepped        ``lbist_random``
+M106  ``sgi_lbist``          192   step fields default to ones       ``lbist_random``
+M107  ``sgi_wport``          306   PRPG flag on every SHIFT          ``port_prpg_random``
+===== ====================== ===== ================================= =========================
+
+The rows were run with ``dv/scripts/run_mutants.py --id`` for M096 to
+M107, the simulator command of ``make mutants`` and 3 jobs. Eleven were
+killed by their tests, by an assertion or a scoreboard error. M103
+survived ``prpg_random``. It sets the taps to all ones when a job start
+clears the PRPG. The taps act only through a set top bit of the state,
+which the clear zeroes, and a zero state stays zero until a load replaces
+the taps, so the change cannot be seen. The row is marked equivalent and is
+proved by the harness ``dv/mutants/equiv/sgi_prpg.sv``, which asserts equal
+ports and state and that the taps differ only while the state is zero. The
+same harness fails on a change of the taps' hold and on a change of the
+seed load.
+
+========== ===== ================================================
+Result     Rows  Measured by ``run_mutants.py --id M096 ... M107``
+========== ===== ================================================
+KILLED     11    by the named test
+EQUIVALENT 1     M103, proved by the harness of ``sgi_prpg``
+========== ===== ================================================
+
+After both splits, the 24 rows of ``sgi_interp*`` and ``sgi_wport*`` were
+run again with ``run_mutants.py --id``. Each found its text, 21 were
+killed, M022 was proved equivalent again and M031 survived with its
+waiver. M004, which lets ``sgi_interp_out`` call a job ready before the
+launch record of a first ATSPEED with LOS is queued, survived
+``interp_random``. It was killed on the RTL of release 1.5 and survives on
+release 1.6 before the interpreter split as well, because the random jobs
+now carry LBIST blocks and rarely begin with such a step. The full test of
+the interpreter now runs 200 jobs that begin with an ATSPEED with LOS after
+its random jobs, and kills it.
+
+The whole table was then run with ``make mutants`` and 3 jobs, after both
+splits and the tenth draw, and the run passed. M022 was proved by eqy with
+4635 partitions without a flop, and M103 by its harness in 79 s.
+
+========== ===== ================================================
+Result     Rows  Measured by ``make mutants`` (103 rows)
+========== ===== ================================================
+KILLED     95    by the named test, M004 by ``interp_random``
+EQUIVALENT 6     M006, M022, M037, M088, M090 and M103
 waived     2     M031 and M042, as above
 SURVIVED   0
 ========== ===== ================================================
