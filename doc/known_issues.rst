@@ -3,7 +3,7 @@ Known issues
 ============
 
 This page lists every test that fails, every target that is missed and
-every feature that is not built yet, each with its reason, for release 1.5.
+every feature that is not built yet, each with its reason, for release 1.6.
 Tests listed in ``dv/tests/known_failing.txt`` are run by ``make test`` and
 reported as expected failures; one that starts to pass fails the run until
 it is taken off the list.
@@ -30,7 +30,11 @@ Features not built yet
 None. Releases 1.1 to 1.5 build every item of the later hardware work of
 the requirements: the linear decompressor interface, the dispatch of
 memory BIST engines, the CRC check of each program, ECC on the prefetch RAM
-and the self-test of the compare datapath.
+and the self-test of the compare datapath. Release 1.6 adds the logic BIST
+pattern source. The IEEE 1149.1 test access port for the safety
+controller, planned as the next release, is not built yet, so the block
+has no TCK, TMS, TDI, TDO or TRST_N port and the rows DR-25, DR-26 and
+DR-29 of the review table have no test.
 
 Weaknesses
 ==========

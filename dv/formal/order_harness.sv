@@ -379,6 +379,9 @@ module order_harness
       due_shift : assert (!due || shiftwr);
       due_stable : assert (!due || !shift_point || prpg_period_q || (lane_q == stim_q));
       // Each PRPG point follows exactly one launch and shows the lane it owes
+      // The harness's PRPG is the engine's, cycle for cycle
+      prpg_shadow_taps : assert (shadow_taps_q == u_wport.u_prpg.taps_q);
+      prpg_shadow_state : assert (shadow_state_q == u_wport.u_prpg.state_q);
       prpg_launched : assert (!prpg_point || launched_q);
       prpg_launch_once : assert (!launch || !launched_q || prpg_point);
       prpg_lane : assert (!prpg_point || (lane_value == owed_q));
