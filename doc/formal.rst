@@ -123,6 +123,11 @@ asserts that:
 * the followed lane shows, in that cycle and the one before, the lane of
   the state that the launch stepped from, and a lane at or above W is low.
 
+To make this check inductive, the proof also asserts that the harness's
+taps and state equal the engine's in every cycle. Without these two facts
+the order proof had not finished after 20 minutes, and with them it took
+155 s on a machine with a load average of about 13 on 8 cores.
+
 The order_timing proof uses the same harness with ``ORDER_TIMING`` defined.
 It shows that a stimulus lane changes only in the first low WRCK cycle of a
 shift period, never while WRCK is high under ShiftWR, and that WRCK rises
