@@ -197,23 +197,29 @@ the make target named with it.
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
 | Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
+| Delivery of the seven channels of `top_delivery` beside one channel running logic BIST blocks | 100% on each of the seven channels over 20,000 cycles, every shift cycle of the blocks on the eighth | at least 95% | `make test` (`top_lbist_delivery`) |
+| Length of LBIST blocks without COLLECT, WRCK and at-speed LOC captures, D = 2, 3, 4, 5, 7 and 16 | (K + 1) × L × D + K × C cycles exactly in every block, 6 cycles for the shortest (K = 1, L = 1, D = 2) with no gap | exactly the cycles of its sequence | `make test` (`top_lbist_timing`, `chanpath_lbist`) |
+| Collecting LBIST block under a 600-cycle WREADY stall | 572 cycles of sequence plus 452 held cycles, HOLD_COUNT 452, all 120 DATA records logged | no record lost, hold counted | `make test` (`top_lbist_collect_hold`) |
+| PRPG_LO then PRPG_HI read while the PRPG steps | 331 pairs, each one state of the PRPG sequence | one state per pair | `make test` (`top_prpg_torn_read`) |
 | Tests | 346 of the 346 tests of the list pass, among them the 38 unit and top-level tests of the compare self-test, the 56 of the ring ECC and the 4 of runs of more than 255 PATTERNs | all | `make test` |
 | Deliberate faults of the compare datapath (a compare lane stuck at match, mask bits stuck at masked and at unmasked, MISR taps stuck at 0 and at 1, dropped bit and PATTERN records), each applied to a copy of the design | all 7 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
 | RTL line and branch coverage | 100% of 2,654 lines and 100% of 771 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins and the self-test bins among them; every one of the 346 tests passes in the coverage build | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
-| Mutants killed | 85 of 92, 5 proved equivalent (M006, M022, M037, M088, M090), 2 waived with their reasons (M031, M042), none surviving; M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
+| Mutants killed | 95 of 103, 6 proved equivalent (M006, M022, M037, M088, M090, M103) by unbounded proofs, 2 waived with their reasons (M031, M042), none surviving; the twelve rows drawn from the lines of release 1.6 all killed or proved; M002, M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
+| Logic BIST fault coverage of the gate-level cores, core-mode block of 256 patterns | `sgi_core_alu` 99.6% (1,239 of 1,244 faults), `sgi_core_crc` 88.4% (610 of 690), `sgi_core_mac` 100% (1,120 of 1,120), `sgi_core_comp` 98.6% (2,180 of 2,210); every signature at the top level as the independent generator predicts, on the release 1.6 RTL before its interpreter and port engine were split into submodules | every fault as predicted | `make lbist-faults` |
 | Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 716,394 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +23.5 ps in the estimate and +47.2 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 124,487 cells, 17,896 um2, 42.6% utilization, no macro; worst setup +807.9 ps (WC), worst hold +24.5 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner | 740,336 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +11.6 ps in the estimate and +69.6 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 129,878 cells, 18,741 um2, 42.5% utilization, no macro; worst setup +848.2 ps (WC), worst hold +26.2 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 80,570 cells, 10,004 um2, 43.8% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +961.3 ps (WC), worst hold +19.4 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 36,936 cells, 5,276 um2, 42.8% utilization, no macro; worst setup +530.7 ps (WC), worst hold +27.3 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 39,385 cells, 5,686 um2, 42.9% utilization, no macro; worst setup +535.4 ps (WC), worst hold +28.8 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
-The three layout figures and the gate-level core fault figure above were
-measured on the RTL of release 1.5 before its maintenance. The wider
-boundary count of the maintenance has been synthesized with the full build
-but not laid out.
+The gate-level core fault figure (`make faults`) and the deliberate
+compare faults (`make selftest-faults`) were measured on the RTL of release
+1.5, and the logic BIST fault coverage before the interpreter and the port
+engine were split into submodules, a change that the proofs and tests show
+keeps every cycle at the ports. Every other figure is of release 1.6.
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
