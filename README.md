@@ -218,19 +218,19 @@ the make target named with it.
 The gate-level core fault figure (`make faults`) and the deliberate
 compare faults (`make selftest-faults`) were measured on the RTL of release
 1.5, and the logic BIST fault coverage before the interpreter and the port
-engine were split into submodules, a change that the proofs and tests show
-keeps every cycle at the ports. Every other figure is of release 1.6.
+engine were split into submodules, a change that a sequential equivalence
+check of the old and new modules and the tests show keeps every cycle at
+the ports. Every other figure is of release 1.6.
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 704,000 cells it is far past 40,000 cells, the size above which a
+At about 740,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 10
-minutes on 8 threads beside the full build's synthesis, test runs and model
-checks, and `make gate` took 8 seconds on the netlists that `make synth` and
-`make pnr` leave.
+are therefore laid out only at the small build's size. `make pnr` took 14
+minutes on 6 threads beside a run of the CI checks, and `make gate` then
+passed on the netlists that `make synth` and `make pnr` leave.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
