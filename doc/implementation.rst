@@ -15,7 +15,7 @@ Blocks
 ======
 
 ``make synth`` synthesizes and times the full build (``rtl/sgi.f``). At
-about 704,000 cells the full build is far past 40,000 cells, the size above
+about 740,000 cells the full build is far past 40,000 cells, the size above
 which a design is laid out at reduced size or unit by unit. ``make pnr``
 therefore lays out three blocks instead, the small top at reduced size and
 two units at full size, each from the same configuration and constraints.
@@ -154,34 +154,39 @@ Full build
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       704,131                  ``synth``
-Cell area                                   113,157 um2, 46% in      ``synth``
+Cells                                       740,336                  ``synth``
+Cell area                                   119,745 um2, 46% in      ``synth``
                                             registers
-Flip-flops                                  164,192                  ``synth``
+Flip-flops                                  173,616                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +9.8 ps                  ``synth``
-Worst setup slack, path report              +79.5 ps                 ``synth``
+Worst setup slack, synthesis estimate       +11.6 ps                 ``synth``
+Worst setup slack, path report              +69.6 ps                 ``synth``
 =========================================== ======================== =========
 
-The path report estimates wires from the area. Its worst endpoints, and the
+The path report estimates wires from the area. Its worst endpoint, and the
 worst paths of the estimate, are these:
 
-=========== ================================ ======================================= ========= =========
-Report      Start                            End                                     Slack     Target
-=========== ================================ ======================================= ========= =========
-Estimate    ``u_regs.wdata_q[16]``           ``pslverr_o``                           +9.8 ps   ``synth``
-Estimate    ``u_sched.timer_lo_q[1]``        ``u_fetch.u_axi_rd.write_data_q[15]``   +51.4 ps  ``synth``
-Path report ``u_interp.cfg_q[8]`` of         ``u_interp.product_q[29]`` of the       +79.5 ps  ``synth``
-            channel 0                        same channel
-=========== ================================ ======================================= ========= =========
+=========== ==================================== ========================================= ========= =========
+Report      Start                                End                                       Slack     Target
+=========== ==================================== ========================================= ========= =========
+Estimate    ``u_faillog.error_q``                ``u_faillog.reserved_q[31]``              +11.6 ps  ``synth``
+Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[24]``                   +13.3 ps  ``synth``
+Estimate    ``u_regs.wdata_q[0]``                ``pslverr_o``                             +28.0 ps  ``synth``
+Estimate    ``u_interp.u_intake.cursor_q[5]``    ``u_interp.u_issue.u_out.run_mark_q[42]`` +46.3 ps  ``synth``
+            of every channel                     of the same channel
+Path report ``u_interp.cfg_q[8]`` of channel 4   ``u_interp.u_issue.product_q[29]`` of the +69.6 ps  ``synth``
+                                                 same channel
+=========== ==================================== ========================================= ========= =========
 
-The register path is the refusal decision of an APB write, which reaches
-``pslverr_o`` through the output delay of the port budget. The scheduler
-path is a missed timed start. The compare of the timer with the start time
-aborts the channel, and its flush reaches the write enable of the ring data
-in the read manager, which drops the channel's beats. The interpreter path
-is the multiply of a SHIFT's count by the port width.
+The fail log path runs from the error flag through the arbitration of the
+records that move into the ring, and the move then flips the bits of the
+reserved count. The two register paths are the address decode of an APB
+read into the read data register and the refusal decision of an APB write,
+which reaches ``pslverr_o`` through the output delay of the port budget.
+The interpreter's estimate path runs from the cursor of its intake into the
+step that its output stage keeps as the mark of a run, and its path report
+endpoint is the multiply of a SHIFT's count by the port width.
 On the first synthesis of release 1.4 the path report was -5.4 ps, and
 after a first fix -79.6 ps, on paths from a START_TIME write through the
 timed entry compares of the scheduler into its start time registers and
@@ -197,7 +202,11 @@ pointer in every cycle with room, and only the pointer waits for the push.
 On the first synthesis of release 1.3 the path report was -47.1 ps on the
 start time advance of the scheduler, a 64-bit prefix add. The advance now
 adds the low half alone and selects the high half or the high half plus
-one, which a register keeps, by the low half's carry. The margins are small,
+one, which a register keeps, by the low half's carry. On the first
+synthesis of release 1.6 the path report was -81.0 ps on the same advance,
+from PERIOD through the low half's carry into the register that keeps the
+high half plus one, and the RTL now chooses both candidates of that
+register first and takes the carry as the last select. The margins are small,
 and they moved by tens of picoseconds between runs when unrelated RTL
 changed, so run ``make synth`` after every change of the RTL.
 
@@ -228,40 +237,47 @@ RTL:
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run on 8 threads, beside the
-synthesis of the full build, test runs and model checks on the same
-machine. It took 10 minutes in all, synthesis and equivalence checks
-included.
+The figures below are of one ``make pnr`` run on 6 threads (``JOBS=6``),
+while tests, coverage, mutant runs and proofs used the other cores of the
+8-core machine. The log gives the start and the time of each layout but not
+the time of the whole run. From the start of the top's layout to the end of
+the channel's equivalence check it took about 13 minutes, and the synthesis
+of the top before it is not timed. The layout times depend on the load of
+the machine. The RTL of the fetch path did not change in release 1.6, and
+its figures are those of the run before, except its layout time.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       109,788      59,859       31,861       ``pnr``
-Worst setup slack after synthesis,          +122.8 ps    +246.7 ps    +257.9 ps    ``pnr``
+Cells after synthesis                       114,971      59,859       34,233       ``pnr``
+Worst setup slack after synthesis,          +72.9 ps     +246.7 ps    +83.8 ps     ``pnr``
 estimate
-Worst setup slack after synthesis, path     +328.6 ps    +488.1 ps    +229.6 ps    ``pnr``
+Worst setup slack after synthesis, path     +219.7 ps    +488.1 ps    +14.6 ps     ``pnr``
 report
-Standard cells placed (no fill)             124,487      80,570       36,936       ``pnr``
-Standard cell area                          17,896 um2   10,004 um2   5,276 um2    ``pnr``
+Standard cells placed (no fill)             129,878      80,570       39,385       ``pnr``
+Standard cell area                          18,741 um2   10,004 um2   5,686 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    42,893 um2   39,735 um2   12,787 um2   ``pnr``
-Utilization                                 42.6%        43.8%        42.8%        ``pnr``
-Nets                                        122,246      81,641       36,741       ``pnr``
+Die area                                    44,975 um2   39,735 um2   13,775 um2   ``pnr``
+Utilization                                 42.5%        43.8%        42.9%        ``pnr``
+Nets                                        127,679      81,641       39,203       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +807.9 ps    +961.3 ps    +530.7 ps    ``pnr``
-Worst hold slack (WC)                       +58.8 ps     +62.1 ps     +54.8 ps     ``pnr``
-Worst setup slack (BC)                      +1322.0 ps   +1406.6 ps   +583.8 ps    ``pnr``
-Worst hold slack (BC)                       +24.5 ps     +19.4 ps     +27.3 ps     ``pnr``
-Total negative setup and hold slack         0            0            0            ``pnr``
+Worst setup slack (WC)                      +848.2 ps    +961.3 ps    +535.4 ps    ``pnr``
+Worst hold slack (WC)                       +59.8 ps     +62.1 ps     +41.4 ps     ``pnr``
+Worst setup slack (BC)                      +1352.6 ps   +1406.6 ps   +582.7 ps    ``pnr``
+Worst hold slack (BC)                       +26.2 ps     +19.4 ps     +28.8 ps     ``pnr``
+Total negative setup and hold slack (WC)    0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     192 s        120 s        87 s         ``pnr``
+Layout time, flow alone                     157 s        103 s        348 s        ``pnr``
 =========================================== ============ ============ ============ =========
+
+The flow reports the total negative slack at WC only. No figure is written
+for BC, where the worst setup and hold slacks of every block are positive.
 
 The synthesis path report estimates wires from the area and is
 pessimistic. In release 1.4 its worst endpoint in the channel (the
