@@ -126,6 +126,12 @@ Design
 Verification
 ------------
 
+* ``make faults`` and ``make selftest-faults`` were last run on the RTL of
+  release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
+  interpreter and port engine were split into submodules. Release 1.6 did
+  not change the compare unit or the MISR, and the split was checked to
+  keep every cycle at the ports, but these runs were not repeated on the
+  final RTL.
 * ``top_worst_bank_run`` reaches runs of twelve writes to one bank at the
   top level, the most that channels in RUN can make since release 1.3
   reserves FILL_SLOTS read IDs for first fills and passes. Runs of sixteen
