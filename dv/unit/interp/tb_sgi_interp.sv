@@ -1607,6 +1607,7 @@ module tb_sgi_interp;
     armed     = 1'b0;
     take_wait = 0;
     prpg_take_wait = 0;
+    prpg_out_now = 0;
     flush     = 1'b1;
     @(negedge clk);
     flush = 1'b0;
