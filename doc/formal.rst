@@ -282,6 +282,12 @@ order_timing pass   111, 64 s  17, 10 s       34.6, 41.2    47.9, 47.2
 strobe       pass   10, 7 s    1, 1 s         34.6, 41.2    40.2, 43.0
 ============ ====== ========== ============== ============= ===========
 
+With release 1.6 (the PRPG check of the order proof and its two equality
+facts, and the split port engine), the proofs took 216 s (budget), 607 s
+(order), 23 s (order_timing) and 3 s (strobe) in a run of ``.ci/run``,
+beside the tests, coverage and mutant runs, while a layout of three blocks
+ran on the same 8 cores.
+
 Without the scheduler facts of the budget proof, that proof took 1,005 s
 in the checks of ``.ci/run`` of release 1.5, and 1,113 s and 543 s in two
 earlier runs. On the machine of the table it took 1,140 s (779 s of
