@@ -129,9 +129,10 @@ Verification
 * One branch of the RTL is not taken in ``make coverage``: the ``else`` of
   the test at ``rtl/sgi_interp_out.sv`` line 337, in which a PATTERN is
   pushed before the first timed step in the cycle in which a held boundary
-  is released. Release 1.5 took it, before a run of PATTERNs was carried in
-  one boundary count, and no test of release 1.6 was found to reach it.
-  The lines and every other branch are covered.
+  is released. The coverage run of release 1.5, before its maintenance,
+  took it. Which later change moved it out of reach has not been traced,
+  and no test now reaches it. The lines and every other branch are
+  covered.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did
