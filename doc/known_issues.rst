@@ -129,9 +129,9 @@ Verification
 * One branch of the RTL is not taken in ``make coverage``: the ``else`` of
   the test at ``rtl/sgi_interp_out.sv`` line 337, in which a PATTERN is
   pushed before the first timed step in the cycle in which a held boundary
-  is released. The coverage run of release 1.5, before its maintenance,
-  took it. Which later change moved it out of reach has not been traced,
-  and no test now reaches it. The lines and every other branch are
+  is released. A coverage run after the maintenance of release 1.5 took
+  it. Which change of release 1.6 moved it out of reach has not been
+  traced, and no test now reaches it. The lines and every other branch are
   covered.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
