@@ -286,7 +286,8 @@ With release 1.6 (the PRPG check of the order proof and its two equality
 facts, and the split port engine), the proofs took 216 s (budget), 607 s
 (order), 23 s (order_timing) and 3 s (strobe) in a run of ``.ci/run``,
 beside the tests, coverage and mutant runs, while a layout of three blocks
-ran on the same 8 cores.
+ran on the same 8 cores, and 113 s, 249 s, 12 s and 1 s in a later run of
+``.ci/run`` with nothing else on the machine.
 
 Without the scheduler facts of the budget proof, that proof took 1,005 s
 in the checks of ``.ci/run`` of release 1.5, and 1,113 s and 543 s in two
