@@ -366,7 +366,7 @@ Bit  Name              Posted when
 9    ISOLATE_TIMEOUT   the isolate acknowledge did not rise within HS_TIMEOUT
 10   RELEASE_TIMEOUT   a release or drain wait exceeded HS_TIMEOUT (the wait goes on)
 11   ISOLATION_LOST    the PRM dropped an acknowledge while its request was high
-12   UNDERRUN          a shift cycle inside a pattern found no data
+12   UNDERRUN          a step, a record or END reached the port engine late
 13   FAIL              a job finished with verdict FAIL (set together with DONE)
 14   LOG_TRUNCATED     a finished job has at least one record that was not logged
 15   LOG_ERROR         a finished job lost a record because the log had stopped after
@@ -973,14 +973,15 @@ Inside a pattern the schedule waits only in the collect hold, so the port
 engine cannot wait there for a step or a record. A step that is late by the
 account of `Delivery figures`_ and has no PATTERN between it and the step
 before ends the job with UNDERRUN, and so does a late record, unless it is
-the first record of a SHIFT or an LOS capture behind a boundary.
-UNDERRUN_COUNT rises by one and no verdict is posted. A late step behind a
-boundary, and a late first record of such a step, make the port engine
-wait at the boundary instead (see `Pattern boundaries`_). A run of PATTERNs
-whose first PATTERN is late leaves the port engine without a boundary in
-the cycle in which the step behind the run is due, and the job ends with
-UNDERRUN as for a late step with no boundary in front. A program within
-the decode budget never underruns.
+the first record of a SHIFT or an LOS capture behind a boundary. A late END
+with no PATTERN in front of it ends the job with UNDERRUN after every step
+has run. UNDERRUN_COUNT rises by one and no verdict is posted. A late step
+behind a boundary, and a late first record of such a step, make the port
+engine wait at the boundary instead (see `Pattern boundaries`_). A run of
+PATTERNs whose first PATTERN is late leaves the port engine without a
+boundary in the cycle in which the step behind the run is due, and the job
+ends with UNDERRUN as for a late step with no boundary in front. A program
+within the decode budget never underruns.
 
 Delivery figures
 ----------------
@@ -999,8 +1000,8 @@ port engine holds one more of each. With data in hand it decodes one
 instruction per cycle (two for MISR). Behind a SHIFT of N cycles it then
 issues one record per cycle, N in all, and behind an LOS capture one
 record, and it decodes the next instruction in the cycle after the last
-record. Counting the steps (PATTERN boundaries left out) and the records of
-the job in order:
+record. Counting the steps (END included, PATTERN boundaries left out) and
+the records of the job in order:
 
 * step j is pushed no earlier than the cycle before step j − 9 begins, and
   an instruction that pushes a step or a boundary is decoded no earlier
@@ -1092,11 +1093,16 @@ Behind a SHIFT of N ≥ 10 cycles at divide D whose records run nine ahead,
 the next instruction is decoded 10D − 1 cycles before the SHIFT ends,
 whatever N. Instructions without run time (PORT, SELECT, MASK, DCMP, PATTERN
 and CHECK one cycle each, MISR two) can then take up to 10D − 4 decode
-cycles in front of the next step, or 10D − 6 in front of a SHIFT or an LOS
-capture. At D = 2 these are 16 and 14 cycles. A CAPTURE, UPDATE, IDLE,
+cycles in front of the next step or END, or 10D − 6 in front of a SHIFT or
+an LOS capture. At D = 2 these are 16 and 14 cycles. A CAPTURE, UPDATE, IDLE,
 POLL or LOC at-speed capture adds the part of its run time beyond its one decode
 cycle. Note that the rest of a long SHIFT's run time cannot be spent on
 the instructions behind it.
+
+The first cycle of END in this account is the cycle after the last step
+ends. For example, at D = 2, behind a SHIFT of 40 cycles whose records run
+nine ahead and a CAPTURE, a job with 17 SELECTs between the CAPTURE and END
+ends DONE, and one with 18 ends with UNDERRUN.
 
 Program format
 ==============
