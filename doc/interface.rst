@@ -1063,6 +1063,16 @@ then ends earlier, so only the totals and the first cycles of the steps
 are bounded in this way, not the wait at each boundary. A program that
 underruns with one start and not with the other can end either way.
 
+MISR and CHECK push their response operations into the channel's operation
+queue, which holds eight of them. A MISR pushes one in each of its two
+decode cycles and a CHECK one in its decode cycle, and each push waits at
+decode for a free place. The compare logic takes the sampled responses and
+the operations in program order, one in each cycle, and takes a response no
+earlier than the second cycle after its sample. The place of an operation
+is free from the second cycle after the compare logic takes it, so the
+first operation behind a response sampled in cycle s (cycle k = L − 1 of its
+period) frees its place in cycle s + 5 at the earliest.
+
 A PRPG is decoded in two cycles, like MISR. Its taps and seed go to the
 channel's PRPG register, which the port engine takes in the first cycle of
 the next step. A PRPG that finds the register still held for a step that
