@@ -1011,8 +1011,9 @@ the records of the job in order:
 
 A step is pushed in its decode cycle, and the step of a SHIFT one cycle
 later, or four cycles later for a SHIFT near the program end, which also
-holds the next decode until then. A SHIFT is near the program end when it
-streams at least one field and its count N is at least ⌊L / 4⌋, with L the
+holds the next decode until the cycle after that push. A SHIFT is near the
+program end when it streams at least one field and its count N is at least
+⌊L / 4⌋, with L the
 words from its instruction word to the end of PROG_LEN. A PATTERN is pushed
 in its decode cycle, because a boundary is an entry of the step queue like
 a step. A step reaches the port engine in time when it is pushed at least
