@@ -466,8 +466,9 @@ A job can be admitted in its first cycle in WAIT and then shows PREP from
 the next cycle, so STATUS may never show it in WAIT. A job that leaves WAIT
 without admission, or leaves VERIFY other than by a match, is posted in the
 cycle it leaves, with END_STAMP the timer value of that cycle, and STATUS
-shows IDLE and the outcome from the next cycle. A CTRL write with both START
-and ABORT is posted in its own abort cycle in the same way.
+shows IDLE and the outcome from the next cycle. A job started and aborted
+by one CTRL write leaves in the cycle after the write completes, its one
+cycle in WAIT or VERIFY, and is posted in that cycle in the same way.
 
 A register read returns the value the register holds in the first cycle of
 its access phase.
@@ -605,9 +606,10 @@ ahead, so for these causes ``dcmp_o`` is already zero in the abort cycle,
 together with the strobes. For an abort in RUN, every strobe is low and
 ``wrck_o`` is parked low no later than 4 cycles after the abort cycle, and
 ``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
-ABORT write is the second access-phase cycle of the write, and the abort
-cycle of ECC_ERROR is given in `Abort timing`_. The requirement is 64
-cycles at most, which the top-level tests measure.
+ABORT write is the second access-phase cycle of the write, or the cycle
+after it when the write also sets START, and the abort cycle of ECC_ERROR
+is given in `Abort timing`_. The requirement is 64 cycles at most, which
+the top-level tests measure.
 
 Events that meet in one cycle
 -----------------------------
