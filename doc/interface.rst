@@ -434,10 +434,11 @@ PREP_LEAD ≥ START_TIME holds.
 
 A START write and a timed entry in the same cycle start one queued job, and
 the timed occurrence then finds the channel busy. A timed occurrence that
-finds the channel busy until the timer reaches its START_TIME is missed: it
-posts START_MISSED without changing STATUS, adds one to MISSED_COUNT, and
-clears TIMED_EN if the job is a one-shot. If the queued job is done before
-START_TIME, the timed occurrence enters VERIFY or WAIT as usual.
+finds the channel busy until the timer reaches its START_TIME is missed. It
+posts START_MISSED without changing STATUS, adds one to MISSED_COUNT if the
+job is periodic, and clears TIMED_EN if the job is a one-shot. If the queued
+job is done before START_TIME, the timed occurrence enters VERIFY or WAIT as
+usual.
 
 Scheduling and power admission
 ------------------------------
