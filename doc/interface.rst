@@ -665,6 +665,13 @@ ECC counter write and lines       the counter takes the number of lines counted
 counted in the same cycle         in that cycle
 ================================= ===================================================
 
+A timed entry takes place in the cycle before the job is in WAIT or VERIFY,
+the first cycle in which timer + PREP_LEAD ≥ START_TIME holds (with CRC_EN
+set, timer + PREP_LEAD + VERIFY_LEAD ≥ START_TIME). An ABORT, START or
+set-up write that completes in that cycle meets the entry, and a set-up
+write is then accepted, because the channel is still IDLE. A write that
+completes a cycle later finds the job in WAIT or VERIFY.
+
 A START write cannot meet a job in VERIFY, because it is refused outside
 IDLE. A match needs every burst of the pass to have committed, and a burst
 with a bus error never commits, so a bus error of the pass and a match never
