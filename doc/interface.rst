@@ -534,6 +534,8 @@ MISSED_COUNT. A host ABORT clears TIMED_EN, and the aborted occurrence still
 advances START_TIME once.
 
 A write of one half of START_TIME keeps the other half of the value in use.
+When the write completes in a cycle that advances START_TIME, the written
+half stands and the other half keeps its value from before that advance.
 A write of MISSED_COUNT in a cycle in which a miss is counted clears the
 earlier count and keeps the new one.
 
