@@ -704,7 +704,10 @@ Each wait is limited by HS_TIMEOUT cycles. The quiesce wait starts in the
 first cycle of PREP, so an acknowledge left high from earlier that holds the
 request back counts against it. The isolate wait starts in the cycle after
 the quiesce acknowledge is seen. A wait whose first cycle is w times out in
-cycle w + HS_TIMEOUT, and an acknowledge seen in that cycle is late. A wait
+cycle w + HS_TIMEOUT, and an acknowledge seen in that cycle is late. Every
+wait, in PREP, DRAIN or RELEASE, uses the HS_TIMEOUT held in cycle w − 1,
+so a write that completes in that cycle or later applies from the next
+wait. A wait
 that runs out aborts the job with QUIESCE_TIMEOUT or ISOLATE_TIMEOUT. The handshake itself goes
 on, so a late acknowledge is still taken, and dropped in RELEASE. A
 self-test job raises neither request and ignores both acknowledges.
