@@ -349,7 +349,12 @@ CAUSE has one sticky bit per cause. A bit is set when its event is posted
 and cleared by writing one to it. When a set and a clear meet in one cycle,
 the set wins. ``irq_o`` is high in the cycle after any channel has a CAUSE
 bit set together with its CAUSE_EN bit, and low in the cycle after none
-has.
+has. A bit posted in cycle t reads as set from cycle t + 1, so an enabled
+bit raises ``irq_o`` in cycle t + 2 (for a bit posted with the outcome, the
+cycle whose timer value is END_STAMP + 2). A write to CAUSE or CAUSE_EN
+takes effect from the cycle after it completes, so ``irq_o`` falls when the
+write leaves no enabled bit set, and rises when it enables a pending bit,
+in the second cycle after the write completes.
 
 ==== ================= ==================================================================
 Bit  Name              Posted when
