@@ -48,10 +48,11 @@ While the block is in reset:
   ``wpi_o``, ``dcmp_o`` and ``occ_req_o`` are low;
 * ``prm_quiesce_req_o`` and ``prm_isolate_req_o`` are low.
 
-An APB transfer whose setup phase falls in reset is held with ``pready_o``
-low until the block has left reset and then completes normally, with its
-one wait state, on the reset values. A transfer set up in the first cycle
-out of reset completes normally. Every register returns its reset
+An APB transfer with any cycle in reset, in its setup or its access phase,
+is held with ``pready_o`` low until the block has left reset. It then
+completes normally, with its one wait state, on the reset values, and a
+write takes effect. A transfer set up in the first cycle out of reset
+completes normally. Every register returns its reset
 value until it is written. The block has one clock domain, so there is no
 partial reset.
 
