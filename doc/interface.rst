@@ -1542,7 +1542,8 @@ Bits      Field          Value
                          pattern: 0; DATA: shift cycle of the first bit
 63:56     COUNT          DATA: valid payload bits, 1 to 64; otherwise 0
 127:64    PAYLOAD        bit: failing lanes f in 95:64, response r in
-                         127:96; pattern: the signature before the reload;
+                         127:96 with its lanes at or above W zero;
+                         pattern: the signature before the reload;
                          DATA: collected bits from bit 64 up, zero above
                          COUNT
 ========= ============== ==================================================
