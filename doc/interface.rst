@@ -48,10 +48,11 @@ While the block is in reset:
   ``wpi_o``, ``dcmp_o`` and ``occ_req_o`` are low;
 * ``prm_quiesce_req_o`` and ``prm_isolate_req_o`` are low.
 
-An APB transfer whose setup phase falls in reset is held with ``pready_o``
-low until the block has left reset and then completes normally, with its
-one wait state, on the reset values. A transfer set up in the first cycle
-out of reset completes normally. Every register returns its reset
+An APB transfer with any cycle in reset, in its setup or its access phase,
+is held with ``pready_o`` low until the block has left reset. It then
+completes normally, with its one wait state, on the reset values, and a
+write takes effect. A transfer set up in the first cycle out of reset
+completes normally. Every register returns its reset
 value until it is written. The block has one clock domain, so there is no
 partial reset.
 
@@ -349,7 +350,12 @@ CAUSE has one sticky bit per cause. A bit is set when its event is posted
 and cleared by writing one to it. When a set and a clear meet in one cycle,
 the set wins. ``irq_o`` is high in the cycle after any channel has a CAUSE
 bit set together with its CAUSE_EN bit, and low in the cycle after none
-has.
+has. A bit posted in cycle t reads as set from cycle t + 1, so an enabled
+bit raises ``irq_o`` in cycle t + 2 (for a bit posted with the outcome, the
+cycle whose timer value is END_STAMP + 2). A write to CAUSE or CAUSE_EN
+takes effect from the cycle after it completes, so ``irq_o`` falls when the
+write leaves no enabled bit set, and rises when it enables a pending bit,
+in the second cycle after the write completes.
 
 ==== ================= ==================================================================
 Bit  Name              Posted when
@@ -366,7 +372,7 @@ Bit  Name              Posted when
 9    ISOLATE_TIMEOUT   the isolate acknowledge did not rise within HS_TIMEOUT
 10   RELEASE_TIMEOUT   a release or drain wait exceeded HS_TIMEOUT (the wait goes on)
 11   ISOLATION_LOST    the PRM dropped an acknowledge while its request was high
-12   UNDERRUN          a shift cycle inside a pattern found no data
+12   UNDERRUN          a step, a record or END reached the port engine late
 13   FAIL              a job finished with verdict FAIL (set together with DONE)
 14   LOG_TRUNCATED     a finished job has at least one record that was not logged
 15   LOG_ERROR         a finished job lost a record because the log had stopped after
@@ -434,10 +440,11 @@ PREP_LEAD ≥ START_TIME holds.
 
 A START write and a timed entry in the same cycle start one queued job, and
 the timed occurrence then finds the channel busy. A timed occurrence that
-finds the channel busy until the timer reaches its START_TIME is missed: it
-posts START_MISSED without changing STATUS, adds one to MISSED_COUNT, and
-clears TIMED_EN if the job is a one-shot. If the queued job is done before
-START_TIME, the timed occurrence enters VERIFY or WAIT as usual.
+finds the channel busy until the timer reaches its START_TIME is missed. It
+posts START_MISSED without changing STATUS, adds one to MISSED_COUNT if the
+job is periodic, and clears TIMED_EN if the job is a one-shot. If the queued
+job is done before START_TIME, the timed occurrence enters VERIFY or WAIT as
+usual.
 
 Scheduling and power admission
 ------------------------------
@@ -466,8 +473,9 @@ A job can be admitted in its first cycle in WAIT and then shows PREP from
 the next cycle, so STATUS may never show it in WAIT. A job that leaves WAIT
 without admission, or leaves VERIFY other than by a match, is posted in the
 cycle it leaves, with END_STAMP the timer value of that cycle, and STATUS
-shows IDLE and the outcome from the next cycle. A CTRL write with both START
-and ABORT is posted in its own abort cycle in the same way.
+shows IDLE and the outcome from the next cycle. A job started and aborted
+by one CTRL write leaves in the cycle after the write completes, its one
+cycle in WAIT or VERIFY, and is posted in that cycle in the same way.
 
 A register read returns the value the register holds in the first cycle of
 its access phase.
@@ -532,6 +540,8 @@ MISSED_COUNT. A host ABORT clears TIMED_EN, and the aborted occurrence still
 advances START_TIME once.
 
 A write of one half of START_TIME keeps the other half of the value in use.
+When the write completes in a cycle that advances START_TIME, the written
+half stands and the other half keeps its value from before that advance.
 A write of MISSED_COUNT in a cycle in which a miss is counted clears the
 earlier count and keeps the new one.
 
@@ -605,9 +615,10 @@ ahead, so for these causes ``dcmp_o`` is already zero in the abort cycle,
 together with the strobes. For an abort in RUN, every strobe is low and
 ``wrck_o`` is parked low no later than 4 cycles after the abort cycle, and
 ``wrstn_o`` is low no later than 4 cycles after it. The abort cycle of an
-ABORT write is the second access-phase cycle of the write, and the abort
-cycle of ECC_ERROR is given in `Abort timing`_. The requirement is 64
-cycles at most, which the top-level tests measure.
+ABORT write is the second access-phase cycle of the write, or the cycle
+after it when the write also sets START, and the abort cycle of ECC_ERROR
+is given in `Abort timing`_. The requirement is 64 cycles at most, which
+the top-level tests measure.
 
 Events that meet in one cycle
 -----------------------------
@@ -662,6 +673,13 @@ ECC counter write and lines       the counter takes the number of lines counted
 counted in the same cycle         in that cycle
 ================================= ===================================================
 
+A timed entry takes place in the cycle before the job is in WAIT or VERIFY,
+the first cycle in which timer + PREP_LEAD ≥ START_TIME holds (with CRC_EN
+set, timer + PREP_LEAD + VERIFY_LEAD ≥ START_TIME). An ABORT, START or
+set-up write that completes in that cycle meets the entry, and a set-up
+write is then accepted, because the channel is still IDLE. A write that
+completes a cycle later finds the job in WAIT or VERIFY.
+
 A START write cannot meet a job in VERIFY, because it is refused outside
 IDLE. A match needs every burst of the pass to have committed, and a burst
 with a bus error never commits, so a bus error of the pass and a match never
@@ -692,7 +710,10 @@ Each wait is limited by HS_TIMEOUT cycles. The quiesce wait starts in the
 first cycle of PREP, so an acknowledge left high from earlier that holds the
 request back counts against it. The isolate wait starts in the cycle after
 the quiesce acknowledge is seen. A wait whose first cycle is w times out in
-cycle w + HS_TIMEOUT, and an acknowledge seen in that cycle is late. A wait
+cycle w + HS_TIMEOUT, and an acknowledge seen in that cycle is late. Every
+wait, in PREP, DRAIN or RELEASE, uses the HS_TIMEOUT held in cycle w − 1,
+so a write that completes in that cycle or later applies from the next
+wait. A wait
 that runs out aborts the job with QUIESCE_TIMEOUT or ISOLATE_TIMEOUT. The handshake itself goes
 on, so a late acknowledge is still taken, and dropped in RELEASE. A
 self-test job raises neither request and ignores both acknowledges.
@@ -973,14 +994,15 @@ Inside a pattern the schedule waits only in the collect hold, so the port
 engine cannot wait there for a step or a record. A step that is late by the
 account of `Delivery figures`_ and has no PATTERN between it and the step
 before ends the job with UNDERRUN, and so does a late record, unless it is
-the first record of a SHIFT or an LOS capture behind a boundary.
-UNDERRUN_COUNT rises by one and no verdict is posted. A late step behind a
-boundary, and a late first record of such a step, make the port engine
-wait at the boundary instead (see `Pattern boundaries`_). A run of PATTERNs
-whose first PATTERN is late leaves the port engine without a boundary in
-the cycle in which the step behind the run is due, and the job ends with
-UNDERRUN as for a late step with no boundary in front. A program within
-the decode budget never underruns.
+the first record of a SHIFT or an LOS capture behind a boundary. A late END
+with no PATTERN in front of it ends the job with UNDERRUN after every step
+has run. UNDERRUN_COUNT rises by one and no verdict is posted. A late step
+behind a boundary, and a late first record of such a step, make the port
+engine wait at the boundary instead (see `Pattern boundaries`_). A run of
+PATTERNs whose first PATTERN is late leaves the port engine without a
+boundary in the cycle in which the step behind the run is due, and the job
+ends with UNDERRUN as for a late step with no boundary in front. A program
+within the decode budget never underruns.
 
 Delivery figures
 ----------------
@@ -999,8 +1021,8 @@ port engine holds one more of each. With data in hand it decodes one
 instruction per cycle (two for MISR). Behind a SHIFT of N cycles it then
 issues one record per cycle, N in all, and behind an LOS capture one
 record, and it decodes the next instruction in the cycle after the last
-record. Counting the steps (PATTERN boundaries left out) and the records of
-the job in order:
+record. Counting the steps (END included, PATTERN boundaries left out) and
+the records of the job in order:
 
 * step j is pushed no earlier than the cycle before step j − 9 begins, and
   an instruction that pushes a step or a boundary is decoded no earlier
@@ -1010,8 +1032,9 @@ the job in order:
 
 A step is pushed in its decode cycle, and the step of a SHIFT one cycle
 later, or four cycles later for a SHIFT near the program end, which also
-holds the next decode until then. A SHIFT is near the program end when it
-streams at least one field and its count N is at least ⌊L / 4⌋, with L the
+holds the next decode until the cycle after that push. A SHIFT is near the
+program end when it streams at least one field and its count N is at least
+⌊L / 4⌋, with L the
 words from its instruction word to the end of PROG_LEN. A PATTERN is pushed
 in its decode cycle, because a boundary is an entry of the step queue like
 a step. A step reaches the port engine in time when it is pushed at least
@@ -1062,6 +1085,16 @@ then ends earlier, so only the totals and the first cycles of the steps
 are bounded in this way, not the wait at each boundary. A program that
 underruns with one start and not with the other can end either way.
 
+MISR and CHECK push their response operations into the channel's operation
+queue, which holds eight of them. A MISR pushes one in each of its two
+decode cycles and a CHECK one in its decode cycle, and each push waits at
+decode for a free place. The compare logic takes the sampled responses and
+the operations in program order, one in each cycle, and takes a response no
+earlier than the second cycle after its sample. The place of an operation
+is free from the second cycle after the compare logic takes it, so the
+first operation behind a response sampled in cycle s (cycle k = L − 1 of its
+period) frees its place in cycle s + 5 at the earliest.
+
 A PRPG is decoded in two cycles, like MISR. Its taps and seed go to the
 channel's PRPG register, which the port engine takes in the first cycle of
 the next step. A PRPG that finds the register still held for a step that
@@ -1092,11 +1125,16 @@ Behind a SHIFT of N ≥ 10 cycles at divide D whose records run nine ahead,
 the next instruction is decoded 10D − 1 cycles before the SHIFT ends,
 whatever N. Instructions without run time (PORT, SELECT, MASK, DCMP, PATTERN
 and CHECK one cycle each, MISR two) can then take up to 10D − 4 decode
-cycles in front of the next step, or 10D − 6 in front of a SHIFT or an LOS
-capture. At D = 2 these are 16 and 14 cycles. A CAPTURE, UPDATE, IDLE,
+cycles in front of the next step or END, or 10D − 6 in front of a SHIFT or
+an LOS capture. At D = 2 these are 16 and 14 cycles. A CAPTURE, UPDATE, IDLE,
 POLL or LOC at-speed capture adds the part of its run time beyond its one decode
 cycle. Note that the rest of a long SHIFT's run time cannot be spent on
 the instructions behind it.
+
+The first cycle of END in this account is the cycle after the last step
+ends. For example, at D = 2, behind a SHIFT of 40 cycles whose records run
+nine ahead and a CAPTURE, a job with 17 SELECTs between the CAPTURE and END
+ends DONE, and one with 18 ends with UNDERRUN.
 
 Program format
 ==============
@@ -1504,7 +1542,8 @@ Bits      Field          Value
                          pattern: 0; DATA: shift cycle of the first bit
 63:56     COUNT          DATA: valid payload bits, 1 to 64; otherwise 0
 127:64    PAYLOAD        bit: failing lanes f in 95:64, response r in
-                         127:96; pattern: the signature before the reload;
+                         127:96 with its lanes at or above W zero;
+                         pattern: the signature before the reload;
                          DATA: collected bits from bit 64 up, zero above
                          COUNT
 ========= ============== ==================================================
