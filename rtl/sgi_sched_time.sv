@@ -71,6 +71,7 @@ module sgi_sched_time
   logic [TIMER_W-1:0] start_time_next;
   logic [COUNT_W-1:0] missed_count_q;
   logic               owned_q;
+  logic               own_periodic_q;
   logic               catchup_q;
   logic               hit_q;
 
@@ -200,7 +201,7 @@ module sgi_sched_time
   // selects the high half or the high half plus one, which the live start
   // time keeps in a register and the written one takes from an increment of
   // its register, both ready when the carry arrives.
-  assign advance = (own_end && periodic) || skip || (busy && periodic);
+  assign advance = (own_end && own_periodic_q) || skip || (busy && periodic);
   assign own_low = 33'(prefix_add(TIMER_W'(start_time_q[31:0]), TIMER_W'(period_i), 1'b0));
   assign written_low = 33'(prefix_add(TIMER_W'(start_time_i[31:0]), TIMER_W'(period_i), 1'b0));
   assign own_hi_inc2 = 32'(prefix_add(TIMER_W'(start_hi_inc_q), TIMER_W'(0), 1'b1));
@@ -255,6 +256,7 @@ module sgi_sched_time
       start_hi_inc_q <= 32'd1;
       missed_count_q <= '0;
       owned_q        <= 1'b0;
+      own_periodic_q <= 1'b0;
       catchup_q      <= 1'b0;
       hit_q          <= 1'b0;
     end else begin
@@ -268,8 +270,11 @@ module sgi_sched_time
       end
 
       // Track the occurrence the job was started for
+      // Its class is kept from the entry cycle, because a CTRL write while it
+      // runs (an ABORT among them) rewrites PERIODIC before a late end.
       if (entry_o) begin
-        owned_q <= 1'b1;
+        owned_q        <= 1'b1;
+        own_periodic_q <= periodic;
       end else if (own_end) begin
         owned_q <= 1'b0;
       end
@@ -298,6 +303,9 @@ module sgi_sched_time
   `SGI_ASSERT(
       verify_high_a,
       verify_high == 2'((34'(timer_lo_i) + 34'(prep_lead_i) + 34'(verify_lead_i) + 34'(start_lo_inv) + 34'd1) >> 32))
+  `SGI_ASSERT(own_advance_class_a, own_end |-> advance == own_periodic_q)
+  `SGI_ASSERT(own_class_held_a, owned_q && $past(owned_q) |-> $stable(own_periodic_q))
+  `SGI_ASSERT(own_period_held_a, owned_q && $past(owned_q) |-> $stable(period_i))
   `SGI_ASSERT(advance_sum_a, advance |=> start_time_q == $past(start_time) + TIMER_W'($past
                              (period_i)))
   `SGI_ASSERT(hi_inc_a, start_hi_inc_q == start_time_q[63:32] + 32'd1)
