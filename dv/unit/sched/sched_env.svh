@@ -30,6 +30,8 @@ class sched_profile;
   int unsigned match_percent;
   int unsigned pass_error_percent;
   int unsigned pass_ecc_percent;  // share of pass ends by an uncorrectable line
+  int unsigned ctrl_write_permille;  // CTRL writes per busy channel and cycle, nonzero also
+                                     // gives each ABORT write a random PERIODIC
 endclass
 
 // Channel lifecycle outside the scheduler, as the isolation controller runs it
@@ -140,6 +142,9 @@ class host_env;
   bit                          budget_pending;
   bit           [BUDGET_W-1:0] budget_value;
   bit                          pass_over         [NUM_CHANNELS];
+  bit                          abort_write       [NUM_CHANNELS];
+  bit                          ctrl_write        [NUM_CHANNELS];
+  bit           [         3:0] ctrl_data         [NUM_CHANNELS];
 
   function new();
     reset();
@@ -159,6 +164,9 @@ class host_env;
       start_time_pending[c] = 0;
       start_time_value[c]   = '0;
       pass_over[c]          = 0;
+      abort_write[c]        = 0;
+      ctrl_write[c]         = 0;
+      ctrl_data[c]          = '0;
     end
   endfunction
 
@@ -231,8 +239,10 @@ class host_env;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       bit idle;
       bit entry_due;
-      idle      = model.is_idle(in, c);
-      entry_due = model.timed_entry_due(in, c);
+      idle           = model.is_idle(in, c);
+      entry_due      = model.timed_entry_due(in, c);
+      abort_write[c] = 0;
+      ctrl_write[c]  = 0;
 
       // Aborts in any state, aimed now and then at a timed entry or the head
       if (!in.abort[c]) begin
@@ -247,6 +257,14 @@ class host_env;
                      $urandom_range(7) == 0) begin
           in.abort[c] = 1;
         end
+        abort_write[c] = in.abort[c];
+      end
+
+      // Rewrite TIMED_EN and PERIODIC while a job is under way
+      if (profile.ctrl_write_permille != 0 && !idle && !in.abort[c] &&
+          $urandom_range(999) < profile.ctrl_write_permille) begin
+        ctrl_write[c] = 1;
+        ctrl_data[c]  = {$urandom_range(1) == 1, $urandom_range(1) == 1, 2'b00};
       end
 
       // START on an idle channel, now and then with START and ABORT together
@@ -290,6 +308,15 @@ class host_env;
   function void update(sched_inputs in, sched_expect seen, bit idle[NUM_CHANNELS],
                        bit [TIMER_W-1:0] timer);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      // Every CTRL write sets PERIODIC, an ABORT write included
+      if (ctrl_write[c]) begin
+        cfg[c].timed_en = ctrl_data[c][2];
+        cfg[c].periodic = ctrl_data[c][3];
+      end
+      if (abort_write[c] && profile.ctrl_write_permille != 0) begin
+        cfg[c].periodic = ($urandom_range(1) == 1);
+      end
+
       // An ABORT and the one-shot clear take TIMED_EN away
       if (in.abort[c] || seen.timed_clear[c]) begin
         cfg[c].timed_en = 0;

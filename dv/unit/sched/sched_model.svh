@@ -46,6 +46,7 @@ class sched_model;
   bit [WEIGHT_W-1:0] held_weight [NUM_CHANNELS];
   bit [ TIMER_W-1:0] start_time  [NUM_CHANNELS];
   bit                timed_job   [NUM_CHANNELS];
+  bit                timed_periodic[NUM_CHANNELS];
   bit                advanced    [NUM_CHANNELS];
   bit [ COUNT_W-1:0] missed_count[NUM_CHANNELS];
   bit                verifying   [NUM_CHANNELS];
@@ -66,8 +67,9 @@ class sched_model;
       held[c]         = 0;
       held_weight[c]  = '0;
       start_time[c]   = '0;
-      timed_job[c]    = 0;
-      advanced[c]     = 0;
+      timed_job[c]      = 0;
+      timed_periodic[c] = 0;
+      advanced[c]       = 0;
       missed_count[c] = '0;
       verifying[c]    = 0;
       verified[c]     = 0;
@@ -265,8 +267,10 @@ class sched_model;
           reached(in, c);
       entering[c] = in.start[c] || (timed_entry_due(in, c) && !in.abort[c] && !in.start[c]);
 
+      // A timed occurrence is periodic or not from its entry on, whatever CTRL writes follow
       if (timed_entry_due(in, c) && !in.abort[c] && !in.start[c]) begin
-        timed_job[c] = 1;
+        timed_job[c]      = 1;
+        timed_periodic[c] = periodic(in, c);
         if (!periodic(in, c)) exp.timed_clear[c] = 1;
       end else if (job_done) begin
         timed_job[c] = 0;
@@ -277,7 +281,7 @@ class sched_model;
         if (!periodic(in, c)) exp.timed_clear[c] = 1;
       end
 
-      advance = (job_done && periodic(in, c)) || skip || (busy && periodic(in, c));
+      advance = (job_done && timed_periodic[c]) || skip || (busy && periodic(in, c));
       if (skip || (busy && periodic(in, c))) begin
         missed_count[c]++;
       end

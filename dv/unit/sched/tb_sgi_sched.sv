@@ -283,6 +283,16 @@ package sched_tb_pkg;
           else hits["verify_entry_timed"]++;
         end
         if (in.start[c] && in.cfg[c].crc_en) hits["verify_entry_queued"]++;
+        if (model.timed_job[c] && model.timed_periodic[c]) begin
+          if (host.ctrl_write[c] && !host.ctrl_data[c][3]) hits["periodic_cleared_in_occurrence"]++;
+          if (in.abort[c] && (in.iso_state[c] == CH_PREP || in.iso_state[c] == CH_ARMED)) begin
+            hits["abort_ends_in_drain"]++;
+          end
+        end
+        if (model.timed_job[c] && !model.timed_periodic[c] && host.ctrl_write[c] &&
+            host.ctrl_data[c][3]) begin
+          hits["periodic_set_in_occurrence"]++;
+        end
         last_state[c] = in.iso_state[c];
       end
     endfunction
@@ -471,6 +481,7 @@ module tb_sgi_sched;
     p.match_percent           = 75;
     p.pass_error_percent      = 10;
     p.pass_ecc_percent        = ecc_focus ? 30 : 5;
+    p.ctrl_write_permille     = 0;
     return p;
   endfunction
 
@@ -626,6 +637,24 @@ module tb_sgi_sched;
     profile.wide_verify_lead = 1;
     bench.run_phase(profile);
 
+    // CTRL writes while timed occurrences run, aborts among them
+    profile                     = make_profile("ctrl_writes", 8000);
+    profile.start_percent       = 5;
+    profile.abort_permille      = 8;
+    profile.timed_percent       = 90;
+    profile.periodic_percent    = 80;
+    profile.period_max          = 120;
+    profile.lead_max            = 30;
+    profile.offset_max          = 150;
+    profile.prep_max            = 30;
+    profile.run_max             = 60;
+    profile.crc_percent         = 30;
+    profile.verify_lead_max     = 40;
+    profile.pass_percent        = 6;
+    profile.ctrl_write_permille = 8;
+    bench.host.glob.prep_lead   = 32'd20;
+    bench.run_phase(profile);
+
     // Report
     required = '{
         "admit",
@@ -670,7 +699,10 @@ module tb_sgi_sched;
         "verify_ecc_meets_bus_error",
         "verify_ecc_meets_crc_error",
         "verify_exits_together",
-        "verify_exit_meets_match"
+        "verify_exit_meets_match",
+        "periodic_cleared_in_occurrence",
+        "periodic_set_in_occurrence",
+        "abort_ends_in_drain"
     };
     if (NUM_CHANNELS > 2) begin
       required.push_back("lighter_job_waits_behind_head");
