@@ -529,7 +529,10 @@ while the channel is still busy with another job adds one to MISSED_COUNT
 and posts START_MISSED. An occurrence that was itself in VERIFY, WAIT or
 PREP when its start time came ends MISSED and does not count in
 MISSED_COUNT. A host ABORT clears TIMED_EN, and the aborted occurrence still
-advances START_TIME once.
+advances START_TIME once. Whether an occurrence is periodic is set by PERIODIC
+and PERIOD in the cycle that decides its timed entry. A CTRL write that
+completes in that cycle or later, an ABORT included, changes TIMED_EN and
+PERIODIC for later occurrences only.
 
 A write of one half of START_TIME keeps the other half of the value in use.
 A write of MISSED_COUNT in a cycle in which a miss is counted clears the
