@@ -112,6 +112,15 @@ Design
   advance can fall in the first cycle of a new START_TIME or PERIOD, so the
   low halves of the two candidate sums are added in the same cycle from
   flops instead, and only the high half plus one is kept in a register.
+* A PERIOD write that completes in the cycle that decides a timed entry is
+  accepted, because STATE still shows IDLE then. The occurrence takes its
+  class from the PERIOD before the write but adds the new PERIOD when it
+  advances. A PERIOD of zero written in that cycle therefore advances
+  START_TIME by zero, and unless the occurrence is aborted TIMED_EN stays
+  set, so the channel meets the same start time once more, as a one-shot
+  whose start has passed. This was found by reasoning. The random scheduler
+  benches can write PERIOD in an entry cycle and model the same behaviour,
+  and no test checks the zero case.
 * The fail log's record queue and channel-tag array are flip-flops, not
   RAM macros, because they need a read and a write in one cycle. The tag
   array also keeps one DATA bit per place (512 flip-flops), so that a DATA
