@@ -108,16 +108,35 @@ package sched_period_pkg;
 
     function new(virtual sched_if vif);
       super.new(vif);
+      clear_script();
+    endfunction
+
+    function void clear_script();
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        state[c]        = CH_IDLE;
-        drain_next[c]   = 0;
-        prep_left[c]    = 0;
-        run_left[c]     = 0;
-        stage_left[c]   = 0;
-        ctrl_pending[c] = 0;
-        ctrl_value[c]   = '0;
+        state[c]            = CH_IDLE;
+        drain_next[c]       = 0;
+        prep_left[c]        = 0;
+        run_left[c]         = 0;
+        stage_left[c]       = 0;
+        ctrl_pending[c]     = 0;
+        ctrl_value[c]       = '0;
+        dispatches[c]       = 0;
+        dispatch_at[c]      = '0;
+        ends[c]             = 0;
+        end_cause[c]        = CAUSE_DONE;
+        entries_one_shot[c] = 0;
+        busy_misses[c]      = 0;
       end
     endfunction
+
+    // Start every case from reset, so that one failing case leaves the next untouched
+    task automatic begin_case();
+      reset_all(3);
+      clear_script();
+      host.glob.prep_lead = PrepLead;
+      host.glob.budget    = Budget;
+      repeat (4) tick();
+    endtask
 
     function void expect_time(string what, bit [TIMER_W-1:0] got, bit [TIMER_W-1:0] want);
       checks++;
@@ -303,6 +322,7 @@ package sched_period_pkg;
       int unsigned      ends_before;
       int unsigned      errors_before;
 
+      begin_case();
       errors_before = errors;
       $display("[%0t] case %s: CTRL 0x%h in %s, %s re-arm", $time, name, ctrl, point.name(),
                late_rearm ? "late" : "prompt");
@@ -356,10 +376,10 @@ package sched_period_pkg;
       host.cfg[0].crc_en = 0;
       prep_left[0]       = 30;
       run_left[0]        = 20;
+      ends_before        = ends[0];
       write_ctrl(0, 4'hC);
       if (late_rearm) begin
         // The occurrence enters and is missed at once, and is not counted as skipped
-        ends_before = ends[0];
         repeat (4) tick();
         expect_true("no START_MISSED after the late re-arm",
                     ends[0] == ends_before + 1 && end_cause[0] == CAUSE_START_MISSED);
@@ -368,6 +388,7 @@ package sched_period_pkg;
       end else begin
         // The next occurrence runs at the advanced start time
         run_until(start + period + 1);
+        expect_true("re-armed occurrence ended without dispatch", ends[0] == ends_before);
         expect_true("no dispatch at the advanced start time",
                     dispatches[0] == dispatches_before + 1 &&
                     dispatch_at[0] == start + period);
@@ -393,6 +414,7 @@ package sched_period_pkg;
       int unsigned      missed_before;
       int unsigned      errors_before;
 
+      begin_case();
       errors_before = errors;
       $display("[%0t] case %s: CTRL 0x%h, then 0x%h in %s", $time, name, first, second,
                point.name());
@@ -445,9 +467,6 @@ package sched_period_pkg;
     endtask
 
     task automatic run_cases();
-      host.glob.prep_lead = PrepLead;
-      host.glob.budget    = Budget;
-      repeat (4) tick();
       abort_case("verify_abort", AT_VERIFY, 4'h2, 0);
       abort_case("wait_abort", AT_WAIT, 4'h2, 0);
       abort_case("prep_abort", AT_PREP, 4'h2, 0);
@@ -513,7 +532,6 @@ module tb_sgi_sched_period;
     cases = new(vif);
     $display("[%0t] scheduler test of CTRL writes during timed occurrences, %0d channels",
              $time, NUM_CHANNELS);
-    cases.reset_all(3);
     cases.run_cases();
     $display("%0d checks, %0d errors", cases.checks, cases.errors);
     if (cases.errors == 0 && cases.checks > 0) begin
