@@ -270,8 +270,8 @@ module sgi_sched_time
       end
 
       // Track the occurrence the job was started for
-      // Its class is kept from the entry cycle, because a CTRL write while it
-      // runs (an ABORT among them) rewrites PERIODIC before a late end.
+      // Its class is kept from the entry cycle, because every CTRL write, an
+      // ABORT included, rewrites PERIODIC before an end in DRAIN.
       if (entry_o) begin
         owned_q        <= 1'b1;
         own_periodic_q <= periodic;
