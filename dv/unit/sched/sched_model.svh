@@ -62,19 +62,19 @@ class sched_model;
     timer    = '0;
     admitted = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      waiting[c]      = 0;
-      entered[c]      = '0;
-      held[c]         = 0;
-      held_weight[c]  = '0;
-      start_time[c]   = '0;
+      waiting[c]        = 0;
+      entered[c]        = '0;
+      held[c]           = 0;
+      held_weight[c]    = '0;
+      start_time[c]     = '0;
       timed_job[c]      = 0;
       timed_periodic[c] = 0;
       advanced[c]       = 0;
-      missed_count[c] = '0;
-      verifying[c]    = 0;
-      verified[c]     = 0;
-      mismatch[c]     = 0;
-      first_check[c]  = 0;
+      missed_count[c]   = '0;
+      verifying[c]      = 0;
+      verified[c]       = 0;
+      mismatch[c]       = 0;
+      first_check[c]    = 0;
     end
   endfunction
 
