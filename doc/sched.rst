@@ -152,6 +152,11 @@ dispatches, is missed, leaves VERIFY other than for WAIT, leaves WAIT or
 enters DRAIN. Periodic below means
 PERIODIC set and PERIOD not zero. Everything else is one-shot.
 
+Whether an owned occurrence is periodic is registered in its entry cycle
+and read at its end. The end cannot read CTRL, because every CTRL write
+sets PERIODIC, and an ABORT in PREP or ARMED ends the occurrence only at the
+first DRAIN cycle, after the write has taken effect.
+
 ======================================== ==================================================
 Situation in a cycle                     Action
 ======================================== ==================================================
@@ -166,7 +171,7 @@ queued job, ARMED                        ``dispatch_o`` (first cycle in ARMED)
 not IDLE, not owned, TIMED_EN, reached,  busy occurrence: START_MISSED on ``cause_set_o``;
 no advance in the previous cycle         periodic: advance and count it, one-shot:
                                          ``timed_clear_o``
-owned occurrence ends without dispatch,  periodic: advance
+owned occurrence ends without dispatch,  periodic at its entry: advance
 or dispatches
 advance in the previous cycle, TIMED_EN, catch-up step: advance and count it
 periodic, reached
@@ -250,11 +255,13 @@ unit testbench. The interface specification does not state it.
 * MISSED_COUNT counts catch-up steps and busy occurrences of periodic jobs.
   A job's own missed occurrence, which ends with OUTCOME MISSED, is not
   counted.
-* The advance after an owned occurrence ends depends on PERIODIC and PERIOD,
-  not on TIMED_EN. A periodic job aborted by the host therefore advances its
-  start time once, while its catch-up stops because TIMED_EN is clear.
+* The advance after an owned occurrence does not depend on TIMED_EN, so a
+  periodic job aborted by the host advances its start time once, while its
+  catch-up stops because TIMED_EN is clear.
 * A set-up write that completes in the cycle in which a timed entry happens
-  is accepted (the channel was IDLE) and applies to the waiting job.
+  is accepted (the channel was IDLE) and applies to the waiting job. A new
+  PERIOD is then the one its advance adds, although whether the occurrence
+  is periodic was taken from the PERIOD before the write.
 * A head is dropped against the BUDGET in force in the cycle, also in a cycle
   that writes BUDGET.
 * The weight of a channel that enters DRAIN in cycle n is free for admission
@@ -279,13 +286,17 @@ Test                 What it checks
                      most set-ups: queued checks, timed and periodic checks with stays
                      after a match, slow passes behind short periods, both leads near
                      2\ :sup:`32`, and both leads just short of 2\ :sup:`32` with start
-                     times 2\ :sup:`33` ahead. The bench plays the interpreter and the
+                     times 2\ :sup:`33` ahead. A last phase writes TIMED_EN and PERIODIC
+                     while jobs are under way and gives ABORT writes a random PERIODIC,
+                     as CTRL writes do. The bench plays the interpreter and the
                      fetch path, ending passes with a match, a mismatch or a read error,
                      now and then in the cycle of an ABORT or a missed start. The test
                      fails unless every listed same-cycle case was reached at least
                      once, each VERIFY entry and exit cause, two exits in one cycle, an
                      exit beside a match and a verify compare with two carries into the
-                     high half among them.
+                     high half among them, and PERIODIC cleared and set during a periodic
+                     and a one-shot occurrence and a periodic occurrence aborted in PREP
+                     or ARMED.
 ``regs_random``      ``sgi_regs`` through APB against a register model: read data,
 ``regs_random_s2``   PSLVERR, one wait state, pulses, set-up outputs and ``irq_o`` on every
 ``regs_small``       cycle, with random channel-side events and resets with a transfer
@@ -301,3 +312,33 @@ same bench and model with two more host actions on idle channels: PERIOD is
 written alone, most often while a catch-up runs, and START_TIME is written into
 the past during a catch-up. It fails unless it sees an advance in the first
 cycle of a new PERIOD and one in the cycle of a START_TIME write.
+
+With ``+TEST=ctrl_writes`` (``sched_period_ctrl``, ``sched_period_ctrl_s2``
+and ``sched_period_ctrl_small``) the same testbench scripts timed jobs on
+channel 0, from reset for each case, and checks the scheduler against the
+model in every cycle and against the start times that the case wrote.
+
+=========================== ================================================================
+Case                        CTRL write and what is expected
+=========================== ================================================================
+``verify_abort``,           0x2 in VERIFY, in WAIT behind a job that holds the budget, in
+``wait_abort``,             PREP held there, and in ARMED waiting for the start time.
+``prep_abort``,             START_TIME is then S + PERIOD and nothing enters while TIMED_EN
+``armed_abort``             is clear. A prompt re-arm (0xC) dispatches at S + PERIOD with
+                            no outcome posted on the way.
+``prep_abort_late``,        0x2 in PREP and in ARMED, then a re-arm after S + PERIOD has
+``armed_abort_late``        passed. The occurrence ends MISSED with START_MISSED, START_TIME
+                            is S + 2 × PERIOD and MISSED_COUNT does not change.
+``*_abort_periodic``        0xA, which keeps PERIODIC, in each of the four states, with a
+                            late re-arm in VERIFY and WAIT and a prompt one in PREP and
+                            ARMED.
+``periodic_cleared``        0x4 in ARMED of a periodic occurrence. It still advances at its
+                            dispatch, and the next occurrence is a one-shot.
+``periodic_set``            0xC in PREP of a one-shot. It does not advance, the next
+                            occurrence is due at once and finds the channel busy
+                            (START_MISSED, MISSED_COUNT plus one), and the one after
+                            dispatches at S + PERIOD.
+=========================== ================================================================
+
+S is the start time the case wrote, PREP_LEAD is 400, VERIFY_LEAD 300 and
+PERIOD is drawn from 1,000 to 1,500.
