@@ -120,7 +120,7 @@ severity, what was done about it, and the test or run that covers it.
      - An ABORT write clears TIMED_EN in every state; a one-shot clears it
        on entry to WAIT; a periodic occurrence that ends without dispatch
        advances START_TIME.
-     - regs_random, sched_random, top_r2_abort_timed
+     - regs_random, sched_random, sched_period_ctrl, top_r2_abort_timed
    * - R2-3
      - high
      - Launch-off-shift could not work, because nothing switched the shift
