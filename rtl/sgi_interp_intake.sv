@@ -263,7 +263,7 @@ module sgi_interp_intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_result_q <= '0;
-    end else if (crc_ready && verify_i && !flush_i) begin
+    end else if (crc_ready && verify_i && !crc_clear) begin
       crc_result_q <= crc_value;
     end
   end
@@ -353,6 +353,10 @@ module sgi_interp_intake
   // Program CRC
   `SGI_ASSERT_KNOWN(verify_known_a, {verify_i, verify_start_i})
   `SGI_ASSERT(verify_start_apart_a, !(verify_start_i && (job_start_i || flush_i)))
+
+  // CRC_RESULT changes only with the result of a pass
+  `SGI_ASSERT(result_from_pass_a, $changed(crc_result_q) |-> crc_done_o)
+
   `SGI_ASSERT(run_not_in_pass_a, verify_i |-> !job_start_i)
   `SGI_ASSERT(pass_takes_no_line_a, verify_i |-> !line_take)
   `SGI_ASSERT(feed_in_program_a, crc_feed |-> (crc_lines_q < num_lines_q))

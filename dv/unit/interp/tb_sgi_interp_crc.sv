@@ -102,6 +102,7 @@ module tb_sgi_interp_crc;
   int                      end_mismatches;
   int                      end_early;
   int                      exits;
+  int                      empty_runs;
   int                      stopped_passes;
   bit     [           3:0] first_seen;
   bit     [           3:0] last_seen;
@@ -356,6 +357,31 @@ module tb_sgi_interp_crc;
     end
   endtask
 
+  // A pass cut short after a run of an empty program, which leaves the
+  // program size at zero
+  task automatic empty_run_test(int count);
+    bit [31:0] words[$];
+    bit [31:0] empty[$];
+    $display("empty_run: %0d passes cut short after a run of no words", count);
+    for (int job = 0; job < count; job++) begin
+      int size;
+      int base_word;
+      int num_lines;
+      size      = $urandom_range(1, 40);
+      base_word = $urandom_range(LINE_WORDS - 1);
+      num_lines = (base_word + size + LINE_WORDS - 1) / LINE_WORDS;
+      words.delete();
+      repeat (size) words.push_back($urandom);
+      run_pass(words, base_word, 1'b0);
+      run_job(empty, $urandom_range(LINE_WORDS - 1), 32'h0, $urandom_range(1), STEP_ERROR,
+              CAUSE_LENGTH_ERROR, 1);
+      words[0] ^= 32'h1;
+      exit_pass(words, base_word, $urandom_range(num_lines - 1), $urandom_range(2));
+      empty_runs++;
+      jobs++;
+    end
+  endtask
+
   // A pass then a run of the same program, END checked against the CRC
   task automatic run_test(int count);
     bit [31:0] words  [$];
@@ -442,11 +468,13 @@ module tb_sgi_interp_crc;
 
     if (test == "pass") pass_test(count);
     else if (test == "run") run_test(count);
+    else if (test == "empty_run") empty_run_test(count);
     else fail($sformatf("unknown test %s", test));
 
     $display("passes %0d (match %0d, mismatch %0d, one line %0d)", passes, pass_matches,
              pass_mismatches, one_line_passes);
     $display("exits from a pass %0d, runs left stopped after END %0d", exits, stopped_passes);
+    $display("passes cut short after a run of no words %0d", empty_runs);
     $display("runs: END matched %0d, changed after the pass %0d, END early %0d", end_matches,
              end_mismatches, end_early);
     if (first_seen != 4'hF) fail($sformatf("first-line offsets seen %b", first_seen));
@@ -458,6 +486,9 @@ module tb_sgi_interp_crc;
     if (test == "run" && (end_matches == 0 || end_mismatches == 0 || end_early == 0
                           || stopped_passes == 0)) begin
       fail("the run test missed a matching END, a changed program or an early END");
+    end
+    if (test == "empty_run" && (empty_runs == 0 || exits == 0)) begin
+      fail("the empty_run test cut no pass short");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
