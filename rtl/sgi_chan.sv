@@ -350,6 +350,13 @@ module sgi_chan
   `SGI_ASSERT(verify_iso_idle_a, verify_i |-> (state_o == CH_IDLE))
   `SGI_ASSERT(verify_apart_a, !((verify_start_i || verify_exit_i) && (job_start || job_exit)))
 
+  // Start and flush of the fetch meet only where a pass ends in its entry
+  // cycle, which leaves the fetch with no class line until the next start
+  `SGI_ASSERT(start_flush_pass_a,
+              fetch_ctl_o.start && fetch_ctl_o.flush |-> verify_start_i && verify_exit_i)
+  `SGI_ASSERT(entry_exit_idle_a,
+              verify_start_i && verify_exit_i |=> (state_o == CH_IDLE) && !verify_i)
+
   // Keep a self-test job off the power and reset manager, the clock controller and the wrapper
   `SGI_ASSERT(
       self_test_quiet_a,

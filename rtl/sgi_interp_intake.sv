@@ -352,7 +352,13 @@ module sgi_interp_intake
 
   // Program CRC
   `SGI_ASSERT_KNOWN(verify_known_a, {verify_i, verify_start_i})
-  `SGI_ASSERT(verify_start_apart_a, !(verify_start_i && (job_start_i || flush_i)))
+  `SGI_ASSERT(verify_start_apart_a, !(verify_start_i && job_start_i))
+
+  // A pass can end in its entry cycle, for START and ABORT in one write or a
+  // START_TIME already reached, and must then leave nothing behind
+  `SGI_ASSERT(
+      entry_exit_clean_a,
+      verify_start_i && flush_i |=> (buf_count_q == '0) && (crc_lines_q == '0) && !crc_known_q && !crc_pass_done_q)
 
   // CRC_RESULT changes only with the result of a pass
   `SGI_ASSERT(result_from_pass_a, $changed(crc_result_q) |-> crc_done_o)

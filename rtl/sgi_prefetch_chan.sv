@@ -395,6 +395,19 @@ module sgi_prefetch_chan
   // Every line of the job read from the ring and taken
   assign pass_taken = active_q && (left_q == '0) && list_empty && (read_q == commit_q)
                       && !issue_q && !return_q && (buf_count_q == '0);
+
+  // Note a job exit until the next start
+  logic flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= 1'b1;
+    end else if (start_i) begin
+      flushed_q <= 1'b0;
+    end else if (flush_i) begin
+      flushed_q <= 1'b1;
+    end
+  end
 `endif
 
   // Ring pointers: read <= commit <= alloc, and the credit never negative
@@ -445,5 +458,19 @@ module sgi_prefetch_chan
   `SGI_ASSERT(pass_flush_clean_a,
               verify_i && flush_i && pass_taken && !discard_busy_i |=> !discard_busy_i)
   `SGI_ASSERT(line_data_known_a, line_valid_o |-> !$isunknown(line_data_o))
+
+  // Nothing runs for a channel after its job exit: no burst is asked for or
+  // returns, no ring line is read and no line or event is shown
+  `SGI_ASSERT(
+      flushed_quiet_a,
+      flushed_q |-> !req_q && !write_i && !done_i && !read_req_o && !issue_q && !return_q && !line_valid_o && (committed_q == '0) && !bus_error_q && !ecc_error_q)
+
+  // A start and a flush in one cycle keep nothing of the old job. They meet
+  // when a job is restarted, and when a pass ends in its entry cycle, where
+  // the channel then raises no class line, so nothing is asked for.
+  `SGI_ASSERT(
+      start_flush_empty_a,
+      start_i && flush_i |=> !req_q && (used == '0) && list_empty && !issue_q && !return_q && !line_valid_o && (committed_q == '0))
+  `SGI_ASSERT(classless_no_request_a, !(fill_i || verify_i || run_i) |=> !req_q)
 
 endmodule

@@ -102,6 +102,7 @@ module tb_sgi_interp_crc;
   int                      end_mismatches;
   int                      end_early;
   int                      exits;
+  int                      entry_exits;
   int                      empty_runs;
   int                      stopped_passes;
   bit     [           3:0] first_seen;
@@ -257,6 +258,36 @@ module tb_sgi_interp_crc;
     exits++;
   endtask
 
+  // A pass that ends in its entry cycle, the channel raising the flush with
+  // the start of the pass
+  task automatic entry_exit(bit [31:0] words[$], int base_word);
+    bit [31:0] held;
+    held = crc_value;
+    setup(words, base_word, reference_crc(words));
+    @(negedge clk);
+    next_line    = 0;
+    done_pulses  = 0;
+    verify       = 1'b1;
+    verify_start = 1'b1;
+    flush        = 1'b1;
+    @(negedge clk);
+    verify_start = 1'b0;
+    flush        = 1'b0;
+    verify       = 1'b0;
+    repeat (6) begin
+      @(negedge clk);
+      if (step_valid || rec_valid || op_valid || pattern_release || ready || line_ready) begin
+        fail("the interpreter is active after a pass that ended in its entry cycle");
+      end
+    end
+    if (done_pulses != 0) fail("a pass that ended in its entry cycle gave a result");
+    if (crc_value !== held) begin
+      fail($sformatf("a pass that ended in its entry cycle changed CRC_RESULT to %08h", crc_value
+           ));
+    end
+    entry_exits++;
+  endtask
+
   // One run of a program of single-word steps
   task automatic run_job(bit [31:0] words[$], int base_word, bit [31:0] expected, bit enable,
                          step_kind_e want_kind, cause_e want_cause, int want_steps);
@@ -354,6 +385,52 @@ module tb_sgi_interp_crc;
       if (job % 2 == 0) exit_pass(words, base_word, num_lines, $urandom_range(1));
       else exit_pass(words, base_word, $urandom_range(num_lines - 1), 0);
       jobs++;
+    end
+  endtask
+
+  function automatic void random_run_program(int size, ref bit [31:0] words[$]);
+    words.delete();
+    repeat (size - 1) words.push_back(random_step_word());
+    words.push_back({OP_END, 24'h0});
+  endfunction
+
+  // Passes that end in their entry cycle, each after a finished pass, a run
+  // or another such pass, then a pass and a checked run of the same program
+  task automatic entry_exit_test(int count);
+    bit [31:0] words [$];
+    bit [31:0] earlier[$];
+    $display("entry_exit: %0d passes that end in their entry cycle", count);
+    for (int job = 0; job < count; job++) begin
+      int size;
+      int base_word;
+      size      = (job % 10 == 0) ? 0 : $urandom_range(1, 40);
+      base_word = $urandom_range(LINE_WORDS - 1);
+      random_run_program($urandom_range(1, 30), earlier);
+      case (job % 3)
+        0: run_pass(earlier, $urandom_range(LINE_WORDS - 1), $urandom_range(1));
+        1: begin
+          run_pass(earlier, base_word, 1'b0);
+          run_job(earlier, base_word, reference_crc(earlier), 1'b1, STEP_END, CAUSE_DONE,
+                  earlier.size());
+        end
+        default: begin
+          words.delete();
+          repeat ($urandom_range(1, 20)) words.push_back($urandom);
+          entry_exit(words, $urandom_range(LINE_WORDS - 1));
+        end
+      endcase
+      if (size == 0) begin
+        words.delete();
+        entry_exit(words, base_word);
+        run_pass(words, base_word, 1'b0);
+      end else begin
+        random_run_program(size, words);
+        entry_exit(words, base_word);
+        run_pass(words, base_word, 1'b0);
+        run_job(words, base_word, reference_crc(words), 1'b1, STEP_END, CAUSE_DONE, size);
+      end
+      jobs++;
+      if ((job + 1) % 50 == 0) $display("  %0d rounds done, %0d errors", job + 1, errors);
     end
   endtask
 
@@ -468,13 +545,15 @@ module tb_sgi_interp_crc;
 
     if (test == "pass") pass_test(count);
     else if (test == "run") run_test(count);
+    else if (test == "entry_exit") entry_exit_test(count);
     else if (test == "empty_run") empty_run_test(count);
     else fail($sformatf("unknown test %s", test));
 
     $display("passes %0d (match %0d, mismatch %0d, one line %0d)", passes, pass_matches,
              pass_mismatches, one_line_passes);
     $display("exits from a pass %0d, runs left stopped after END %0d", exits, stopped_passes);
-    $display("passes cut short after a run of no words %0d", empty_runs);
+    $display("passes ended in their entry cycle %0d, passes cut short after an empty run %0d",
+             entry_exits, empty_runs);
     $display("runs: END matched %0d, changed after the pass %0d, END early %0d", end_matches,
              end_mismatches, end_early);
     if (first_seen != 4'hF) fail($sformatf("first-line offsets seen %b", first_seen));
@@ -486,6 +565,9 @@ module tb_sgi_interp_crc;
     if (test == "run" && (end_matches == 0 || end_mismatches == 0 || end_early == 0
                           || stopped_passes == 0)) begin
       fail("the run test missed a matching END, a changed program or an early END");
+    end
+    if (test == "entry_exit" && (entry_exits == 0 || stopped_passes == 0)) begin
+      fail("the entry_exit test missed an exit in the entry cycle or a run stopped after END");
     end
     if (test == "empty_run" && (empty_runs == 0 || exits == 0)) begin
       fail("the empty_run test cut no pass short");
