@@ -649,8 +649,10 @@ module sgi_interp_issue
   `SGI_ASSERT(one_step_source_a, $onehot0({shift_push, error_push_i, poll_push, lbist_push,
                                            decode_fire_i && instr_step_i}))
   `SGI_ASSERT(record_count_a, recording_i |-> (rec_left_q != '0))
-  `SGI_ASSERT(fast_is_exact_a,
-              check_valid_q[CHECK_STAGES-1] && check_fast_q[CHECK_STAGES-1] |=> fits_q)
+  // A flush or a job start skips the write of fits_q, so its cycle is left out
+  `SGI_ASSERT(
+      fast_is_exact_a,
+      check_valid_q[CHECK_STAGES-1] && check_fast_q[CHECK_STAGES-1] && !job_start_i && !flush_i |=> fits_q)
   `SGI_ASSERT(format_stable_a, rec_fire && !flush_i |=> $stable(cfg_i.width) && $stable(rec_fill_q)
                                && $stable(rec_fill_value_q) && $stable(rec_expect_q) && $stable
                                (rec_mask_mode_q) && $stable(static_mask_i) && $stable

@@ -1025,6 +1025,7 @@ module tb_sgi_interp;
   int                               length_jobs;
   int                               flushes;
   int                               resets;
+  int                               check_flushes;
   int                               slow_ready_checks;
   int                               edge_jobs;
 
@@ -2217,6 +2218,62 @@ module tb_sgi_interp;
   endtask
 
   // More leading boundaries than the step queue holds
+  // Count flushes in the last stage of the exact length check of a SHIFT
+  // that the fast check passed
+  always @(posedge clk) begin
+    if (rst_n && flush && dut.u_issue.check_valid_q[2] && dut.u_issue.check_fast_q[2]) begin
+      check_flushes++;
+    end
+  end
+
+  // Flush in each cycle of the length check of a SHIFT that the fast check
+  // passed, then run SHIFTs that only the exact check can pass or stop
+  task automatic flush_in_check();
+    sgi_prog_builder prog;
+    int              lanes;
+    int              shift_pc;
+    int              limit;
+    lanes = (MAX_PORT_W < 13) ? MAX_PORT_W : 13;
+    $display("directed: flush in the length check of a SHIFT, W = %0d", lanes);
+    for (int delay = 1; delay <= 6; delay++) begin
+      // Start a SHIFT that the fast check passes and flush d + delay cycles after its decode
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, lanes, 2);
+      shift_pc = 4 * prog.words.size();
+      prog.shift(30, 1'b0, 0, 1'b0, 0, 1'b1);
+      repeat (120) prog.idle(1 + $urandom_range(20));
+      prog.finish();
+      set_traffic(100, 100, 100, 100, 100);
+      start_job(prog, $urandom_range(3), prog.words.size(), 24);
+      limit = 200;
+      while ((pc != 32'(shift_pc)) && (limit > 0)) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (limit == 0) fail("the SHIFT was not decoded");
+      repeat (delay - 1) @(negedge clk);
+      flush_job();
+
+      // Run a SHIFT that fits by the exact check alone
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, lanes, 2);
+      prog.shift(30, 1'b0, 0, 1'b0, 0, 1'b1);
+      prog.finish();
+      run_job(prog, $urandom_range(3), prog.words.size(), 24);
+      if (model.steps[0].kind != STEP_SHIFT) fail("the model does not run the fitting SHIFT");
+
+      // Run one whose data runs past PROG_LEN
+      prog = new(MAX_PORT_W);
+      prog.port(1'b1, lanes, 2);
+      prog.shift(30, 1'b0, 0, 1'b0, 0, 1'b1);
+      prog.finish();
+      run_job(prog, $urandom_range(3), prog.words.size() - 2, 24);
+      if (model.steps[0].error != CAUSE_LENGTH_ERROR) fail("the model does not stop the cut SHIFT");
+    end
+    $display("  flushes in the last stage of the check %0d", check_flushes);
+    if (check_flushes == 0) fail("no flush met the last stage of the length check");
+  endtask
+
   task automatic leading_boundaries();
     sgi_prog_builder prog;
     prog = new(MAX_PORT_W);
@@ -2482,6 +2539,9 @@ module tb_sgi_interp;
         poll_percent = 30;
         random_jobs(random_count);
         if (total_polls == 0) fail("no POLL was taken");
+      end
+      "flush_check": begin
+        flush_in_check();
       end
       "places": begin
         boundary_places();
