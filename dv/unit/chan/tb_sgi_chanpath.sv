@@ -1031,6 +1031,7 @@ module tb_sgi_chanpath;
   `include "chanpath_lone_bounds.svh"
   `include "chanpath_long_runs.svh"
   `include "chanpath_lbist.svh"
+  `include "chanpath_check_flush.svh"
 
   // Shape of a random program that waits at a boundary behind a long SHIFT
   class past_shape;
@@ -1248,6 +1249,7 @@ module tb_sgi_chanpath;
     if (test_name == "late_pattern") test_late_pattern();
     if (test_name == "long_runs") test_long_runs();
     if (test_name == "lbist") test_lbist();
+    if (test_name == "check_flush") test_check_flush();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         chan_program prog;
@@ -1325,6 +1327,9 @@ module tb_sgi_chanpath;
       covered &= lbist_blocks == 4 * 3 * 3 * 2 + 3 && lbist_loc_blocks == 4 * 3 * 3 + 2
           && model.windows_checked > 0 && model.prpg_loads == lbist_blocks
           && model.prpg_periods > 1000;
+    end
+    if (test_name == "check_flush") begin
+      covered &= check_flush_programs == 320 && model.timeouts_seen == 320 && check_flushes > 0;
     end
     if (test_name == "budget") begin
       covered &= budget_programs > 1000 && budget_at_limit > 500 && budget_past_waits > 20

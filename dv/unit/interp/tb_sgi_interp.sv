@@ -2227,7 +2227,9 @@ module tb_sgi_interp;
   end
 
   // Flush in each cycle of the length check of a SHIFT that the fast check
-  // passed, then run SHIFTs that only the exact check can pass or stop
+  // passed, then run SHIFTs that only the exact check can pass or stop. The
+  // stopped one leaves a misfit in the check's result register for the next
+  // round's flush.
   task automatic flush_in_check();
     sgi_prog_builder prog;
     int              lanes;
