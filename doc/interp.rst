@@ -545,6 +545,13 @@ each SHIFT and the tags behind SHIFTs with RSP, COLLECT, both and neither.
 For these jobs the testbench also checks the model against the values
 written into the program.
 
+A flush job (tests ``interp_flush_check`` and ``interp_flush_check_small``)
+flushes a SHIFT that the fast check passes (N = 30, one streamed field, W =
+13 or the widest port of the small build) in each of the six cycles after
+its decode, and then runs a SHIFT that only the exact check passes and one
+whose data runs past PROG_LEN. The run fails unless a flush met the last
+stage of the exact check.
+
 ========================================= ==============
 Rate, every queue drained at once         Measured
 ========================================= ==============
@@ -660,9 +667,21 @@ checked against the standard check value (0xCBF43926 for the ASCII string
   MODE.CRC_EN set and in STEP_END without it. Every step and ``pc_o`` at
   the last step are checked (tests ``interp_crc_run`` and
   ``interp_crc_run_small``).
+  Its entry-exit test ends passes in their entry cycle, with the flush
+  raised together with the start of the pass, after a finished pass, a run
+  (at times left stopped after END) or another such pass. It checks that
+  they give no result, leave ``crc_value_o`` alone and drive no output, and
+  that a pass and a checked run of the same program then behave as usual
+  (tests ``interp_crc_entry_exit`` and ``interp_crc_entry_exit_small``). Its
+  empty-run test runs a pass, then a run of a program of no words, then a
+  pass of another program that is cut short, and checks that
+  ``crc_value_o`` still holds the first pass's value (tests
+  ``interp_crc_empty_run`` and ``interp_crc_empty_run_small``).
 
 The assertions of ``sgi_interp`` and ``sgi_interp_intake`` check that a
-pass takes no line, pushes nothing and advances nothing, and that the CRC is compared only at an END that is the
-last word, after the last line's fold. Those of ``sgi_crc`` check that its
+pass takes no line, pushes nothing and advances nothing, that the CRC is
+compared only at an END that is the last word, after the last line's fold,
+that a pass ending in its entry cycle leaves the line buffer and the CRC
+empty, and that ``crc_value_o`` changes only with the result of a pass. Those of ``sgi_crc`` check that its
 mask is a contiguous run of words, that no line follows the last one before
 a clear, and that the result comes once, after the last line.

@@ -1318,8 +1318,20 @@ lbist             K = 1, 3 and 8 with L = 1, 2 and 5 at divides 2, 3, 5 and
                   record, which the popped streams must match.
 ================= ============================================================
 
-``lbist`` also runs on the small build (``chanpath_lbist_small``). The
-unit tests of the expansion and the interpreter's decode are described in
+``lbist`` also runs on the small build (``chanpath_lbist_small``).
+
+The ``check_flush`` set (``chanpath_check_flush`` and
+``chanpath_check_flush_small``) runs LBIST blocks of K = 1 and 2 and
+L = 1 and 4 with LOC captures in a 6-cycle window that the clock controller
+answers 8 cycles late, so that the first capture times out. Behind each
+block comes a SHIFT of 30 cycles at W = 13 (the widest port of the small
+build) with one streamed field that the fast length check passes, and its
+line is held back to a cycle swept from 10 to 89, so that the flush of the
+timeout meets every stage of the SHIFT's length check. Each program follows one whose last exact check found a
+misfit. The cycle model checks every timeout, and the run fails unless a
+flush met the last stage of the check.
+
+The unit tests of the expansion and the interpreter's decode are described in
 the interpreter's document (``lbist_*``, ``interp_lbist_*`` and
 ``interp_prpg_*``).
 
