@@ -49,6 +49,9 @@ class sgi_axi_mem;
   // No R beat on the bus from rd_stall_first to rd_stall_last
   longint                    rd_stall_first                   = -1;
   longint                    rd_stall_last                    = -1;
+  // No R beat of one of these lines before the cycle given for it; the beats in front of it
+  // in its burst go out as usual
+  longint                    rd_hold_line[bit         [35:0]];
   // Write timing
   int                        awready_pct                      = 80;
   int                        wready_pct                       = 80;
@@ -204,6 +207,11 @@ class sgi_axi_mem;
     end
   endfunction
 
+  local function bit held(sgi_rd_burst burst, longint cycle);
+    bit [39:0] addr = burst.addr + 40'(16 * burst.beat);
+    return rd_hold_line.exists(addr[39:4]) && rd_hold_line[addr[39:4]] > cycle;
+  endfunction
+
   local function void read_data(longint n);
     if (vif.rready !== 1'b1 && n > first_cycle_out) begin
       sgi_report::fail(
@@ -239,7 +247,7 @@ class sgi_axi_mem;
       foreach (rd_pending[i]) begin
         bit older_same_id = 0;
         for (int j = 0; j < i; j++) if (rd_pending[j].id == rd_pending[i].id) older_same_id = 1;
-        if (!older_same_id && rd_pending[i].ready_cycle <= n + 1)
+        if (!older_same_id && rd_pending[i].ready_cycle <= n + 1 && !held(rd_pending[i], n + 1))
           candidates.push_back(rd_pending[i]);
       end
       if (candidates.size() == 0 || (n + 1 >= rd_stall_first && n + 1 <= rd_stall_last) ||

@@ -13,6 +13,8 @@ class sgi_hs_model;
   bit     hold_high;
   // Drop the acknowledge at this cycle while the request is high
   longint drop_at          = -1;
+  // Acknowledge delays of the next requests, in order, ahead of rise_min and rise_max
+  int     rise_plan        [$];
   bit     ack;
   int     countdown        = -1;
   // Request and acknowledge of the previous cycle
@@ -59,7 +61,9 @@ class sgi_hs_model;
       never = 1;
       countdown = -1;
     end else if (req && !ack && !never) begin
-      if (countdown < 0) countdown = urand(rise_min, rise_max) - 1;
+      if (countdown < 0) begin
+        countdown = (rise_plan.size() > 0 ? rise_plan.pop_front() : urand(rise_min, rise_max)) - 1;
+      end
       if (countdown <= 0) begin
         if (may_raise(n)) begin
           ack = 1;
