@@ -5,6 +5,7 @@
 `include "sgi_tests_selftest.svh"
 `include "sgi_tests_selftest_causes.svh"
 `include "sgi_tests_lbist.svh"
+`include "sgi_tests_exits.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -103,6 +104,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     "prpg_stimulus", "prpg_torn_read", "lbist_timing", "lbist_diagnosis", "lbist_collect_hold",
         "lbist_illegal", "lbist_abort", "lbist_selftest", "lbist_delivery", "lbist_random", "lbist_budget": begin
       sgi_test_lbist test = new(env, name);
+      return test;
+    end
+    "periodic_abort_advance", "crc_entry_exit", "lbist_window_sweep": begin
+      sgi_test_exits test = new(env, name);
       return test;
     end
     default: begin
