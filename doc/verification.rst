@@ -25,7 +25,8 @@ APB driver         One transfer at a time. Checks one wait state on every
 AXI memory         Sparse memory of 128-bit lines. Read latency is drawn per
                    burst (100 to 300 cycles by default), bursts of different
                    IDs return in any order with their beats interleaved, and
-                   a SLVERR or DECERR can be placed on a line or a burst. The
+                   a SLVERR or DECERR can be placed on a line or a burst. A
+                   line can be held back until a given cycle. The
                    write side has random back-pressure on AW and W, a random
                    B delay and B error injection.
 Wrapper model      One per channel, driven by the pins. It holds a WIR with
@@ -47,7 +48,8 @@ OCC model          Latches the request's fields as it rises and gives the core
                    spaced by the spacing code counted in 1/64 of a cycle, with
                    the core's at-speed shift enable on the launch pulse of an
                    LOS capture. It acknowledges after the last pulse and a
-                   random delay, inside or outside the window, or keeps its
+                   random delay, or a delay that the test plans for each
+                   request, inside or outside the window, or keeps its
                    acknowledge high. On the pins it drives ``occ_ack_i`` only.
 PRM model          One quiesce and one isolate partner per channel, with
                    random delays, a partner that answers late, an
@@ -270,6 +272,14 @@ r2_stale_reads      A job missed in PREP and a job that ends long before its
 r2_abort_timed      One-shot and periodic jobs aborted in WAIT never enter
                     WAIT again; a periodic job aborted by a timeout advances
                     START_TIME before its next occurrence.
+periodic_abort      A periodic occurrence (PERIOD 1,000 to 1,500, PREP_LEAD
+                    400) aborted by CTRL = 0x2 and 0xA in WAIT, PREP, ARMED
+                    and VERIFY: ABORTED with HOST_ABORT, TIMED_EN clear and
+                    START_TIME one PERIOD on. The job is then re-armed ahead
+                    of the new start time, where the next occurrence
+                    dispatches at START_TIME with its first strobe four
+                    cycles later, or behind it, where the occurrence ends
+                    MISSED and MISSED_COUNT counts the periods skipped.
 r2_los              Launch-off-shift captures: ShiftWR and the launch
                     stimulus for the whole window, and one launch shift.
 r2_fill_starve      Eight channels at the delivery target while eight more
@@ -514,6 +524,9 @@ drop                AW and W ready in 5% and 8% of the cycles, so that fail
                     1.2 RTL no DATA record was logged.
 =================== ==========================================================
 
+``top_periodic_abort`` also runs with seed 2 and on the small build
+(``top_small_periodic_abort``).
+
 Program CRC check
 -----------------
 
@@ -558,6 +571,13 @@ crc_timed_entry     A timed and a queued entry: the first program read comes
 crc_periodic        A periodic job verified at every occurrence, one of them
                     against a corrupted image (CRC_ERROR, START_TIME still
                     advances).
+crc_entry_exit      Jobs that leave VERIFY in their first cycle: one CTRL
+                    write of START with ABORT (HOST_ABORT, END_STAMP the
+                    first VERIFY cycle), TIMED_EN written with PREP_LEAD and
+                    VERIFY_LEAD zero when START_TIME is reached or 1 to 5
+                    cycles away (START_MISSED in the cycle after the entry
+                    rule held), and a periodic job re-armed behind its start
+                    time. CRC_RESULT is kept, and a normal job follows each.
 crc_random          Random programs with CRC_EN on a share of the jobs.
 crc_pass_bound      Passes on several channels at once, each within the
                     specification's bound on the pass time, with the read
@@ -582,7 +602,8 @@ and ``interp_crc_run`` (the pass and the run's check in the interpreter),
 through the ring, the read-ID reserve and the bound) and ``sched_random``
 (VERIFY in the scheduler) check the units alone. ``top_crc_match``,
 ``top_crc_flip``, ``top_crc_random``, ``top_crc_pass_bound`` and
-``top_crc_same_cycle`` also run on the small build (``top_small_crc_``).
+``top_crc_same_cycle`` and ``top_crc_entry_exit`` also run on the small
+build (``top_small_crc_``).
 
 Ring ECC
 --------
@@ -1027,6 +1048,17 @@ lbist_budget               Programs on the edge of the decode budget, each
                            LBIST's first record late from 14 padding words
                            on), and each job must end as the budget gives,
                            with its waits or its UNDERRUN.
+lbist_window_sweep         Blocks of LOC captures in a 6-cycle window, with a
+                           SHIFT of 30 periods at W = 13 (the widest port of
+                           the small build there) behind them. The OCC's
+                           acknowledge delays are planned from 1 to 6 cycles,
+                           so the test knows which capture times out: every
+                           such job ends CAPTURE_TIMEOUT at that capture and
+                           the others DONE. In half of the jobs the SHIFT's
+                           line is held back to a swept cycle around the late
+                           window, behind a job whose SHIFT ran past PROG_LEN,
+                           so that the flush of the timeout meets the SHIFT's
+                           length check in each of its stages.
 lbist_random               Generated programs in all three resolutions, some
                            on faulty cores, where half of the patterns are
                            LBIST blocks (random K, MASK mode, COLLECT and
@@ -1040,7 +1072,8 @@ Each name above is run as ``top_<name>``. ``lbist_diagnosis`` also runs
 with seed 2 and ``lbist_random`` with seeds 2 and 3, and
 ``prpg_stimulus``, ``lbist_timing``, ``lbist_illegal``, ``lbist_selftest``
 and ``lbist_random`` also run on the small build (``top_prpg_small_`` and
-``top_lbist_small_``).
+``top_lbist_small_``). ``lbist_window_sweep`` runs with seeds 1 to 3 and on
+the small build with seeds 1 and 2.
 
 Fetch path cases
 ----------------

@@ -106,7 +106,7 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_lbist test = new(env, name);
       return test;
     end
-    "periodic_abort_advance", "crc_entry_exit", "lbist_window_sweep": begin
+    "periodic_abort", "crc_entry_exit", "lbist_window_sweep": begin
       sgi_test_exits test = new(env, name);
       return test;
     end

@@ -8,7 +8,7 @@ class sgi_test_exits extends sgi_test_lbist;
 
   virtual task body();
     case (name)
-      "periodic_abort_advance": test_periodic_abort();
+      "periodic_abort": test_periodic_abort();
       "crc_entry_exit": test_crc_entry_exit();
       "lbist_window_sweep": test_window_sweep();
       default: sgi_report::fail(name, "unknown test");
