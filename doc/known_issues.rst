@@ -133,6 +133,10 @@ Verification
   it. Which change of release 1.6 moved it out of reach has not been
   traced, and no test now reaches it. The lines and every other branch are
   covered.
+* ``top_periodic_abort`` aborts an occurrence in PREP only while the
+  quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
+  STATUS shows ARMED. An abort in PREP while the first fill or the decode
+  is the part still running is not placed.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did
@@ -751,6 +755,15 @@ release 1.6.
   to closed forms worked out for the programs of ``top_lbist_budget``. A
   block whose records are late inside the block, beyond its first step, is
   not reached, because a block that starts in time stays in time.
+* The pins do not show which stage of a SHIFT's length check a flush meets,
+  so ``top_lbist_window_sweep`` cannot tell that it reached the last one.
+  It sweeps the return of the SHIFT's line over 12 cycles, from 26 to 15
+  cycles before the late window in the full build and from 14 to 3 in the
+  small build. On the RTL in which ``fast_is_exact_a`` fired there, it
+  fired in every run of the test list, at 19 cycles in the full build and
+  7 or 8 in the small build. A change of the read path or of the decode
+  latency by more than a few cycles can move that case out of the sweep,
+  and the test then passes without reaching it.
 
 Logic BIST of the gate-level cores
 ----------------------------------
