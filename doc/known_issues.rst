@@ -761,7 +761,7 @@ release 1.6.
   cycles before the late window in the full build and from 14 to 3 in the
   small build. On the RTL in which ``fast_is_exact_a`` fired there, it
   fired in every run of the test list, at 19 cycles in the full build and
-  7 or 8 in the small build. A change of the read path or of the decode
+  7 in the small build. A change of the read path or of the decode
   latency by more than a few cycles can move that case out of the sweep,
   and the test then passes without reaching it.
 
