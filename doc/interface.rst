@@ -940,8 +940,28 @@ committed to the ring in this job. The pattern starts when
 Cycles here are counted against the value of C that the channel holds,
 which the prefetcher raises as it commits lines. The PATTERNs of a program are
 released in program order, at most one per cycle. A PATTERN is released in
-the first cycle in which its condition holds and the PATTERN before it has
-been released in an earlier cycle.
+the first cycle in which its condition holds, the PATTERN before it has been
+released in an earlier cycle, and no commit holds the releases.
+
+A commit holds the releases when it finds the interpreter at the front of
+its lines, that is, when C rises in a cycle in which the interpreter has
+taken every line committed before that cycle. The lines of such a commit
+reach the decode some cycles later. The hold lasts from the cycle of the
+commit to the first later cycle in which the interpreter waits for room,
+waits for a line that is not committed, or has stopped, and the releases
+are free again from the cycle after that one. The interpreter waits for
+room when it holds the words of its next instruction or record but the
+step, record, operation or release queue is full, when a decoded SHIFT
+whose records are all issued waits for a place for its step, and when the
+port engine has not yet taken the POLL or PRPG register that the next
+instruction needs. It has stopped from the cycle after the decode of END or
+of an instruction that ends the job with an error. Commits before the cycle
+that precedes the earliest dispatch of `Delivery figures`_ hold nothing,
+because dispatch waits for the first fill. For example, if a commit in cycle
+t finds the interpreter waiting for the line of the next record, and the
+interpreter issues the remaining records and decodes END in cycle e, the
+PATTERN is released in cycle e + 2 at the earliest and the step behind it
+begins in cycle e + 6.
 
 A step behind a boundary has at least one PATTERN between it and the step
 before. It begins in the cycle in which it is due, or in the latest of these
@@ -1019,8 +1039,9 @@ three cycles before its first cycle, and a record when it is issued at
 least four cycles before its period or window begins. The first PATTERN of
 a run is in time when it is pushed at least three cycles before the cycle
 in which the step behind the run is due, that is, the cycle after the step
-in front of the run ends. A PATTERN whose start rule holds at its decode
-lets the step behind it begin four cycles after the decode.
+in front of the run ends. A PATTERN whose start rule holds at its decode, and
+whose release no commit holds, lets the step behind it begin four cycles
+after the decode.
 
 The run starts with the first step that takes run time, and every
 instruction in front of it, already decoded. How far the decode behind that
@@ -1045,10 +1066,14 @@ in time by this account, with all lines in hand, the start rule of every
 PATTERN holding at its decode, and room in the operation queue for MISR
 and CHECK. The port engine then never waits for a step or a record. A
 program beyond the budget waits at a boundary or underruns, as `Pattern
-boundaries`_ and `Underrun`_ give. The first record of a SHIFT or an LOS
-capture is issued in the cycle after its decode, so a late SHIFT behind a
-boundary that is decoded in cycle d begins in cycle d + 5 at the earliest,
-a cycle after its step alone would allow.
+boundaries`_ and `Underrun`_ give. A release that a commit held comes only
+once the decode has gone as far as the committed lines and the queues
+allow, so the account holds behind it as with all lines in hand, and the
+pattern never underruns for a line that was committed when it was
+released. The first record of a SHIFT or an LOS capture is issued in the
+cycle after its decode, so a late SHIFT behind a boundary that is decoded
+in cycle d begins in cycle d + 5 at the earliest, a cycle after its step
+alone would allow.
 
 Every time in the account is a lower bound that moves no later when the
 start moves earlier, so an earlier start can only remove waits. A program

@@ -63,6 +63,23 @@ class sgi_budget;
   // Release cycles of the PATTERNs in program order
   int               releases    [$];
 
+  // First cycle in which an item's words, or a record's, are in the
+  // interpreter, for lines that reach it late; items without one have them in
+  // hand
+  int               decode_floor[int];
+  int               record_floor[int];
+
+  // Cycles of commits that find the interpreter holding every line committed
+  // before, each of which holds the releases until the decode catches up
+  int               front_commits[$];
+
+  // Cycles in which the decode waits for room or has stopped, as spans from
+  // the walk, and the cycle from which each front commit stops holding the
+  // releases
+  int               caught_from [$];
+  int               caught_to   [$];
+  int               behind_until[$];
+
   // Totals
   int               total_wait;
   int               wait_count;
@@ -102,6 +119,9 @@ class sgi_budget;
 
   function void clear();
     items.delete();
+    decode_floor.delete();
+    record_floor.delete();
+    front_commits.delete();
     reset_results();
   endfunction
 
@@ -115,6 +135,8 @@ class sgi_budget;
     issue.delete();
     due.delete();
     releases.delete();
+    caught_from.delete();
+    caught_to.delete();
     total_wait      = 0;
     wait_count      = 0;
     late            = 0;
@@ -194,6 +216,67 @@ class sgi_budget;
     add(SGI_BUDGET_END, 1, 0, 0, 0, 1'b0, SGI_BUDGET_EARLY);
   endfunction
 
+  // The words of item index reach the interpreter in the given cycle
+  function void set_decode_floor(int index, int cycle);
+    decode_floor[index] = cycle;
+  endfunction
+
+  // Record index of the job reaches the interpreter in the given cycle
+  function void set_record_floor(int index, int cycle);
+    record_floor[index] = cycle;
+  endfunction
+
+  // A commit in the given cycle finds every line committed before it taken
+  function void add_front_commit(int cycle);
+    front_commits.push_back(cycle);
+  endfunction
+
+  function int floor_of(int index, int cycle);
+    return decode_floor.exists(index) ? most(cycle, decode_floor[index]) : cycle;
+  endfunction
+
+  function int record_floor_of(int index, int cycle);
+    return record_floor.exists(index) ? most(cycle, record_floor[index]) : cycle;
+  endfunction
+
+  // The decode waits for room, or has stopped, from cycle first to cycle last
+  function void caught(int first, int last);
+    if (last < first) return;
+    caught_from.push_back(first);
+    caught_to.push_back(last);
+  endfunction
+
+  // First cycle after each front commit in which the releases are free again
+  function void find_catch_up();
+    int caught_at;
+    behind_until.delete();
+    foreach (front_commits[f]) begin
+      caught_at = 1 << 30;
+      foreach (caught_from[c]) begin
+        if (caught_to[c] >= front_commits[f] + 1) begin
+          caught_at = (caught_at < most(caught_from[c], front_commits[f] + 1)) ? caught_at :
+              most(caught_from[c], front_commits[f] + 1);
+        end
+      end
+      behind_until.push_back(caught_at + 1);
+    end
+  endfunction
+
+  // First cycle from the given one in which a release is not held
+  function int release_free(int cycle);
+    bit moved;
+    do begin
+      moved = 1'b0;
+      foreach (front_commits[f]) begin
+        if (f < behind_until.size() && cycle >= front_commits[f] && cycle < behind_until[f]) begin
+          cycle = behind_until[f];
+          moved = 1'b1;
+        end
+      end
+    end while (moved);
+    return cycle;
+  endfunction
+
   static function int most(int a, int b);
     return (a > b) ? a : b;
   endfunction
@@ -233,7 +316,27 @@ class sgi_budget;
   // last cycle that lets the channel dispatch that many cycles before the step
   // begins, and the rest follows by the account. Without one, the walk takes
   // the earliest start, with decode as early as the queues allow.
+  // Walk until the releases held by front commits settle. Each walk gives
+  // the spans in which the decode waits for room or has stopped, and these
+  // free the releases of the next walk.
   function void run(int start_at = 0, int start_lead = -1);
+    int previous[$];
+    bit same;
+    behind_until.delete();
+    walk(start_at, start_lead);
+    if (front_commits.size() == 0) return;
+    for (int pass = 0; pass < 20; pass++) begin
+      previous = releases;
+      find_catch_up();
+      walk(start_at, start_lead);
+      same = previous.size() == releases.size();
+      foreach (releases[r]) if (same && previous[r] != releases[r]) same = 1'b0;
+      if (same) return;
+    end
+    $error("sgi_budget: the releases held by front commits do not settle");
+  endfunction
+
+  function void walk(int start_at, int start_lead);
     int step_begins[$];
     int decode_at;
     int free_at;
@@ -276,6 +379,7 @@ class sgi_budget;
     foreach (items[i]) begin
       // Instructions without a step
       if (items[i].kind == SGI_BUDGET_UNTIMED) begin
+        decode_at  = floor_of(i, decode_at);
         decoded[i] = decode_at;
         decode_at += items[i].decode;
         continue;
@@ -285,6 +389,7 @@ class sgi_budget;
       // the cycle after that step begins and takes it
       if (items[i].kind == SGI_BUDGET_PRPG) begin
         if (prpg_step >= 0) decode_at = most(decode_at, begins[prpg_step] + 1);
+        decode_at    = floor_of(i, decode_at);
         decoded[i]   = decode_at;
         decode_at += items[i].decode;
         prpg_waiting = 1'b1;
@@ -293,16 +398,20 @@ class sgi_budget;
       end
 
       // Step j is pushed no earlier than the cycle before step j - 9 begins
+      decode_at = floor_of(i, decode_at);
       room = (step_begins.size() >= SGI_BUDGET_DEPTH) ?
           step_begins[step_begins.size()-SGI_BUDGET_DEPTH] - 1 : SGI_BUDGET_EARLY;
       if (room > decode_at + ((items[i].kind == SGI_BUDGET_SHIFT) ? 1 : 0)) queue_holds++;
 
-      // A PATTERN is released in the cycle after its decode, one per cycle
+      // A PATTERN is released in the cycle after its decode, one per cycle,
+      // and not while a front commit holds the releases
       if (items[i].kind == SGI_BUDGET_PATTERN) begin
         d            = most(decode_at, room);
+        caught(decode_at, d - 1);
         decoded[i]   = d;
         push[i]      = d;
         last_release = most(most(d + 1, last_release + 1), items[i].release_floor);
+        last_release = release_free(last_release - 1) + 1;
         released[i]  = last_release;
         releases.push_back(last_release);
         if (!boundary) run_push = d;
@@ -348,6 +457,13 @@ class sgi_budget;
       endcase
       decoded[i] = d;
 
+      // Spans in which the decode waits for room; a SHIFT waits for its step
+      // only once its records are issued
+      if (items[i].kind inside {SGI_BUDGET_STEP, SGI_BUDGET_LOS, SGI_BUDGET_END}) begin
+        caught(decode_at, d - 1);
+      end
+      if (items[i].kind == SGI_BUDGET_POLL) caught(decode_at, d - 1);
+
       // The first step behind a PRPG takes its register
       if (prpg_waiting) begin
         prpg_step    = i;
@@ -356,6 +472,7 @@ class sgi_budget;
 
       // Issue times of the records that do not depend on this step
       next_issue = (items[i].kind == SGI_BUDGET_BLOCK_SHIFT) ? push[i] : d + 1;
+      next_issue = record_floor_of(issue.size(), next_issue);
       if (items[i].records > 0) begin
         first_record[i] = issue.size();
         back            = issue.size() - SGI_BUDGET_DEPTH;
@@ -394,7 +511,11 @@ class sgi_budget;
       // Issue the records, each against the one nine places before it
       for (int p = 0; p < items[i].records; p++) begin
         back = issue.size() - SGI_BUDGET_DEPTH;
-        if (back >= 0) next_issue = most(next_issue, due[back]);
+        next_issue = record_floor_of(issue.size(), next_issue);
+        if (back >= 0) begin
+          caught(next_issue, due[back] - 1);
+          next_issue = most(next_issue, due[back]);
+        end
         period = (items[i].kind inside {SGI_BUDGET_SHIFT, SGI_BUDGET_BLOCK_SHIFT}) ?
             begin_at + p * items[i].divide : begin_at;
         issue.push_back(next_issue);
@@ -420,10 +541,15 @@ class sgi_budget;
       end else if (items[i].kind == SGI_BUDGET_BLOCK_CAPTURE) begin
         block_issue = push[i] + 1;
       end else begin
+        if (items[i].kind == SGI_BUDGET_SHIFT && room > (items[i].near_end ? d + 4 : d + 1)) begin
+          caught(next_issue, push[i] - 1);
+        end
         decode_at = most(next_issue, push[i] + 1);
       end
 
+      // The sequencer stops in the cycle after the decode of END
       if (items[i].kind == SGI_BUDGET_END) begin
+        caught(d + 1, 1 << 30);
         end_at = begin_at;
         break;
       end
