@@ -191,6 +191,18 @@ module sgi_interp
   logic                                         rel_room;
   logic                                         rel_holds;
 
+  // Catch-up of the decode behind a commit
+  logic                                         commit_front;
+  logic                                         all_taken;
+  logic                                         decode_here;
+  logic                                         seed_here;
+  logic                                         poll_here;
+  logic                                         seq_room_wait;
+  logic                                         seq_line_wait;
+  logic                                         issue_room_wait;
+  logic                                         issue_line_wait;
+  logic                                         caught_up;
+
   // Check the CRC in a run with MODE.CRC_EN set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,7 +255,9 @@ module sgi_interp
       .pattern_lines_i    (pattern_lines),
       .rel_lines_o        (rel_lines),
       .rel_level_o        (rel_level),
-      .rel_holds_o        (rel_holds)
+      .rel_holds_o        (rel_holds),
+      .commit_front_o     (commit_front),
+      .all_taken_o        (all_taken)
   );
 
   // Select the words at the cursor
@@ -376,10 +390,27 @@ module sgi_interp
   assign error_push = (length_error || illegal_error || end_error || crc_error) && step_room;
   assign decode_fire   = decode_go && !left_zero && have_first && head_ok && need_ok
                          && words_here && ext_ok && room && !end_error && !crc_error;
-  assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && (seed_prpg || op_room)
-                         && (((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second);
-  assign poll_fire     = (seq_q == SEQ_POLL) && !out_busy && step_room
-                         && (((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second);
+  assign seed_here = ((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second;
+  assign poll_here = ((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second;
+  assign seed_fire = (seq_q == SEQ_SEED) && !out_busy && (seed_prpg || op_room) && seed_here;
+  assign poll_fire = (seq_q == SEQ_POLL) && !out_busy && step_room && poll_here;
+
+  // Tell the release whether the decode has caught up with its lines
+  // It has once it waits for room in a queue, waits for a line that is not
+  // committed, or has stopped. Only registers in the output queues read
+  // this, so the decode paths gain a load and no logic.
+  assign decode_here   = decode_go && !left_zero && have_first && head_ok && need_ok && words_here
+                         && ext_ok && !end_error && !crc_error;
+  assign seq_room_wait = (decode_here && !room)
+                         || ((seq_q == SEQ_SEED) && !out_busy && seed_here && !seed_prpg && !op_room)
+                         || ((seq_q == SEQ_POLL) && !out_busy && poll_here && !step_room);
+  assign seq_line_wait = (decode_go && !left_zero && (!have_first || (head_ok && need_ok
+                          && !words_here)))
+                         || ((seq_q == SEQ_SEED) && !out_busy && !seed_here)
+                         || ((seq_q == SEQ_POLL) && !out_busy && !poll_here);
+  assign caught_up     = seq_room_wait || issue_room_wait
+                         || ((seq_line_wait || issue_line_wait) && all_taken)
+                         || (seq_q == SEQ_STOP);
 
   // Mark the instructions that issue records
   assign is_shift = (instr.opcode == OP_SHIFT);
@@ -612,6 +643,10 @@ module sgi_interp
       .rel_lines_i        (rel_lines),
       .rel_level_i        (rel_level),
       .rel_holds_i        (rel_holds),
+      .commit_front_i     (commit_front),
+      .caught_up_i        (caught_up),
+      .room_wait_o        (issue_room_wait),
+      .line_wait_o        (issue_line_wait),
       .step_valid_o       (step_valid_o),
       .step_o             (step_o),
       .step_ready_i       (step_ready_i),

@@ -72,7 +72,11 @@ module sgi_interp_intake
     input  logic [     LINES_W-1:0] pattern_lines_i,
     output logic [       REL_W-1:0] rel_lines_o,
     output logic [       REL_W-1:0] rel_level_o,
-    output logic                    rel_holds_o
+    output logic                    rel_holds_o,
+
+    // Commits that the interpreter meets at the front of its lines
+    output logic commit_front_o,
+    output logic all_taken_o
 );
 
   localparam int unsigned LINE_WORDS = AXI_DATA_W / WORD_W;
@@ -144,6 +148,10 @@ module sgi_interp_intake
   // Start rule
   logic [          REL_W:0]                 rel_ahead;
   logic                                     rel_holds;
+
+  // Lines taken against lines committed
+  logic [ PROG_LINES_W-1:0]                 committed_prev_q;
+  logic [        REL_W-1:0]                 taken;
 
   // Size the program at job start
   assign end_bytes = (PROG_LEN_W + 1)'(prog_base_i[LINE_OFF_W-1:0])
@@ -342,6 +350,20 @@ module sgi_interp_intake
   assign left_next_o   = left_next;
   assign line_index_o  = line_index_q;
   assign rel_holds_o   = rel_holds;
+
+  // Compare the lines taken with the commits of this and the last cycle
+  // Every term is a register, so the compares stay off the decode paths.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_prev_q <= '0;
+    end else begin
+      committed_prev_q <= committed_i;
+    end
+  end
+
+  assign taken          = REL_W'(line_index_q) + REL_W'(buf_count_q);
+  assign commit_front_o = (committed_i != committed_prev_q) && (taken == REL_W'(committed_prev_q));
+  assign all_taken_o    = (taken == REL_W'(committed_i));
 
   `SGI_ASSERT_KNOWN(line_valid_known_a, line_valid_i)
   `SGI_ASSERT(line_known_a, line_take |-> !$isunknown(line_data_i))

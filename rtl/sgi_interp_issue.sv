@@ -111,6 +111,12 @@ module sgi_interp_issue
     input logic    [REL_W-1:0] rel_level_i,
     input logic                rel_holds_i,
 
+    // Catch-up of the decode behind a commit
+    input  logic commit_front_i,
+    input  logic caught_up_i,
+    output logic room_wait_o,
+    output logic line_wait_o,
+
     // Port engine and compare side
     output logic        step_valid_o,
     output step_t       step_o,
@@ -297,6 +303,13 @@ module sgi_interp_issue
   assign rec_have   = ((rec_bits_q == '0) || have_first_i)
                       && ((rec_sum <= SUM_W'(AXI_DATA_W)) || have_second_i);
   assign rec_fire = recording_i && !out_busy && rec_credit && rec_have;
+
+  // Report waits of the issue side for the release
+  assign room_wait_o = (recording_i && !out_busy && rec_have && !rec_credit)
+                       || (shift_ready && !recording_i && !out_busy && !step_room)
+                       || (lbist_turn_i && !out_busy && !(step_room && rec_credit));
+  assign line_wait_o = (recording_i && !out_busy && !rec_have)
+                       || (lbist_turn_i && lbist_window_wait && !out_busy && !have_first_i);
 
   // Take the window word of an LBIST block
   assign lbist_window_fire = lbist_turn_i && lbist_window_wait && !out_busy && have_first_i;
@@ -608,6 +621,8 @@ module sgi_interp_issue
       .rel_level_i      (rel_level_i),
       .rel_holds_i      (rel_holds_i),
       .rel_room_o       (rel_room_o),
+      .commit_front_i   (commit_front_i),
+      .caught_up_i      (caught_up_i),
       .step_valid_o     (step_valid_o),
       .step_o           (step_o),
       .step_ready_i     (step_ready_i),

@@ -35,6 +35,8 @@ module sgi_interp_out
     input  logic    [REL_W-1:0] rel_level_i,
     input  logic                rel_holds_i,
     output logic                rel_room_o,
+    input  logic                commit_front_i,
+    input  logic                caught_up_i,
 
     // Port engine and compare side
     output logic    step_valid_o,
@@ -101,6 +103,8 @@ module sgi_interp_out
   logic                     release_fire;
   logic                     rel_fifo_push;
   logic                     release_q;
+  logic                     behind_q;
+  logic                     release_hold;
 
   logic                     first_seen_q;
   logic  [FIRST_NEED_W-1:0] first_need_q;
@@ -258,12 +262,33 @@ module sgi_interp_out
   // C - P >= min(L_p, START_LEVEL, N - P) becomes three compares against C.
   assign rel_room_o = rel_fifo_ready;
 
+  // Hold every release while the decode is behind its lines
+  // A line committed while the interpreter holds every earlier one reaches
+  // the decode some cycles later, and so do the steps and records in it. The
+  // release waits until the decode waits for room, for a line not yet
+  // committed, or has stopped, so the schedule behind it never meets a step
+  // or record of a committed line that is still on its way. The job start is
+  // left out, because dispatch already waits for the first fill.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_q <= 1'b0;
+    end else if (job_start_i || flush_i) begin
+      behind_q <= 1'b0;
+    end else if (ready_q && commit_front_i) begin
+      behind_q <= 1'b1;
+    end else if (caught_up_i) begin
+      behind_q <= 1'b0;
+    end
+  end
+
+  assign release_hold = behind_q || (ready_q && commit_front_i);
+
   // Release a PATTERN in its decode cycle when no earlier one waits
   // Through the queue its release would come a cycle after the step decoded
   // behind it is queued, and the port engine would wait a cycle whenever it
   // takes that step the moment it arrives. The sequencer tests the start rule
   // (rel_holds_i) as the queue head is tested.
-  assign release_direct = rel_push_i && rel_holds_i && !rel_fifo_valid && !drain_q;
+  assign release_direct = rel_push_i && rel_holds_i && !rel_fifo_valid && !drain_q && !release_hold;
   assign rel_fifo_push = rel_push_i && !release_direct;
 
   sgi_fifo #(
@@ -285,7 +310,7 @@ module sgi_interp_out
   assign committed = REL_W'(committed_i);
   assign num_lines = REL_W'(num_lines_i);
 
-  assign release_now = rel_fifo_valid && !drain_q
+  assign release_now = rel_fifo_valid && !drain_q && !release_hold
                        && ((committed >= rel_head_lines)
                            || (committed >= rel_head_level)
                            || (committed >= num_lines));
@@ -382,6 +407,14 @@ module sgi_interp_out
   `SGI_ASSERT(
       direct_rule_a,
       rel_push_i |-> rel_holds_i == ((committed >= rel_lines_i) || (committed >= rel_level_i) || (committed >= num_lines)))
+
+  // Releases behind a commit at the front
+  `SGI_ASSERT(release_in_hand_a, release_fire |-> !behind_q && !(ready_q && commit_front_i))
+  `SGI_ASSERT(behind_after_commit_a,
+              ready_q && commit_front_i && !job_start_i && !flush_i |=> behind_q)
+  `SGI_ASSERT(behind_needs_ready_a, behind_q |-> ready_q)
+  `SGI_ASSERT(behind_until_caught_a,
+              behind_q && !caught_up_i && !job_start_i && !flush_i |=> behind_q)
 
   // Boundary folding
   `SGI_ASSERT(fold_push_room_a, step_fifo_push |-> step_fifo_ready)
