@@ -62,6 +62,14 @@ function automatic sgi_budget budget_items(chan_program prog);
     endcase
     if (step.kind inside {STEP_END, STEP_ERROR}) break;
   end
+
+  // Lines that reach the interpreter late, and the commits that hold releases
+  foreach (late_decode_floor[i]) budget.set_decode_floor(i, late_decode_floor[i]);
+  foreach (late_record_floor[r]) budget.set_record_floor(r, late_record_floor[r]);
+  foreach (late_release_floor[i]) begin
+    if (i < budget.items.size()) budget.items[i].release_floor = late_release_floor[i];
+  end
+  foreach (late_front[f]) budget.add_front_commit(late_front[f]);
   return budget;
 endfunction
 

@@ -361,7 +361,8 @@ function automatic bit lone_covered(string test_name);
         if (!commit_offsets.exists(o) || commit_offsets[o] < 20) return 1'b0;
       end
       return commit_programs > 200 && commit_waits > 0 && commit_queue_held > 100
-          && (commit_slack.exists(0) || commit_slack.exists(1));
+          && (commit_slack.exists(-2) || commit_slack.exists(-1) || commit_slack.exists(0)
+              || commit_slack.exists(1));
     end
     "queue_bounds": return lone_programs >= 20 && lone_over >= 4 && queue_held_programs >= 20;
     default: return lone_programs == 8 && model.ends_seen == 8;

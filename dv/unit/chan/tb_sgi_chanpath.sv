@@ -218,6 +218,24 @@ module tb_sgi_chanpath;
   // Plan the schedule from the release cycles of the start rule, not the DUT's
   bit          spec_release;
 
+  // Cycles from a commit to the hand-over of its lines, as the ring takes, and
+  // commits of the held lines in steps (cycle and lines committed from then)
+  int          line_lag;
+  int          commit_plan_cycle[$];
+  int          commit_plan_lines[$];
+
+  // Cycle in which each line was handed over, and the dispatch cycle, of the
+  // last program run
+  int          line_taken_at    [$];
+  int          last_start_at;
+
+  // Late lines for the decode budget: floors by item and by record, release
+  // floors by item, and the commits that find every earlier line taken
+  int          late_decode_floor[int];
+  int          late_record_floor[int];
+  int          late_release_floor[int];
+  int          late_front       [$];
+
   // Decode cycle of each PATTERN in the job, counted from its job_start
   int          commit_decodes   [$];
 
@@ -441,6 +459,8 @@ module tb_sgi_chanpath;
     int                 rec_shown     [$];
     int                 step_head;
     int                 rec_head;
+    int                 offer_limit;
+    int                 ready_at;
 
     errors_before = model.errors + stream_errors;
     for (int i = 0; i < 8; i++) noise.push_back($urandom());
@@ -466,6 +486,8 @@ module tb_sgi_chanpath;
     step_head     = -1;
     rec_head      = -1;
     if (prog.base_offset != 0) unaligned_starts++;
+    line_taken_at.delete();
+    ready_at = -1;
 
     prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
     prog_len    <= PROG_LEN_W'(4 * prog.length_words);
@@ -477,6 +499,15 @@ module tb_sgi_chanpath;
         commit_count++;
       end
       if (hold_lines >= 0 && cycle == hold_until) commit_count = lines;
+      foreach (commit_plan_cycle[p]) begin
+        if (hold_lines >= 0 && cycle == commit_plan_cycle[p]) commit_count = commit_plan_lines[p];
+      end
+
+      // Hand over a line only line_lag cycles after its commit
+      offer_limit = commit_count;
+      if (line_lag > 0) begin
+        offer_limit = (cycle >= line_lag) ? committed_at[cycle-line_lag] : 0;
+      end
       job_start <= (cycle == 0);
       flush <= (cycle == flush_at);
       committed <= PROG_LINES_W'(commit_count);
@@ -486,7 +517,7 @@ module tb_sgi_chanpath;
       self_test <= loop_mode;
       abort_now <= (cycle >= limit);
       line_valid <= (cycle >= 1) && (flush_at < 0 || cycle < flush_at) && (line_index < lines)
-          && (line_index < commit_count) && ($urandom_range(
+          && (line_index < offer_limit) && ($urandom_range(
           99
       ) < line_percent);
       line_data <= prog.line(line_index, noise);
@@ -538,7 +569,10 @@ module tb_sgi_chanpath;
       committed_at.push_back(commit_count);
 
       // Transfers at this edge
-      if (line_valid && line_ready) line_index++;
+      if (line_valid && line_ready) begin
+        line_taken_at.push_back(cycle);
+        line_index++;
+      end
       if (step_valid && step_ready) popped_steps.push_back(step);
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
 
@@ -558,6 +592,8 @@ module tb_sgi_chanpath;
       if (port_abort && port_abort_cause == CAUSE_UNDERRUN) underrun_seen = 1'b1;
       if (cycle == 0) commit_decodes.delete();
       if (rel_push_mid) commit_decodes.push_back(cycle);
+
+      if (interp_ready && ready_at < 0) ready_at = cycle;
 
       // Dispatch once the interpreter is ready, as the isolation controller does
       if (start_at < 0 && interp_ready && cycle >= 3) begin
@@ -591,7 +627,8 @@ module tb_sgi_chanpath;
       end
     end
 
-    job_underrun = underrun_seen;
+    job_underrun  = underrun_seen;
+    last_start_at = start_at;
 
     // Streams against the expansion; each boundary carries the index of its PATTERN
     expand_steps(popped_steps, expanded, last_mark, name);
@@ -697,7 +734,12 @@ module tb_sgi_chanpath;
     foreach (prog.steps[i]) job.add_step(prog.steps[i], 1);
     foreach (prog.recs[i]) job.add_rec(prog.recs[i], 1);
     foreach (prog.prpgs[i]) job.prpgs.push_back(prog.prpgs[i]);
-    if (spec_release) job.releases = rule_releases(prog, committed_at, slow_commit);
+    if (spec_release) begin
+      job.releases = rule_releases(prog, committed_at, slow_commit);
+      if (!slow_commit) begin
+        job.releases = held_releases(prog, job.releases, committed_at, start_at, ready_at);
+      end
+    end
     else foreach (releases[i]) job.releases.push_back(releases[i]);
     if (budget_plan) budget_schedule(prog, job);
     else if (slow_commit) late_line_times(prog, job, popped_steps, step_shown, rec_shown);
@@ -1031,6 +1073,7 @@ module tb_sgi_chanpath;
   `include "chanpath_lone_bounds.svh"
   `include "chanpath_long_runs.svh"
   `include "chanpath_lbist.svh"
+  `include "chanpath_late_lines.svh"
 
   // Shape of a random program that waits at a boundary behind a long SHIFT
   class past_shape;
@@ -1188,6 +1231,7 @@ module tb_sgi_chanpath;
     fold_errors      = 0;
     hold_lines       = -1;
     hold_until       = -1;
+    line_lag         = 0;
     start_delay      = -1;
     full_rate        = 1'b0;
     spec_release     = 1'b0;
@@ -1248,6 +1292,7 @@ module tb_sgi_chanpath;
     if (test_name == "late_pattern") test_late_pattern();
     if (test_name == "long_runs") test_long_runs();
     if (test_name == "lbist") test_lbist();
+    if (test_name == "late_lines") test_late_lines();
     if (test_name == "all" || test_name == "random") begin
       for (int n = 0; n < programs; n++) begin
         chan_program prog;
@@ -1298,6 +1343,8 @@ module tb_sgi_chanpath;
       covered &= past_built == programs / 4 && past_waiting == past_built;
     end
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
+    if (test_name == "late_lines") covered &= late_programs > 0 && late_front_seen > 0;
+    if (held_moves > 0) $display("tb_sgi_chanpath: %0d releases held by a commit at the front", held_moves);
     if (test_name == "selftest") begin
       for (int w = 1; w <= MAX_PORT_W; w++) covered &= widths_run[w];
       covered &= model.loop_beats > 1000 && model.loop_pin_cycles > 10000

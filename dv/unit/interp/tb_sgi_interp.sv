@@ -1028,6 +1028,11 @@ module tb_sgi_interp;
   int                               slow_ready_checks;
   int                               edge_jobs;
 
+  // Commits that find every earlier line taken, and the count of the cycle
+  // before
+  int                               front_commits;
+  logic            [PROG_LINES_W-1:0] prev_committed;
+
   // POLL register
   int                               polls_taken;
   int                               take_wait;
@@ -1381,6 +1386,14 @@ module tb_sgi_interp;
       if (job_on && dut.u_issue.u_out.step_push_i && (dut.u_issue.u_out.step_i.kind != STEP_BOUNDARY)) begin
         steps_pushed++;
       end
+      // A commit that finds every earlier line taken holds the releases. The
+      // bench finds the commit itself, and takes the end of the hold, when the
+      // decode has caught up, from the interpreter.
+      if (job_on && ready && (committed != prev_committed) && (taken == int'(prev_committed))) begin
+        front_commits++;
+        if (!dut.u_issue.u_out.release_hold) fail("commit at the front does not hold the releases");
+      end
+      prev_committed = committed;
       if (line_valid && line_ready) begin
         taken++;
       end
@@ -1452,7 +1465,7 @@ module tb_sgi_interp;
         check_armed();
       end
       if (job_on && (releases < model.pat_line.size()) && (boundaries_got > releases)
-          && (int'(committed) >= release_target(
+          && !dut.u_issue.u_out.release_hold && (int'(committed) >= release_target(
               releases
           ))) begin
         due_cycles++;
@@ -2548,6 +2561,7 @@ module tb_sgi_interp;
     $display("PRPG loads taken %0d, PRPGs decoded in the cycle after a take %0d", total_prpg_takes,
              held_prpgs);
     $display("LBIST blocks %0d with %0d entries", total_lbist_blocks, total_lbist_entries);
+    $display("commits at the front of the lines %0d", front_commits);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
