@@ -472,8 +472,8 @@ class sgi_budget;
 
       // Issue times of the records that do not depend on this step
       next_issue = (items[i].kind == SGI_BUDGET_BLOCK_SHIFT) ? push[i] : d + 1;
-      next_issue = record_floor_of(issue.size(), next_issue);
       if (items[i].records > 0) begin
+        next_issue      = record_floor_of(issue.size(), next_issue);
         first_record[i] = issue.size();
         back            = issue.size() - SGI_BUDGET_DEPTH;
         if (back >= 0) next_issue = most(next_issue, due[back]);
