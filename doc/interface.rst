@@ -952,9 +952,10 @@ waits for a line that is not committed, or has stopped, and the releases
 are free again from the cycle after that one. The interpreter waits for
 room when it holds the words of its next instruction or record but the
 step, record, operation or release queue is full, when a decoded SHIFT
-whose records are all issued waits for a place for its step, and when the
-port engine has not yet taken the POLL or PRPG register that the next
-instruction needs. It has stopped from the cycle after the decode of END or
+whose records are all issued waits for a place for its step, when the port
+engine has not yet taken the POLL or PRPG register that the next
+instruction needs, and, inside an LBIST block, whenever the step queue is
+full or the record queue has no place. It has stopped from the cycle after the decode of END or
 of an instruction that ends the job with an error. Commits before the cycle
 that precedes the earliest dispatch of `Delivery figures`_ hold nothing,
 because dispatch waits for the first fill. For example, if a commit in cycle
