@@ -45,12 +45,15 @@ Design
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the
   PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
-  delays a step due before t + 4. ``chanpath_lone_commit`` checks this with
-  the commit of the last line swept from 4 cycles before to 30 cycles after
-  the decode. In that sweep the last commit that costs no cycle came at
-  least one cycle after the decode, so the case in which the step behind is
-  due four cycles after the decode was not reached, and the sweep passes on
-  the RTL without the direct release too. ``chanpath_lone_bounds`` is the
+  delays a step due before t + 4, and a commit that finds the interpreter
+  holding every earlier line holds the release until the decode has caught
+  up. ``chanpath_lone_commit`` checks this with the commit of the last line
+  swept from 4 cycles before to 30 cycles after the decode, its releases
+  walked by the decode budget. Such a commit holds the release until the
+  interpreter has decoded the END behind it, so in that sweep the last
+  commit that costs no cycle came between two cycles before and eleven
+  cycles after the decode. The sweep was not run on the RTL without the
+  direct release since the hold was added. ``chanpath_lone_bounds`` is the
   test that fails without it.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
@@ -84,14 +87,26 @@ Design
   interpreter's decode into its ready count, and the estimate's worst slack
   fell from +257.9 ps to +50.3 ps (+140.8 ps in the path report). The full
   build was not synthesized with this change.
-* When lines are committed slowly, the line of the step behind a PATTERN
-  can be committed in the cycle in which the PATTERN's start rule starts to
-  hold, and the specification does not say in which cycle that step is then
-  decoded. An illegal instruction there ends the job a cycle after the
-  boundary rule's cycle, as in release 1.2, and a SHIFT waits a cycle for its
-  first record. ``chanpath_random`` plans such steps and their first records
-  from the cycles in which the interpreter showed them, so it checks the
-  port engine's wait there, not the decode time.
+* A commit holds the releases only when it finds the interpreter holding
+  every earlier line. A commit that comes while the interpreter's buffer
+  holds three lines it has not decoded holds nothing, so a release that it
+  lets go can reach the port engine while the decode is up to three lines
+  short of the new ones. The interpreter can then decode no more than a line
+  a cycle, which keeps ahead of every SHIFT at D ≥ 2, but no test builds
+  this case: ``chanpath_late_lines`` commits only at the front, and
+  ``chanpath_random`` still plans the step behind a PATTERN under slowly
+  committed lines, and its first record, from the cycles in which the
+  interpreter showed them.
+* Every release that a commit at the front holds waits until the decode
+  waits for room, waits for a line that is not committed, or has stopped,
+  even where the new lines hold nothing that the pattern needs soon (an END
+  behind a long step, for example). Such a release therefore costs more
+  boundary wait cycles than the start rule alone would give.
+* The hold adds a compare of the lines taken with the committed count of
+  this and the last cycle in front of the release register, and a flop that
+  the decode's wait conditions feed. Neither the chan block nor the full
+  build was synthesized with it, so its effect on the +12 ps margin of the
+  full build is not known.
 * Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
   path from the timer through the timed VERIFY entry and the pass exit into
   the interpreter, and by +104.5 ps in the path report (``make synth``).
