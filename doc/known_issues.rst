@@ -142,12 +142,24 @@ Verification
 ------------
 
 * One branch of the RTL is not taken in ``make coverage``: the ``else`` of
-  the test at ``rtl/sgi_interp_out.sv`` line 337, in which a PATTERN is
+  the test at ``rtl/sgi_interp_out.sv`` line 362, in which a PATTERN is
   pushed before the first timed step in the cycle in which a held boundary
   is released. A coverage run after the maintenance of release 1.5 took
   it. Which change of release 1.6 moved it out of reach has not been
   traced, and no test now reaches it. The lines and every other branch are
   covered.
+* The decode budget (``dv/tb/sgi_budget.svh``) ends the hold of a commit
+  at the front with the waits of steps, records, SHIFT pushes and POLLs for
+  room and with END. It does not model a wait for a line that is not
+  committed, nor the waits of an LBIST block, so a test that gives it such
+  commits must keep to programs in which neither ends the hold.
+  ``chanpath_late_lines`` does.
+* ``tb_sgi_interp`` finds each commit at the front itself and checks that
+  it starts a hold, but takes the end of the hold from the interpreter, so
+  the unit bench does not check that end. ``chanpath_late_lines`` checks it
+  to the cycle against the decode budget, and ``chanpath_lone_commit``
+  takes the cycle in which each line was handed over and the first cycle
+  of ready from what it saw at the interpreter's ports.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did
