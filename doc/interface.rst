@@ -947,22 +947,26 @@ A commit holds the releases when it finds the interpreter at the front of
 its lines, that is, when C rises in a cycle in which the interpreter has
 taken every line committed before that cycle. The lines of such a commit
 reach the decode some cycles later. The hold lasts from the cycle of the
-commit to the first later cycle in which the interpreter waits for room,
-waits for a line that is not committed, or has stopped, and the releases
-are free again from the cycle after that one. The interpreter waits for
-room when it holds the words of its next instruction or record but the
-step, record, operation or release queue is full, when a decoded SHIFT
-whose records are all issued waits for a place for its step, when the port
-engine has not yet taken the POLL or PRPG register that the next
-instruction needs, and, inside an LBIST block, whenever the step queue is
-full or the record queue has no place. It has stopped from the cycle after the decode of END or
-of an instruction that ends the job with an error. Commits before the cycle
-that precedes the earliest dispatch of `Delivery figures`_ hold nothing,
-because dispatch waits for the first fill. For example, if a commit in cycle
-t finds the interpreter waiting for the line of the next record, and the
-interpreter issues the remaining records and decodes END in cycle e, the
-PATTERN is released in cycle e + 2 at the earliest and the step behind it
-begins in cycle e + 6.
+commit to the first later cycle in which the interpreter has stopped, or in
+which it takes no words at its cursor while all of these hold:
+
+* it has taken every committed line, or holds three lines;
+* no decoded SHIFT waits for its length check while the step queue has a
+  place;
+* no LBIST block runs while the step queue and the record queue both have a
+  place.
+
+The releases are free again from the cycle after that one. Such a cycle
+comes once the decode, with its lines in hand, waits for room in a queue or
+for the port engine to take the POLL or PRPG register, or once it waits for
+a line that is not committed. The interpreter has stopped from the cycle
+after the decode of END or of an instruction that ends the job with an
+error. Commits before the cycle that precedes the earliest dispatch of
+`Delivery figures`_ hold nothing, because dispatch waits for the first
+fill. For example, if a commit in cycle t finds the interpreter waiting for
+the line of the next record, and the interpreter issues the remaining
+records and decodes END in cycle e, the PATTERN is released in cycle e + 2
+at the earliest and the step behind it begins in cycle e + 6.
 
 A step behind a boundary has at least one PATTERN between it and the step
 before. It begins in the cycle in which it is due, or in the latest of these
