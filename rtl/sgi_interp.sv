@@ -193,14 +193,8 @@ module sgi_interp
 
   // Catch-up of the decode behind a commit
   logic                                         commit_front;
-  logic                                         all_taken;
-  logic                                         decode_here;
-  logic                                         seed_here;
-  logic                                         poll_here;
-  logic                                         seq_room_wait;
-  logic                                         seq_line_wait;
-  logic                                         issue_room_wait;
-  logic                                         issue_line_wait;
+  logic                                         lines_in_hand;
+  logic                                         issue_idle;
   logic                                         caught_up;
 
   // Check the CRC in a run with MODE.CRC_EN set
@@ -257,7 +251,7 @@ module sgi_interp
       .rel_level_o        (rel_level),
       .rel_holds_o        (rel_holds),
       .commit_front_o     (commit_front),
-      .all_taken_o        (all_taken)
+      .lines_in_hand_o    (lines_in_hand)
   );
 
   // Select the words at the cursor
@@ -390,27 +384,10 @@ module sgi_interp
   assign error_push = (length_error || illegal_error || end_error || crc_error) && step_room;
   assign decode_fire   = decode_go && !left_zero && have_first && head_ok && need_ok
                          && words_here && ext_ok && room && !end_error && !crc_error;
-  assign seed_here = ((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second;
-  assign poll_here = ((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second;
-  assign seed_fire = (seq_q == SEQ_SEED) && !out_busy && (seed_prpg || op_room) && seed_here;
-  assign poll_fire = (seq_q == SEQ_POLL) && !out_busy && step_room && poll_here;
-
-  // Tell the release whether the decode has caught up with its lines
-  // It has once it waits for room in a queue, waits for a line that is not
-  // committed, or has stopped. Only registers in the output queues read
-  // this, so the decode paths gain a load and no logic.
-  assign decode_here   = decode_go && !left_zero && have_first && head_ok && need_ok && words_here
-                         && ext_ok && !end_error && !crc_error;
-  assign seq_room_wait = (decode_here && !room)
-                         || ((seq_q == SEQ_SEED) && !out_busy && seed_here && !seed_prpg && !op_room)
-                         || ((seq_q == SEQ_POLL) && !out_busy && poll_here && !step_room);
-  assign seq_line_wait = (decode_go && !left_zero && (!have_first || (head_ok && need_ok
-                          && !words_here)))
-                         || ((seq_q == SEQ_SEED) && !out_busy && !seed_here)
-                         || ((seq_q == SEQ_POLL) && !out_busy && !poll_here);
-  assign caught_up     = seq_room_wait || issue_room_wait
-                         || ((seq_line_wait || issue_line_wait) && all_taken)
-                         || (seq_q == SEQ_STOP);
+  assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && (seed_prpg || op_room)
+                         && (((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second);
+  assign poll_fire     = (seq_q == SEQ_POLL) && !out_busy && step_room
+                         && (((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second);
 
   // Mark the instructions that issue records
   assign is_shift = (instr.opcode == OP_SHIFT);
@@ -425,6 +402,12 @@ module sgi_interp
 
   // Take words at the cursor
   assign advance = decode_fire || seed_fire || poll_fire || lbist_window_fire || rec_fire;
+
+  // Tell the release whether the decode has caught up with its lines
+  // It has once it stops, or takes no words while it holds every committed
+  // line or a full buffer and nothing but room holds it. Apart from advance
+  // every term is a register, so the decode paths gain one load.
+  assign caught_up = (seq_q == SEQ_STOP) || (!advance && issue_idle && lines_in_hand);
 
   // Step the sequencer
   always_comb begin
@@ -645,8 +628,7 @@ module sgi_interp
       .rel_holds_i        (rel_holds),
       .commit_front_i     (commit_front),
       .caught_up_i        (caught_up),
-      .room_wait_o        (issue_room_wait),
-      .line_wait_o        (issue_line_wait),
+      .idle_o             (issue_idle),
       .step_valid_o       (step_valid_o),
       .step_o             (step_o),
       .step_ready_i       (step_ready_i),

@@ -76,7 +76,7 @@ module sgi_interp_intake
 
     // Commits that the interpreter meets at the front of its lines
     output logic commit_front_o,
-    output logic all_taken_o
+    output logic lines_in_hand_o
 );
 
   localparam int unsigned LINE_WORDS = AXI_DATA_W / WORD_W;
@@ -361,9 +361,9 @@ module sgi_interp_intake
     end
   end
 
-  assign taken          = REL_W'(line_index_q) + REL_W'(buf_count_q);
+  assign taken = REL_W'(line_index_q) + REL_W'(buf_count_q);
   assign commit_front_o = (committed_i != committed_prev_q) && (taken == REL_W'(committed_prev_q));
-  assign all_taken_o    = (taken == REL_W'(committed_i));
+  assign lines_in_hand_o = (taken == REL_W'(committed_i)) || (buf_count_q == BUF_COUNT_W'(BUF_LINES));
 
   `SGI_ASSERT_KNOWN(line_valid_known_a, line_valid_i)
   `SGI_ASSERT(line_known_a, line_take |-> !$isunknown(line_data_i))

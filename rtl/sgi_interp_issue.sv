@@ -114,8 +114,7 @@ module sgi_interp_issue
     // Catch-up of the decode behind a commit
     input  logic commit_front_i,
     input  logic caught_up_i,
-    output logic room_wait_o,
-    output logic line_wait_o,
+    output logic idle_o,
 
     // Port engine and compare side
     output logic        step_valid_o,
@@ -304,12 +303,11 @@ module sgi_interp_issue
                       && ((rec_sum <= SUM_W'(AXI_DATA_W)) || have_second_i);
   assign rec_fire = recording_i && !out_busy && rec_credit && rec_have;
 
-  // Report waits of the issue side for the release
-  assign room_wait_o = (recording_i && !out_busy && rec_have && !rec_credit)
-                       || (shift_ready && !recording_i && !out_busy && !step_room)
-                       || (lbist_turn_i && !out_busy && !(step_room && rec_credit));
-  assign line_wait_o = (recording_i && !out_busy && !rec_have)
-                       || (lbist_turn_i && lbist_window_wait && !out_busy && !have_first_i);
+  // Report whether only room holds the issue side
+  // A SHIFT whose length check is still running, a drain, and an LBIST block
+  // with room all go on without the cursor, so they count as busy.
+  assign idle_o = !out_busy && (!shift_pending_q || !step_room)
+                  && (!lbist_turn_i || !(step_room && rec_credit));
 
   // Take the window word of an LBIST block
   assign lbist_window_fire = lbist_turn_i && lbist_window_wait && !out_busy && have_first_i;

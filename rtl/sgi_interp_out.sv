@@ -265,14 +265,15 @@ module sgi_interp_out
   // Hold every release while the decode is behind its lines
   // A line committed while the interpreter holds every earlier one reaches
   // the decode some cycles later, and so do the steps and records in it. The
-  // release waits until the decode waits for room, for a line not yet
-  // committed, or has stopped, so the schedule behind it never meets a step
-  // or record of a committed line that is still on its way. The job start is
-  // left out, because dispatch already waits for the first fill.
+  // release waits until the decode has caught up, so the schedule behind it
+  // never meets a step or record of a committed line that is still on its
+  // way. The job start is left out, because dispatch already waits for the
+  // first fill. The drain that follows a flush clears the hold, which keeps
+  // the flush off this flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       behind_q <= 1'b0;
-    end else if (job_start_i || flush_i) begin
+    end else if (job_start_i || drain_q) begin
       behind_q <= 1'b0;
     end else if (ready_q && commit_front_i) begin
       behind_q <= 1'b1;
@@ -412,9 +413,9 @@ module sgi_interp_out
   `SGI_ASSERT(release_in_hand_a, release_fire |-> !behind_q && !(ready_q && commit_front_i))
   `SGI_ASSERT(behind_after_commit_a,
               ready_q && commit_front_i && !job_start_i && !flush_i |=> behind_q)
-  `SGI_ASSERT(behind_needs_ready_a, behind_q |-> ready_q)
+  `SGI_ASSERT(behind_needs_ready_a, behind_q && !drain_q |-> ready_q)
   `SGI_ASSERT(behind_until_caught_a,
-              behind_q && !caught_up_i && !job_start_i && !flush_i |=> behind_q)
+              behind_q && !caught_up_i && !job_start_i && !drain_q |=> behind_q)
 
   // Boundary folding
   `SGI_ASSERT(fold_push_room_a, step_fifo_push |-> step_fifo_ready)
