@@ -102,11 +102,18 @@ Design
   even where the new lines hold nothing that the pattern needs soon (an END
   behind a long step, for example). Such a release therefore costs more
   boundary wait cycles than the start rule alone would give.
-* The hold adds a compare of the lines taken with the committed count of
-  this and the last cycle in front of the release register, and a flop that
-  the decode's wait conditions feed. Neither the chan block nor the full
-  build was synthesized with it, so its effect on the +12 ps margin of the
-  full build is not known.
+* The hold adds compares of the lines taken with the committed count of
+  this and the last cycle in front of the release register, and a flop fed
+  by registers and the cursor's advance. In the synthesis of the chan block
+  (the synthesis step of ``make pnr``) the worst slack went from +83.8 ps in
+  the estimate and +14.6 ps in the path report to +182.0 ps and +200.1 ps.
+  Earlier forms of the hold that read the decode's room conditions gave
+  -15.6 ps to -75.6 ps in the path report, on the count of the step queue
+  from ``verify_exit_i``, and small edits of the final form moved that path
+  between -44.3 ps and -4.2 ps, so the chan block's margin on this path
+  swings by about 100 ps with unrelated structure. The full build was not
+  synthesized with the hold, so its effect on the +11.6 ps of the full build
+  is not known.
 * Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
   path from the timer through the timed VERIFY entry and the pass exit into
   the interpreter, and by +104.5 ps in the path report (``make synth``).
@@ -150,10 +157,11 @@ Verification
   covered.
 * The decode budget (``dv/tb/sgi_budget.svh``) ends the hold of a commit
   at the front with the waits of steps, records, SHIFT pushes and POLLs for
-  room and with END. It does not model a wait for a line that is not
-  committed, nor the waits of an LBIST block, so a test that gives it such
-  commits must keep to programs in which neither ends the hold.
-  ``chanpath_late_lines`` does.
+  room and with END, and takes the lines to be in hand in every such wait.
+  It does not model a wait for a line that is not committed, nor the waits
+  of an LBIST block, so a test that gives it such commits must keep to
+  programs in which neither ends the hold and the lines arrive before the
+  room waits that end it. ``chanpath_late_lines`` does.
 * ``tb_sgi_interp`` finds each commit at the front itself and checks that
   it starts a hold, but takes the end of the hold from the interpreter, so
   the unit bench does not check that end. ``chanpath_late_lines`` checks it
