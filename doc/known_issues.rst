@@ -51,7 +51,7 @@ Design
   swept from 4 cycles before to 30 cycles after the decode, its releases
   walked by the decode budget. Such a commit holds the release until the
   interpreter has decoded the END behind it, so in that sweep the last
-  commit that costs no cycle came between two cycles before and eleven
+  commit that costs no cycle came between five cycles before and eleven
   cycles after the decode. The sweep was not run on the RTL without the
   direct release since the hold was added. ``chanpath_lone_bounds`` is the
   test that fails without it.
@@ -110,7 +110,7 @@ Design
   Earlier forms of the hold that read the decode's room conditions gave
   -15.6 ps to -75.6 ps in the path report, on the count of the step queue
   from ``verify_exit_i``, and small edits of the final form moved that path
-  between -44.3 ps and -4.2 ps, so the chan block's margin on this path
+  between -60.4 ps and -4.2 ps, so the chan block's margin on this path
   swings by about 100 ps with unrelated structure. The full build was not
   synthesized with the hold, so its effect on the +11.6 ps of the full build
   is not known.
