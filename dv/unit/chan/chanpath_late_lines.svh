@@ -73,6 +73,53 @@ function automatic chan_program late_setup_program(int width, int divide, output
   return prog;
 endfunction
 
+// A drawn mix behind PATTERN B in the late lines, as a ring refill meets it:
+// SHIFTs of streamed data, captures, IDLEs, set-up and further PATTERNs, all
+// within three lines so that the interpreter's buffer takes them at once
+function automatic chan_program late_mixed_program(int width, int divide, output int first_late);
+  chan_program prog;
+  int          room;
+  int          count;
+  prog = late_begin(width, divide, 2);
+  prog.pattern_mark(2);
+  first_late = prog.line_of(prog.pattern_words[1]) + 1;
+  room       = 11;
+  while (room > 0) begin
+    case ($urandom_range(5))
+      0: begin
+        count = 1 + $urandom_range(2);
+        if (2 + (count * 2 * width + 31) / 32 > room) continue;
+        late_shift(prog, count);
+        room -= 2 + (count * 2 * width + 31) / 32;
+      end
+      1: begin
+        prog.capture();
+        room--;
+      end
+      2: begin
+        prog.idle(1 + $urandom_range(4));
+        room--;
+      end
+      3: begin
+        prog.dcmp(DCMP_W'($urandom_range(3)), '0);
+        room--;
+      end
+      4: begin
+        if (room < 2) continue;
+        prog.pattern_mark(3 + $urandom_range(100));
+        room -= 2;
+      end
+      default: begin
+        prog.select_wir(1'b0);
+        room--;
+      end
+    endcase
+  end
+  prog.finish();
+  prog.seal(prog.words.size());
+  return prog;
+endfunction
+
 // Plan the cycle in which each line is handed to the interpreter: one line a
 // cycle, line_lag cycles after its commit at the earliest
 function automatic int_queue_t late_offers(int lines, int first_late);
@@ -226,10 +273,11 @@ task automatic test_late_lines();
   chan_program prog;
   int          first_late;
   int          split;
-  int          widths[2];
+  int          widths[3];
   int          only_form;
   int          only_lag;
   int          only_spread;
+  string       form_names[3] = '{"records late", "set-up late", "drawn mix late"};
 
   // One case alone with +LATE_FORM, +LATE_LAG and +LATE_SPREAD
   if (!$value$plusargs("LATE_FORM=%d", only_form)) only_form = -1;
@@ -237,34 +285,35 @@ task automatic test_late_lines();
   if (!$value$plusargs("LATE_SPREAD=%d", only_spread)) only_spread = -1;
   full_rate   = 1'b1;
   start_delay = 60;
-  widths      = '{(MAX_PORT_W < 32) ? MAX_PORT_W : 32, (MAX_PORT_W < 8) ? MAX_PORT_W : 8};
-  for (int form = 0; form < 2; form++) begin
+  widths      = '{(MAX_PORT_W < 32) ? MAX_PORT_W : 32, (MAX_PORT_W < 8) ? MAX_PORT_W : 8,
+                  (MAX_PORT_W < 21) ? MAX_PORT_W : 21};
+  for (int form = 0; form < 3; form++) begin
     for (int divide = 2; divide <= 3; divide++) begin
       for (int lag = 0; lag <= 4; lag++) begin
-        for (int spread = 0; spread <= 8; spread++) begin
+        for (int spread = 0; spread <= ((form == 2) ? 19 : 8); spread++) begin
           if ((only_form >= 0 && form != only_form) || (only_lag >= 0 && lag != only_lag)
               || (only_spread >= 0 && spread != only_spread)) begin
             continue;
           end
           if (form == 0) prog = late_record_program(widths[0], divide, first_late);
-          else prog = late_setup_program(widths[1], divide, first_late);
+          else if (form == 1) prog = late_setup_program(widths[1], divide, first_late);
+          else prog = late_mixed_program(widths[2], divide, first_late);
           line_lag = lag;
 
-          // All late lines at once, or the first of them spread cycles early
-          split = (spread == 0) ? prog.num_lines() : first_late + 1;
-          commit_plan_cycle.push_back(LATE_COMMIT_AT - spread);
+          // All late lines at once, or the first of them spread cycles early;
+          // the drawn mixes commit theirs at once
+          split = (spread == 0 || form == 2) ? prog.num_lines() : first_late + 1;
+          commit_plan_cycle.push_back(LATE_COMMIT_AT - ((form == 2) ? 0 : spread));
           commit_plan_lines.push_back(split);
           commit_plan_cycle.push_back(LATE_COMMIT_AT);
           commit_plan_lines.push_back(prog.num_lines());
           late_run(prog, first_late, $sformatf(
-                   "%s, W %0d, D %0d, lag %0d, first late line %0d cycles early",
-                   (form == 0) ? "records late" : "set-up late", widths[form], divide, lag,
-                   spread));
+                   "%s, W %0d, D %0d, lag %0d, %s %0d", form_names[form], widths[form], divide,
+                   lag, (form == 2) ? "draw" : "first late line early by", spread));
         end
       end
     end
-    $display("late_lines: %s done, %0d programs, %0d errors",
-             (form == 0) ? "records behind PATTERN B" : "set-up behind PATTERN B", late_programs,
+    $display("late_lines: %s done, %0d programs, %0d errors", form_names[form], late_programs,
              model.errors + stream_errors + late_errors);
   end
   line_lag    = 0;
