@@ -88,15 +88,14 @@ Design
   fell from +257.9 ps to +50.3 ps (+140.8 ps in the path report). The full
   build was not synthesized with this change.
 * A commit holds the releases only when it finds the interpreter holding
-  every earlier line. A commit that comes while the interpreter's buffer
-  holds three lines it has not decoded holds nothing, so a release that it
-  lets go can reach the port engine while the decode is up to three lines
-  short of the new ones. The interpreter can then decode no more than a line
-  a cycle, which keeps ahead of every SHIFT at D ≥ 2, but no test builds
-  this case: ``chanpath_late_lines`` commits only at the front, and
-  ``chanpath_random`` still plans the step behind a PATTERN under slowly
-  committed lines, and its first record, from the cycles in which the
-  interpreter showed them.
+  every earlier line. A commit that comes while earlier committed lines
+  still wait outside the interpreter, because its buffer is full or they are
+  on their way from the ring, holds nothing. The lines of such a commit lie
+  behind those, and the interpreter takes up to a line a cycle, which keeps
+  ahead of every SHIFT at D ≥ 2, but no test builds this case:
+  ``chanpath_late_lines`` commits only at the front, and ``chanpath_random``
+  still plans the step behind a PATTERN under slowly committed lines, and
+  its first record, from the cycles in which the interpreter showed them.
 * Every release that a commit at the front holds waits until the decode
   waits for room, waits for a line that is not committed, or has stopped,
   even where the new lines hold nothing that the pattern needs soon (an END
