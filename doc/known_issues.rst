@@ -45,12 +45,15 @@ Design
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the
   PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
-  delays a step due before t + 4. ``chanpath_lone_commit`` checks this with
-  the commit of the last line swept from 4 cycles before to 30 cycles after
-  the decode. In that sweep the last commit that costs no cycle came at
-  least one cycle after the decode, so the case in which the step behind is
-  due four cycles after the decode was not reached, and the sweep passes on
-  the RTL without the direct release too. ``chanpath_lone_bounds`` is the
+  delays a step due before t + 4, and a commit that finds the interpreter
+  holding every earlier line holds the release until the decode has caught
+  up. ``chanpath_lone_commit`` checks this with the commit of the last line
+  swept from 4 cycles before to 30 cycles after the decode, its releases
+  walked by the decode budget. Such a commit holds the release until the
+  interpreter has decoded the END behind it, so in that sweep the last
+  commit that costs no cycle came between five cycles before and eleven
+  cycles after the decode. The sweep was not run on the RTL without the
+  direct release since the hold was added. ``chanpath_lone_bounds`` is the
   test that fails without it.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
@@ -84,14 +87,32 @@ Design
   interpreter's decode into its ready count, and the estimate's worst slack
   fell from +257.9 ps to +50.3 ps (+140.8 ps in the path report). The full
   build was not synthesized with this change.
-* When lines are committed slowly, the line of the step behind a PATTERN
-  can be committed in the cycle in which the PATTERN's start rule starts to
-  hold, and the specification does not say in which cycle that step is then
-  decoded. An illegal instruction there ends the job a cycle after the
-  boundary rule's cycle, as in release 1.2, and a SHIFT waits a cycle for its
-  first record. ``chanpath_random`` plans such steps and their first records
-  from the cycles in which the interpreter showed them, so it checks the
-  port engine's wait there, not the decode time.
+* A commit holds the releases only when it finds the interpreter holding
+  every earlier line. A commit that comes while earlier committed lines
+  still wait outside the interpreter, because its buffer is full or they are
+  on their way from the ring, holds nothing. The lines of such a commit lie
+  behind those, and the interpreter takes up to a line a cycle, which keeps
+  ahead of every SHIFT at D ≥ 2, but no test builds this case:
+  ``chanpath_late_lines`` commits only at the front, and ``chanpath_random``
+  still plans the step behind a PATTERN under slowly committed lines, and
+  its first record, from the cycles in which the interpreter showed them.
+* Every release that a commit at the front holds waits until the decode
+  waits for room, waits for a line that is not committed, or has stopped,
+  even where the new lines hold nothing that the pattern needs soon (an END
+  behind a long step, for example). Such a release therefore costs more
+  boundary wait cycles than the start rule alone would give.
+* The hold adds compares of the lines taken with the committed count of
+  this and the last cycle in front of the release register, and a flop fed
+  by registers and the cursor's advance. In the synthesis of the chan block
+  (the synthesis step of ``make pnr``) the worst slack went from +83.8 ps in
+  the estimate and +14.6 ps in the path report to +182.0 ps and +200.1 ps.
+  Earlier forms of the hold that read the decode's room conditions gave
+  -15.6 ps to -75.6 ps in the path report, on the count of the step queue
+  from ``verify_exit_i``, and small edits of the final form moved that path
+  between -60.4 ps and -4.2 ps, so the chan block's margin on this path
+  swings by about 100 ps with unrelated structure. The full build was not
+  synthesized with the hold, so its effect on the +11.6 ps of the full build
+  is not known.
 * Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
   path from the timer through the timed VERIFY entry and the pass exit into
   the interpreter, and by +104.5 ps in the path report (``make synth``).
@@ -136,7 +157,7 @@ Verification
 ------------
 
 * One branch of the RTL is not taken in ``make coverage``: the ``else`` of
-  the test at ``rtl/sgi_interp_out.sv`` line 337, in which a PATTERN is
+  the test at ``rtl/sgi_interp_out.sv`` line 362, in which a PATTERN is
   pushed before the first timed step in the cycle in which a held boundary
   is released. A coverage run after the maintenance of release 1.5 took
   it. Which change of release 1.6 moved it out of reach has not been
@@ -146,6 +167,19 @@ Verification
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
   is the part still running is not placed.
+* The decode budget (``dv/tb/sgi_budget.svh``) ends the hold of a commit
+  at the front with the waits of steps, records, SHIFT pushes and POLLs for
+  room and with END, and takes the lines to be in hand in every such wait.
+  It does not model a wait for a line that is not committed, nor the waits
+  of an LBIST block, so a test that gives it such commits must keep to
+  programs in which neither ends the hold and the lines arrive before the
+  room waits that end it. ``chanpath_late_lines`` does.
+* ``tb_sgi_interp`` finds each commit at the front itself and checks that
+  it starts a hold, but takes the end of the hold from the interpreter, so
+  the unit bench does not check that end. ``chanpath_late_lines`` checks it
+  to the cycle against the decode budget, and ``chanpath_lone_commit``
+  takes the cycle in which each line was handed over and the first cycle
+  of ready from what it saw at the interpreter's ports.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did

@@ -191,6 +191,12 @@ module sgi_interp
   logic                                         rel_room;
   logic                                         rel_holds;
 
+  // Catch-up of the decode behind a commit
+  logic                                         commit_front;
+  logic                                         lines_in_hand;
+  logic                                         issue_idle;
+  logic                                         caught_up;
+
   // Check the CRC in a run with MODE.CRC_EN set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,7 +249,9 @@ module sgi_interp
       .pattern_lines_i    (pattern_lines),
       .rel_lines_o        (rel_lines),
       .rel_level_o        (rel_level),
-      .rel_holds_o        (rel_holds)
+      .rel_holds_o        (rel_holds),
+      .commit_front_o     (commit_front),
+      .lines_in_hand_o    (lines_in_hand)
   );
 
   // Select the words at the cursor
@@ -394,6 +402,12 @@ module sgi_interp
 
   // Take words at the cursor
   assign advance = decode_fire || seed_fire || poll_fire || lbist_window_fire || rec_fire;
+
+  // Tell the release whether the decode has caught up with its lines
+  // It has once it stops, or takes no words while it holds every committed
+  // line or a full buffer and nothing but room holds it. Apart from advance
+  // every term is a register, so the decode paths gain one load.
+  assign caught_up = (seq_q == SEQ_STOP) || (!advance && issue_idle && lines_in_hand);
 
   // Step the sequencer
   always_comb begin
@@ -612,6 +626,9 @@ module sgi_interp
       .rel_lines_i        (rel_lines),
       .rel_level_i        (rel_level),
       .rel_holds_i        (rel_holds),
+      .commit_front_i     (commit_front),
+      .caught_up_i        (caught_up),
+      .idle_o             (issue_idle),
       .step_valid_o       (step_valid_o),
       .step_o             (step_o),
       .step_ready_i       (step_ready_i),

@@ -111,6 +111,11 @@ module sgi_interp_issue
     input logic    [REL_W-1:0] rel_level_i,
     input logic                rel_holds_i,
 
+    // Catch-up of the decode behind a commit
+    input  logic commit_front_i,
+    input  logic caught_up_i,
+    output logic idle_o,
+
     // Port engine and compare side
     output logic        step_valid_o,
     output step_t       step_o,
@@ -297,6 +302,12 @@ module sgi_interp_issue
   assign rec_have   = ((rec_bits_q == '0) || have_first_i)
                       && ((rec_sum <= SUM_W'(AXI_DATA_W)) || have_second_i);
   assign rec_fire = recording_i && !out_busy && rec_credit && rec_have;
+
+  // Report whether only room holds the issue side
+  // A SHIFT whose length check is still running, a drain, and an LBIST block
+  // with room all go on without the cursor, so they count as busy.
+  assign idle_o = !out_busy && (!shift_pending_q || !step_room)
+                  && (!lbist_turn_i || !(step_room && rec_credit));
 
   // Take the window word of an LBIST block
   assign lbist_window_fire = lbist_turn_i && lbist_window_wait && !out_busy && have_first_i;
@@ -608,6 +619,8 @@ module sgi_interp_issue
       .rel_level_i      (rel_level_i),
       .rel_holds_i      (rel_holds_i),
       .rel_room_o       (rel_room_o),
+      .commit_front_i   (commit_front_i),
+      .caught_up_i      (caught_up_i),
       .step_valid_o     (step_valid_o),
       .step_o           (step_o),
       .step_ready_i     (step_ready_i),
