@@ -20,6 +20,20 @@ class sgi_wr_burst;
   longint        b_cycle;
 endclass
 
+// Lines from first to last (line addresses, byte address / 16), answered after latency cycles
+class sgi_late_range;
+  bit     [35:0] first;
+  bit     [35:0] last;
+  int            latency;
+  int            bursts;
+
+  function new(bit [35:0] first, bit [35:0] last, int latency);
+    this.first   = first;
+    this.last    = last;
+    this.latency = latency;
+  endfunction
+endclass
+
 // One read beat as accepted by the block
 typedef struct {
   longint    cycle;
@@ -49,6 +63,8 @@ class sgi_axi_mem;
   // No R beat on the bus from rd_stall_first to rd_stall_last
   longint                    rd_stall_first                   = -1;
   longint                    rd_stall_last                    = -1;
+  // Latency of the read bursts that touch a line range, in place of the random one
+  sgi_late_range             late_ranges        [$];
   // Write timing
   int                        awready_pct                      = 80;
   int                        wready_pct                       = 80;
@@ -182,6 +198,7 @@ class sgi_axi_mem;
       burst.accept_cycle = n;
       burst.ready_cycle = n + urand(lat_min, lat_max);
       burst.index = ar_count++;
+      late_latency(burst, n);
       last_byte = vif.araddr + 40'(16 * (burst.len + 1) - 1);
       sgi_report::check(vif.araddr[3:0] == 0, name, $sformatf(
                         "ARADDR %h not 16-byte aligned", vif.araddr));
@@ -202,6 +219,26 @@ class sgi_axi_mem;
       ar_log.push_back('{n, burst.addr, burst.len, burst.id});
       if (rd_pending.size() > outstanding_rd_max) outstanding_rd_max = rd_pending.size();
     end
+  endfunction
+
+  // A burst that touches a late range takes the longest latency of those ranges
+  local function void late_latency(sgi_rd_burst burst, longint n);
+    bit [35:0] first = burst.addr[39:4];
+    bit [35:0] last = first + 36'(burst.len);
+    int        latency = -1;
+    foreach (late_ranges[i]) begin
+      if (first <= late_ranges[i].last && last >= late_ranges[i].first) begin
+        late_ranges[i].bursts++;
+        if (late_ranges[i].latency > latency) latency = late_ranges[i].latency;
+      end
+    end
+    if (latency >= 0) burst.ready_cycle = n + latency;
+  endfunction
+
+  function sgi_late_range add_late_range(bit [35:0] first, bit [35:0] last, int latency);
+    sgi_late_range range = new(first, last, latency);
+    late_ranges.push_back(range);
+    return range;
   endfunction
 
   local function void read_data(longint n);
