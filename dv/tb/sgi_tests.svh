@@ -44,6 +44,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_boundary test = new(env, name);
       return test;
     end
+    "refill_records", "refill_steps", "refill_random": begin
+      sgi_test_boundary_refill test = new(env, name);
+      return test;
+    end
     "dcmp_follow", "dcmp_first_step", "dcmp_boundary", "dcmp_illegal", "dcmp_abort",
         "dcmp_isolation", "dcmp_boundary_wait": begin
       sgi_test_dcmp test = new(env, name);
