@@ -123,9 +123,32 @@ Design
   counter costs 165 more (8,149 against 7,984 in the synthesis of the chan
   block).
 
+* The line count L_p of a PATTERN ends with the line that holds the next
+  PATTERN word, not its line-count word. A PATTERN on the last word of a
+  line therefore has its line-count word in a line that no release in front
+  of it covers, and if the refill of that line is late the PATTERN is not
+  decoded when its boundary is due, so the job ends with UNDERRUN although
+  the program is within the decode budget. ``top_refill_random`` ran into
+  this on its first seeds and now moves such PATTERNs off the last word of
+  the line with a SELECT 0.
+
 Verification
 ------------
 
+* The refill tests (``top_refill_records``, ``top_refill_steps`` and their
+  small-build entries) bound the wait at the late PATTERN from below only:
+  the step behind it may begin no earlier than four cycles after the first
+  cycle in which its lines are committed, and BWAIT_COUNT must equal the
+  delay of that step against the schedule without waits. The hold of a
+  release behind a commit ends when the interpreter waits or stops, which
+  the pins do not show, so a release held longer than the specification
+  allows is not caught.
+* ``top_small_refill_records`` and the two ``top_small_refill_random``
+  entries pass on the release 1.6 RTL without the release hold. A record of
+  the small build carries at most 12 bits, so record 1 always lies in the
+  first data word of its SHIFT and comes late only together with record 0,
+  which the rule for the first record already covers. The full-build
+  entries and ``top_small_refill_steps`` fail on that RTL.
 * One branch of the RTL is not taken in ``make coverage``: the ``else`` of
   the test at ``rtl/sgi_interp_out.sv`` line 337, in which a PATTERN is
   pushed before the first timed step in the cycle in which a held boundary

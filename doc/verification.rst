@@ -27,7 +27,9 @@ AXI memory         Sparse memory of 128-bit lines. Read latency is drawn per
                    IDs return in any order with their beats interleaved, and
                    a SLVERR or DECERR can be placed on a line or a burst. The
                    write side has random back-pressure on AW and W, a random
-                   B delay and B error injection.
+                   B delay and B error injection. A test can give a range of
+                   lines its own latency, which every read burst that
+                   touches the range then takes.
 Wrapper model      One per channel, driven by the pins. It holds a WIR with
                    the core's own length and opcodes, WBY, a WBR and the
                    core's scan chains. It shifts and captures on a rising
@@ -379,6 +381,52 @@ long_runs           Runs of 256, 300, 511, 1,000 and 1,300 PATTERNs with no
                     (``top_small_long_runs``). On the RTL that split a run
                     into entries of 255, 12 of the 21 programs waited 1 to 7
                     cycles in both builds.
+refill_records      A pattern whose last lines are refilled about 2,000 to
+                    4,000 cycles late, with reads otherwise answered in 20
+                    cycles and START_LEVEL 48. IDLE 6 words with a PATTERN
+                    every 31 lines lead to a PATTERN with L_p = 5 in the last
+                    two words of line 94, followed by a SHIFT of 6 cycles at
+                    W = 32 and D = 2 with streamed stimulus and expected
+                    data, a CAPTURE and END. A 4 KB boundary places the
+                    start of the late burst at the SHIFT's line, at record
+                    1, 3 or 5, inside or in front of record 0, and at record
+                    1 of W = 24 and record 2 of W = 16 (25 cases). Each job
+                    must end DONE with the reference model's signature and
+                    verdict and no UNDERRUN, show every shift period on the
+                    pins, and begin the step behind the PATTERN no earlier
+                    than four cycles after the first cycle in which the late
+                    lines are committed (four cycles after their last R
+                    beat). BWAIT_COUNT must equal the wait cycles on the pins
+                    and the delay of that step against the schedule without
+                    waits. The small build runs the case scaled to its ring
+                    and port (``top_small_refill_records``). On the release
+                    1.6 RTL 7 of the 25 cases ended with UNDERRUN in the
+                    first cycle of shift period 1, the worked case among
+                    them, while the small build's 9 cases, whose records are
+                    too narrow to leave record 1 behind record 0, passed.
+refill_steps        The same lead-in with DCMP, SELECT, PORT (W = 8, D = 2 or
+                    3) and CAPTURE behind the PATTERN, then the SHIFT, late
+                    from the first or the second line behind it (12 cases,
+                    W = 4 in the small build). The CAPTURE must wait at the
+                    boundary and run, and the SHIFT behind it must run to
+                    DONE. On the release 1.6 RTL every case of both builds
+                    ended with UNDERRUN in the first cycle of the SHIFT.
+refill_random       Random programs at D = 2 on 1 to 32 lanes in every
+                    resolution, longer than the ring, each within the decode
+                    budget and with every L_p within START_LEVEL, on all
+                    channels at once. One to three refill bursts of each job
+                    are answered 200 to 3,000 cycles late, and for half of
+                    the jobs a 4 KB boundary starts the late burst at the
+                    second record of a SHIFT behind a PATTERN. Every job
+                    must end as the reference model predicts with no
+                    UNDERRUN and BWAIT_COUNT equal to the wait cycles on the
+                    pins. A PATTERN on the last word of a line is moved with
+                    a SELECT 0, because its line count word lies outside the
+                    lines of the pattern in front and a late refill of that
+                    word may end the job with UNDERRUN. On the release 1.6
+                    RTL 4, 4 and 7 of the 48 jobs of seeds 1, 2 and 3
+                    underran 7 to 9 cycles after a refill committed. The two
+                    small-build seeds passed there.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
