@@ -139,10 +139,10 @@ Verification
   small-build entries) bound the wait at the late PATTERN from below only:
   the step behind it may begin no earlier than four cycles after the first
   cycle in which its lines are committed, and BWAIT_COUNT must equal the
-  delay of that step against the schedule without waits. The hold of a
-  release behind a commit ends when the interpreter waits or stops, which
-  the pins do not show, so a release held longer than the specification
-  allows is not caught.
+  delay of that step against the schedule without waits. When the release
+  comes after that depends on how far the interpreter has decoded the late
+  lines, which the pins do not show, so a release held longer than the
+  specification allows is not caught.
 * ``top_small_refill_records`` and the two ``top_small_refill_random``
   entries pass on the release 1.6 RTL without the release hold. A record of
   the small build carries at most 12 bits, so record 1 always lies in the
