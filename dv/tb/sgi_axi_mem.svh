@@ -20,6 +20,20 @@ class sgi_wr_burst;
   longint        b_cycle;
 endclass
 
+// Lines from first to last (line addresses, byte address / 16), answered after latency cycles
+class sgi_late_range;
+  bit     [35:0] first;
+  bit     [35:0] last;
+  int            latency;
+  int            bursts;
+
+  function new(bit [35:0] first, bit [35:0] last, int latency);
+    this.first   = first;
+    this.last    = last;
+    this.latency = latency;
+  endfunction
+endclass
+
 // One read beat as accepted by the block
 typedef struct {
   longint    cycle;
@@ -52,6 +66,8 @@ class sgi_axi_mem;
   // No R beat of one of these lines before the cycle given for it; the beats in front of it
   // in its burst go out as usual
   longint                    rd_hold_line[bit         [35:0]];
+  // Latency of the read bursts that touch a line range, in place of the random one
+  sgi_late_range             late_ranges        [$];
   // Write timing
   int                        awready_pct                      = 80;
   int                        wready_pct                       = 80;
@@ -185,6 +201,7 @@ class sgi_axi_mem;
       burst.accept_cycle = n;
       burst.ready_cycle = n + urand(lat_min, lat_max);
       burst.index = ar_count++;
+      late_latency(burst, n);
       last_byte = vif.araddr + 40'(16 * (burst.len + 1) - 1);
       sgi_report::check(vif.araddr[3:0] == 0, name, $sformatf(
                         "ARADDR %h not 16-byte aligned", vif.araddr));
@@ -210,6 +227,26 @@ class sgi_axi_mem;
   local function bit held(sgi_rd_burst burst, longint cycle);
     bit [39:0] addr = burst.addr + 40'(16 * burst.beat);
     return rd_hold_line.exists(addr[39:4]) && rd_hold_line[addr[39:4]] > cycle;
+  endfunction
+
+  // A burst that touches a late range takes the longest latency of those ranges
+  local function void late_latency(sgi_rd_burst burst, longint n);
+    bit [35:0] first = burst.addr[39:4];
+    bit [35:0] last = first + 36'(burst.len);
+    int        latency = -1;
+    foreach (late_ranges[i]) begin
+      if (first <= late_ranges[i].last && last >= late_ranges[i].first) begin
+        late_ranges[i].bursts++;
+        if (late_ranges[i].latency > latency) latency = late_ranges[i].latency;
+      end
+    end
+    if (latency >= 0) burst.ready_cycle = n + latency;
+  endfunction
+
+  function sgi_late_range add_late_range(bit [35:0] first, bit [35:0] last, int latency);
+    sgi_late_range range = new(first, last, latency);
+    late_ranges.push_back(range);
+    return range;
   endfunction
 
   local function void read_data(longint n);
