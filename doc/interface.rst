@@ -1275,6 +1275,10 @@ PATTERN
    Marks a pattern boundary, sets the pattern index reported with
    failures, and gives L_p, the lines from the line holding this PATTERN
    word up to and including the line holding the next PATTERN or END word.
+   Note that a release covers only these lines. When the next PATTERN word
+   is the last word of its line, its line-count word lies in the line after
+   them, so give L_p one more line there to keep that PATTERN in time when
+   the refill of that line is late.
 MISR
    Loads the MISR taps and seeds the signature, in order with the
    responses: every earlier response has been compacted before it.

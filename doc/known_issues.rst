@@ -154,13 +154,16 @@ Design
   block).
 
 * The line count L_p of a PATTERN ends with the line that holds the next
-  PATTERN word, not its line-count word. A PATTERN on the last word of a
-  line therefore has its line-count word in a line that no release in front
-  of it covers, and if the refill of that line is late the PATTERN is not
-  decoded when its boundary is due, so the job ends with UNDERRUN although
-  the program is within the decode budget. ``top_refill_random`` ran into
-  this on its first seeds and now moves such PATTERNs off the last word of
-  the line with a SELECT 0.
+  PATTERN word, not its line-count word, and the interpreter cannot tell
+  where that word lies. A PATTERN on the last word of a line therefore has
+  its line-count word in a line that no release in front of it covers,
+  unless the program gives L_p one more line as the interface specification
+  advises. If the refill of that line is late, the PATTERN is not decoded
+  when its boundary is due and the job ends with UNDERRUN. The program
+  generators of the testbench and of ``dv/scripts`` keep the plain count,
+  so ``top_refill_random`` moves such PATTERNs off the last word of the
+  line with a SELECT 0. No other test places a late refill there on
+  purpose.
 
 Verification
 ------------
