@@ -120,7 +120,8 @@ severity, what was done about it, and the test or run that covers it.
      - An ABORT write clears TIMED_EN in every state; a one-shot clears it
        on entry to WAIT; a periodic occurrence that ends without dispatch
        advances START_TIME.
-     - regs_random, sched_random, sched_period_ctrl, top_r2_abort_timed
+     - regs_random, sched_random, sched_period_ctrl, top_r2_abort_timed,
+       top_periodic_abort
    * - R2-3
      - high
      - Launch-off-shift could not work, because nothing switched the shift
@@ -482,3 +483,84 @@ The review found the LBIST step rate within the decode account (three
 entries for every four-cycle pattern at L = 1 and D = 2), the PRPG step
 and the three-input phase shifter within the clock, and the ILLEGAL_INSTR
 list complete.
+
+Maintenance of release 1.6
+==========================
+
+Release 1.6 left three faults in the RTL, two assertions that fired on
+legal input, and constraints that timed less than the requirements ask.
+They are fixed as follows (R5 rows). For R5-1 to R5-3 the release 1.6
+design was run with the new tests, and they fail on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 36 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R5-1
+     - high
+     - A PATTERN was released on the lines committed to the ring, and the
+       step behind it began four cycles later, but a line committed in the
+       release cycle reaches the decode only some cycles later. With W =
+       32, D = 2 and a SHIFT whose records 1 to 5 came in a burst answered
+       4,000 cycles late, the SHIFT began four cycles after the release
+       and the job ended with UNDERRUN in its second period, although the
+       program was within the decode budget.
+     - A commit that finds the interpreter holding every earlier line
+       holds the releases until the decode has caught up with it (it waits
+       for room, for a line not yet committed, or has stopped). The
+       interface specification gives the hold in Pattern boundaries.
+     - chanpath_late_lines, top_refill_records, top_refill_steps,
+       top_refill_random, top_small_refill_steps. On the release 1.6
+       design 7 of the 25 cases of top_refill_records, all 12 of
+       top_refill_steps and 4 to 7 of the 48 jobs of each
+       top_refill_random seed end with UNDERRUN.
+   * - R5-2
+     - medium
+     - A periodic occurrence aborted by a CTRL write of 0x2 in PREP or
+       ARMED ended ABORTED with START_TIME unchanged, because the advance at
+       its end read CTRL.PERIODIC, which the ABORT write had cleared. A
+       re-armed job then missed its start.
+     - The scheduler keeps whether an occurrence is periodic from the
+       cycle of its timed entry, and a CTRL write changes TIMED_EN and
+       PERIODIC for later occurrences only.
+     - sched_period_ctrl, top_periodic_abort, top_small_periodic_abort
+   * - R5-3
+     - medium
+     - verify_start_apart_a fired when a job with CRC_EN left VERIFY in its
+       first cycle (START and ABORT in one CTRL write, or a timed entry with
+       START_TIME already reached), and fast_is_exact_a fired when a flush
+       met the last stage of a SHIFT's length check. Both stopped the
+       simulation of legal input. In the first case CRC_RESULT was also
+       cleared when the program sized before was empty.
+     - The assertions leave out exactly the cycles in which the flush
+       meets the start or the check. New assertions state that a start and
+       a flush in one cycle leave nothing running for the channel.
+       CRC_RESULT changes only with the result of a pass.
+     - interp_crc_entry_exit, interp_crc_empty_run, interp_flush_check,
+       chanpath_check_flush, top_crc_entry_exit, top_lbist_window_sweep
+   * - R5-4
+     - medium
+     - The WRCK clock was created on the wrck_o port, so no output delay
+       reached that port and the loop of WRCK out and the response back
+       within one clk_i period at D = 2 was not constrained. No port had a
+       drive or a load, and the clock had no uncertainty.
+     - WRCK is generated on the output pin of its register and wrck_o is
+       timed as data. The interface specification gives the loop budget,
+       and the ports are constrained to it. Every port group has a drive or
+       transition and a load, and the clocks a setup and a hold
+       uncertainty, each with its reason.
+     - make synth, make pnr (see the implementation document)
+   * - R5-5
+     - low
+     - A PATTERN on the last word of a line has its line-count word in the
+       line after the L_p lines that the release in front of it covers, so
+       a late refill of that line ends the job with UNDERRUN.
+     - The interface specification advises one more line in L_p there.
+       The interpreter cannot tell where the next PATTERN word lies, so the
+       RTL is unchanged and the point is listed in the known issues.
+     - top_refill_random (moves such PATTERNs off the line end)
