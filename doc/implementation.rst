@@ -119,19 +119,55 @@ Constraints
 ===========
 
 One SDC file constrains every block. It names no port of one block alone,
-so that each block gets every constraint that applies to it.
+so that each block gets every constraint that applies to it. Loads are in
+fF and delays in ps, and every input and output delay is given against
+``clk_i``.
 
 ===================== ========================================================
 Item                  Constraint
 ===================== ========================================================
 ``clk_i``             3125 ps
-``wrck_o``            Generated clock, ``clk_i`` divided by 2, the fastest
-                      divide, on every WRCK output (``wrck_o[c]`` of the
-                      small top, ``wrck_o`` of the channel)
-Inputs                Input delay of 1250 ps maximum (40%) and 156 ps minimum
-                      (5%), on every input but ``clk_i``
-Outputs               Output delay of 1250 ps maximum (40%) and 0 ps minimum,
-                      on every output
+Clock uncertainty     80 ps for setup (40 ps of PLL jitter and 40 ps of
+                      skew), 40 ps for hold (skew only, because hold launches
+                      and captures on one edge), on ``clk_i`` and every WRCK.
+                      Synthesis times ideal clocks and cannot see the skew.
+                      After clock tree synthesis the skew is timed as well,
+                      and the 40 ps stay as margin for the variation between
+                      launch and capture branches.
+WRCK                  Generated clock, ``clk_i`` divided by 2, the fastest
+                      divide, on the output pin of each register ``wrck_q``
+                      (``wrck[c]`` in the small top, ``wrck`` in the
+                      channel). The ``wrck_o`` port is timed as data against
+                      ``clk_i``.
+Wrapper outputs       Output delay of 2500 ps maximum and 0 ps minimum, so
+(``wrck_o``,          that each leaves within 625 ps of the ``clk_i`` edge.
+``wrstn_o``, strobes, This is the controller's part of the WRCK loop budget
+``wsi_o``, ``wpi_o``) of the interface specification (WRCK phases). Load 20
+and ``dcmp_o``        fF, the first repeated segment of a route to a core
+                      (about 100 um of wire) and the repeater's input.
+Wrapper inputs        Input delay of 2125 ps maximum (the controller's
+(``wso_i``,           output part and the wrapper's part of the loop) and
+``wpo_i``)            0 ps minimum, because the response can change as soon
+                      as WRCK falls. Input transition 80 ps, the edge of the
+                      last repeater of the route back from the core.
+OCC                   Input delay of 1250 ps maximum (40%) and 156 ps
+                      minimum (5%), output delay of 1250 ps maximum (40%)
+                      and 0 ps minimum. Load 20 fF and input transition
+                      80 ps, because the clock controllers sit at the cores.
+APB, PRM              Input and output delays as OCC. Inputs driven by
+                      ``BUFx2_ASAP7_75t_R``, as slow control paths of the
+                      SoC. Load 10 fF, a route of about 50 um and a few pins.
+AXI read and write    Input and output delays as OCC. Inputs driven by
+                      ``BUFx4_ASAP7_75t_R``, the port buffers of the
+                      interconnect. Load 10 fF.
+``irq_o``             Output delays as OCC, load 10 fF.
+``rst_ni``            Input delays as OCC. Driven by ``BUFx4_ASAP7_75t_R``,
+                      the end of the SoC's reset tree (in the fetch and
+                      channel blocks, the buffers behind the reset
+                      synchronizer of ``sgi_top``).
+Ports between units   Input and output delays as OCC. Inputs driven by
+(fetch and channel    ``BUFx2_ASAP7_75t_R``, a small cell of the unit on the
+blocks)               other side, and load 10 fF.
 Exceptions            None
 ===================== ========================================================
 

@@ -817,8 +817,34 @@ D    L   H   WRCK rises in cycle k
 16   8   8   8
 ==== === === ========================
 
-The SDC declares each ``wrck_o`` as a clock generated from ``clk_i`` by the
-fastest divide, 2.
+At D = 2 the response to a WRCK fall is sampled on the next ``clk_i`` edge,
+so the whole loop has one ``clk_i`` period (3125 ps): ``wrck_o`` leaves the
+controller, the wrapper acts on the falling edge, and WSO or WPO returns to
+the register that samples it. The period is shared as follows, with all
+times counted from the ``clk_i`` edge at the controller's clock pin:
+
+================================================ ============ ============
+Part of the loop                                 Maximum      Minimum
+================================================ ============ ============
+Controller, ``clk_i`` edge to ``wrck_o`` and to  625 ps       0 ps
+every other wrapper output and ``dcmp_o``
+Wires to the core, WRCK fall to WSO or WPO in    1500 ps      0 ps
+the wrapper, and wires back
+Controller, ``wso_i`` and ``wpo_i`` to the       1000 ps      none
+sampling register, setup included
+================================================ ============ ============
+
+The clock uncertainty of ``clk_i`` is taken out of the two controller
+parts. Because the strobes, WSI and WPI leave in the same window as
+``wrck_o``, their skew to WRCK at the controller's ports is at most 625 ps,
+and each of them is stable for one ``clk_i`` period before and after the
+WRCK edge that uses it. The wrapper's setup and hold times and the skew of
+the routes to the core must fit in the remaining 2500 ps. A larger divide
+adds whole ``clk_i`` periods to every one of these margins.
+
+The SDC declares each WRCK as a clock generated from ``clk_i`` by the
+fastest divide, 2, on the output of the register that drives ``wrck_o``.
+The port itself keeps the minimum and maximum output delays of the table.
 
 Decompressor control
 --------------------
