@@ -102,8 +102,9 @@ module sgi_interp_intake
   // Line buffer
   logic [    BUF_LINES-1:0][AXI_DATA_W-1:0] buf_q;
   logic [    BUF_LINES-1:0][AXI_DATA_W-1:0] buf_shifted;
+  logic [    BUF_LINES-1:0][AXI_DATA_W-1:0] buf_held;
+  logic [    BUF_LINES-1:0][AXI_DATA_W-1:0] buf_popped;
   logic [  BUF_COUNT_W-1:0]                 buf_count_q;
-  logic [  BUF_COUNT_W-1:0]                 fill_slot;
   logic                                     line_take;
   logic                                     have_first;
   logic                                     have_second;
@@ -173,20 +174,23 @@ module sgi_interp_intake
   // Take lines into the buffer, or into the CRC alone in a pass
   assign line_ready_o = verify_i || (decoding_i && (buf_count_q != BUF_COUNT_W'(BUF_LINES)));
   assign line_take = line_valid_i && line_ready_o && !verify_i;
-  assign fill_slot = buf_count_q - BUF_COUNT_W'(line_pop);
   assign have_first = (buf_count_q != '0);
   assign have_second = (buf_count_q >= BUF_COUNT_W'(2));
   assign buf_shifted = {{AXI_DATA_W{1'b0}}, buf_q[BUF_LINES-1:1]};
   assign pair = {buf_q[1], buf_q[0]};
 
-  always_ff @(posedge clk_i) begin
+  // Form the next buffer with and without a pop, and let the pop select
+  // last, because it settles late behind the cursor's carry.
+  always_comb begin
     for (int i = 0; i < BUF_LINES; i++) begin
-      if (line_take && (fill_slot == BUF_COUNT_W'(i))) begin
-        buf_q[i] <= line_data_i;
-      end else if (line_pop) begin
-        buf_q[i] <= buf_shifted[i];
-      end
+      buf_held[i] = (line_take && (buf_count_q == BUF_COUNT_W'(i))) ? line_data_i : buf_q[i];
+      buf_popped[i] = (line_take && (buf_count_q == BUF_COUNT_W'(i + 1))) ? line_data_i
+                                                                          : buf_shifted[i];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    buf_q <= line_pop ? buf_popped : buf_held;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
