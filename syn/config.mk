@@ -58,6 +58,11 @@ export SGI_MACRO_HALO = $(MACRO_PLACE_HALO)
 export POST_PDN_TCL = $(SGI_ROOT)/syn/check_pdn.tcl
 export POST_FINAL_REPORT_TCL = $(SGI_ROOT)/syn/report_final.tcl
 
+# Repair hold to a slack of 20 ps. The last repair runs on
+# global-route wires, and after detailed routing the write data paths into
+# the RAM macros of the fetch block came out up to 12 ps short.
+export HOLD_SLACK_MARGIN = 20
+
 # Slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
