@@ -55,7 +55,12 @@ halo of 2 um (``MACRO_PLACE_HALO``). The power grid reaches them on M4 and
 M5. After the grid is built, ``syn/check_pdn.tcl`` checks that every shape
 of both supply nets is connected, and it stops the flow otherwise. At the
 end, ``syn/report_final.tcl`` writes the worst setup and hold slack of each
-corner and counts the cells that reach into a macro halo.
+corner, counts the cells that reach into a macro halo, and lists every
+timing endpoint (register data and asynchronous pins, outputs) that has no
+setup or no hold check. Endpoints driven by a tie cell have no path and are
+only counted. It also writes the worst minimum and maximum paths of
+``wrck_o``, of the wrapper responses and of the other wrapper outputs at
+each corner into ``6_wrapper_paths.rpt``.
 
 Running the flow
 ================
@@ -92,6 +97,8 @@ A block passes ``make pnr`` only if all of these hold:
   DRC violation;
 * the worst setup and hold slack is not negative at either corner, and no
   setup or hold violation is left;
+* every endpoint that is not tied to a constant has a setup and a hold
+  check;
 * the block places exactly its RAM macros (eight in ``fetch``, none in the
   others), with no cell inside a macro halo;
 * the routed netlist is proved equal to the RTL.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check a finished layout: routing, router DRC, macros, slack at both corners."""
+"""Check a finished layout: routing, router DRC, macros, slack at both corners, untimed endpoints."""
 
 import argparse
 import json
@@ -98,6 +98,31 @@ def check_corners(reports, faults, figures):
     figures["hold_bc"] = found.get(("BC", "hold"))
 
 
+def check_untimed(reports, faults, figures):
+    """Every endpoint but those tied to a constant must have a setup and a hold check."""
+    path = reports / "6_untimed.rpt"
+    if not path.exists():
+        faults.append(f"{path} is missing")
+        return
+    counts = {}
+    names = []
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"^(tied|untimed): (\d+)\s*$", line)
+        if match:
+            counts[match.group(1)] = int(match.group(2))
+        elif line.startswith("  ") and line.strip():
+            names.append(line.strip())
+        elif line.strip():
+            faults.append(f"unparsed line in {path.name}: {line.strip()}")
+    if set(counts) != {"tied", "untimed"}:
+        faults.append(f"{path.name} lacks the tied or the untimed count")
+        return
+    print(f"untimed endpoints: {counts['untimed']}, tied to a constant: {counts['tied']}")
+    figures["untimed"] = counts["untimed"]
+    if counts["untimed"]:
+        faults.append(f"{counts['untimed']} endpoints without a setup or hold check, first {names[:5]}")
+
+
 def check_routed(results, faults, figures):
     path = results / "6_final.def"
     if not path.exists():
@@ -190,6 +215,7 @@ def main():
         faults.append(f"the flow ended with status {args.flow_status}")
     check_metrics(Path(args.logs), faults, figures)
     check_corners(Path(args.reports), faults, figures)
+    check_untimed(Path(args.reports), faults, figures)
     check_routed(Path(args.results), faults, figures)
     check_macros(Path(args.reports), Path(args.results), args.macros, faults)
     if args.equivalence != "pass":

@@ -14,6 +14,58 @@ foreach corner $::env(CORNERS) {
 }
 close $slack_file
 
+# Count the endpoints that no check reaches, other than pins of a constant
+set untimed {}
+set tied 0
+foreach pin [concat [all_registers -data_pins] [all_registers -async_pins] [all_outputs]] {
+  if {[get_property $pin slack_max] < 1e20 && [get_property $pin slack_min] < 1e20} {
+    continue
+  }
+  set name [get_full_name $pin]
+  if {[string first / $name] < 0} {
+    set net [get_nets -quiet $name]
+  } else {
+    set net [get_nets -quiet -of_objects $pin]
+  }
+  set driver_cells [get_cells -quiet -of_objects \
+    [get_pins -quiet -of_objects $net -filter "direction == output"]]
+  if {[llength $driver_cells] == 1 && [string match TIE* [get_property $driver_cells ref_name]]} {
+    incr tied
+  } else {
+    lappend untimed $name
+  }
+}
+set untimed_file [open $::env(REPORTS_DIR)/6_untimed.rpt w]
+puts $untimed_file "tied: $tied"
+puts $untimed_file "untimed: [llength $untimed]"
+foreach name [lrange $untimed 0 49] {
+  puts $untimed_file "  $name"
+}
+close $untimed_file
+puts "report_final: [llength $untimed] endpoints untimed, $tied more tied to a constant"
+
+# Write the worst paths of the wrapper ports at each corner
+set wrapper_file $::env(REPORTS_DIR)/6_wrapper_paths.rpt
+set wrapper_groups [list \
+  [get_ports -quiet wrck_o*] [get_ports -quiet {wso_i* wpo_i*}] \
+  [get_ports -quiet {wrstn_o* selectwir_o* shiftwr_o* capturewr_o* updatewr_o* wsi_o* wpi_o* dcmp_o*}]]
+close [open $wrapper_file w]
+foreach corner $::env(CORNERS) {
+  lassign $wrapper_groups clock_ports response_ports strobe_ports
+  if {[llength $clock_ports]} {
+    report_checks -corner $corner -path_delay min_max -to $clock_ports \
+      -format full_clock_expanded >> $wrapper_file
+  }
+  if {[llength $response_ports]} {
+    report_checks -corner $corner -path_delay min_max -from $response_ports \
+      -format full_clock_expanded >> $wrapper_file
+  }
+  if {[llength $strobe_ports]} {
+    report_checks -corner $corner -path_delay min_max -to $strobe_ports \
+      -format full_clock_expanded >> $wrapper_file
+  }
+}
+
 # Find the macros and their boxes grown by the placement halo
 lassign $::env(SGI_MACRO_HALO) halo_x halo_y
 set halo_boxes {}
