@@ -22,7 +22,13 @@ set_clock_uncertainty -hold $skew [get_clocks clk_i]
 # on the register pin, not on the port, so that wrck_o keeps its own output
 # delays. Its divide is programmable from 2 to 16, and only the fastest (2)
 # is timed here.
-foreach wrck_reg [get_cells -quiet -hierarchical *wrck_q*] {
+# Stop when a register is renamed, because wrck_o would then be timed with
+# no WRCK clock at all.
+set wrck_regs [get_cells -quiet -hierarchical *wrck_q*]
+if {[llength $wrck_regs] != [llength [get_ports -quiet wrck_o*]]} {
+  error "found [llength $wrck_regs] WRCK registers for [llength [get_ports -quiet wrck_o*]] wrck_o ports"
+}
+foreach wrck_reg $wrck_regs {
   set wrck_pin [get_pins -of_objects $wrck_reg -filter "direction == output"]
   set wrck_name wrck
   if {[regexp {g_chan\[([0-9]+)\]} [get_full_name $wrck_reg] -> channel]} {
@@ -84,9 +90,9 @@ set_input_delay -clock clk_i -max [expr {$clk_period - $wrapper_in_budget}] $wra
 set_input_delay -clock clk_i -min 0 $wrapper_inputs
 
 # Drive of the inputs
-# Ports between units of sgi_top are driven by a small cell of the unit on
-# the other side. APB and PRM are slow control paths of the SoC, driven by
-# small cells as well.
+# Ports between units of sgi_top, in the fetch and channel blocks, are
+# driven by a small cell of the unit on the other side. The wrapper and OCC
+# inputs get an input transition instead (below).
 set core_input_names {}
 foreach port [concat $wrapper_inputs $occ_inputs] {
   lappend core_input_names [get_full_name $port]
@@ -98,6 +104,9 @@ foreach port $all_data_inputs {
   }
 }
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $cell_driven_inputs
+
+# APB and PRM are slow control paths of the SoC, driven by small cells.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $apb_inputs $prm_inputs]
 
 # The AXI buses leave the interconnect through its port buffers.
 set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $axi_inputs
@@ -112,9 +121,13 @@ set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $reset_inputs
 set_input_transition 80 [concat $wrapper_inputs $occ_inputs]
 
 # Loads of the outputs
-# A port between units, and the APB, AXI, PRM and interrupt outputs, see a
-# short route of about 50 um (8 fF) and a few pins.
+# A port between units sees a short route of about 50 um (8 fF) and a few
+# pins.
 set_load 10 [all_outputs]
+
+# The APB, AXI, PRM and interrupt outputs end at the interconnect, the
+# power and reset manager and the interrupt controller, beside the block.
+set_load 10 [concat $apb_outputs $axi_outputs $prm_outputs $irq_outputs]
 
 # Wrapper, decompressor and OCC outputs run to all sixteen cores. The SoC
 # repeats such a route, so the port sees its first segment of about 100 um
