@@ -50,8 +50,10 @@ as ``sgi_top`` ties each instance to its index, so that its fail records
 carry a real channel number. The units outside these blocks (register
 file, scheduler and fail log) are laid out only as part of the small top.
 
-The macros of the fetch block are placed by the flow's macro placer with a
-halo of 2 um (``MACRO_PLACE_HALO``). The power grid reaches them on M4 and
+The flow repairs hold to a slack of 20 ps (``HOLD_SLACK_MARGIN``), because
+its last repair runs on global-route wires and the detailed route makes
+some short paths faster. The macros of the fetch block are placed by the
+flow's macro placer with a halo of 2 um (``MACRO_PLACE_HALO``). The power grid reaches them on M4 and
 M5. After the grid is built, ``syn/check_pdn.tcl`` checks that every shape
 of both supply nets is connected, and it stops the flow otherwise. At the
 end, ``syn/report_final.tcl`` writes the worst setup and hold slack of each
@@ -194,64 +196,47 @@ or hold slack at 3125 ps.
 Full build
 ----------
 
+One run of ``make synth`` on 4 threads took 1 min 39 s of wall time, with
+a peak memory of 1.9 GB, while other jobs used the rest of the 8-core
+machine.
+
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       740,336                  ``synth``
-Cell area                                   119,745 um2, 46% in      ``synth``
+Cells                                       750,290                  ``synth``
+Cell area                                   120,857 um2, 46% in      ``synth``
                                             registers
-Flip-flops                                  173,616                  ``synth``
+Flip-flops                                  173,615                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +11.6 ps                 ``synth``
-Worst setup slack, path report              +69.6 ps                 ``synth``
+Worst setup slack, synthesis estimate       +8.8 ps                  ``synth``
+Worst setup slack, path report              +73.1 ps                 ``synth``
 =========================================== ======================== =========
 
-The path report estimates wires from the area. Its worst endpoint, and the
-worst paths of the estimate, are these:
+The path report estimates wires from the area. The estimate counts the
+delay of the clock tree that it expects at the launching registers, so the
+wrapper outputs, which must leave within 625 ps of the ``clk_i`` edge, are
+its worst paths. Its worst paths, and the worst endpoint of the path
+report, are these:
 
 =========== ==================================== ========================================= ========= =========
 Report      Start                                End                                       Slack     Target
 =========== ==================================== ========================================= ========= =========
-Estimate    ``u_faillog.error_q``                ``u_faillog.reserved_q[31]``              +11.6 ps  ``synth``
-Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[24]``                   +13.3 ps  ``synth``
-Estimate    ``u_regs.wdata_q[0]``                ``pslverr_o``                             +28.0 ps  ``synth``
-Estimate    ``u_interp.u_intake.cursor_q[5]``    ``u_interp.u_issue.u_out.run_mark_q[42]`` +46.3 ps  ``synth``
-            of every channel                     of the same channel
-Path report ``u_interp.cfg_q[8]`` of channel 4   ``u_interp.u_issue.product_q[29]`` of the +69.6 ps  ``synth``
+Estimate    ``u_wport.wpi_q[14]`` of channel 8   ``wpi_o[270]``                            +8.8 ps   ``synth``
+Estimate    ``u_sched.timer_lo_q[22]``           ``u_interp.u_issue.u_out.run_q[7]`` of    +20.5 ps  ``synth``
+                                                 channel 2
+Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[14]``                   +57.2 ps  ``synth``
+Path report ``u_interp.cfg_q[11]`` of channel 14 ``u_interp.u_issue.product_q[29]`` of the +73.1 ps  ``synth``
                                                  same channel
 =========== ==================================== ========================================= ========= =========
 
-The fail log path runs from the error flag through the arbitration of the
-records that move into the ring, and the move then flips the bits of the
-reserved count. The two register paths are the address decode of an APB
-read into the read data register and the refusal decision of an APB write,
-which reaches ``pslverr_o`` through the output delay of the port budget.
-The interpreter's estimate path runs from the cursor of its intake into the
-step that its output stage keeps as the mark of a run, and its path report
-endpoint is the multiply of a SHIFT's count by the port width.
-On the first synthesis of release 1.4 the path report was -5.4 ps, and
-after a first fix -79.6 ps, on paths from a START_TIME write through the
-timed entry compares of the scheduler into its start time registers and
-into the interpreter's line index. Synthesis had mapped the magnitude
-compares of the timer and START_TIME to ripple chains behind the write
-select, and the line index step to a ripple increment behind the late line
-pop. Each compare is now the carry out of a subtraction in a prefix tree,
-and the line index takes a sum formed ahead of the pop. On the first
-synthesis of release 1.5 the path report was -50.1 ps from the
-interpreter's cursor into the storage of its step queue, through the write
-enables of the whole queue. The FIFO now writes its free place at the write
-pointer in every cycle with room, and only the pointer waits for the push.
-On the first synthesis of release 1.3 the path report was -47.1 ps on the
-start time advance of the scheduler, a 64-bit prefix add. The advance now
-adds the low half alone and selects the high half or the high half plus
-one, which a register keeps, by the low half's carry. On the first
-synthesis of release 1.6 the path report was -81.0 ps on the same advance,
-from PERIOD through the low half's carry into the register that keeps the
-high half plus one, and the RTL now chooses both candidates of that
-register first and takes the carry as the last select. The margins are small,
-and they moved by tens of picoseconds between runs when unrelated RTL
-changed, so run ``make synth`` after every change of the RTL.
+The scheduler path runs from the timer through the timed entry compare into
+the step that the interpreter's output stage keeps as a run. The register
+path is the address decode of an APB read into the read data register, and
+the path report endpoint is the multiply of a SHIFT's count by the port
+width. The margins are small, and they have moved by tens of picoseconds
+between runs when unrelated RTL changed, so run ``make synth`` after every
+change of the RTL.
 
 Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
 bits at WC. Adds that follow a late select are therefore restructured in the
@@ -276,59 +261,62 @@ RTL:
   parallel-prefix adder from registers, and the reservation of the cycle
   only selects one. Its reserved count flips bits through carries taken
   from the registered count alone.
+* The interpreter's line buffer forms its next value with and without a
+  line pop from registers and the line take, and the pop, which follows the
+  carry of the cursor advance, only selects between them.
 
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run on 6 threads (``JOBS=6``),
-while tests, coverage, mutant runs and proofs used the other cores of the
-8-core machine. The log gives the start and the time of each layout but not
-the time of the whole run. From the start of the top's layout to the end of
-the channel's equivalence check it took about 13 minutes, and the synthesis
-of the top before it is not timed. The layout times depend on the load of
-the machine. The RTL of the fetch path did not change in release 1.6, and
-its figures are those of the run before, except its layout time.
+The figures below are of one ``make pnr`` run on 4 threads (``JOBS=4``),
+while other jobs used the rest of the 8-core machine. The whole run, with
+the synthesis of each block, took 5 min 23 s of wall time with a peak
+memory of 2.2 GB. The layout times depend on the load of the machine.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       114,971      59,859       34,233       ``pnr``
-Worst setup slack after synthesis,          +72.9 ps     +246.7 ps    +83.8 ps     ``pnr``
+Cells after synthesis                       115,815      59,835       34,473       ``pnr``
+Worst setup slack after synthesis,          +35.4 ps     +164.4 ps    +4.3 ps      ``pnr``
 estimate
-Worst setup slack after synthesis, path     +219.7 ps    +488.1 ps    +14.6 ps     ``pnr``
+Worst setup slack after synthesis, path     +274.0 ps    +363.8 ps    -5.5 ps      ``pnr``
 report
-Standard cells placed (no fill)             129,878      80,570       39,385       ``pnr``
-Standard cell area                          18,741 um2   10,004 um2   5,686 um2    ``pnr``
+Standard cells placed (no fill)             162,773      96,153       51,185       ``pnr``
+Standard cell area                          21,247 um2   11,317 um2   6,651 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    44,975 um2   39,735 um2   13,775 um2   ``pnr``
-Utilization                                 42.5%        43.8%        42.9%        ``pnr``
-Nets                                        127,679      81,641       39,203       ``pnr``
+Die area                                    45,109 um2   39,742 um2   13,827 um2   ``pnr``
+Utilization                                 48.1%        47.2%        49.9%        ``pnr``
+Nets                                        160,644      97,421       50,988       ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
-Worst setup slack (WC)                      +848.2 ps    +961.3 ps    +535.4 ps    ``pnr``
-Worst hold slack (WC)                       +59.8 ps     +62.1 ps     +41.4 ps     ``pnr``
-Worst setup slack (BC)                      +1352.6 ps   +1406.6 ps   +582.7 ps    ``pnr``
-Worst hold slack (BC)                       +26.2 ps     +19.4 ps     +28.8 ps     ``pnr``
+Endpoints without a setup or hold check     0            0            0            ``pnr``
+(not tied to a constant)
+Worst setup slack (WC)                      +57.5 ps     +860.5 ps    +164.2 ps    ``pnr``
+Worst hold slack (WC)                       +79.4 ps     +59.1 ps     +42.7 ps     ``pnr``
+Worst setup slack (BC)                      +282.3 ps    +1309.2 ps   +345.3 ps    ``pnr``
+Worst hold slack (BC)                       +15.5 ps     +1.5 ps      +15.8 ps     ``pnr``
 Total negative setup and hold slack (WC)    0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     157 s        103 s        348 s        ``pnr``
+Layout time, flow alone                     123 s        71 s         49 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written
 for BC, where the worst setup and hold slacks of every block are positive.
 
-The synthesis path report estimates wires from the area and is
-pessimistic. In release 1.4 its worst endpoint in the channel (the
-interpreter's release queue, from the committed line count of the fetch
-status input, through the start rule of a PATTERN released in its decode
-cycle) was -150.7 ps before layout and met the clock after routing. Since
-the FIFO writes its free place in every cycle, every block's path report
-is positive before layout.
+The worst setup path of the small top at WC is ``wrck_o[0]``, which must
+leave within 625 ps of the ``clk_i`` edge through the clock tree, the
+register and the port buffer. The worst hold path of the fetch block at BC
+is a write data input of a RAM macro. The channel's synthesis path report
+is negative before layout, from the ``verify_exit_i`` port through the
+interpreter into the count of its step queue, because the port carries the
+40% input budget of a port between units. After routing that path meets
+the clock at both corners. In the full build it begins in the scheduler's
+VERIFY decision, and its path report is positive everywhere.
 
 The equivalence check of the small top is split at the output of the
 reset synchronizer, because the checker's rule on glitch-free resets

@@ -422,20 +422,40 @@ Implementation
   fail log are laid out only at the small build's size, and the paths
   between the laid-out blocks are timed only through each block's port
   budgets.
-* The fetch path has 59,859 cells after synthesis (``make pnr``), past
+* The fetch path has 59,835 cells after synthesis (``make pnr``), past
   40,000, and is laid out whole as one unit.
 * Only channel 5 is laid out. Another channel number changes only a
   constant. Only the fastest WRCK divide (2) is timed.
 * The power grid of each block is checked for connection at the floorplan.
   No IR-drop analysis is run.
-* The fetch path's hold slack at BC is +19.4 ps (``make pnr``), and no
-  extra hold margin is set in the flow.
-* The full build meets the clock in synthesis by +9.8 ps in the estimate
-  and +79.5 ps in the path report (``make synth``). Two earlier syntheses
-  of release 1.4 gave -5.4 ps and -79.6 ps in the path report, and the
-  first of release 1.5 gave -50.1 ps, each before an RTL fix that the
-  implementation document describes. The margins move by tens of
-  picoseconds when unrelated RTL changes.
+* The fetch path's hold slack at BC is +1.5 ps (``make pnr``). The flow
+  repairs hold to 20 ps on global-route wires, and the detailed route of
+  the write data paths into the RAM macros takes most of that back.
+* The full build meets the clock in synthesis by +8.8 ps in the estimate,
+  on the wrapper outputs, and by +73.1 ps in the path report
+  (``make synth``). The margins move by tens of picoseconds when unrelated
+  RTL changes.
+* The channel's synthesis path report is -5.5 ps before layout
+  (``make pnr``), from the ``verify_exit_i`` port with its 40% input budget
+  into the interpreter's step queue. The routed channel meets the clock at
+  both corners, and ``make pnr`` judges the routed timing only.
+* Each wrapper output must leave within 625 ps of the ``clk_i`` edge, and
+  that includes the clock tree to its register. The worst setup path of the
+  routed small top is ``wrck_o[0]`` at +57.5 ps (WC). The full build is not
+  laid out, and its deeper clock tree is covered only by the synthesis
+  estimate of that tree.
+* The WRCK loop budget gives 1500 ps to the wrapper and the routes to the
+  cores. The controller's constraints cannot check that part, so the
+  integration must meet it. The strobes, WSI and WPI are timed against
+  ``clk_i`` in the window of ``wrck_o``, not against the WRCK edges, so the
+  wrapper's own setup and hold times are covered only by the window and the
+  spacing of one ``clk_i`` period that the interface specification gives.
+* The port drives and loads are estimates of an integration (the SoC's
+  drivers, and the first repeated segment of each route to a core), not
+  figures of a real floorplan.
+* The setup and hold uncertainties keep their 40 ps of skew after clock
+  tree synthesis, where the flow times the real skew as well, so the routed
+  slacks are pessimistic by up to that amount.
 
 POLL and the collect hold
 -------------------------

@@ -209,10 +209,10 @@ the make target named with it.
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Logic BIST fault coverage of the gate-level cores, core-mode block of 256 patterns | `sgi_core_alu` 99.6% (1,239 of 1,244 faults), `sgi_core_crc` 88.4% (610 of 690), `sgi_core_mac` 100% (1,120 of 1,120), `sgi_core_comp` 98.6% (2,180 of 2,210); every signature at the top level as the independent generator predicts, on the release 1.6 RTL before its interpreter and port engine were split into submodules | every fault as predicted | `make lbist-faults` |
 | Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner | 740,336 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +11.6 ps in the estimate and +69.6 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 129,878 cells, 18,741 um2, 42.5% utilization, no macro; worst setup +848.2 ps (WC), worst hold +26.2 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of the fetch path at full size (`fetch`), both corners | 80,570 cells, 10,004 um2, 43.8% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +961.3 ps (WC), worst hold +19.4 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 39,385 cells, 5,686 um2, 42.9% utilization, no macro; worst setup +535.4 ps (WC), worst hold +28.8 ps (BC); every net routed, no router DRC violation; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 750,290 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +8.8 ps in the estimate and +73.1 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 162,773 cells, 21,247 um2, 48.1% utilization, no macro; worst setup +57.5 ps (WC), worst hold +15.5 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the fetch path at full size (`fetch`), both corners | 96,153 cells, 11,317 um2, 47.2% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +860.5 ps (WC), worst hold +1.5 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 51,185 cells, 6,651 um2, 49.9% utilization, no macro; worst setup +164.2 ps (WC), worst hold +15.8 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 The gate-level core fault figure (`make faults`) and the deliberate
@@ -228,9 +228,12 @@ macros and one channel, both at full size. The full top is not laid out.
 At about 740,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took 14
-minutes on 6 threads beside a run of the CI checks, and `make gate` then
-passed on the netlists that `make synth` and `make pnr` leave.
+are therefore laid out only at the small build's size. `make pnr` took
+5 min 23 s on 4 threads and `make synth` 1 min 39 s, while other jobs
+used the rest of the machine, and `make gate` then passed on the netlists
+that `make synth` and `make pnr` leave. Every port of each block has a
+minimum and a maximum delay, a drive and a load, and the WRCK loop budget
+of the interface specification, as the implementation document lists.
 
 The synthesis and layout figures are in
 [doc/implementation.rst](doc/implementation.rst).
