@@ -450,6 +450,11 @@ Implementation
   ``clk_i`` in the window of ``wrck_o``, not against the WRCK edges, so the
   wrapper's own setup and hold times are covered only by the window and the
   spacing of one ``clk_i`` period that the interface specification gives.
+* The wrapper inputs have a minimum input delay of 0, although a response
+  can change only after WRCK has left the controller through its own clock
+  tree. The hold repair therefore puts a chain of buffers on each
+  ``wso_i`` and ``wpo_i`` path (about 330 ps at WC in the routed channel),
+  which the 1000 ps input part of the loop still covers.
 * The port drives and loads are estimates of an integration (the SoC's
   drivers, and the first repeated segment of each route to a core), not
   figures of a real floorplan.
