@@ -244,11 +244,12 @@ ends ABORTED with HOST_ABORT. TIMED_EN is written as zero by any CTRL write
 with ABORT set. When a CTRL write that sets TIMED_EN meets ``timed_clear_i``
 in the same cycle, the clear wins.
 
-Rules not fixed by the interface specification
-==============================================
+Timing rules checked by the unit testbench
+==========================================
 
-The behaviour below follows from the implementation and is checked by the
-unit testbench. The interface specification does not state it.
+The interface specification states each rule below, in Periodic jobs,
+Scheduling and power admission and Events that meet in one cycle. They are
+collected here because the unit testbench checks each of them to the cycle.
 
 * No timed entry happens in a cycle that makes a catch-up step. The entry is
   decided against the advanced start time in a later cycle.
