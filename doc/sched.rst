@@ -247,8 +247,9 @@ in the same cycle, the clear wins.
 Timing rules checked by the unit testbench
 ==========================================
 
-The interface specification states each rule below, in Periodic jobs,
-Scheduling and power admission and Events that meet in one cycle. They are
+The interface specification states the rules below, in Periodic jobs,
+Scheduling and power admission and Events that meet in one cycle, except
+where a rule says otherwise. They are
 collected here because the unit testbench checks each of them to the cycle.
 
 * No timed entry happens in a cycle that makes a catch-up step. The entry is
@@ -262,7 +263,9 @@ collected here because the unit testbench checks each of them to the cycle.
 * A set-up write that completes in the cycle in which a timed entry happens
   is accepted (the channel was IDLE) and applies to the waiting job. A new
   PERIOD is then the one its advance adds, although whether the occurrence
-  is periodic was taken from the PERIOD before the write.
+  is periodic was taken from the PERIOD before the write. The
+  specification does not state this PERIOD case, which the known issues
+  list.
 * A head is dropped against the BUDGET in force in the cycle, also in a cycle
   that writes BUDGET.
 * The weight of a channel that enters DRAIN in cycle n is free for admission
