@@ -85,6 +85,7 @@ module sgi_chan
   logic                         job_abort;
   logic                         end_seen_q;
   logic                         interp_flush;
+  logic                         interp_run_flush;
   logic                         interp_ready;
   logic                         port_end;
   logic                         port_abort;
@@ -179,7 +180,8 @@ module sgi_chan
 
   // Flush the interpreter as a pass ends too, so that a pass cut short never
   // posts its value to CRC_RESULT
-  assign interp_flush       = (job_exit && !end_seen_q) || verify_exit_i;
+  assign interp_run_flush   = job_exit && !end_seen_q;
+  assign interp_flush       = interp_run_flush || verify_exit_i;
 
   assign job_start_o        = job_start;
   assign fetch_ctl_o.start  = job_start || verify_start_i;
@@ -197,6 +199,7 @@ module sgi_chan
       .rst_ni           (rst_ni),
       .job_start_i      (job_start),
       .flush_i          (interp_flush),
+      .run_flush_i      (interp_run_flush),
       .prog_base_i      (cfg_i.prog_base),
       .prog_len_i       (cfg_i.prog_len),
       .start_level_i    (cfg_i.start_level),

@@ -11,6 +11,10 @@ module sgi_interp
     // Job control
     input logic                  job_start_i,
     input logic                  flush_i,
+    // The issue side takes the exit of a job alone, because it holds nothing
+    // in a pass, and the exit of a pass settles late behind the start time
+    // compare.
+    input logic                  run_flush_i,
     // Only the base's offset in its line and whole words of the length are used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [AXI_ADDR_W-1:0] prog_base_i,
@@ -550,7 +554,7 @@ module sgi_interp
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .job_start_i        (job_start_i),
-      .flush_i            (flush_i),
+      .flush_i            (run_flush_i),
       .verify_start_i     (verify_start_i),
       .num_lines_i        (num_lines),
       .committed_i        (committed_i),
@@ -651,6 +655,8 @@ module sgi_interp
   `SGI_ASSERT_KNOWN(job_start_known_a, job_start_i)
   `SGI_ASSERT_KNOWN(flush_known_a, flush_i)
   `SGI_ASSERT(start_flush_apart_a, !(job_start_i && flush_i))
+  `SGI_ASSERT(run_flush_in_flush_a, run_flush_i |-> flush_i)
+  `SGI_ASSERT(run_flush_or_pass_a, flush_i && !run_flush_i |-> verify_i)
   `SGI_ASSERT(reads_committed_a, (seq_q == SEQ_DECODE) |-> (committed_i >= line_index))
   `SGI_ASSERT(stop_is_quiet_a, (seq_q == SEQ_STOP) |-> !advance && !op_push && !rel_push)
   `SGI_ASSERT(idle_is_quiet_a, (seq_q == SEQ_IDLE) |-> !step_push && !rec_fire && !op_push)

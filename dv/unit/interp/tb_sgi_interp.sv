@@ -936,6 +936,7 @@ module tb_sgi_interp;
       .rst_ni           (rst_n),
       .job_start_i      (job_start),
       .flush_i          (flush),
+      .run_flush_i      (flush),
       .prog_base_i      (prog_base),
       .prog_len_i       (prog_len),
       .start_level_i    (start_level),

@@ -43,6 +43,7 @@ module tb_sgi_interp_crc;
       .rst_ni           (rst_n),
       .job_start_i      (job_start),
       .flush_i          (flush),
+      .run_flush_i      (flush && !verify),
       .prog_base_i      (prog_base),
       .prog_len_i       (prog_len),
       .start_level_i    (start_level),
@@ -274,10 +275,12 @@ module tb_sgi_interp_crc;
     verify_start = 1'b0;
     flush        = 1'b0;
     verify       = 1'b0;
+    // Leave ready out: a run that ended at END keeps it until the next job
+    // start, as after every run, and only PREP and ARMED read it
     repeat (6) begin
       @(negedge clk);
-      if (step_valid || rec_valid || op_valid || pattern_release || ready || line_ready) begin
-        fail("the interpreter is active after a pass that ended in its entry cycle");
+      if (step_valid || rec_valid || op_valid || pattern_release || line_ready) begin
+        fail($sformatf("the interpreter is active after a pass that ended in its entry cycle (step %0b record %0b op %0b release %0b line %0b)", step_valid, rec_valid, op_valid, pattern_release, line_ready));
       end
     end
     if (done_pulses != 0) fail("a pass that ended in its entry cycle gave a result");
