@@ -149,6 +149,9 @@ module sgi_interp_issue
   logic                            fast_fit;
   step_t                           decode_step;
   logic        [      COUNT_W-1:0] tag_q;
+  logic        [      COUNT_W-1:0] tag_addend;
+  logic        [      COUNT_W-1:0] tag_sum;
+  logic                            tag_step;
 
   // Current SHIFT and its records
   logic        [SHIFT_COUNT_W-1:0] shift_count_q;
@@ -429,15 +432,20 @@ module sgi_interp_issue
   end
 
   // Count the sampled shift cycles issued, the tag of each operation
+  // The addend is chosen by the LBIST turn, a register, so that the add runs
+  // from registers and the late push only enables the result.
+  assign tag_addend = lbist_turn_i ? COUNT_W'(lbist_step.count) : COUNT_W'(shift_count_q);
+  assign tag_sum = tag_q + tag_addend;
+  assign tag_step   = (shift_push && shift_fits && (shift_rsp_q || shift_collect_q))
+                      || (lbist_push && lbist_step.respond);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q <= '0;
     end else if (job_start_i) begin
       tag_q <= '0;
-    end else if (shift_push && shift_fits && (shift_rsp_q || shift_collect_q)) begin
-      tag_q <= tag_q + COUNT_W'(shift_count_q);
-    end else if (lbist_push && lbist_step.respond) begin
-      tag_q <= tag_q + COUNT_W'(lbist_step.count);
+    end else if (tag_step) begin
+      tag_q <= tag_sum;
     end
   end
 
@@ -685,6 +693,7 @@ module sgi_interp_issue
   `SGI_ASSERT(prpg_taken_busy_a, prpg_taken_i |-> prpg_busy_q)
   `SGI_ASSERT(prpg_held_stable_a, prpg_busy_q |=> $stable(prpg_param_q))
   `SGI_ASSERT(lbist_busy_a, lbist_busy == lbist_turn_i)
+  `SGI_ASSERT(shift_out_of_turn_a, shift_push |-> !lbist_turn_i)
   `SGI_ASSERT(lbist_in_turn_a, lbist_push || lbist_issue || lbist_window_fire |-> lbist_turn_i)
   `SGI_ASSERT(
       lbist_records_plain_a,
