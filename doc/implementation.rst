@@ -203,14 +203,14 @@ machine.
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       750,290                  ``synth``
+Cells                                       752,305                  ``synth``
 Cell area                                   120,857 um2, 46% in      ``synth``
                                             registers
 Flip-flops                                  173,615                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +8.8 ps                  ``synth``
-Worst setup slack, path report              +73.1 ps                 ``synth``
+Worst setup slack, synthesis estimate       +3.7 ps                  ``synth``
+Worst setup slack, path report              +110.8 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. The estimate counts the
@@ -222,11 +222,11 @@ report, are these:
 =========== ==================================== ========================================= ========= =========
 Report      Start                                End                                       Slack     Target
 =========== ==================================== ========================================= ========= =========
-Estimate    ``u_wport.wpi_q[14]`` of channel 8   ``wpi_o[270]``                            +8.8 ps   ``synth``
+Estimate    ``u_wport.wpi_q[14]`` of channel 8   ``wpi_o[270]``                            +3.7 ps   ``synth``
 Estimate    ``u_sched.timer_lo_q[22]``           ``u_interp.u_issue.u_out.run_q[7]`` of    +20.5 ps  ``synth``
                                                  channel 2
 Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[14]``                   +57.2 ps  ``synth``
-Path report ``u_interp.cfg_q[11]`` of channel 14 ``u_interp.u_issue.product_q[29]`` of the +73.1 ps  ``synth``
+Path report ``u_interp.cfg_q[11]`` of channel 14 ``u_interp.u_issue.product_q[29]`` of the +110.8 ps  ``synth``
                                                  same channel
 =========== ==================================== ========================================= ========= =========
 
@@ -277,32 +277,30 @@ memory of 2.2 GB. The layout times depend on the load of the machine.
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
 Cells after synthesis                       115,815      59,835       34,473       ``pnr``
-Worst setup slack after synthesis,          +35.4 ps     +164.4 ps    +4.3 ps      ``pnr``
+Worst setup slack after synthesis,          +37.8 ps     +164.4 ps    +28.4 ps      ``pnr``
 estimate
-Worst setup slack after synthesis, path     +274.0 ps    +363.8 ps    -5.5 ps      ``pnr``
+Worst setup slack after synthesis, path     +271.5 ps    +363.8 ps    +68.0 ps      ``pnr``
 report
-Standard cells placed (no fill)             162,773      96,153       51,185       ``pnr``
-Standard cell area                          21,247 um2   11,317 um2   6,651 um2    ``pnr``
+Standard cells placed (no fill)             163,405      96,153       50,920       ``pnr``
+Standard cell area                          21,288 um2   11,317 um2   6,655 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Die area                                    45,109 um2   39,742 um2   13,827 um2   ``pnr``
-Utilization                                 48.1%        47.2%        49.9%        ``pnr``
-Nets                                        160,644      97,421       50,988       ``pnr``
+Utilization                                 48.1%        47.2%        49.7%        ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
 Endpoints without a setup or hold check     0            0            0            ``pnr``
 (not tied to a constant)
-Worst setup slack (WC)                      +57.5 ps     +860.5 ps    +164.2 ps    ``pnr``
-Worst hold slack (WC)                       +79.4 ps     +59.1 ps     +42.7 ps     ``pnr``
-Worst setup slack (BC)                      +282.3 ps    +1309.2 ps   +345.3 ps    ``pnr``
-Worst hold slack (BC)                       +15.5 ps     +1.5 ps      +15.8 ps     ``pnr``
+Worst setup slack (WC)                      +82.0 ps     +860.5 ps    +165.2 ps    ``pnr``
+Worst hold slack (WC)                       +55.2 ps     +59.1 ps     +39.7 ps     ``pnr``
+Worst setup slack (BC)                      +295.6 ps    +1309.2 ps   +344.4 ps    ``pnr``
+Worst hold slack (BC)                       +14.6 ps     +1.5 ps      +16.1 ps     ``pnr``
 Total negative setup and hold slack (WC)    0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     123 s        71 s         49 s         ``pnr``
+Layout time, flow alone                     80 s         58 s         39 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written

@@ -165,8 +165,31 @@ Design
   line with a SELECT 0. No other test places a late refill there on
   purpose.
 
+* The interpreter's issue side takes the exit of a job alone, not the exit
+  of a pass, because the pass exit settles late behind the start time
+  compare. The issue side holds nothing in a pass and is cleared at the
+  next job start, so the dispatch ready of a run that ended at END stays
+  set through a later pass until that start, as it does in IDLE after
+  every run. Only PREP and ARMED read it.
+* After a pass of a program of no words ends, the fetch path's first-fill
+  flag can rise in IDLE and stay until the next start. It is read only in
+  PREP, where the interpreter's ready is still clear, so it has no effect.
+  This was found by reading the RTL, and no test checks it.
+
 Verification
 ------------
+
+* The decode budget model (``dv/tb/sgi_budget.svh``) does not model the
+  operation queue that the interface specification now sizes in Delivery
+  figures. A program whose MISR and CHECK wait for room there, so that END
+  comes late, is taken as within the budget by the model, and no test
+  places such a program.
+* ``flushed_quiet_a`` of the prefetch channel does not cover the cycles
+  after a start and a flush in one cycle, because the fetch testbench uses
+  that pair as a restart. That an IDLE channel is quiet after a pass that
+  ends in its entry cycle rests on three assertions together
+  (``start_flush_empty_a``, ``classless_no_request_a`` and
+  ``entry_exit_idle_a``), which ``top_crc_entry_exit`` reaches.
 
 * The refill tests (``top_refill_records``, ``top_refill_steps`` and their
   small-build entries) bound the wait at the late PATTERN from below only:
@@ -504,17 +527,13 @@ Implementation
 * The fetch path's hold slack at BC is +1.5 ps (``make pnr``). The flow
   repairs hold to 20 ps on global-route wires, and the detailed route of
   the write data paths into the RAM macros takes most of that back.
-* The full build meets the clock in synthesis by +8.8 ps in the estimate,
-  on the wrapper outputs, and by +73.1 ps in the path report
+* The full build meets the clock in synthesis by +3.7 ps in the estimate,
+  on the wrapper outputs, and by +110.8 ps in the path report
   (``make synth``). The margins move by tens of picoseconds when unrelated
   RTL changes.
-* The channel's synthesis path report is -5.5 ps before layout
-  (``make pnr``), from the ``verify_exit_i`` port with its 40% input budget
-  into the interpreter's step queue. The routed channel meets the clock at
-  both corners, and ``make pnr`` judges the routed timing only.
 * Each wrapper output must leave within 625 ps of the ``clk_i`` edge, and
   that includes the clock tree to its register. The worst setup path of the
-  routed small top is ``wrck_o[0]`` at +57.5 ps (WC). The full build is not
+  routed small top is at +82.0 ps (WC). The full build is not
   laid out, and its deeper clock tree is covered only by the synthesis
   estimate of that tree.
 * The WRCK loop budget gives 1500 ps to the wrapper and the routes to the

@@ -36,6 +36,23 @@ instruction runs a block of pseudo-random patterns with WRCK or at-speed
 captures from four program words, so a long logic BIST test costs no
 memory bandwidth and runs in the same job as stored top-up patterns.
 
+The maintenance of release 1.6 fixed three faults and made the sign-off
+constraints complete, keeping the release number. A PATTERN whose release
+came in the cycle in which its late lines were committed could start its
+pattern before those lines reached the decode, and the job ended with
+UNDERRUN. A commit that finds the interpreter holding every earlier line
+now holds the releases until the decode has caught up, as Pattern
+boundaries in the specification states. A periodic occurrence aborted in
+PREP or ARMED now advances START_TIME, because the scheduler keeps whether
+an occurrence is periodic from its timed entry. CRC_RESULT is no longer
+cleared when a pass ends in its entry cycle after an empty program, and
+two assertions that fired on legal input are exact. WRCK is now generated
+on its register, so `wrck_o` has output delays, the specification gives
+the budget of the WRCK loop at D = 2, and every port has a drive and a
+load and the clock an uncertainty. The specification also states END in
+the decode budget, the depth of the operation queue and ten more points
+that it left open.
+
 The maintenance of release 1.5 changed the RTL in one place, before the
 release 1.6 number was given. A run of PATTERNs with no step between
 them is now carried whole in one boundary count, whatever its length, where
@@ -201,7 +218,7 @@ the make target named with it.
 | Length of LBIST blocks without COLLECT, WRCK and at-speed LOC captures, D = 2, 3, 4, 5, 7 and 16 | (K + 1) × L × D + K × C cycles exactly in every block, 6 cycles for the shortest (K = 1, L = 1, D = 2) with no gap | exactly the cycles of its sequence | `make test` (`top_lbist_timing`, `chanpath_lbist`) |
 | Collecting LBIST block under a 600-cycle WREADY stall | 572 cycles of sequence plus 452 held cycles, HOLD_COUNT 452, all 120 DATA records logged | no record lost, hold counted | `make test` (`top_lbist_collect_hold`) |
 | PRPG_LO then PRPG_HI read while the PRPG steps | 331 pairs, each one state of the PRPG sequence | one state per pair | `make test` (`top_prpg_torn_read`) |
-| Tests | 400 of the 400 tests of the list pass, among them the 54 unit and top-level tests of the logic BIST (27 at the top level, 8 of them on the gate-level cores), the 38 of the compare self-test and the 56 of the ring ECC | all | `make test` |
+| Tests | 432 of the 432 tests of the list pass, among them the 54 unit and top-level tests of the logic BIST (27 at the top level, 8 of them on the gate-level cores), the 38 of the compare self-test and the 56 of the ring ECC | all | `make test` |
 | Deliberate faults of the compare datapath (a compare lane stuck at match, mask bits stuck at masked and at unmasked, MISR taps stuck at 0 and at 1, dropped bit and PATTERN records), each applied to a copy of the design | all 7 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
 | RTL line and branch coverage | 100% of 2,904 lines and 99.9% of 847 branches (one `else` of the interpreter's held boundary count not taken, listed in the known issues) after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins, the self-test bins and the 24 logic BIST bins among them; every one of the 400 tests passes in the coverage build | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
@@ -209,10 +226,10 @@ the make target named with it.
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Logic BIST fault coverage of the gate-level cores, core-mode block of 256 patterns | `sgi_core_alu` 99.6% (1,239 of 1,244 faults), `sgi_core_crc` 88.4% (610 of 690), `sgi_core_mac` 100% (1,120 of 1,120), `sgi_core_comp` 98.6% (2,180 of 2,210); every signature at the top level as the independent generator predicts, on the release 1.6 RTL before its interpreter and port engine were split into submodules | every fault as predicted | `make lbist-faults` |
 | Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 750,290 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +8.8 ps in the estimate and +73.1 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 162,773 cells, 21,247 um2, 48.1% utilization, no macro; worst setup +57.5 ps (WC), worst hold +15.5 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 752,305 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +3.7 ps in the estimate and +110.8 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 163,405 cells, 21,288 um2, 48.1% utilization, no macro; worst setup +82.0 ps (WC), worst hold +14.6 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 96,153 cells, 11,317 um2, 47.2% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +860.5 ps (WC), worst hold +1.5 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 51,185 cells, 6,651 um2, 49.9% utilization, no macro; worst setup +164.2 ps (WC), worst hold +15.8 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 50,920 cells, 6,655 um2, 49.7% utilization, no macro; worst setup +165.2 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 The gate-level core fault figure (`make faults`) and the deliberate
@@ -228,9 +245,9 @@ macros and one channel, both at full size. The full top is not laid out.
 At about 740,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
-are therefore laid out only at the small build's size. `make pnr` took
-5 min 23 s on 4 threads and `make synth` 1 min 39 s, while other jobs
-used the rest of the machine, and `make gate` then passed on the netlists
+are therefore laid out only at the small build's size. `make synth` took
+about 1.5 minutes and `make pnr` about 20 minutes on 8 threads beside
+other jobs, and `make gate` then passed on the netlists
 that `make synth` and `make pnr` leave. Every port of each block has a
 minimum and a maximum delay, a drive and a load, and the WRCK loop budget
 of the interface specification, as the implementation document lists.
