@@ -205,13 +205,6 @@ Verification
   first data word of its SHIFT and comes late only together with record 0,
   which the rule for the first record already covers. The full-build
   entries and ``top_small_refill_steps`` fail on that RTL.
-* One branch of the RTL is not taken in ``make coverage``: the ``else`` of
-  the test at ``rtl/sgi_interp_out.sv`` line 362, in which a PATTERN is
-  pushed before the first timed step in the cycle in which a held boundary
-  is released. A coverage run after the maintenance of release 1.5 took
-  it. Which change of release 1.6 moved it out of reach has not been
-  traced, and no test now reaches it. The lines and every other branch are
-  covered.
 * ``top_periodic_abort`` aborts an occurrence in PREP only while the
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
