@@ -991,32 +991,31 @@ Cycles here are counted against the value of C that the channel holds,
 which the prefetcher raises as it commits lines. The PATTERNs of a program are
 released in program order, at most one per cycle. A PATTERN is released in
 the first cycle in which its condition holds, the PATTERN before it has been
-released in an earlier cycle, and no commit holds the releases.
+released in an earlier cycle, and the releases are not held.
 
-A commit holds the releases when it finds the interpreter at the front of
-its lines, that is, when C rises in a cycle in which the interpreter has
-taken every line committed before that cycle. The lines of such a commit
-reach the decode some cycles later. The hold lasts from the cycle of the
-commit to the first later cycle in which the interpreter has stopped, or in
-which it takes no words at its cursor while all of these hold:
+The release of a PATTERN decoded after the first step (see `Delivery
+figures`_) can be held while its pattern is still being decoded, so that
+the schedule behind it never meets a step or record that reaches the port
+engine late. From the cycle after the decode of a later PATTERN, and once
+the interpreter has stopped, every step and record of the pattern is queued
+and its release is never held. The interpreter has stopped from the cycle after the decode of
+END or of an instruction that ends the job with an error. Until then the
+release is held in two cases:
 
-* it has taken every committed line, or holds three lines;
-* no decoded SHIFT waits for its length check while the step queue has a
-  place;
-* no LBIST block runs while the step queue and the record queue both have a
-  place.
+* A commit holds it when it finds the interpreter at the front of its
+  lines, that is, when C rises in a cycle in which the interpreter has
+  taken every line committed before that cycle. The hold lasts from the
+  cycle of the commit up to and including the first later cycle in which
+  the interpreter has taken every committed line or holds three lines.
+* A negative lead holds it. The release waits in every cycle that follows
+  a cycle at the end of which the lead of `Delivery figures`_ is below
+  zero.
 
-The releases are free again from the cycle after that one. Such a cycle
-comes once the decode, with its lines in hand, waits for room in a queue or
-for the port engine to take the POLL or PRPG register, or once it waits for
-a line that is not committed. The interpreter has stopped from the cycle
-after the decode of END or of an instruction that ends the job with an
-error. Commits before the cycle that precedes the earliest dispatch of
-`Delivery figures`_ hold nothing, because dispatch waits for the first
-fill. For example, if a commit in cycle t finds the interpreter waiting for
-the line of the next record, and the interpreter issues the remaining
-records and decodes END in cycle e, the PATTERN is released in cycle e + 2
-at the earliest and the step behind it begins in cycle e + 6.
+For example, if a commit in cycle t finds the interpreter waiting for
+a line, the interpreter takes that line in cycle t + 3 and has taken every
+committed line from cycle t + 4, and the lead is never negative, a PATTERN
+whose condition holds from cycle t is released in cycle t + 5 and the step
+behind it begins in cycle t + 9 at the earliest.
 
 A step behind a boundary has at least one PATTERN between it and the step
 before. It begins in the cycle in which it is due, or in the latest of these
@@ -1097,8 +1096,8 @@ least four cycles before its period or window begins. The first PATTERN of
 a run is in time when it is pushed at least three cycles before the cycle
 in which the step behind the run is due, that is, the cycle after the step
 in front of the run ends. A PATTERN whose start rule holds at its decode, and
-whose release no commit holds, lets the step behind it begin four cycles
-after the decode.
+whose release is not held, lets the step behind it begin four cycles after
+the decode.
 
 The run starts with the first step that takes run time, and every
 instruction in front of it, already decoded. How far the decode behind that
@@ -1118,16 +1117,59 @@ cycles the job spent after the first step was queued. The earliest start
 is the account with every instruction in front of the first step decoded
 as early as the queues allow.
 
+The interpreter keeps a lead, the cycles by which its decode is ahead of
+the account with the latest start. The first step is the first instruction
+decoded that pushes a step other than a boundary. Let d be its first decode
+cycle and K the cycles from d to the earliest dispatch that a decode
+without waits allows:
+
+========================================================== ===
+First step                                                  K
+========================================================== ===
+CAPTURE, UPDATE, IDLE, at-speed capture with LOC, END       3
+POLL                                                        4
+at-speed capture with LOS, SHIFT of one cycle               5
+SHIFT of two or more cycles, LBIST whose SHIFTs have one    6
+SHIFT near the program end, LBIST whose SHIFTs have more    7
+========================================================== ===
+
+In each cycle from d the decode makes progress, waits for words or waits
+with its words in hand. It makes progress when it takes words at its
+cursor, or when its issue side goes on without the cursor (a SHIFT's length
+check while the step queue has a place, an LBIST block while the step and
+record queues both have a place). It waits for words when the words of its
+next instruction, extension words, second decode cycle, record or LBIST
+window word are not all in the interpreter, and while an END waits for the
+CRC of the last line. An instruction whose first word is missing counts as
+waiting for words, whatever room it would need. In every other cycle it
+waits with its words in hand, for room in a queue or for the port engine
+to take the POLL or PRPG register.
+
+Up to and including the dispatch cycle, the lead is the number of cycles
+from d in which the decode made progress, less K + 1. After the dispatch
+cycle, each cycle in which the decode waits for words lowers the lead by
+one, and each cycle in which it waits with its words in hand lowers a
+positive lead by one and sets a negative lead to zero. Cycles of progress
+leave it unchanged. The lead is kept within −128 and 127. Before dispatch it
+is a bound that takes the account to be as far as it is at dispatch. A
+decode with the latest start and all lines in hand ends its dispatch cycle
+with a lead of zero and never has a negative one after it. A decode that
+has waited for words for more cycles than its earlier start gained has a
+negative lead, until it waits for room with its words in hand, which it
+does only once it is as far ahead as the queues allow.
+
 A program is within the decode budget when every step and record of it is
 in time by this account, with all lines in hand, the start rule of every
 PATTERN holding at its decode, and room in the operation queue for MISR
 and CHECK. The port engine then never waits for a step or a record. A
 program beyond the budget waits at a boundary or underruns, as `Pattern
-boundaries`_ and `Underrun`_ give. A release that a commit held comes only
-once the decode has gone as far as the committed lines and the queues
-allow, so the account holds behind it as with all lines in hand, and the
-pattern never underruns for a line that was committed when it was
-released. The first record of a SHIFT or an LOS capture is issued in the
+boundaries`_ and `Underrun`_ give. The releases held by a commit at the
+front of the lines wait until its lines have reached the interpreter,
+because the cycles that a committed line takes to get there depend on the
+ring reads of other channels, and those held by a negative lead wait until
+the decode is no longer behind the account. A pattern therefore never
+underruns for a line that was committed when it was released, and the
+account holds behind a held release as with all lines in hand. The first record of a SHIFT or an LOS capture is issued in the
 cycle after its decode, so a late SHIFT behind a boundary that is decoded
 in cycle d begins in cycle d + 5 at the earliest, a cycle after its step
 alone would allow.
@@ -1135,7 +1177,14 @@ alone would allow.
 Every time in the account is a lower bound that moves no later when the
 start moves earlier, so an earlier start can only remove waits. A program
 is within the decode budget when it is within it with the latest start,
-and it then runs the same schedule with any earlier start. For a program
+and it then runs the same schedule with any earlier start, with the lines
+in the interpreter by the cycles in which the account with the latest start
+decodes them. Such a decode never has a negative lead after dispatch, and
+a PATTERN that a negative lead holds before dispatch is released in the
+cycle after dispatch at the latest, which costs nothing. A hold of a commit
+at the front of the lines is the one exception: if it still lasts in the
+fourth cycle before the step behind the PATTERN it holds is due, that step
+waits. For a program
 beyond the budget that underruns with neither start, every step begins no
 earlier than the account gives with the earliest start and no later than
 with the latest, so BWAIT_COUNT lies between the two totals. A wait for a
@@ -1300,11 +1349,8 @@ LBIST
 PATTERN
    Marks a pattern boundary, sets the pattern index reported with
    failures, and gives L_p, the lines from the line holding this PATTERN
-   word up to and including the line holding the next PATTERN or END word.
-   Note that a release covers only these lines. When the next PATTERN word
-   is the last word of its line, its line-count word lies in the line after
-   them, so give L_p one more line there to keep that PATTERN in time when
-   the refill of that line is late.
+   word up to and including the line holding the next PATTERN's line-count
+   word, or the END word.
 MISR
    Loads the MISR taps and seeds the signature, in order with the
    responses: every earlier response has been compacted before it.
