@@ -28,6 +28,7 @@ sgi_interp_extract.sv
 sgi_interp_out.sv
 sgi_lbist.sv
 sgi_interp_intake.sv
+sgi_interp_lead.sv
 sgi_interp_issue.sv
 sgi_interp.sv
 sgi_prpg.sv

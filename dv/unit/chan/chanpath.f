@@ -9,6 +9,7 @@
 ../../../rtl/sgi_interp_out.sv
 ../../../rtl/sgi_lbist.sv
 ../../../rtl/sgi_interp_intake.sv
+../../../rtl/sgi_interp_lead.sv
 ../../../rtl/sgi_interp_issue.sv
 ../../../rtl/sgi_interp.sv
 ../../../rtl/sgi_prpg.sv
