@@ -200,6 +200,7 @@ module sgi_chan
       .job_start_i      (job_start),
       .flush_i          (interp_flush),
       .run_flush_i      (interp_run_flush),
+      .dispatch_i       (dispatch_i),
       .prog_base_i      (cfg_i.prog_base),
       .prog_len_i       (cfg_i.prog_len),
       .start_level_i    (cfg_i.start_level),

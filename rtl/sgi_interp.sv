@@ -15,6 +15,7 @@ module sgi_interp
     // in a pass, and the exit of a pass settles late behind the start time
     // compare.
     input logic                  run_flush_i,
+    input logic                  dispatch_i,
     // Only the base's offset in its line and whole words of the length are used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [AXI_ADDR_W-1:0] prog_base_i,
@@ -154,7 +155,9 @@ module sgi_interp
   logic                                         illegal_error;
   logic                                         error_push;
   logic                                         decode_fire;
+  logic                                         seed_here;
   logic                                         seed_fire;
+  logic                                         poll_here;
   logic                                         poll_fire;
   logic                                         is_shift;
   logic                                         is_los;
@@ -195,11 +198,17 @@ module sgi_interp
   logic                                         rel_room;
   logic                                         rel_holds;
 
-  // Catch-up of the decode behind a commit
+  // Release holds and the decode lead
   logic                                         commit_front;
   logic                                         lines_in_hand;
-  logic                                         issue_idle;
-  logic                                         caught_up;
+  logic                                         stopped;
+  logic                                         step_decode;
+  logic                                         shift_fast;
+  logic                                         issue_goes_on;
+  logic                                         issue_wants_words;
+  logic                                         decode_wants_words;
+  logic                                         words_wait;
+  logic                                         late;
 
   // Check the CRC in a run with MODE.CRC_EN set
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,10 +397,10 @@ module sgi_interp
   assign error_push = (length_error || illegal_error || end_error || crc_error) && step_room;
   assign decode_fire   = decode_go && !left_zero && have_first && head_ok && need_ok
                          && words_here && ext_ok && room && !end_error && !crc_error;
-  assign seed_fire     = (seq_q == SEQ_SEED) && !out_busy && (seed_prpg || op_room)
-                         && (((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second);
-  assign poll_fire     = (seq_q == SEQ_POLL) && !out_busy && step_room
-                         && (((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second);
+  assign seed_here = ((32'(word_sel) + 2) <= LINE_WORDS) ? have_first : have_second;
+  assign seed_fire = (seq_q == SEQ_SEED) && !out_busy && (seed_prpg || op_room) && seed_here;
+  assign poll_here = ((32'(word_sel) + 3) <= LINE_WORDS) ? have_first : have_second;
+  assign poll_fire = (seq_q == SEQ_POLL) && !out_busy && step_room && poll_here;
 
   // Mark the instructions that issue records
   assign is_shift = (instr.opcode == OP_SHIFT);
@@ -407,11 +416,40 @@ module sgi_interp
   // Take words at the cursor
   assign advance = decode_fire || seed_fire || poll_fire || lbist_window_fire || rec_fire;
 
-  // Tell the release whether the decode has caught up with its lines
-  // It has once it stops, or takes no words while it holds every committed
-  // line or a full buffer and nothing but room holds it. Apart from advance
-  // every term is a register, so the decode paths gain one load.
-  assign caught_up = (seq_q == SEQ_STOP) || (!advance && issue_idle && lines_in_hand);
+  // Keep the decode lead over the account with the latest start
+  // A cycle that takes no words waits for words when a word of the next
+  // instruction, its second decode cycle, its record or the LBIST window word
+  // is missing, or END waits for the CRC, and for room otherwise. A failed
+  // check needs no word beyond the first.
+  assign stopped = (seq_q == SEQ_STOP);
+  assign decode_wants_words = crc_hold
+                              || (!left_zero && (!have_first || (head_ok && need_ok && !words_here)));
+  assign words_wait = issue_wants_words || ((seq_q == SEQ_DECODE) && decode_wants_words)
+                      || ((seq_q == SEQ_SEED) && !seed_here) || ((seq_q == SEQ_POLL) && !poll_here);
+
+  assign step_decode = decode_fire && ((instr_step && !instr_mark) || is_shift || is_lbist || instr_poll);
+
+  sgi_interp_lead u_lead (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_start_i  (job_start_i),
+      .flush_i      (run_flush_i),
+      .dispatch_i   (dispatch_i),
+      .step_decode_i(step_decode),
+      .error_push_i (error_push),
+      .poll_i       (instr_poll),
+      .los_i        (is_los),
+      .shift_i      (is_shift),
+      .shift_fast_i (shift_fast),
+      .lbist_i      (is_lbist),
+      .count_one_i  (count_word.count == SHIFT_COUNT_W'(1)),
+      .length_one_i (length_word.count == SHIFT_COUNT_W'(1)),
+      .stopped_i    (stopped),
+      .advance_i    (advance),
+      .goes_on_i    (issue_goes_on),
+      .words_wait_i (words_wait),
+      .late_o       (late)
+  );
 
   // Step the sequencer
   always_comb begin
@@ -631,8 +669,12 @@ module sgi_interp
       .rel_level_i        (rel_level),
       .rel_holds_i        (rel_holds),
       .commit_front_i     (commit_front),
-      .caught_up_i        (caught_up),
-      .idle_o             (issue_idle),
+      .lines_in_hand_i    (lines_in_hand),
+      .late_i             (late),
+      .stopped_i          (stopped),
+      .shift_fast_o       (shift_fast),
+      .goes_on_o          (issue_goes_on),
+      .wants_words_o      (issue_wants_words),
       .step_valid_o       (step_valid_o),
       .step_o             (step_o),
       .step_ready_i       (step_ready_i),

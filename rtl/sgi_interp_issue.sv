@@ -111,10 +111,14 @@ module sgi_interp_issue
     input logic    [REL_W-1:0] rel_level_i,
     input logic                rel_holds_i,
 
-    // Catch-up of the decode behind a commit
+    // Release holds, and the issue side's part of the decode lead
     input  logic commit_front_i,
-    input  logic caught_up_i,
-    output logic idle_o,
+    input  logic lines_in_hand_i,
+    input  logic late_i,
+    input  logic stopped_i,
+    output logic shift_fast_o,
+    output logic goes_on_o,
+    output logic wants_words_o,
 
     // Port engine and compare side
     output logic        step_valid_o,
@@ -306,11 +310,13 @@ module sgi_interp_issue
                       && ((rec_sum <= SUM_W'(AXI_DATA_W)) || have_second_i);
   assign rec_fire = recording_i && !out_busy && rec_credit && rec_have;
 
-  // Report whether only room holds the issue side
-  // A SHIFT whose length check is still running, a drain, and an LBIST block
-  // with room all go on without the cursor, so they count as busy.
-  assign idle_o = !out_busy && (!shift_pending_q || !step_room)
-                  && (!lbist_turn_i || !(step_room && rec_credit));
+  // Report what the issue side does for the decode lead
+  // A SHIFT's length check with a place for its step and an LBIST block past
+  // its window word with a place in both queues go on without the cursor.
+  assign goes_on_o = (shift_pending_q && step_room)
+                     || (lbist_turn_i && !lbist_window_wait && step_room && rec_credit);
+  assign wants_words_o = (recording_i && !rec_have)
+                         || (lbist_turn_i && lbist_window_wait && !have_first_i);
 
   // Take the window word of an LBIST block
   assign lbist_window_fire = lbist_turn_i && lbist_window_wait && !out_busy && have_first_i;
@@ -628,7 +634,9 @@ module sgi_interp_issue
       .rel_holds_i      (rel_holds_i),
       .rel_room_o       (rel_room_o),
       .commit_front_i   (commit_front_i),
-      .caught_up_i      (caught_up_i),
+      .lines_in_hand_i  (lines_in_hand_i),
+      .late_i           (late_i),
+      .stopped_i        (stopped_i),
       .step_valid_o     (step_valid_o),
       .step_o           (step_o),
       .step_ready_i     (step_ready_i),
@@ -650,6 +658,7 @@ module sgi_interp_issue
   assign shift_pending_o     = shift_pending_q;
   assign shift_push_o        = shift_push;
   assign shift_fits_o        = shift_fits;
+  assign shift_fast_o        = fast_fit;
   assign poll_busy_o         = poll_busy_q;
   assign prpg_busy_o         = prpg_busy_q;
   assign seed_prpg_o         = seed_prpg_q;

@@ -36,7 +36,9 @@ module sgi_interp_out
     input  logic                rel_holds_i,
     output logic                rel_room_o,
     input  logic                commit_front_i,
-    input  logic                caught_up_i,
+    input  logic                lines_in_hand_i,
+    input  logic                late_i,
+    input  logic                stopped_i,
 
     // Port engine and compare side
     output logic    step_valid_o,
@@ -98,13 +100,16 @@ module sgi_interp_out
   logic  [ REL_COUNT_W-1:0] rel_count;
   logic  [       REL_W-1:0] committed;
   logic  [       REL_W-1:0] num_lines;
+  logic                     release_rule;
   logic                     release_now;
   logic                     release_direct;
   logic                     release_fire;
   logic                     rel_fifo_push;
   logic                     release_q;
   logic                     behind_q;
-  logic                     release_hold;
+  logic                     hold_now;
+  logic                     head_held;
+  logic                     direct_held;
 
   logic                     first_seen_q;
   logic  [FIRST_NEED_W-1:0] first_need_q;
@@ -262,34 +267,32 @@ module sgi_interp_out
   // C - P >= min(L_p, START_LEVEL, N - P) becomes three compares against C.
   assign rel_room_o = rel_fifo_ready;
 
-  // Hold every release while the decode is behind its lines
-  // A line committed while the interpreter holds every earlier one reaches
-  // the decode some cycles later, and so do the steps and records in it. The
-  // release waits until the decode has caught up, so the schedule behind it
-  // never meets a step or record of a committed line that is still on its
-  // way. The job start is left out, because dispatch already waits for the
-  // first fill. The drain that follows a flush clears the hold, which keeps
-  // the flush off this flop.
+  // Hold the release of the PATTERN still being decoded
+  // The queue head is the newest PATTERN while it is the only entry, since a
+  // PATTERN decoded in this cycle is queued in the next. Only the job start
+  // clears the hold of a commit, because a job can start while the queues
+  // still drain.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       behind_q <= 1'b0;
-    end else if (job_start_i || drain_q) begin
+    end else if (job_start_i) begin
       behind_q <= 1'b0;
-    end else if (ready_q && commit_front_i) begin
-      behind_q <= 1'b1;
-    end else if (caught_up_i) begin
-      behind_q <= 1'b0;
+    end else begin
+      behind_q <= commit_front_i || (behind_q && !lines_in_hand_i);
     end
   end
 
-  assign release_hold = behind_q || (ready_q && commit_front_i);
+  assign hold_now = !stopped_i && (commit_front_i || behind_q || late_i);
+  assign head_held   = hold_now && first_seen_q && (held_boundaries_q == '0)
+                       && (rel_count == REL_COUNT_W'(1));
+  assign direct_held = hold_now && first_seen_q;
 
   // Release a PATTERN in its decode cycle when no earlier one waits
   // Through the queue its release would come a cycle after the step decoded
   // behind it is queued, and the port engine would wait a cycle whenever it
   // takes that step the moment it arrives. The sequencer tests the start rule
   // (rel_holds_i) as the queue head is tested.
-  assign release_direct = rel_push_i && rel_holds_i && !rel_fifo_valid && !drain_q && !release_hold;
+  assign release_direct = rel_push_i && rel_holds_i && !rel_fifo_valid && !drain_q && !direct_held;
   assign rel_fifo_push = rel_push_i && !release_direct;
 
   sgi_fifo #(
@@ -311,10 +314,11 @@ module sgi_interp_out
   assign committed = REL_W'(committed_i);
   assign num_lines = REL_W'(num_lines_i);
 
-  assign release_now = rel_fifo_valid && !drain_q && !release_hold
-                       && ((committed >= rel_head_lines)
-                           || (committed >= rel_head_level)
-                           || (committed >= num_lines));
+  assign release_rule = rel_fifo_valid && !drain_q
+                        && ((committed >= rel_head_lines)
+                            || (committed >= rel_head_level)
+                            || (committed >= num_lines));
+  assign release_now = release_rule && !head_held;
   assign rel_pop = rel_fifo_valid && (drain_q || release_now);
   assign release_fire = release_now || release_direct;
 
@@ -409,13 +413,20 @@ module sgi_interp_out
       direct_rule_a,
       rel_push_i |-> rel_holds_i == ((committed >= rel_lines_i) || (committed >= rel_level_i) || (committed >= num_lines)))
 
-  // Releases behind a commit at the front
-  `SGI_ASSERT(release_in_hand_a, release_fire |-> !behind_q && !(ready_q && commit_front_i))
-  `SGI_ASSERT(behind_after_commit_a,
-              ready_q && commit_front_i && !job_start_i && !flush_i |=> behind_q)
-  `SGI_ASSERT(behind_needs_ready_a, behind_q && !drain_q |-> ready_q)
-  `SGI_ASSERT(behind_until_caught_a,
-              behind_q && !caught_up_i && !job_start_i && !drain_q |=> behind_q)
+  // Held releases
+  `SGI_ASSERT_KNOWN(hold_known_a, {commit_front_i, lines_in_hand_i, late_i, stopped_i})
+  `SGI_ASSERT(direct_not_held_a, release_direct && first_seen_q |-> !hold_now)
+  `SGI_ASSERT(
+      head_not_held_a,
+      release_now && first_seen_q && (held_boundaries_q == '0) && (rel_count == REL_COUNT_W'(1)) |-> !hold_now)
+  `SGI_ASSERT(front_holds_a, commit_front_i && !stopped_i && first_seen_q |-> !release_direct)
+  `SGI_ASSERT(behind_after_commit_a, commit_front_i && !job_start_i |=> behind_q)
+  `SGI_ASSERT(behind_until_in_hand_a, behind_q && !lines_in_hand_i && !job_start_i |=> behind_q)
+  `SGI_ASSERT(behind_ends_a, behind_q && lines_in_hand_i && !commit_front_i |=> !behind_q)
+  `SGI_ASSERT(
+      older_not_held_a,
+      release_rule && ((rel_count != REL_COUNT_W'(1)) || (held_boundaries_q != '0) || !first_seen_q) |-> release_now)
+  `SGI_ASSERT(stopped_not_held_a, release_rule && stopped_i |-> release_now)
 
   // Boundary folding
   `SGI_ASSERT(fold_push_room_a, step_fifo_push |-> step_fifo_ready)

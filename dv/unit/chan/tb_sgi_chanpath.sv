@@ -38,6 +38,7 @@ module tb_sgi_chanpath;
   logic                       prpg_taken;
   logic    [      PRPG_W-1:0] prpg_state;
   logic                       run;
+  logic                       dispatch;
   logic                       start;
   logic                       isolated;
   logic                       self_test;
@@ -81,6 +82,7 @@ module tb_sgi_chanpath;
       .job_start_i      (job_start),
       .flush_i          (flush),
       .run_flush_i      (flush),
+      .dispatch_i       (dispatch),
       .prog_base_i      (prog_base),
       .prog_len_i       (prog_len),
       .start_level_i    (start_level),
@@ -513,6 +515,8 @@ module tb_sgi_chanpath;
       flush <= (cycle == flush_at);
       committed <= PROG_LINES_W'(commit_count);
       run <= run_next;
+      // The port engine starts in the cycle after dispatch, as in the channel
+      dispatch <= (start_at >= 0) && (cycle + 1 == start_at);
       start <= (cycle == start_at);
       isolated <= (cycle >= 2) && (drain_done < 0) && !loop_mode;
       self_test <= loop_mode;
@@ -1251,6 +1255,7 @@ module tb_sgi_chanpath;
     committed        = '0;
     op_ready         = 1'b0;
     run              = 1'b0;
+    dispatch         = 1'b0;
     start            = 1'b0;
     isolated         = 1'b0;
     self_test        = 1'b0;

@@ -924,6 +924,7 @@ module tb_sgi_interp;
   logic                           op_ready;
   logic                           pattern_release;
   logic                           ready;
+  logic                           dispatch;
   logic        [            31:0] pc;
 
   poll_param_t                    poll_param;
@@ -937,6 +938,7 @@ module tb_sgi_interp;
       .job_start_i      (job_start),
       .flush_i          (flush),
       .run_flush_i      (flush),
+      .dispatch_i       (dispatch),
       .prog_base_i      (prog_base),
       .prog_len_i       (prog_len),
       .start_level_i    (start_level),
@@ -1034,6 +1036,26 @@ module tb_sgi_interp;
   // before
   int                               front_commits;
   logic            [PROG_LINES_W-1:0] prev_committed;
+
+  // Dispatch, a given number of cycles after ready or a drawn one when
+  // dispatch_delay is negative. The consumers start at ready, as before, so
+  // dispatch moves only the lead.
+  bit                               dispatched;
+  int                               dispatch_wait;
+  int                               dispatch_delay;
+
+  // Release holds as the bench sees them. A commit at the front holds from
+  // its cycle up to the first later cycle with every committed line taken or
+  // three lines held (line_ready low), the PATTERN decodes and the stop come
+  // from the queue pushes, and only the lead is taken from the interpreter.
+  bit                               behind;
+  bit                               stopped;
+  int                               pats_decoded;
+  bit                               held_before;
+  bit                               held_now;
+  longint                           release_cycles     [$];
+  int                               front_holds;
+  int                               lead_holds;
 
   // POLL register
   int                               polls_taken;
@@ -1379,22 +1401,30 @@ module tb_sgi_interp;
     burst_steps = ((model.lead_boundaries < 1) ? model.lead_boundaries : 1) + 1;
     burst_recs = model.first_need;
     armed = 1'b1;
+    if (dispatch_delay >= 0) begin
+      dispatch_wait = dispatch_delay;
+    end else begin
+      dispatch_wait = ($urandom_range(3) == 0) ? $urandom_range(40) : 0;
+    end
   endfunction
 
   // Check the outputs at each clock edge, then drive the next cycle
   always @(posedge clk) begin
+    bit front_now;
+    bit in_hand;
+    bit pat_now;
+    bit newest;
+    bit late;
     cycle++;
     if (rst_n) begin
       if (job_on && dut.u_issue.u_out.step_push_i && (dut.u_issue.u_out.step_i.kind != STEP_BOUNDARY)) begin
         steps_pushed++;
       end
-      // A commit that finds every earlier line taken holds the releases. The
-      // bench finds the commit itself, and takes the end of the hold, when the
-      // decode has caught up, from the interpreter.
-      if (job_on && ready && (committed != prev_committed) && (taken == int'(prev_committed))) begin
-        front_commits++;
-        if (!dut.u_issue.u_out.release_hold) fail("commit at the front does not hold the releases");
-      end
+      // A commit that finds every earlier line taken
+      front_now = job_on && !job_start && (committed > prev_committed)
+                  && (taken == int'(prev_committed));
+      in_hand = (taken == int'(committed)) || !line_ready;
+      if (front_now) front_commits++;
       prev_committed = committed;
       if (line_valid && line_ready) begin
         taken++;
@@ -1461,15 +1491,40 @@ module tb_sgi_interp;
         check_op(op);
       end
       if (pattern_release) begin
+        if (held_before) begin
+          fail($sformatf("pattern %0d released while held", releases));
+        end
+        release_cycles.push_back(cycle - 1);
         check_release();
+      end
+
+      // Hold of this cycle on the PATTERN to be released next: only the
+      // newest one decoded behind the first step, before the stop
+      pat_now = job_on && dut.rel_push;
+      newest  = job_on && !stopped && (releases >= model.lead_boundaries)
+                && ((pats_decoded == releases + 1) || ((pats_decoded == releases) && pat_now));
+      late    = dut.u_lead.lead_q[7];
+      held_now = newest && (front_now || behind || late);
+      if (held_now && (releases < model.pat_line.size())
+          && (int'(committed) >= release_target(releases))) begin
+        if (front_now || behind) begin
+          front_holds++;
+        end else begin
+          lead_holds++;
+        end
+      end
+      held_before = held_now;
+      behind = job_on && !job_start && (front_now || (behind && !in_hand));
+      if (pat_now) pats_decoded++;
+      if (job_on && dut.u_issue.u_out.step_push_i
+          && (dut.u_issue.u_out.step_i.kind inside {STEP_END, STEP_ERROR})) begin
+        stopped = 1'b1;
       end
       if (job_on && !armed && ready) begin
         check_armed();
       end
       if (job_on && (releases < model.pat_line.size()) && (boundaries_got > releases)
-          && !dut.u_issue.u_out.release_hold && (int'(committed) >= release_target(
-              releases
-          ))) begin
+          && !held_now && (int'(committed) >= release_target(releases))) begin
         due_cycles++;
         if (due_cycles > 3) begin
           fail($sformatf("pattern %0d due and not released", releases));
@@ -1483,6 +1538,7 @@ module tb_sgi_interp;
     // Drive lines, committed count and consumers for the next cycle
     if (!rst_n) begin
       line_valid  <= 1'b0;
+      dispatch    <= 1'b0;
       step_ready  <= 1'b0;
       rec_ready   <= 1'b0;
       op_ready    <= 1'b0;
@@ -1521,6 +1577,15 @@ module tb_sgi_interp;
         end else begin
           line_valid <= 1'b0;
           line_data  <= {4{$urandom()}};
+        end
+      end
+      dispatch <= 1'b0;
+      if (job_on && armed && !dispatched) begin
+        if (dispatch_wait <= 0) begin
+          dispatch   <= 1'b1;
+          dispatched = 1'b1;
+        end else begin
+          dispatch_wait--;
         end
       end
       step_ready <= job_on && armed && !hold_steps && (boundaries_got <= releases)
@@ -1601,6 +1666,12 @@ module tb_sgi_interp;
     prpg_out_before         = 0;
     last_prpg_take_cycle    = -10;
     armed                   = 1'b0;
+    dispatched              = 1'b0;
+    behind                  = 1'b0;
+    stopped                 = 1'b0;
+    pats_decoded            = 0;
+    held_before             = 1'b0;
+    release_cycles.delete();
     job_on                  = 1'b1;
     job_start               = 1'b1;
     offsets_seen[base_word] = 1'b1;
@@ -1620,6 +1691,7 @@ module tb_sgi_interp;
   task automatic flush_job();
     job_on    = 1'b0;
     armed     = 1'b0;
+    dispatched = 1'b0;
     take_wait = 0;
     prpg_take_wait = 0;
     prpg_out_now = 0;
@@ -2498,6 +2570,7 @@ module tb_sgi_interp;
     sgi_prog_builder prog;
     job_on    = 1'b0;
     armed     = 1'b0;
+    dispatched = 1'b0;
     take_wait = 0;
     prpg_take_wait = 0;
     rst_n     = 1'b0;
@@ -2529,6 +2602,7 @@ module tb_sgi_interp;
     take_max     = 3;
     prpg_take_max = 3;
     take_at_once = 1'b0;
+    dispatch_delay = -1;
     rst_n        = 1'b0;
     job_start    = 1'b0;
     flush        = 1'b0;
@@ -2625,6 +2699,8 @@ module tb_sgi_interp;
              held_prpgs);
     $display("LBIST blocks %0d with %0d entries", total_lbist_blocks, total_lbist_entries);
     $display("commits at the front of the lines %0d", front_commits);
+    $display("cycles holding a due release: by a commit at the front %0d, by a negative lead %0d",
+             front_holds, lead_holds);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

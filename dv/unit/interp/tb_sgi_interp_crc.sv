@@ -44,6 +44,8 @@ module tb_sgi_interp_crc;
       .job_start_i      (job_start),
       .flush_i          (flush),
       .run_flush_i      (flush && !verify),
+      // No job here is dispatched: the releases are not checked
+      .dispatch_i       (1'b0),
       .prog_base_i      (prog_base),
       .prog_len_i       (prog_len),
       .start_level_i    (start_level),
