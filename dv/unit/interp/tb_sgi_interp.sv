@@ -1044,6 +1044,13 @@ module tb_sgi_interp;
   int                               dispatch_wait;
   int                               dispatch_delay;
 
+  // Lines handed over only below line_allow when it is not negative, and
+  // the cycles of the job in which the bench handed over a line and
+  // dispatched
+  int                               line_allow;
+  longint                           line_cycles        [$];
+  longint                           dispatch_cycle;
+
   // Release holds as the bench sees them. A commit at the front holds from
   // its cycle up to the first later cycle with every committed line taken or
   // three lines held (line_ready low), the PATTERN decodes and the stop come
@@ -1428,7 +1435,9 @@ module tb_sgi_interp;
       prev_committed = committed;
       if (line_valid && line_ready) begin
         taken++;
+        line_cycles.push_back(cycle);
       end
+      if (dispatch) dispatch_cycle = cycle;
       if (quiet && (step_valid || rec_valid || op_valid || pattern_release || ready || line_ready)) begin
         fail("output active between jobs");
       end
@@ -1571,7 +1580,8 @@ module tb_sgi_interp;
       if (!job_on) begin
         line_valid <= 1'b0;
       end else if (!(line_valid && !line_ready)) begin
-        if (job_on && (taken < commit_count) && ($urandom_range(99) < line_percent)) begin
+        if (job_on && (taken < commit_count) && ((line_allow < 0) || (taken < line_allow))
+            && ($urandom_range(99) < line_percent)) begin
           line_valid <= 1'b1;
           line_data  <= image[taken];
         end else begin
@@ -1672,6 +1682,8 @@ module tb_sgi_interp;
     pats_decoded            = 0;
     held_before             = 1'b0;
     release_cycles.delete();
+    line_cycles.delete();
+    dispatch_cycle          = -1;
     job_on                  = 1'b1;
     job_start               = 1'b1;
     offsets_seen[base_word] = 1'b1;
@@ -1712,8 +1724,13 @@ module tb_sgi_interp;
   // Run one job to its end and check the totals
   task automatic run_job(sgi_prog_builder prog, int base_word, int length_words, int level,
                          bit now = 1'b0);
-    longint limit;
     start_job(prog, base_word, length_words, level, now);
+    end_job(prog);
+  endtask
+
+  // Wait for the end of the running job, check its totals and flush it
+  task automatic end_job(sgi_prog_builder prog);
+    longint limit;
     limit = 4000 + 40 * (prog.words.size() + model.recs.size() + model.steps.size());
     while (!job_done() && (limit > 0)) begin
       @(negedge clk);
@@ -2603,6 +2620,7 @@ module tb_sgi_interp;
     prpg_take_max = 3;
     take_at_once = 1'b0;
     dispatch_delay = -1;
+    line_allow   = -1;
     rst_n        = 1'b0;
     job_start    = 1'b0;
     flush        = 1'b0;
@@ -2643,6 +2661,9 @@ module tb_sgi_interp;
       end
       "lbist_timing": begin
         lbist_timing();
+      end
+      "release_holds": begin
+        release_holds();
       end
       "lbist_random": begin
         lbist_percent = 25;
@@ -2710,6 +2731,7 @@ module tb_sgi_interp;
   end
 
 `include "interp_lbist.svh"
+`include "interp_release.svh"
 
   // Corner cases the full run must have met
   task automatic run_corner_checks();
