@@ -16,7 +16,7 @@ controller when the job is ready to be dispatched.
 It also computes the program's CRC-32, both in the verify pass that comes
 before a job with MODE.CRC_EN set and again during its run.
 
-The unit is split into seven modules.
+The unit is split into eight modules.
 
 ===================== ===========================================================
 Module                Contents
@@ -28,12 +28,15 @@ sgi_interp_intake     line buffer, cursor, program size, pattern start rule, CRC
 sgi_interp_issue      record format and issue, SHIFT length check, POLL and PRPG
                       registers, step selection into the queues
 sgi_interp_extract    record alignment and field split
-sgi_interp_out        step, record, operation and pattern-start queues, ready
+sgi_interp_out        step, record, operation and pattern-start queues, release
+                      holds, ready
+sgi_interp_lead       decode lead over the account with the latest start
 sgi_lbist             expansion of an LBIST block into steps and record issues
 sgi_crc               CRC-32 of one line per cycle
 ===================== ===========================================================
 
-``sgi_interp_intake`` and ``sgi_interp_issue`` sit inside ``sgi_interp``.
+``sgi_interp_intake``, ``sgi_interp_issue`` and ``sgi_interp_lead`` sit
+inside ``sgi_interp``.
 The issue side holds ``sgi_interp_extract``, ``sgi_interp_out`` and
 ``sgi_lbist``, and the intake holds ``sgi_crc``. The instruction word and
 operand layouts are in the package, next to the opcodes.
@@ -439,8 +442,61 @@ sequencer compares C − P, taken from registers, with L_p and START_LEVEL
 (``rel_holds``), so that the line count read from the window meets only a
 compare. Either way a PATTERN is released in the first cycle in which its
 rule holds, no earlier than its decode cycle and after the PATTERN before
-it. There is at most one release per cycle, in program order. START_LEVEL and N
-are taken at ``job_start_i``.
+it, unless its release is held (see `Release holds`_). There is at most one
+release per cycle, in program order. START_LEVEL and N are taken at
+``job_start_i``.
+
+Release holds
+=============
+
+Only the release of the newest PATTERN decoded behind the first step can be
+held, and only until the sequencer stops, as the interface specification
+gives under Pattern boundaries. In ``sgi_interp_out`` the queue head is that
+PATTERN while it is the only entry and no PATTERN in front of the first step
+is queued (``first_seen_q`` set and ``held_boundaries_q`` zero). A PATTERN
+decoded in a cycle is queued in the next, so the head is still the newest in
+that cycle. A release in the decode cycle is the newest by itself.
+
+Two causes hold it:
+
+* ``commit_front_o`` of the intake, a rise of C while the interpreter has
+  taken every line committed before, holds in its own cycle, and
+  ``behind_q`` from the next cycle up to and including the first cycle in
+  which ``lines_in_hand_o`` is high (every committed line taken or three
+  lines held). Only the job start clears ``behind_q``, because a job can
+  start while the queues still drain from a flushed one.
+* The sign of the lead of ``sgi_interp_lead`` holds it in every cycle after
+  one that ends with a negative lead.
+
+The release path reads only these registers, the queue count, the
+sequencer state and the compare of ``commit_front_o``.
+
+``sgi_interp_lead`` keeps the lead as a signed 8-bit count that saturates at
+−128 and 127. It is zero until the first decode cycle d of the first step,
+the first instruction that pushes a step other than a boundary (an error
+step included), and is −K at the end of d, with K from the table of the
+interface specification. The fast length check of the issue side tells, in
+cycle d, whether a first SHIFT is near the program end. Each later cycle is
+one of three kinds:
+
+* progress: the cursor advances, or the issue side goes on without it
+  (``goes_on_o``: a SHIFT's length check while the step queue has a place,
+  an LBIST block past its window word while the step and record queues both
+  have a place);
+* a wait for words: a word of the next instruction is missing (its first
+  word whatever room it would need, or any of its words for an instruction
+  that passes its header and length checks), or a word of its second decode
+  cycle, of the next record or the LBIST window word, or END waits for the
+  CRC of the last line;
+* a wait with the words in hand, every other cycle of the decode.
+
+Up to and including the dispatch cycle (``dispatch_i``, the channel's
+dispatch pulse) each cycle of progress adds one. After it a wait for words
+takes one off, a wait with the words in hand takes a positive lead down by
+one and sets a negative one to zero, and progress leaves the lead as it is.
+The lead holds still once the sequencer stops and is cleared at the job
+start and at ``run_flush_i``. The cursor's advance picks last between values
+formed from the register, so the decode paths gain one load on it.
 
 Ready
 =====
@@ -508,8 +564,9 @@ It checks:
 
 * every step, record and operation, in order, and nothing after END;
 * every release against the start rule at the cycle of the release, that the
-  PATTERN's line had been read, and that a due release comes within three
-  cycles;
+  PATTERN's line had been read, that no release comes in a cycle in which
+  the testbench holds it, and that a due release that it does not hold comes
+  within three cycles;
 * at the rise of ``ready_o``, the leading releases, and that the first step
   and its records are queued;
 * ``pc_o`` at the end of each job;
@@ -519,6 +576,13 @@ It checks:
   take of the POLL before it;
 * every queue empty and every output low after a flush or a reset in
   mid-job, with the next job started in the first cycle after reset.
+
+The testbench holds a release by its own view: it finds each commit at the
+front from the committed count and its own line hand-overs, keeps its hold
+up to the first cycle with every committed line taken or ``line_ready_o``
+low, follows the PATTERN decodes and the stop from the queue pushes, and
+takes only the lead from the interpreter. It dispatches at ready or up to 40
+cycles later, and the consumers start at ready whatever the dispatch.
 
 Directed jobs cover the worked example of the interface specification, every
 width from 1 to MAX_PORT_W with every field mix and mask mode, every kind of
@@ -570,6 +634,13 @@ followed by random programs in which POLL is frequent, and
 ``interp_collect`` runs the COLLECT job followed by random programs.
 ``interp_boundary_places`` runs the jobs with a boundary entry beside eight
 steps and the eleven leading PATTERN instructions on their own.
+``interp_release_holds`` runs the example of Pattern boundaries in the
+interface specification at every base offset, a commit in t at the front of
+the lines that completes the start rule of the PATTERN just decoded with the
+line handed over in t + 3, whose release must come in t + 5, and a job that
+waits for words after dispatch, whose PATTERN must wait for the cycle after
+the decode first waits for room in the full step queue. The testbench gets
+both cycles from the lead's account run on the cycles it drove.
 
 The model expands PRPG, SHIFT with the PRPG source and LBIST from the
 program format, marks ``prpg_load`` on the first step behind each PRPG

@@ -46,15 +46,18 @@ Design
   step behind a boundary starts no earlier than four cycles after the
   PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
   delays a step due before t + 4, and a commit that finds the interpreter
-  holding every earlier line holds the release until the decode has caught
-  up. ``chanpath_lone_commit`` checks this with the commit of the last line
-  swept from 4 cycles before to 30 cycles after the decode, its releases
-  walked by the decode budget. Such a commit holds the release until the
-  interpreter has decoded the END behind it, so in that sweep the last
-  commit that costs no cycle came between five cycles before and eleven
-  cycles after the decode. The sweep was not run on the RTL without the
-  direct release since the hold was added. ``chanpath_lone_bounds`` is the
-  test that fails without it.
+  holding every earlier line holds the release of the PATTERN still being
+  decoded until its lines are in hand. ``chanpath_lone_commit`` checks this
+  with the commit of the last line swept from 4 cycles before to 30 cycles
+  after the decode, its releases walked by the decode budget. With the
+  earlier hold, which lasted until the decode had caught up, such a commit
+  held the release until the interpreter had decoded the END behind it, so
+  in that sweep the last commit that cost no cycle came between five cycles
+  before and eleven cycles after the decode. The sweep has not been run
+  with the hold that ends when the lines are in hand, because the decode
+  budget still walks the earlier one. The sweep was not run on the RTL
+  without the direct release since the hold was added.
+  ``chanpath_lone_bounds`` is the test that fails without it.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
   the SHIFT's run, whatever its length. The decode budget of the interface
@@ -96,11 +99,15 @@ Design
   ``chanpath_late_lines`` commits only at the front, and ``chanpath_random``
   still plans the step behind a PATTERN under slowly committed lines, and
   its first record, from the cycles in which the interpreter showed them.
-* Every release that a commit at the front holds waits until the decode
-  waits for room, waits for a line that is not committed, or has stopped,
-  even where the new lines hold nothing that the pattern needs soon (an END
-  behind a long step, for example). Such a release therefore costs more
-  boundary wait cycles than the start rule alone would give.
+* Before dispatch the lead is negative for the first K cycles from the
+  first decode of the first step, and holds the release of a PATTERN
+  decoded then until the cycle after dispatch at the latest. The PATTERNs
+  decoded behind it are released one a cycle in order behind it, so the
+  step behind a run decoded in the next cycles can wait one cycle at its
+  boundary, also in a program that the interface specification counts
+  within the decode budget and committed whole before dispatch, which it
+  says takes no boundary wait. ``chanpath_lone_bounds`` meets this with a
+  PATTERN between one-cycle steps right behind the first step.
 * The hold adds compares of the lines taken with the committed count of
   this and the last cycle in front of the release register, and a flop fed
   by registers and the cursor's advance. In the synthesis of the chan block
@@ -112,7 +119,10 @@ Design
   between -60.4 ps and -4.2 ps, so the chan block's margin on this path
   swings by about 100 ps with unrelated structure. The full build was not
   synthesized with the hold, so its effect on the +11.6 ps of the full build
-  is not known.
+  is not known. These figures are of the earlier hold, which lasted until
+  the decode had caught up. The hold now also reads the sign of the lead,
+  whose flop takes the cursor's advance and the decode's word conditions,
+  and no block was synthesized with it.
 * Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
   path from the timer through the timed VERIFY entry and the pass exit into
   the interpreter, and by +104.5 ps in the path report (``make synth``).
@@ -216,12 +226,14 @@ Verification
   of an LBIST block, so a test that gives it such commits must keep to
   programs in which neither ends the hold and the lines arrive before the
   room waits that end it. ``chanpath_late_lines`` does.
-* ``tb_sgi_interp`` finds each commit at the front itself and checks that
-  it starts a hold, but takes the end of the hold from the interpreter, so
-  the unit bench does not check that end. ``chanpath_late_lines`` checks it
-  to the cycle against the decode budget, and ``chanpath_lone_commit``
-  takes the cycle in which each line was handed over and the first cycle
-  of ready from what it saw at the interpreter's ports.
+* ``tb_sgi_interp`` finds each commit at the front and the end of its hold
+  itself, but takes the lead from the interpreter, so its random jobs do
+  not check the lead's count. ``interp_release_holds`` checks the release
+  at two points against the lead's account run on the cycles it drove.
+  ``chanpath_late_lines`` checks the hold to the cycle against the decode
+  budget, and ``chanpath_lone_commit`` takes the cycle in which each line
+  was handed over and the first cycle of ready from what it saw at the
+  interpreter's ports.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did
