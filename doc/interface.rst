@@ -1145,15 +1145,18 @@ waiting for words, whatever room it would need. In every other cycle it
 waits with its words in hand, for room in a queue or for the port engine
 to take the POLL or PRPG register.
 
-Up to and including the dispatch cycle, the lead is the number of cycles
-from d in which the decode made progress, less K + 1. After the dispatch
-cycle, each cycle in which the decode waits for words lowers the lead by
-one, and each cycle in which it waits with its words in hand lowers a
+The lead is zero in cycle d. In each of the K cycles after d in which the
+decode does not make progress it drops by one, and in each later cycle up
+to and including the dispatch cycle in which it makes progress it rises by
+one. In the dispatch cycle it is therefore the number of cycles from d in
+which the decode made progress, less K + 1, and before that it is a bound
+that takes the dispatch to come as early as the first step allows. After
+the dispatch cycle, each cycle in which the decode waits for words lowers
+the lead by one, and each cycle in which it waits with its words in hand lowers a
 positive lead by one and sets a negative lead to zero. Cycles of progress
-leave it unchanged. The lead is kept within −128 and 127. Before dispatch it
-is a bound that takes the account to be as far as it is at dispatch. A
-decode with the latest start and all lines in hand ends its dispatch cycle
-with a lead of zero and never has a negative one after it. A decode that
+leave it unchanged. The lead is kept within −128 and 127. A decode with the
+latest start and all lines in hand keeps a lead of zero up to its dispatch
+cycle and never has a negative one. A decode that
 has waited for words for more cycles than its earlier start gained has a
 negative lead, until it waits for room with its words in hand, which it
 does only once it is as far ahead as the queues allow.
@@ -1179,12 +1182,13 @@ start moves earlier, so an earlier start can only remove waits. A program
 is within the decode budget when it is within it with the latest start,
 and it then runs the same schedule with any earlier start, with the lines
 in the interpreter by the cycles in which the account with the latest start
-decodes them. Such a decode never has a negative lead after dispatch, and
-a PATTERN that a negative lead holds before dispatch is released in the
-cycle after dispatch at the latest, which costs nothing. A hold of a commit
-at the front of the lines is the one exception: if it still lasts in the
-fourth cycle before the step behind the PATTERN it holds is due, that step
-waits. For a program
+decodes them. Such a decode can have a negative lead only before
+dispatch, when it waited for words in the K cycles after d, and its lead is
+zero or more from the dispatch cycle on, so a release that the lead holds
+comes by the cycle after dispatch, in time for the step behind it. A hold
+of a commit at the front of the lines is the one exception: if it still
+lasts in the fourth cycle before the step behind the PATTERN it holds is
+due, that step waits. For a program
 beyond the budget that underruns with neither start, every step begins no
 earlier than the account gives with the earliest start and no later than
 with the latest, so BWAIT_COUNT lies between the two totals. A wait for a
