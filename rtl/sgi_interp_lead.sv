@@ -34,13 +34,14 @@ module sgi_interp_lead #(
 
   localparam logic signed [LEAD_W-1:0] LEAD_MAX = {1'b0, {(LEAD_W - 1) {1'b1}}};
   localparam logic signed [LEAD_W-1:0] LEAD_MIN = {1'b1, {(LEAD_W - 1) {1'b0}}};
-  localparam logic signed [LEAD_W-1:0] LEAD_K3 = -LEAD_W'(3);
-  localparam logic signed [LEAD_W-1:0] LEAD_K7 = -LEAD_W'(7);
 
   logic                     restart;
   logic                     progress;
   logic                     started_q;
   logic                     dispatched_q;
+  logic        [   K_W-1:0] k_q;
+  logic        [   K_W-1:0] age_q;
+  logic                     early;
   logic signed [LEAD_W-1:0] lead_q;
   logic signed [LEAD_W-1:0] lead_d;
   logic        [   K_W-1:0] first_k;
@@ -66,26 +67,27 @@ module sgi_interp_lead #(
   end
 
   // Values for progress and for each wait
-  assign lead_up   = (lead_q == LEAD_MAX) ? LEAD_MAX : lead_q + 1'b1;
+  assign lead_up = (lead_q == LEAD_MAX) ? LEAD_MAX : lead_q + 1'b1;
   assign lead_down = (lead_q == LEAD_MIN) ? LEAD_MIN : lead_q - 1'b1;
   assign lead_room = (lead_q[LEAD_W-1] || (lead_q == '0)) ? '0 : lead_q - 1'b1;
-  assign lead_go   = dispatched_q ? lead_q : lead_up;
-  assign lead_wait = !dispatched_q ? lead_q : (words_wait_i ? lead_down : lead_room);
+
+  // Before dispatch the account is taken to dispatch as early as the first
+  // step allows: it moves with the decode for K cycles and then stands
+  assign early = (age_q < k_q);
+  assign lead_go = (dispatched_q || early) ? lead_q : lead_up;
+  assign lead_wait = !dispatched_q ? (early ? lead_down : lead_q)
+                     : (words_wait_i ? lead_down : lead_room);
 
   // The cursor's advance settles late, so it picks last
-  assign restart   = job_start_i || flush_i;
-  assign progress  = advance_i || goes_on_i;
+  assign restart = job_start_i || flush_i;
+  assign progress = advance_i || goes_on_i;
 
   always_comb begin
     lead_d = lead_q;
     if (restart) begin
       lead_d = '0;
     end else if (!started_q) begin
-      if (step_decode_i) begin
-        lead_d = '0 - LEAD_W'(first_k);
-      end else if (error_push_i) begin
-        lead_d = LEAD_K3;
-      end
+      lead_d = '0;
     end else if (!stopped_i) begin
       lead_d = progress ? lead_go : lead_wait;
     end
@@ -96,14 +98,22 @@ module sgi_interp_lead #(
       lead_q       <= '0;
       started_q    <= 1'b0;
       dispatched_q <= 1'b0;
+      k_q          <= '0;
+      age_q        <= '0;
     end else begin
       lead_q <= lead_d;
       if (restart) begin
         started_q    <= 1'b0;
         dispatched_q <= 1'b0;
+        k_q          <= '0;
+        age_q        <= '0;
       end else begin
-        if (step_decode_i || error_push_i) begin
+        if (!started_q && (step_decode_i || error_push_i)) begin
           started_q <= 1'b1;
+          k_q       <= step_decode_i ? first_k : K_W'(3);
+        end
+        if (started_q && early) begin
+          age_q <= age_q + 1'b1;
         end
         if (dispatch_i) begin
           dispatched_q <= 1'b1;
@@ -116,13 +126,16 @@ module sgi_interp_lead #(
 
   `SGI_ASSERT_KNOWN(lead_known_a, {lead_q, started_q, dispatched_q})
   `SGI_ASSERT(zero_before_start_a, !started_q |-> (lead_q == '0))
-  `SGI_ASSERT(dispatch_after_start_a, dispatch_i |-> started_q)
   `SGI_ASSERT(
       start_value_a,
-      !started_q && !restart && (step_decode_i || error_push_i) |=> (lead_q <= LEAD_K3) && (lead_q >= LEAD_K7))
+      !started_q && !restart && (step_decode_i || error_push_i) |=> (lead_q == '0) && (k_q >= K_W'(3)))
   `SGI_ASSERT(stopped_holds_a, started_q && stopped_i && !restart |=> $stable(lead_q))
-  `SGI_ASSERT(before_dispatch_rises_a, started_q && !dispatched_q && !restart |=> (lead_q >= $past
-                                       (lead_q)))
+  `SGI_ASSERT(early_falls_a, started_q && !dispatched_q && early && !restart |=> (lead_q <= $past
+                             (lead_q)))
+  `SGI_ASSERT(late_rises_a, started_q && !dispatched_q && !early && !restart |=> (lead_q >= $past
+                            (lead_q)))
+  `SGI_ASSERT(dispatch_not_early_a,
+              dispatch_i && !restart && !stopped_i |-> started_q && ((32'(age_q) + 1) >= 32'(k_q)))
   `SGI_ASSERT(progress_holds_a, started_q && dispatched_q && progress && !restart |=> $stable
                                 (lead_q))
   `SGI_ASSERT(

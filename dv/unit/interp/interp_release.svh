@@ -12,14 +12,17 @@
   function automatic void account_leads(int k, longint d, longint dispatch_at,
                                         acc_class_e classes[$], output int leads[$]);
     int lead;
-    int progress;
     leads.delete();
-    lead     = 0;
-    progress = 0;
+    lead = 0;
     foreach (classes[i]) begin
-      if (d + i <= dispatch_at) begin
-        if (classes[i] == ACC_PROGRESS) progress++;
-        lead = progress - (k + 1);
+      if (i == 0) begin
+        lead = 0;
+      end else if (d + i <= dispatch_at) begin
+        if (i <= k) begin
+          if (classes[i] != ACC_PROGRESS) lead--;
+        end else if (classes[i] == ACC_PROGRESS) begin
+          lead++;
+        end
       end else if (classes[i] == ACC_WORDS) begin
         lead--;
       end else if (classes[i] == ACC_ROOM) begin
