@@ -30,6 +30,7 @@ package sgi_tb_pkg;
   `include "sgi_tests_fetch.svh"
   `include "sgi_tests_boundary.svh"
   `include "sgi_tests_boundary_refill.svh"
+  `include "sgi_tests_hold_budget.svh"
   `include "sgi_tests_dcmp.svh"
   `include "sgi_tests_comp.svh"
   `include "sgi_tests_bist.svh"

@@ -49,6 +49,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
       sgi_test_boundary_refill test = new(env, name);
       return test;
     end
+    "hold_worked", "hold_random", "hold_shapes": begin
+      sgi_test_hold_budget test = new(env, name);
+      return test;
+    end
     "dcmp_follow", "dcmp_first_step", "dcmp_boundary", "dcmp_illegal", "dcmp_abort",
         "dcmp_isolation", "dcmp_boundary_wait": begin
       sgi_test_dcmp test = new(env, name);
