@@ -11,8 +11,18 @@ it is taken off the list.
 Failing tests
 =============
 
-``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
-every test of ``dv/tests/tests.list``.
+``dv/tests/known_failing.txt`` lists nine rows of the release hold tests:
+``top_hold_worked`` and ``top_small_hold_worked``, ``top_hold_shapes`` and
+``top_small_hold_shapes`` with their second seeds, and the small build's
+``top_small_hold_random`` with its second and third seeds. The interface
+specification now lets a commit at the front of the interpreter's lines hold
+a release only until its lines have reached the interpreter, so a program
+within the decode budget that is committed whole before dispatch never waits
+at a boundary. The RTL still holds such a release until the decode has
+caught up, so these jobs wait 1 to 19 cycles at the first PATTERN behind the
+first step when their last commit sets the dispatch. The rows must come off
+the list when the RTL of the new rule is merged. ``make test`` passes every
+other test of ``dv/tests/tests.list``.
 
 ``dv/tests/known_failing_coverage.txt``, which lists the tests that fail in
 the coverage build only, lists no test.
@@ -205,6 +215,29 @@ Verification
   first data word of its SHIFT and comes late only together with record 0,
   which the rule for the first record already covers. The full-build
   entries and ``top_small_refill_steps`` fail on that RTL.
+* The full-build rows of ``top_hold_random`` passed on the RTL of the
+  earlier hold in all 576 jobs. By reasoning from the earlier rule, the scan
+  programs of the generators queue steps and records ahead of the first
+  PATTERN behind the first step, so the decode waits for room soon after the
+  last commit and that hold ends before the release is due.
+  ``top_hold_shapes`` draws programs with few steps between the PATTERNs,
+  and its full-build rows catch the earlier hold.
+* ``hold_worked`` places its sweep from a first job whose second burst is not
+  delayed, so the range follows the PREP and fill timing of the RTL under
+  test. On the RTL of the earlier hold its first case had the last beat 16
+  (small build) and 28 (full build) cycles ahead of the dispatch, and the
+  fill set the dispatch in 35 and 23 of its 41 cases.
+* The release hold tests rely on the sentence of Pattern boundaries that a
+  program within the decode budget and committed whole before dispatch takes
+  no boundary wait. Delivery figures gives the same result only with the
+  lines in the interpreter by the cycles in which the account with the latest
+  start decodes them, which ring reads of other channels could delay. The
+  full-build tests run sixteen channels at once and saw no such delay, but no
+  test forces one.
+* ``sgi_program::pack`` still sets L_p to the line of the next PATTERN word,
+  one line short of the specification's definition where that word ends its
+  line. The release hold tests set every L_p again by the definition, and the
+  other tests keep the shorter count.
 * ``top_periodic_abort`` aborts an occurrence in PREP only while the
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode

@@ -437,6 +437,59 @@ refill_random       Random programs at D = 2 on 1 to 32 lanes in every
                     RTL 4, 4 and 7 of the 48 jobs of seeds 1, 2 and 3
                     underran 7 to 9 cycles after a refill committed. The two
                     small-build seeds passed there.
+hold_worked         A queued program exactly at the decode budget's limit
+                    that is committed whole before dispatch: PORT W = 4
+                    parallel at D = 3, MISR, SELECT 1, PATTERN 0, CAPTURE,
+                    PATTERN 1, a PRPG whose last word opens the second read
+                    burst, three PORTs, CAPTURE and END. The small build runs
+                    it with PROG_LEN 88 and START_LEVEL 4, the full build
+                    with 48 SELECT 0 words in front of the SELECT 1 and
+                    START_LEVEL 16. Reads are answered in order 20 cycles
+                    after their address, the quiesce acknowledge comes 60
+                    cycles after its request and the isolate acknowledge 3.
+                    A first job answers the second burst like the first, and
+                    41 more delay it in steps of one cycle, from 15 cycles
+                    short of the delay that brings its last beat to the
+                    first job's dispatch cycle. Each job must dispatch after
+                    that last beat, begin the second CAPTURE exactly at
+                    START_STAMP + 4 plus the first CAPTURE's length, end
+                    DONE with the reference model's signature, BWAIT_COUNT 0
+                    and no wait on the pins, and match the model on every
+                    pin. On the RTL whose commit at the front held the
+                    release until the decode had caught up, 36 of the 42
+                    small-build cases waited, one cycle in the first and two
+                    in the rest, and 18 of the 42 full-build cases waited two
+                    cycles, in each case with the last beat 10 or 11 cycles
+                    before dispatch.
+hold_random         Scan programs of the generators in every resolution that
+                    fit the ring and are within the decode budget with the
+                    latest start, with each L_p reaching the line of the
+                    next PATTERN's line-count word, on every channel at once
+                    (200 jobs in the small build, 192 in the full build).
+                    Each round draws read latencies between 4 and 200
+                    cycles, ARREADY and R gaps, and each job its PRM
+                    acknowledges and one or two lines answered up to 300
+                    cycles late. For half of the jobs the first late line is
+                    the one behind the first step, and for half a 4 KB
+                    boundary starts a burst there. Every job must read all
+                    its lines before dispatch, end as the reference model
+                    predicts with BWAIT_COUNT 0 and no wait on the pins,
+                    begin the step behind its first PATTERN on its cycle,
+                    and match the model on every pin. On the RTL of the
+                    earlier release hold 2, 1 and 3 of the small-build jobs
+                    of seeds 1, 2 and 3 waited 1 to 3 cycles, and the
+                    full-build seeds passed.
+hold_shapes         The same timing with programs drawn in the form of the
+                    worked program in core resolution: a port, a MISR for
+                    most, up to 4 (small build) or 60 (full build)
+                    instructions without run time, then one to three
+                    PATTERNs, each followed by up to eight SELECT, DCMP,
+                    MASK, PORT, PRPG or CHECK words and one to three
+                    CAPTURE, UPDATE, IDLE or SHIFT steps of a few cycles. On
+                    the RTL of the earlier release hold 18 and 26 of the 200
+                    small-build jobs and 14 and 11 of the 192 full-build
+                    jobs of seeds 1 and 2 waited 1 to 19 cycles, each with
+                    its last beat 9 to 19 cycles before dispatch.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
