@@ -1146,11 +1146,12 @@ waits with its words in hand, for room in a queue or for the port engine
 to take the POLL or PRPG register.
 
 The lead is zero in cycle d. In each of the K cycles after d in which the
-decode does not make progress it drops by one, and in each later cycle up
-to and including the dispatch cycle in which it makes progress it rises by
-one. In the dispatch cycle it is therefore the number of cycles from d in
-which the decode made progress, less K + 1, and before that it is a bound
-that takes the dispatch to come as early as the first step allows. After
+decode waits for words it drops by one, and in each later cycle up to and
+including the dispatch cycle in which it makes progress it rises by one.
+Before dispatch it is thereby a bound that takes the dispatch to come as
+early as the first step allows. A wait with the words in hand leaves it
+unchanged before dispatch, because the account with the latest start waits
+there too. After
 the dispatch cycle, each cycle in which the decode waits for words lowers
 the lead by one, and each cycle in which it waits with its words in hand lowers a
 positive lead by one and sets a negative lead to zero. Cycles of progress
