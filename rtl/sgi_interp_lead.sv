@@ -72,11 +72,12 @@ module sgi_interp_lead #(
   assign lead_room = (lead_q[LEAD_W-1] || (lead_q == '0)) ? '0 : lead_q - 1'b1;
 
   // Before dispatch the account is taken to dispatch as early as the first
-  // step allows: it moves with the decode for K cycles and then stands
+  // step allows: it moves with the decode for K cycles and then stands, and
+  // it waits for room where the decode does
   assign early = (age_q < k_q);
   assign lead_go = (dispatched_q || early) ? lead_q : lead_up;
-  assign lead_wait = !dispatched_q ? (early ? lead_down : lead_q)
-                     : (words_wait_i ? lead_down : lead_room);
+  assign lead_wait = (words_wait_i && (dispatched_q || early)) ? lead_down
+                     : (dispatched_q ? lead_room : lead_q);
 
   // The cursor's advance settles late, so it picks last
   assign restart = job_start_i || flush_i;

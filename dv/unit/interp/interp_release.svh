@@ -19,7 +19,7 @@
         lead = 0;
       end else if (d + i <= dispatch_at) begin
         if (i <= k) begin
-          if (classes[i] != ACC_PROGRESS) lead--;
+          if (classes[i] == ACC_WORDS) lead--;
         end else if (classes[i] == ACC_PROGRESS) begin
           lead++;
         end
