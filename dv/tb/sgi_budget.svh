@@ -2,11 +2,16 @@
 
 localparam int SGI_BUDGET_EARLY = -1_000_000;
 localparam int SGI_BUDGET_NONE = -2_000_000;
+localparam int SGI_BUDGET_NEVER = 1 << 30;
 localparam int SGI_BUDGET_DEPTH = 9;
 
 // Start lead of the latest start: dispatch T_START cycles before the first
 // timed step begins
 localparam int SGI_BUDGET_LATEST_LEAD = 4;
+
+// Range of the decode's lead
+localparam int SGI_BUDGET_LEAD_LOW = -128;
+localparam int SGI_BUDGET_LEAD_HIGH = 127;
 
 typedef enum int {
   SGI_BUDGET_UNTIMED,
@@ -20,6 +25,21 @@ typedef enum int {
   SGI_BUDGET_BLOCK_SHIFT,
   SGI_BUDGET_BLOCK_CAPTURE
 } sgi_budget_kind_e;
+
+// What the decode does in a cycle, in rising order of precedence where two
+// apply at once
+typedef enum int {
+  SGI_BUDGET_IN_HAND,
+  SGI_BUDGET_WORDS,
+  SGI_BUDGET_PROGRESS
+} sgi_budget_cycle_e;
+
+// Why a release came later than its condition and the one before allow
+typedef enum int {
+  SGI_BUDGET_FREE,
+  SGI_BUDGET_BY_FRONT,
+  SGI_BUDGET_BY_LEAD
+} sgi_budget_hold_e;
 
 // One instruction as the budget sees it
 typedef struct {
@@ -35,93 +55,128 @@ typedef struct {
   bit               block_last;
 } sgi_budget_item_t;
 
+// Start or end of a span of decode cycles of one kind
+typedef struct {
+  int cycle;
+  int progress;
+  int words;
+} sgi_budget_edge_t;
+
 // Walks a program through the decode account and the boundary and underrun
 // rules. Cycles count from the start given to run(), and the first timed step
-// begins three cycles after it. A queue shows a step in the cycle after its
-// push and a record two cycles after its issue. The collect hold is not
-// modelled. The first PATTERN of a run is an entry of the step queue, so it
-// must be pushed in time like a step, or the job underruns in the cycle the
+// begins three cycles after it, so the dispatch cycle is the cycle before the
+// start (T_START = 4 cycles before that step). A queue shows a step in the
+// cycle after its push and a record two cycles after its issue. A release
+// time is that of its pulse, the cycle after the release. The collect hold is
+// not modelled. The first PATTERN of a run is an entry of the step queue, so
+// it must be pushed in time like a step, or the job underruns in the cycle the
 // step behind it is due.
 class sgi_budget;
-  sgi_budget_item_t items       [$];
+  sgi_budget_item_t  items        [$];
 
   // Cycles by item, SGI_BUDGET_NONE where an item has none
-  int               push        [$];
-  int               decoded     [$];
-  int               begins      [$];
-  int               released    [$];
+  int                push         [$];
+  int                decoded      [$];
+  int                begins       [$];
+  int                released     [$];
 
   // Boundary wait in front of each item, and the index of its first record
   // (-1 for none)
-  int               waits       [$];
-  int               first_record[$];
+  int                waits        [$];
+  int                first_record [$];
 
   // Issue cycle and first cycle of use of each record, in job order
-  int               issue       [$];
-  int               due         [$];
+  int                issue        [$];
+  int                due          [$];
 
-  // Release cycles of the PATTERNs in program order
-  int               releases    [$];
+  // Release cycles of the PATTERNs in program order, and what held each
+  int                releases     [$];
+  sgi_budget_hold_e  held_by      [$];
 
   // First cycle in which an item's words, or a record's, are in the
   // interpreter, for lines that reach it late; items without one have them in
   // hand
-  int               decode_floor[int];
-  int               record_floor[int];
+  int                decode_floor [int];
+  int                record_floor [int];
 
-  // Cycles of commits that find the interpreter holding every line committed
-  // before, each of which holds the releases until the decode catches up
-  int               front_commits[$];
+  // Commits that find the interpreter holding every line committed before,
+  // each with the first later cycle in which it has taken every committed
+  // line or holds three lines, the last cycle that the commit holds
+  int                front_commits[$];
+  int                front_in_hand[$];
 
-  // Cycles in which the decode waits for room or has stopped, as spans from
-  // the walk, and the cycle from which each front commit stops holding the
-  // releases
-  int               caught_from [$];
-  int               caught_to   [$];
-  int               behind_until[$];
+  // First timed step (-1 for none), its first decode cycle, the cycles from
+  // there to the earliest dispatch (K), the dispatch cycle, and the first
+  // cycle in which the interpreter has stopped
+  int                first_step;
+  int                first_decode;
+  int                first_offset;
+  int                dispatch_at;
+  int                stopped_at;
+
+  // Spans of decode cycles that make progress or wait for words; every other
+  // cycle from the first step's decode waits with the words in hand
+  int                span_first   [$];
+  int                span_last    [$];
+  sgi_budget_cycle_e span_kind    [$];
+
+  // Lead at the end of the dispatch cycle, and the spans of cycles at the end
+  // of which it is below zero
+  int                dispatch_lead;
+  int                negative_from[$];
+  int                negative_to  [$];
+
+  // What the walk before this one found, which holds the releases of this one
+  bit                hold_known;
+  int                hold_decoded [$];
+  int                hold_stopped;
+  int                hold_from    [$];
+  int                hold_to      [$];
 
   // Totals
-  int               total_wait;
-  int               wait_count;
+  int                total_wait;
+  int                wait_count;
 
   // Cycles by which the first late step or record misses, 0 if none is late
-  int               late;
+  int                late;
 
   // Fewest spare cycles of a step or record behind the first timed step
-  int               slack;
+  int                slack;
 
   // Items whose decode or push waited for room in the step queue
-  int               queue_holds;
+  int                queue_holds;
 
   // Steps behind a run whose first PATTERN was pushed late, the cause of an
   // underrun if one is
-  int               late_boundaries;
+  int                late_boundaries;
 
   // Underrun cycle, and the item and record (-1 for a step) that cause it
-  bit               underrun;
-  int               underrun_at;
-  int               underrun_item;
-  int               underrun_record;
+  bit                underrun;
+  int                underrun_at;
+  int                underrun_item;
+  int                underrun_record;
 
   // First cycle of END or of the step that ends the job with an error
-  int               end_at;
+  int                end_at;
 
   // Results of the earliest start kept by run_range(), and whether they
   // differ from those of the latest start
-  int               early_waits [$];
-  int               early_begins[$];
-  int               early_total_wait;
-  int               early_late;
-  bit               early_underrun;
-  int               early_underrun_at;
-  int               early_underrun_item;
-  bit               start_bound;
+  int                early_waits  [$];
+  int                early_begins [$];
+  int                early_total_wait;
+  int                early_late;
+  bit                early_underrun;
+  int                early_underrun_at;
+  int                early_underrun_item;
+  bit                start_bound;
 
   function void clear();
     items.delete();
     decode_floor.delete();
     record_floor.delete();
     front_commits.delete();
+    front_in_hand.delete();
+    hold_known = 1'b0;
     reset_results();
   endfunction
 
@@ -135,8 +190,12 @@ class sgi_budget;
     issue.delete();
     due.delete();
     releases.delete();
-    caught_from.delete();
-    caught_to.delete();
+    held_by.delete();
+    span_first.delete();
+    span_last.delete();
+    span_kind.delete();
+    negative_from.delete();
+    negative_to.delete();
     total_wait      = 0;
     wait_count      = 0;
     late            = 0;
@@ -148,6 +207,11 @@ class sgi_budget;
     underrun_item   = -1;
     underrun_record = -1;
     end_at          = -1;
+    first_decode    = SGI_BUDGET_NONE;
+    first_offset    = 0;
+    dispatch_at     = SGI_BUDGET_NONE;
+    stopped_at      = SGI_BUDGET_NEVER;
+    dispatch_lead   = 0;
   endfunction
 
   function void add(sgi_budget_kind_e kind, int decode, int length, int divide, int records,
@@ -226,9 +290,12 @@ class sgi_budget;
     record_floor[index] = cycle;
   endfunction
 
-  // A commit in the given cycle finds every line committed before it taken
-  function void add_front_commit(int cycle);
-    front_commits.push_back(cycle);
+  // A commit in cycle commit_cycle finds every line committed before it
+  // taken, and in_hand_cycle is the first later cycle in which the
+  // interpreter has taken every committed line or holds three lines
+  function void add_front_commit(int commit_cycle, int in_hand_cycle);
+    front_commits.push_back(commit_cycle);
+    front_in_hand.push_back(in_hand_cycle);
   endfunction
 
   function int floor_of(int index, int cycle);
@@ -239,46 +306,25 @@ class sgi_budget;
     return record_floor.exists(index) ? most(cycle, record_floor[index]) : cycle;
   endfunction
 
-  // The decode waits for room, or has stopped, from cycle first to cycle last
-  function void caught(int first, int last);
-    if (last < first) return;
-    caught_from.push_back(first);
-    caught_to.push_back(last);
-  endfunction
-
-  // First cycle after each front commit in which the releases are free again
-  function void find_catch_up();
-    int caught_at;
-    behind_until.delete();
-    foreach (front_commits[f]) begin
-      caught_at = 1 << 30;
-      foreach (caught_from[c]) begin
-        if (caught_to[c] >= front_commits[f] + 1) begin
-          caught_at = (caught_at < most(caught_from[c], front_commits[f] + 1)) ? caught_at :
-              most(caught_from[c], front_commits[f] + 1);
-        end
-      end
-      behind_until.push_back(caught_at + 1);
-    end
-  endfunction
-
-  // First cycle from the given one in which a release is not held
-  function int release_free(int cycle);
-    bit moved;
-    do begin
-      moved = 1'b0;
-      foreach (front_commits[f]) begin
-        if (f < behind_until.size() && cycle >= front_commits[f] && cycle < behind_until[f]) begin
-          cycle = behind_until[f];
-          moved = 1'b1;
-        end
-      end
-    end while (moved);
-    return cycle;
-  endfunction
-
   static function int most(int a, int b);
     return (a > b) ? a : b;
+  endfunction
+
+  static function int least(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Note what the decode does from cycle first to cycle last. A cycle left
+  // out waits with its words in hand.
+  function void note(int first, int last, sgi_budget_cycle_e kind);
+    if (last < first) return;
+    if (span_kind.size() > 0 && span_kind[$] == kind && span_last[$] + 1 == first) begin
+      span_last[$] = last;
+      return;
+    end
+    span_first.push_back(first);
+    span_last.push_back(last);
+    span_kind.push_back(kind);
   endfunction
 
   // Stop the walk at an underrun
@@ -292,6 +338,7 @@ class sgi_budget;
   // Fewest cycles from the decode of a first timed step to its dispatch. The
   // channel dispatches three cycles after the push of the first step at the
   // earliest, and four after the issue of the last record it needs to begin.
+  // This is K of the lead.
   static function int dispatch_offset(sgi_budget_item_t item);
     int push_after;
     int needed;
@@ -315,49 +362,113 @@ class sgi_budget;
   // Walk the items. With a start lead, the first timed step is decoded in the
   // last cycle that lets the channel dispatch that many cycles before the step
   // begins, and the rest follows by the account. Without one, the walk takes
-  // the earliest start, with decode as early as the queues allow.
-  // Walk until the releases held by front commits settle. Each walk gives
-  // the spans in which the decode waits for room or has stopped, and these
-  // free the releases of the next walk.
+  // the earliest start, with decode as early as the queues allow. The releases
+  // of a walk are held by the decode of the walk before, so walk again until
+  // they settle.
   function void run(int start_at = 0, int start_lead = -1);
     int previous[$];
     bit same;
-    behind_until.delete();
+    hold_known = 1'b0;
     walk(start_at, start_lead);
-    if (front_commits.size() == 0) return;
     for (int pass = 0; pass < 20; pass++) begin
+      if (!keep_holds() && pass == 0) return;
       previous = releases;
-      find_catch_up();
       walk(start_at, start_lead);
       same = previous.size() == releases.size();
       foreach (releases[r]) if (same && previous[r] != releases[r]) same = 1'b0;
       if (same) return;
     end
-    $error("sgi_budget: the releases held by front commits do not settle");
+    $error("sgi_budget: the releases held by the decode do not settle");
+  endfunction
+
+  // Keep what holds the releases of the next walk. Returns whether anything
+  // can hold one.
+  function bit keep_holds();
+    hold_known   = 1'b1;
+    hold_decoded = decoded;
+    hold_stopped = stopped_at;
+    hold_from.delete();
+    hold_to.delete();
+
+    // A release waits in the cycle after one that ends with a negative lead
+    foreach (negative_from[n]) begin
+      hold_from.push_back(negative_from[n] + 1);
+      hold_to.push_back(negative_to[n] + 1);
+    end
+    return hold_from.size() > 0 || front_commits.size() > 0;
+  endfunction
+
+  // First cycle from the given one in which the release of PATTERN item index
+  // is not held, and what held it. Only a PATTERN behind the first step can be
+  // held, and only until the cycle after the decode of the next PATTERN or
+  // until the interpreter has stopped.
+  function int release_free(int index, int cycle, output sgi_budget_hold_e why);
+    int free_from;
+    int at;
+    bit moved;
+    why = SGI_BUDGET_FREE;
+    if (!hold_known || first_step < 0 || index < first_step) return cycle;
+    free_from = hold_stopped;
+    for (int j = index + 1; j < items.size(); j++) begin
+      if (items[j].kind != SGI_BUDGET_PATTERN) continue;
+      if (j < hold_decoded.size() && hold_decoded[j] != SGI_BUDGET_NONE) begin
+        free_from = least(free_from, hold_decoded[j] + 1);
+      end
+      break;
+    end
+    at = cycle;
+    do begin
+      moved = 1'b0;
+      foreach (front_commits[f]) begin
+        if (at < free_from && at >= front_commits[f] && at <= front_in_hand[f]) begin
+          at    = front_in_hand[f] + 1;
+          why   = SGI_BUDGET_BY_FRONT;
+          moved = 1'b1;
+        end
+      end
+      foreach (hold_from[h]) begin
+        if (at < free_from && at >= hold_from[h] && at <= hold_to[h]) begin
+          at    = hold_to[h] + 1;
+          why   = SGI_BUDGET_BY_LEAD;
+          moved = 1'b1;
+        end
+      end
+    end while (moved);
+    if (at < free_from) return at;
+    if (free_from <= cycle) why = SGI_BUDGET_FREE;
+    return most(cycle, free_from);
   endfunction
 
   function void walk(int start_at, int start_lead);
-    int step_begins[$];
-    int decode_at;
-    int free_at;
-    int last_release;
-    int poll_taken;
-    int room;
-    int d;
-    int earliest;
-    int begin_at;
-    int next_issue;
-    int period;
-    int back;
-    int run_push;
-    int prpg_step;
-    bit prpg_waiting;
-    int block_issue;
-    bit boundary;
-    bit started;
+    walk_items(start_at, start_lead);
+    find_lead();
+  endfunction
+
+  function void walk_items(int start_at, int start_lead);
+    int               step_begins[$];
+    int               decode_at;
+    int               enter;
+    int               free_at;
+    int               last_release;
+    int               poll_taken;
+    int               room;
+    int               d;
+    int               earliest;
+    int               begin_at;
+    int               next_issue;
+    int               period;
+    int               back;
+    int               run_push;
+    int               prpg_step;
+    bit               prpg_waiting;
+    int               block_issue;
+    bit               boundary;
+    bit               started;
+    sgi_budget_hold_e why;
     reset_results();
     decode_at    = SGI_BUDGET_EARLY;
     free_at      = start_at + 3;
+    dispatch_at  = start_at - 1;
     last_release = SGI_BUDGET_EARLY;
     poll_taken   = SGI_BUDGET_EARLY;
     boundary     = 1'b0;
@@ -366,6 +477,17 @@ class sgi_budget;
     prpg_step    = -1;
     prpg_waiting = 1'b0;
     block_issue  = SGI_BUDGET_EARLY;
+
+    // The first step is the first instruction that pushes a step other than
+    // a boundary
+    first_step   = -1;
+    foreach (items[i]) begin
+      if (!(items[i].kind inside {SGI_BUDGET_UNTIMED, SGI_BUDGET_PATTERN, SGI_BUDGET_PRPG})) begin
+        first_step = i;
+        break;
+      end
+    end
+    if (first_step >= 0) first_offset = dispatch_offset(items[first_step]);
 
     foreach (items[i]) begin
       push.push_back(SGI_BUDGET_NONE);
@@ -377,10 +499,14 @@ class sgi_budget;
     end
 
     foreach (items[i]) begin
+      enter = decode_at;
+
       // Instructions without a step
       if (items[i].kind == SGI_BUDGET_UNTIMED) begin
         decode_at  = floor_of(i, decode_at);
+        note(enter, decode_at - 1, SGI_BUDGET_WORDS);
         decoded[i] = decode_at;
+        note(decode_at, decode_at + items[i].decode - 1, SGI_BUDGET_PROGRESS);
         decode_at += items[i].decode;
         continue;
       end
@@ -388,9 +514,11 @@ class sgi_budget;
       // A PRPG waits at decode while the register is held for a step already pushed, until
       // the cycle after that step begins and takes it
       if (items[i].kind == SGI_BUDGET_PRPG) begin
+        decode_at = floor_of(i, decode_at);
+        note(enter, decode_at - 1, SGI_BUDGET_WORDS);
         if (prpg_step >= 0) decode_at = most(decode_at, begins[prpg_step] + 1);
-        decode_at    = floor_of(i, decode_at);
-        decoded[i]   = decode_at;
+        decoded[i] = decode_at;
+        note(decode_at, decode_at + 1, SGI_BUDGET_PROGRESS);
         decode_at += items[i].decode;
         prpg_waiting = 1'b1;
         prpg_step    = -1;
@@ -399,24 +527,29 @@ class sgi_budget;
 
       // Step j is pushed no earlier than the cycle before step j - 9 begins
       decode_at = floor_of(i, decode_at);
+      if (!(items[i].kind inside {SGI_BUDGET_BLOCK_SHIFT, SGI_BUDGET_BLOCK_CAPTURE})
+          || items[i].block_first) begin
+        note(enter, decode_at - 1, SGI_BUDGET_WORDS);
+      end
       room = (step_begins.size() >= SGI_BUDGET_DEPTH) ?
           step_begins[step_begins.size()-SGI_BUDGET_DEPTH] - 1 : SGI_BUDGET_EARLY;
       if (room > decode_at + ((items[i].kind == SGI_BUDGET_SHIFT) ? 1 : 0)) queue_holds++;
 
       // A PATTERN is released in the cycle after its decode, one per cycle,
-      // and not while a front commit holds the releases
+      // and not while its release is held
       if (items[i].kind == SGI_BUDGET_PATTERN) begin
         d            = most(decode_at, room);
-        caught(decode_at, d - 1);
         decoded[i]   = d;
         push[i]      = d;
+        note(d, d, SGI_BUDGET_PROGRESS);
         last_release = most(most(d + 1, last_release + 1), items[i].release_floor);
-        last_release = release_free(last_release - 1) + 1;
-        released[i]  = last_release;
+        last_release = release_free(i, last_release - 1, why) + 1;
+        released[i] = last_release;
         releases.push_back(last_release);
+        held_by.push_back(why);
         if (!boundary) run_push = d;
-        boundary     = 1'b1;
-        decode_at    = d + 1;
+        boundary  = 1'b1;
+        decode_at = d + 1;
         continue;
       end
 
@@ -428,41 +561,43 @@ class sgi_budget;
 
       // Decode and push; a SHIFT is decoded without room and pushed with it. The steps of a
       // block are pushed one entry a cycle behind the LBIST's two decode cycles, a SHIFT
-      // together with its first record.
+      // together with its first record. The cycles of a length check or of a block's entry
+      // with a place in the queues make progress.
       case (items[i].kind)
         SGI_BUDGET_SHIFT: begin
           d       = decode_at;
           push[i] = most(items[i].near_end ? d + 4 : d + 1, room);
+          note(d, d, SGI_BUDGET_PROGRESS);
+          note(most(d + 1, room), push[i], SGI_BUDGET_PROGRESS);
         end
         SGI_BUDGET_BLOCK_SHIFT: begin
           if (items[i].block_first) begin
             d = most(decode_at, room);
+            note(d, d + 1, SGI_BUDGET_PROGRESS);
             block_issue = d + 2;
           end else d = block_issue;
           back = issue.size() - SGI_BUDGET_DEPTH;
           push[i] = most(most(block_issue, room), (back >= 0) ? due[back] : SGI_BUDGET_EARLY);
+          note(push[i], push[i], SGI_BUDGET_PROGRESS);
         end
         SGI_BUDGET_BLOCK_CAPTURE: begin
           d       = block_issue;
           push[i] = most(block_issue, room);
+          note(push[i], push[i], SGI_BUDGET_PROGRESS);
         end
         SGI_BUDGET_POLL: begin
           d       = most(most(decode_at, room - 1), poll_taken + 1);
           push[i] = d + 1;
+          note(d, d + 1, SGI_BUDGET_PROGRESS);
         end
         default: begin
           d       = most(decode_at, room);
           push[i] = d;
+          note(d, d, SGI_BUDGET_PROGRESS);
         end
       endcase
       decoded[i] = d;
-
-      // Spans in which the decode waits for room; a SHIFT waits for its step
-      // only once its records are issued
-      if (items[i].kind inside {SGI_BUDGET_STEP, SGI_BUDGET_LOS, SGI_BUDGET_END}) begin
-        caught(decode_at, d - 1);
-      end
-      if (items[i].kind == SGI_BUDGET_POLL) caught(decode_at, d - 1);
+      if (i == first_step) first_decode = d;
 
       // The first step behind a PRPG takes its register
       if (prpg_waiting) begin
@@ -473,7 +608,9 @@ class sgi_budget;
       // Issue times of the records that do not depend on this step
       next_issue = (items[i].kind == SGI_BUDGET_BLOCK_SHIFT) ? push[i] : d + 1;
       if (items[i].records > 0) begin
+        enter           = next_issue;
         next_issue      = record_floor_of(issue.size(), next_issue);
+        note(enter, next_issue - 1, SGI_BUDGET_WORDS);
         first_record[i] = issue.size();
         back            = issue.size() - SGI_BUDGET_DEPTH;
         if (back >= 0) next_issue = most(next_issue, due[back]);
@@ -510,16 +647,16 @@ class sgi_budget;
 
       // Issue the records, each against the one nine places before it
       for (int p = 0; p < items[i].records; p++) begin
-        back = issue.size() - SGI_BUDGET_DEPTH;
+        back       = issue.size() - SGI_BUDGET_DEPTH;
+        enter      = next_issue;
         next_issue = record_floor_of(issue.size(), next_issue);
-        if (back >= 0) begin
-          caught(next_issue, due[back] - 1);
-          next_issue = most(next_issue, due[back]);
-        end
+        note(enter, next_issue - 1, SGI_BUDGET_WORDS);
+        if (back >= 0) next_issue = most(next_issue, due[back]);
         period = (items[i].kind inside {SGI_BUDGET_SHIFT, SGI_BUDGET_BLOCK_SHIFT}) ?
             begin_at + p * items[i].divide : begin_at;
         issue.push_back(next_issue);
         due.push_back(period);
+        note(next_issue, next_issue, SGI_BUDGET_PROGRESS);
         if (started && period - next_issue - 4 < slack) slack = most(0, period - next_issue - 4);
         if (started && next_issue + 4 > period) begin
           if (late == 0) late = next_issue + 4 - period;
@@ -541,16 +678,13 @@ class sgi_budget;
       end else if (items[i].kind == SGI_BUDGET_BLOCK_CAPTURE) begin
         block_issue = push[i] + 1;
       end else begin
-        if (items[i].kind == SGI_BUDGET_SHIFT && room > (items[i].near_end ? d + 4 : d + 1)) begin
-          caught(next_issue, push[i] - 1);
-        end
         decode_at = most(next_issue, push[i] + 1);
       end
 
-      // The sequencer stops in the cycle after the decode of END
+      // The interpreter has stopped from the cycle after the decode of END
       if (items[i].kind == SGI_BUDGET_END) begin
-        caught(d + 1, 1 << 30);
-        end_at = begin_at;
+        stopped_at = d + 1;
+        end_at     = begin_at;
         break;
       end
       free_at  = begin_at + items[i].length;
@@ -558,6 +692,139 @@ class sgi_budget;
       run_push = SGI_BUDGET_NONE;
       started  = 1'b1;
     end
+  endfunction
+
+  // Cut the cycles from the first step's decode into spans of one kind and
+  // follow the lead through them. Up to and including the dispatch cycle the
+  // lead counts the cycles of progress from the first decode less K + 1.
+  // After it, a wait for words lowers it by one, and a wait with the words in
+  // hand lowers a positive lead by one and sets a negative one to zero.
+  function void find_lead();
+    sgi_budget_edge_t edges[$];
+    sgi_budget_edge_t point;
+    int               progress;
+    int               words;
+    int               at;
+    int               next;
+    int               last;
+    int               lead;
+    int               k;
+    if (first_step < 0 || first_decode == SGI_BUDGET_NONE) return;
+
+    // Start and end of every span, in cycle order
+    foreach (span_first[s]) begin
+      if (span_last[s] < first_decode) continue;
+      point.cycle    = most(span_first[s], first_decode);
+      point.progress = (span_kind[s] == SGI_BUDGET_PROGRESS) ? 1 : 0;
+      point.words    = (span_kind[s] == SGI_BUDGET_WORDS) ? 1 : 0;
+      edges.push_back(point);
+      point.cycle    = span_last[s] + 1;
+      point.progress = -point.progress;
+      point.words    = -point.words;
+      edges.push_back(point);
+    end
+    for (int e = 1; e < edges.size(); e++) begin
+      point = edges[e];
+      k     = e - 1;
+      while (k >= 0 && edges[k].cycle > point.cycle) begin
+        edges[k+1] = edges[k];
+        k--;
+      end
+      edges[k+1] = point;
+    end
+
+    // The interpreter stops after END, or the walk stops at an underrun
+    last = (stopped_at < SGI_BUDGET_NEVER) ? stopped_at - 1 : first_decode;
+    if (stopped_at >= SGI_BUDGET_NEVER && edges.size() > 0) last = most(last, edges[$].cycle - 1);
+    if (stopped_at >= SGI_BUDGET_NEVER) stopped_at = last + 1;
+
+    lead     = -(first_offset + 1);
+    progress = 0;
+    words    = 0;
+    at       = first_decode;
+    k        = 0;
+    while (at <= last) begin
+      while (k < edges.size() && edges[k].cycle <= at) begin
+        progress += edges[k].progress;
+        words    += edges[k].words;
+        k++;
+      end
+      next = (k < edges.size()) ? least(edges[k].cycle - 1, last) : last;
+
+      // Before and after the dispatch cycle
+      if (at <= dispatch_at) begin
+        lead = follow(at, least(next, dispatch_at), progress > 0, 1'b0, 1'b0, lead);
+        if (next >= dispatch_at) dispatch_lead = lead;
+      end
+      if (next > dispatch_at) begin
+        lead = follow(most(at, dispatch_at + 1), next, 1'b0, progress == 0 && words > 0,
+                      progress == 0 && words == 0, lead);
+      end
+      at = next + 1;
+    end
+  endfunction
+
+  // Lead at the end of cycles first to last of one kind, from the lead before
+  // them, noting the cycles that end below zero
+  function int follow(int first, int last, bit counts, bit starves, bit in_hand, int lead);
+    int length;
+    int below;
+    length = last - first + 1;
+    if (counts) begin
+      // Only the first cycles of progress before dispatch end below zero
+      below = -lead - 1;
+      if (below > 0) negative(first, least(last, first + below - 1));
+      return least(SGI_BUDGET_LEAD_HIGH, lead + length);
+    end
+    if (starves) begin
+      if (lead < 0) negative(first, last);
+      else if (lead < length) negative(first + lead, last);
+      return most(SGI_BUDGET_LEAD_LOW, lead - length);
+    end
+    if (in_hand) return (lead <= 0) ? 0 : most(0, lead - length);
+    if (lead < 0) negative(first, last);
+    return lead;
+  endfunction
+
+  function void negative(int first, int last);
+    if (last < first) return;
+    if (negative_to.size() > 0 && negative_to[$] + 1 == first) begin
+      negative_to[$] = last;
+      return;
+    end
+    negative_from.push_back(first);
+    negative_to.push_back(last);
+  endfunction
+
+  // Whether the lead ends the given cycle below zero, by the results in place
+  function bit lead_negative(int cycle);
+    foreach (negative_from[n]) begin
+      if (cycle >= negative_from[n] && cycle <= negative_to[n]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // What held the releases of the run of PATTERNs in front of item index: a
+  // negative lead if it held any of them, else a commit at the front if one
+  // did
+  function sgi_budget_hold_e hold_before(int index);
+    sgi_budget_hold_e why;
+    int               mark;
+    why  = SGI_BUDGET_FREE;
+    mark = 0;
+    for (int j = 0; j < index && j < items.size(); j++) begin
+      if (items[j].kind == SGI_BUDGET_PATTERN) mark++;
+    end
+    for (int j = index - 1; j >= 0; j--) begin
+      if (items[j].kind == SGI_BUDGET_UNTIMED) continue;
+      if (items[j].kind != SGI_BUDGET_PATTERN) break;
+      mark--;
+      if (mark < held_by.size() && held_by[mark] == SGI_BUDGET_BY_LEAD) why = SGI_BUDGET_BY_LEAD;
+      if (mark < held_by.size() && held_by[mark] == SGI_BUDGET_BY_FRONT && why == SGI_BUDGET_FREE) begin
+        why = SGI_BUDGET_BY_FRONT;
+      end
+    end
+    return why;
   endfunction
 
   // Walk with the latest start, which decides whether a program is within the
@@ -600,6 +867,15 @@ class sgi_budget;
     $display("%s: %0d items, %0d wait cycles at %0d boundaries, late %0d, underrun %0d at %0d, %0d late boundaries",
              name, items.size(), total_wait, wait_count, late, underrun, underrun_at,
              late_boundaries);
+    $display("  first step %0d decoded %0d, K %0d, dispatch %0d with lead %0d, stopped from %0d",
+             first_step, first_decode, first_offset, dispatch_at, dispatch_lead, stopped_at);
+    foreach (front_commits[f]) begin
+      $display("  commit at the front in %0d, lines in hand in %0d", front_commits[f],
+               front_in_hand[f]);
+    end
+    foreach (negative_from[n]) begin
+      $display("  lead below zero from %0d to %0d", negative_from[n], negative_to[n]);
+    end
     foreach (items[i]) begin
       if (i >= push.size()) break;
       $display("  %0d %s: decoded %0d, pushed %0d, begins %0d, release %0d, wait %0d", i,

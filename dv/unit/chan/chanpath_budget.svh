@@ -69,7 +69,7 @@ function automatic sgi_budget budget_items(chan_program prog);
   foreach (late_release_floor[i]) begin
     if (i < budget.items.size()) budget.items[i].release_floor = late_release_floor[i];
   end
-  foreach (late_front[f]) budget.add_front_commit(late_front[f]);
+  foreach (late_front[f]) budget.add_front_commit(late_front[f], late_front_in_hand[f]);
   return budget;
 endfunction
 

@@ -142,8 +142,7 @@ function automatic int_queue_t late_offers(int lines, int first_late);
 endfunction
 
 // Give the budget the late lines: a decode floor for every instruction and
-// record in them, the start rule of each PATTERN, and the commits that find
-// every earlier line taken
+// record in them, and the start rule of each PATTERN
 function automatic void late_plan(chan_program prog, int first_late, int_queue_t offers);
   int  record;
   int  need;
@@ -158,7 +157,6 @@ function automatic void late_plan(chan_program prog, int first_late, int_queue_t
   late_decode_floor.delete();
   late_record_floor.delete();
   late_release_floor.delete();
-  late_front.delete();
   record = 0;
   mark   = 0;
   foreach (prog.instrs[i]) begin
@@ -200,16 +198,44 @@ function automatic void late_plan(chan_program prog, int first_late, int_queue_t
     end
     if (instr.is_end) break;
   end
+endfunction
 
-  // A commit finds every earlier line taken when the line before it was
-  // handed over in an earlier cycle
-  foreach (commit_plan_cycle[p]) begin
-    int earlier;
-    earlier = (p == 0) ? first_late : commit_plan_lines[p-1];
-    if (commit_plan_lines[p] <= earlier) continue;
-    if (earlier <= first_late || offers[earlier-1] < commit_plan_cycle[p]) begin
-      late_front.push_back(commit_plan_cycle[p]);
+// Commits that find the interpreter holding every line committed before
+// them, seen at its ports, each with the first later cycle in which it has
+// taken every committed line or holds three lines. A line that is offered
+// and not taken shows three lines held. The count is taken as zero before
+// the cycle of job_start.
+function automatic void find_front_commits(ref int committed_at[$]);
+  int taken;
+  int refused;
+  int prior;
+  int in_hand;
+  late_front.delete();
+  late_front_in_hand.delete();
+
+  // Find the commits
+  taken = 0;
+  foreach (committed_at[c]) begin
+    while (taken < line_taken_at.size() && line_taken_at[taken] < c) taken++;
+    prior = (c == 0) ? 0 : committed_at[c-1];
+    if (committed_at[c] > prior && taken >= prior) late_front.push_back(c);
+  end
+
+  // Find the end of each hold
+  foreach (late_front[f]) begin
+    in_hand = committed_at.size();
+    taken   = 0;
+    refused = 0;
+    for (int c = late_front[f] + 1; c < committed_at.size(); c++) begin
+      while (taken < line_taken_at.size() && line_taken_at[taken] < c) taken++;
+      while (refused < line_refused_at.size() && line_refused_at[refused] < c) refused++;
+      if (taken >= committed_at[c]
+          || (refused < line_refused_at.size() && line_refused_at[refused] == c)) begin
+        in_hand = c;
+        break;
+      end
     end
+    late_front_in_hand.push_back(in_hand);
   end
 endfunction
 
@@ -221,14 +247,16 @@ task automatic late_run(chan_program prog, int first_late, string name);
   errors_before = model.errors + stream_errors;
   offers        = late_offers(prog.num_lines(), first_late);
   late_plan(prog, first_late, offers);
-  late_front_seen += late_front.size();
   hold_lines    = first_late;
   hold_until    = -1;
   budget_plan   = 1'b1;
   budget_lead   = -1;
+  plan_front    = 1'b1;
   run_program(prog, 1'b0, name);
+  plan_front  = 1'b0;
   budget_plan = 1'b0;
   hold_lines  = -1;
+  late_front_seen += late_front.size();
   budget      = budget_judge(prog, -1, last_start_at);
   late_programs++;
   late_waits += budget.total_wait;
@@ -262,6 +290,7 @@ task automatic late_run(chan_program prog, int first_late, string name);
   late_record_floor.delete();
   late_release_floor.delete();
   late_front.delete();
+  late_front_in_hand.delete();
   commit_plan_cycle.delete();
   commit_plan_lines.delete();
 endtask
@@ -323,40 +352,26 @@ task automatic test_late_lines();
            late_programs, late_front_seen, late_waits, late_underruns, late_errors);
 endtask
 
-// Release cycles of the start rule moved by the holds of the commits at the
-// front, from a walk of the budget. The hand-over cycle of each line is the
-// one the bench saw, and the hold counts from the first cycle in which the
-// interpreter showed ready.
+// Release cycles of the start rule moved by the holds, from a walk of the
+// budget on the lines as the bench handed them over. Every instruction and
+// record gets the cycle after the hand-over of its line as its floor, so that
+// the walk decodes from the first step as the interpreter could, and its lead
+// counts from there.
 function automatic int_queue_t held_releases(chan_program prog, int_queue_t rule,
-                                             ref int committed_at[$], input int start_at,
-                                             input int ready_at);
+                                             ref int committed_at[$], input int start_at);
   sgi_budget  budget;
   int         record;
   int         mark;
   int         last_word;
   int         line;
   int         record_bits;
-  int         prior;
-  bit         any_front;
   int_queue_t moved;
   late_decode_floor.delete();
   late_record_floor.delete();
   late_release_floor.delete();
-  late_front.delete();
+  find_front_commits(committed_at);
 
-  // Commits that find every earlier line handed over
-  any_front = 1'b0;
-  for (int c = 1; c < committed_at.size(); c++) begin
-    if (ready_at < 0 || c < ready_at || committed_at[c] == committed_at[c-1]) continue;
-    prior = committed_at[c-1];
-    if (prior == 0 || (prior <= line_taken_at.size() && line_taken_at[prior-1] < c)) begin
-      late_front.push_back(c);
-      any_front = 1'b1;
-    end
-  end
-  if (!any_front) return rule;
-
-  // Floors for the words handed over after ready, and the rule's releases
+  // Floors for every word handed over, and the rule's releases
   record = 0;
   mark   = 0;
   foreach (prog.instrs[i]) begin
@@ -365,18 +380,14 @@ function automatic int_queue_t held_releases(chan_program prog, int_queue_t rule
     last_word = instr.first_word + ((prog.words[instr.first_word][31:24] == 8'h10) ? 1 :
         instr.words - 1);
     line      = prog.line_of(last_word);
-    if (line < line_taken_at.size() && line_taken_at[line] >= ready_at) begin
-      late_decode_floor[i] = line_taken_at[line] + 1;
-    end
+    if (line < line_taken_at.size()) late_decode_floor[i] = line_taken_at[line] + 1;
     if (prog.words[instr.first_word][31:24] == 8'h10 && !prog.words[instr.first_word][0]) begin
       record_bits = int'(instr.steps[0].port.width) * (1 + (prog.words[instr.first_word][1] ? 1 : 0)
           + ((prog.words[instr.first_word][3:2] == 2'd2) ? 1 : 0));
       foreach (instr.recs[r]) begin
         last_word = instr.first_word + 2 + ((r + 1) * record_bits - 1) / 32;
         line      = prog.line_of(last_word);
-        if (line < line_taken_at.size() && line_taken_at[line] >= ready_at) begin
-          late_record_floor[record] = line_taken_at[line] + 1;
-        end
+        if (line < line_taken_at.size()) late_record_floor[record] = line_taken_at[line] + 1;
         record++;
       end
     end else begin
@@ -390,10 +401,12 @@ function automatic int_queue_t held_releases(chan_program prog, int_queue_t rule
   end
   budget = budget_items(prog);
   budget.run(start_at, -1);
+  held_budget = budget;
   late_decode_floor.delete();
   late_record_floor.delete();
   late_release_floor.delete();
   late_front.delete();
+  late_front_in_hand.delete();
   for (int k = 0; k < rule.size(); k++) begin
     moved.push_back((k < budget.releases.size()) ? budget.releases[k] : rule[k]);
     if (moved[k] != rule[k]) held_moves++;

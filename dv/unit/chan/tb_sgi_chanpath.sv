@@ -225,17 +225,26 @@ module tb_sgi_chanpath;
   int          commit_plan_cycle[$];
   int          commit_plan_lines[$];
 
-  // Cycle in which each line was handed over, and the dispatch cycle, of the
-  // last program run
+  // Cycle in which each line was handed over, cycles in which a line was
+  // offered and not taken, and the dispatch cycle, of the last program run
   int          line_taken_at    [$];
+  int          line_refused_at  [$];
   int          last_start_at;
 
   // Late lines for the decode budget: floors by item and by record, release
-  // floors by item, and the commits that find every earlier line taken
+  // floors by item, and the commits that find every earlier line taken with
+  // the last cycle that each of them holds
   int          late_decode_floor[int];
   int          late_record_floor[int];
   int          late_release_floor[int];
   int          late_front       [$];
+  int          late_front_in_hand[$];
+
+  // Give the budget the commits at the front that the run saw at the ports
+  bit          plan_front;
+
+  // Walk of the budget behind the last releases planned from the holds
+  sgi_budget   held_budget;
 
   // Decode cycle of each PATTERN in the job, counted from its job_start
   int          commit_decodes   [$];
@@ -461,7 +470,6 @@ module tb_sgi_chanpath;
     int                 step_head;
     int                 rec_head;
     int                 offer_limit;
-    int                 ready_at;
 
     errors_before = model.errors + stream_errors;
     for (int i = 0; i < 8; i++) noise.push_back($urandom());
@@ -488,7 +496,7 @@ module tb_sgi_chanpath;
     rec_head      = -1;
     if (prog.base_offset != 0) unaligned_starts++;
     line_taken_at.delete();
-    ready_at = -1;
+    line_refused_at.delete();
 
     prog_base   <= {$urandom(), 4'h0} | AXI_ADDR_W'(prog.base_offset);
     prog_len    <= PROG_LEN_W'(4 * prog.length_words);
@@ -574,6 +582,7 @@ module tb_sgi_chanpath;
         line_taken_at.push_back(cycle);
         line_index++;
       end
+      if (line_valid && !line_ready) line_refused_at.push_back(cycle);
       if (step_valid && step_ready) popped_steps.push_back(step);
       if (rec_valid && rec_ready) popped_recs.push_back(rec);
 
@@ -593,8 +602,6 @@ module tb_sgi_chanpath;
       if (port_abort && port_abort_cause == CAUSE_UNDERRUN) underrun_seen = 1'b1;
       if (cycle == 0) commit_decodes.delete();
       if (rel_push_mid) commit_decodes.push_back(cycle);
-
-      if (interp_ready && ready_at < 0) ready_at = cycle;
 
       // Dispatch once the interpreter is ready, as the isolation controller does
       if (start_at < 0 && interp_ready && cycle >= 3) begin
@@ -630,6 +637,7 @@ module tb_sgi_chanpath;
 
     job_underrun  = underrun_seen;
     last_start_at = start_at;
+    if (plan_front) find_front_commits(committed_at);
 
     // Streams against the expansion; each boundary carries the index of its PATTERN
     expand_steps(popped_steps, expanded, last_mark, name);
@@ -738,7 +746,7 @@ module tb_sgi_chanpath;
     if (spec_release) begin
       job.releases = rule_releases(prog, committed_at, slow_commit);
       if (!slow_commit) begin
-        job.releases = held_releases(prog, job.releases, committed_at, start_at, ready_at);
+        job.releases = held_releases(prog, job.releases, committed_at, start_at);
       end
     end
     else foreach (releases[i]) job.releases.push_back(releases[i]);
@@ -748,7 +756,10 @@ module tb_sgi_chanpath;
     model.check(job, trace);
     last_trace = trace;
     if (prog.length_words * 4 < prog.words.size() * 4) length_errors++;
-    if (model.errors + stream_errors != errors_before) job.show();
+    if (model.errors + stream_errors != errors_before) begin
+      job.show();
+      if (spec_release && held_budget != null) held_budget.show(name);
+    end
     jobs_run++;
   endtask
 
@@ -1237,6 +1248,7 @@ module tb_sgi_chanpath;
     start_delay      = -1;
     full_rate        = 1'b0;
     spec_release     = 1'b0;
+    plan_front       = 1'b0;
     budget_plan      = 1'b0;
     loop_mode        = 1'b0;
 
@@ -1347,7 +1359,7 @@ module tb_sgi_chanpath;
     end
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
     if (test_name == "late_lines") covered &= late_programs > 0 && late_front_seen > 0;
-    if (held_moves > 0) $display("tb_sgi_chanpath: %0d releases held by a commit at the front", held_moves);
+    if (held_moves > 0) $display("tb_sgi_chanpath: %0d releases moved by the holds", held_moves);
     if (test_name == "selftest") begin
       for (int w = 1; w <= MAX_PORT_W; w++) covered &= widths_run[w];
       covered &= model.loop_beats > 1000 && model.loop_pin_cycles > 10000
