@@ -1293,8 +1293,16 @@ budget            Runs of untimed instructions (PATTERN, MASK, SELECT, DCMP,
                   underrun, and past it the wait cycles or the UNDERRUN
                   must come where the budget puts them. Behind one long
                   SHIFT the longest run must also match the closed form
-                  that the specification gives.
+                  that the specification gives. First the budget must give
+                  the release and step cycles of the specification's two
+                  examples of a held release, a commit at the front and a
+                  negative lead before dispatch.
 ================= ============================================================
+
+Every program that these sets hold to the budget, committed whole, must
+have a lead that ends no cycle after dispatch below zero at the latest
+start, and a release that the lead holds must come no later than the
+cycle after dispatch.
 
 Every chanpath test also asserts that the step queue never holds eight
 entries before the first timed step. ``lone_bounds``, ``lone_long``,

@@ -7,6 +7,7 @@ int unsigned budget_past_underruns;
 int unsigned budget_record_waits;
 int unsigned budget_errors;
 int unsigned budget_directed;
+int unsigned budget_lead_holds;
 
 // Start lead of the budget that plans the schedule, -1 for the earliest start
 int          budget_lead = -1;
@@ -132,9 +133,11 @@ task automatic budget_run(chan_program prog, string name);
   int        delay_before;
   budget = budget_items(prog);
   if (!budget.run_range()) begin
+    budget_lead_check(budget, name);
     budget_check(prog, name, budget, -1);
     return;
   end
+  budget_lead_check(budget, name);
   budget_directed++;
   delay_before = start_delay;
   start_delay  = 0;
@@ -186,6 +189,26 @@ task automatic budget_check(chan_program prog, string name, sgi_budget budget, i
     if (model.errors + stream_errors != errors_before) budget.show(name);
   end
 endtask
+
+// With all lines in hand and the latest start, the lead ends no cycle after
+// dispatch below zero, and a release that it holds comes no later than the
+// cycle after dispatch
+function automatic void budget_lead_check(sgi_budget budget, string name);
+  if (late_decode_floor.size() > 0 || late_record_floor.size() > 0) return;
+  if (budget.negative_to.size() > 0 && budget.negative_to[$] > budget.dispatch_at) begin
+    budget_errors++;
+    $error("%s: the lead is below zero in cycle %0d, after the dispatch in cycle %0d", name,
+           budget.negative_to[$], budget.dispatch_at);
+  end
+  foreach (budget.held_by[k]) begin
+    if (budget.held_by[k] == SGI_BUDGET_BY_LEAD) budget_lead_holds++;
+    if (budget.held_by[k] == SGI_BUDGET_BY_LEAD && budget.releases[k] > budget.dispatch_at + 2) begin
+      budget_errors++;
+      $error("%s: PATTERN %0d released in cycle %0d, more than a cycle after the dispatch in cycle %0d",
+             name, k, budget.releases[k] - 1, budget.dispatch_at);
+    end
+  end
+endfunction
 
 // Cycles from the first step's push to dispatch that let decode behind it go
 // as far as the queues allow, an upper bound from every decode and issue
@@ -278,6 +301,52 @@ function automatic chan_program budget_begin(int divide);
   return prog;
 endfunction
 
+// The holds of the examples of the interface specification. A commit in
+// cycle t finds the interpreter waiting for a line, which it takes in cycle
+// t + 3, with a lead that stays above zero: the PATTERN whose rule holds from
+// t is released in t + 5 and the step behind begins in t + 9. With the latest
+// start, a PATTERN decoded right behind the first step is released in the
+// cycle after dispatch, which costs nothing.
+function automatic void budget_examples();
+  sgi_budget budget;
+  int        t;
+  t      = 20;
+  budget = new();
+  budget.add_untimed();
+  budget.add_pattern();
+  budget.add_step(t);
+  for (int k = 0; k < 100; k++) budget.add_untimed();
+  budget.add_pattern(t + 1);
+  budget.add_step(1);
+  budget.add_end();
+  budget.set_decode_floor(budget.items.size() - 2, t + 4);
+  budget.add_front_commit(t, t + 4);
+  budget.run();
+  if (budget.released[103] != t + 6 || budget.begins[104] != t + 9
+      || budget.held_by[1] != SGI_BUDGET_BY_FRONT || budget.lead_negative(t + 3)) begin
+    budget_errors++;
+    $error("budget example of a commit at the front: release in %0d, step in %0d, expected %0d and %0d",
+           budget.released[103] - 1, budget.begins[104], t + 5, t + 9);
+    budget.show("commit at the front");
+  end
+
+  // Released no later than the cycle after dispatch, and no wait
+  budget = new();
+  budget.add_untimed();
+  budget.add_step(10);
+  budget.add_pattern();
+  budget.add_step(1);
+  budget.add_end();
+  budget.run_latest();
+  if (budget.held_by[0] != SGI_BUDGET_BY_LEAD || budget.released[2] != budget.dispatch_at + 2
+      || budget.dispatch_lead != 0 || budget.total_wait != 0) begin
+    budget_errors++;
+    $error("budget example of a hold before dispatch: release in %0d, dispatch in %0d, lead %0d, %0d wait cycles",
+           budget.released[2] - 1, budget.dispatch_at, budget.dispatch_lead, budget.total_wait);
+    budget.show("hold before dispatch");
+  end
+endfunction
+
 // Long SHIFTs, short SHIFTs behind long ones, and a full step queue, each
 // followed by a run of untimed instructions and a step
 task automatic test_budget();
@@ -291,6 +360,7 @@ task automatic test_budget();
   chan_program prog;
   string       shape;
   full_rate = 1'b1;
+  budget_examples();
 
   // Behind one long SHIFT the closed form holds whatever its length
   foreach (counts[n]) begin

@@ -96,6 +96,7 @@ task automatic lone_run(chan_program prog, string name);
   entries_before = lone_entries;
   unheld_before  = lone_unheld;
   if (budget.in_budget()) begin
+    budget_lead_check(budget, name);
     run_program(prog, 1'b0, name);
     expect_no_wait(waits_before, name);
   end else begin

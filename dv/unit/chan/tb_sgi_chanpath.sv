@@ -1360,6 +1360,10 @@ module tb_sgi_chanpath;
     if (test_name == "all" || test_name == "errors") covered &= pc_checks > 10;
     if (test_name == "late_lines") covered &= late_programs > 0 && late_front_seen > 0;
     if (held_moves > 0) $display("tb_sgi_chanpath: %0d releases moved by the holds", held_moves);
+    if (budget_lead_holds > 0) begin
+      $display("tb_sgi_chanpath: %0d releases held by a negative lead before dispatch with the latest start",
+               budget_lead_holds);
+    end
     if (test_name == "selftest") begin
       for (int w = 1; w <= MAX_PORT_W; w++) covered &= widths_run[w];
       covered &= model.loop_beats > 1000 && model.loop_pin_cycles > 10000
