@@ -1238,11 +1238,16 @@ lone_commit       The last line of a program, which the last PATTERN needs,
                   behind one-cycle steps. The schedule is planned from the
                   release cycles of the boundary rule of the interface
                   document, computed from the committed count in every
-                  cycle, not from the design's release pulses. The test
-                  needs a commit that costs no cycle one cycle or less after
-                  the decode, and some that cost cycles. The dispatch delay
-                  and the operation queue are set, not drawn, so that the
-                  coverage build reaches the same cases.
+                  cycle, not from the design's release pulses, and moved by
+                  the holds that the decode budget walks from the lines as
+                  they were handed over and refused at the interpreter's
+                  ports. The test needs a commit that costs no cycle one
+                  cycle or less after the decode, some that cost cycles,
+                  and more than 20 sweeps whose first wait comes behind a
+                  release held by a commit at the front and 20 behind one
+                  held by a negative lead. The dispatch delay and the
+                  operation queue are set, not drawn, so that the coverage
+                  build reaches the same cases.
 queue_bounds      IDLE 60, then runs of two PATTERNs each followed by IDLE 1,
                   CAPTURE, SHIFT 1 or a mix of them, committed whole: no wait
                   up to the budget's limit and the budget's waits past it.

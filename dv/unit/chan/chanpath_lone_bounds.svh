@@ -24,6 +24,13 @@ int unsigned commit_waits;
 int unsigned commit_queue_held;
 int unsigned commit_slack[int];
 
+// Sweeps of lone_commit whose first wait comes behind a release that a commit
+// at the front held, or that a negative lead held, and runs in which the
+// budget decodes the last PATTERN in another cycle than the interpreter
+int unsigned commit_front_waits;
+int unsigned commit_lead_waits;
+int unsigned commit_decode_apart;
+
 // Programs of queue_bounds whose decode waits for room in the step queue
 int unsigned queue_held_programs;
 
@@ -363,7 +370,7 @@ function automatic bit lone_covered(string test_name);
       end
       return commit_programs > 200 && commit_waits > 0 && commit_queue_held > 100
           && (commit_slack.exists(-2) || commit_slack.exists(-1) || commit_slack.exists(0)
-              || commit_slack.exists(1));
+              || commit_slack.exists(1)) && commit_front_waits > 20 && commit_lead_waits > 20;
     end
     "queue_bounds": return lone_programs >= 20 && lone_over >= 4 && queue_held_programs >= 20;
     default: return lone_programs == 8 && model.ends_seen == 8;
@@ -410,7 +417,13 @@ assert property (@(posedge clk) disable iff (!rst_n)
     !u_interp.u_issue.u_out.first_seen_q |-> u_interp.u_issue.u_out.step_count != 4'(8));
 
 // Sweep the cycle in which the last line is committed around the decode of
-// the PATTERN that needs it, and plan the schedule from the start rule
+// the PATTERN that needs it, and plan the schedule from the start rule and
+// the holds. A commit that finds the interpreter at the front of its lines
+// holds the release until the line is in hand, two cycles with the line taken
+// in the commit cycle, and a decode that waits for the line longer than its
+// lead holds it until the interpreter has stopped behind the END. The sweep
+// needs first waits of both kinds, and some that come with the commit one
+// cycle or less after the decode.
 task automatic test_lone_commit();
   int          drains[5] = '{24, 32, 40, 48, -60};
   chan_program prog;
@@ -421,6 +434,8 @@ task automatic test_lone_commit();
   int          need;
   int          decoded;
   int          first_wait;
+  int          last_mark;
+  sgi_budget_hold_e why;
   int unsigned waits_before;
   sgi_budget   budget;
   full_rate    = 1'b1;
@@ -485,8 +500,28 @@ task automatic test_lone_commit();
             decoded = commit_decodes[target];
             commit_offsets[hold_until-decoded]++;
             commit_waits += model.waits_seen - waits_before;
-            if (model.waits_seen != waits_before && first_wait > offset) first_wait = offset;
             commit_programs++;
+
+            // Tell what held the releases in front of the first wait of the sweep
+            if (model.waits_seen != waits_before && first_wait > offset) begin
+              first_wait = offset;
+              why        = SGI_BUDGET_FREE;
+              foreach (held_budget.waits[k]) begin
+                if (held_budget.waits[k] > 0) begin
+                  why = held_budget.hold_before(k);
+                  break;
+                end
+              end
+              if (why == SGI_BUDGET_BY_LEAD) commit_lead_waits++;
+              if (why == SGI_BUDGET_BY_FRONT) commit_front_waits++;
+            end
+
+            // Compare the budget's decode of the last PATTERN with the interpreter's
+            last_mark = -1;
+            foreach (held_budget.items[k]) begin
+              if (held_budget.items[k].kind == SGI_BUDGET_PATTERN) last_mark = k;
+            end
+            if (last_mark >= 0 && held_budget.decoded[last_mark] != decoded) commit_decode_apart++;
             if ($test$plusargs("SHOW_LONE")) begin
               $display("%s: decoded %0d, committed %0d, waits %0d, BWAIT %0d", name, decoded,
                        hold_until, model.waits_seen - waits_before, bwait_count);
@@ -513,4 +548,8 @@ task automatic test_lone_commit();
              o, commit_slack[o]);
   end
   $display("lone_commit: %0d wait cycles in the planned schedules", commit_waits);
+  $display("lone_commit: first waits behind a release held by a commit at the front %0d, by a negative lead %0d",
+           commit_front_waits, commit_lead_waits);
+  $display("lone_commit: %0d runs in which the budget decodes the last PATTERN in another cycle than the interpreter",
+           commit_decode_apart);
 endtask
