@@ -11,8 +11,38 @@ it is taken off the list.
 Failing tests
 =============
 
-``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
-every test of ``dv/tests/tests.list``.
+``dv/tests/known_failing.txt`` lists six channel path tests, which fail
+on the interpreter that still holds a release behind a commit at the front
+of its lines until its decode has caught up. The decode budget now holds a
+release as the interface specification gives it, by a commit at the front
+until the lines are in hand and by a negative lead.
+
+=============================== ================================================
+Test                            How it fails (seed 1)
+=============================== ================================================
+``chanpath_late_lines``         All 380 programs wait 1 to 9 cycles longer
+                                than the budget gives, for example
+                                BWAIT 522 where the budget gives 521 in the
+                                first program (records late, D 2, lag 0).
+``chanpath_late_lines_small``   290 of the 380 programs wait 1 to 9 cycles
+                                longer.
+``chanpath_lone_commit``        3,095 of 9,901 runs wait one cycle longer
+                                than the schedule planned from the holds,
+                                first in the probe of drain 24, lead 0, run
+                                of 1, gap 1 x kind 0 (BWAIT 343, planned 342
+                                from cycle 409).
+``chanpath_lone_commit_small``  3,401 of 9,890 runs wait one cycle longer.
+``chanpath_lone_bounds``        Ten programs without a drain, run at the
+                                latest start, take no wait where the budget
+                                gives one cycle, for example drain 0,
+                                0 x kind 0, shape 1, gap 1 x kind 0 (BWAIT 0,
+                                1 expected from cycle 16). See Verification
+                                below.
+``chanpath_lone_bounds_small``  The same ten programs.
+=============================== ================================================
+
+Every other test of ``dv/tests/tests.list`` passes. The 206 top-level tests
+were run with the new budget on the same RTL and all pass.
 
 ``dv/tests/known_failing_coverage.txt``, which lists the tests that fail in
 the coverage build only, lists no test.
@@ -45,16 +75,20 @@ Design
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the
   PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
-  delays a step due before t + 4, and a commit that finds the interpreter
-  holding every earlier line holds the release until the decode has caught
-  up. ``chanpath_lone_commit`` checks this with the commit of the last line
-  swept from 4 cycles before to 30 cycles after the decode, its releases
-  walked by the decode budget. Such a commit holds the release until the
-  interpreter has decoded the END behind it, so in that sweep the last
-  commit that costs no cycle came between five cycles before and eleven
-  cycles after the decode. The sweep was not run on the RTL without the
-  direct release since the hold was added. ``chanpath_lone_bounds`` is the
-  test that fails without it.
+  delays a step due before t + 4. A commit that finds the interpreter
+  holding every earlier line holds the release until the lines are in hand,
+  and a decode that has waited for words longer than its lead holds it until
+  the decode is no longer behind. ``chanpath_lone_commit`` checks this with
+  the commit of the last line swept from 4 cycles before to 30 cycles after
+  the decode, its releases walked by the decode budget. In that sweep
+  (seed 1) the first commit that costs a cycle came between four cycles
+  before and thirteen cycles after the decode, 96 sweeps took no wait up to
+  30 cycles after it, and the first wait of 187 sweeps came behind a commit
+  at the front and of 326 behind a negative lead.
+  The interpreter of this release still holds the release until its decode
+  has caught up, so the test fails on it (see Failing tests).
+  ``chanpath_lone_bounds`` is the test that fails without the direct
+  release.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
   the SHIFT's run, whatever its length. The decode budget of the interface
@@ -209,19 +243,41 @@ Verification
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
   is the part still running is not placed.
-* The decode budget (``dv/tb/sgi_budget.svh``) ends the hold of a commit
-  at the front with the waits of steps, records, SHIFT pushes and POLLs for
-  room and with END, and takes the lines to be in hand in every such wait.
-  It does not model a wait for a line that is not committed, nor the waits
-  of an LBIST block, so a test that gives it such commits must keep to
-  programs in which neither ends the hold and the lines arrive before the
-  room waits that end it. ``chanpath_late_lines`` does.
+* The interface specification says that a release held by a negative lead
+  before dispatch costs nothing, and that a program within the decode
+  budget and committed whole before dispatch takes no boundary wait. Its
+  rule does not give that where several PATTERNs follow the first step
+  closely, because the releases come one per cycle. At the latest start, an
+  IDLE 1 as the first step decoded in cycle d, two PATTERNs in d + 1 and
+  d + 2, an IDLE 1, two more PATTERNs and an IDLE 1 give the lead -3 to 0
+  in cycles d to d + 3. The first release is held to d + 3, which pushes the
+  others to d + 4, d + 5 and d + 6, and the third IDLE 1, due in d + 9,
+  begins in d + 10. The decode budget follows the rule, so it gives this
+  wait, and ``chanpath_lone_bounds`` holds ten such programs to it.
+* The decode budget (``dv/tb/sgi_budget.svh``) takes the dispatch cycle as
+  the cycle before the run start pulse, because the interpreter has no
+  dispatch input in the channel path testbench. It counts the lead from its
+  own decode of the first step. ``chanpath_lone_commit`` gives it every
+  line's hand-over, so that this decode follows the interpreter's; its
+  decode of the last PATTERN matched the interpreter's in every run of
+  seed 1. ``chanpath_late_lines`` dispatches 60 cycles after ready, so that
+  the decode in front of the first wait for room is the same with any
+  start.
+* The budget reads from the ports that the interpreter holds three lines
+  only in a cycle in which it is offered a line and does not take it. A
+  committed line that has not been offered yet shows nothing, and only
+  ``chanpath_late_lines`` has such lines, which the interpreter always
+  takes in the cycle they are offered. A commit in the cycle of
+  ``job_start_i`` counts as a commit at the front.
+* A walk of the budget that ends in an underrun holds no release after the
+  last cycle of decode it reached.
 * ``tb_sgi_interp`` finds each commit at the front itself and checks that
   it starts a hold, but takes the end of the hold from the interpreter, so
   the unit bench does not check that end. ``chanpath_late_lines`` checks it
   to the cycle against the decode budget, and ``chanpath_lone_commit``
-  takes the cycle in which each line was handed over and the first cycle
-  of ready from what it saw at the interpreter's ports.
+  takes the committed count, the cycle in which each line was handed over
+  and the cycles in which a line was refused from what it saw at the
+  interpreter's ports.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did
