@@ -11,18 +11,8 @@ it is taken off the list.
 Failing tests
 =============
 
-``dv/tests/known_failing.txt`` lists nine rows of the release hold tests:
-``top_hold_worked`` and ``top_small_hold_worked``, ``top_hold_shapes`` and
-``top_small_hold_shapes`` with their second seeds, and the small build's
-``top_small_hold_random`` with its second and third seeds. The interface
-specification now lets a commit at the front of the interpreter's lines hold
-a release only until its lines have reached the interpreter, so a program
-within the decode budget that is committed whole before dispatch never waits
-at a boundary. The RTL still holds such a release until the decode has
-caught up, so these jobs wait 1 to 19 cycles at the first PATTERN behind the
-first step when their last commit sets the dispatch. The rows must come off
-the list when the RTL of the new rule is merged. ``make test`` passes every
-other test of ``dv/tests/tests.list``.
+``dv/tests/known_failing.txt`` lists no test, and ``make test`` passes
+every test of ``dv/tests/tests.list``.
 
 ``dv/tests/known_failing_coverage.txt``, which lists the tests that fail in
 the coverage build only, lists no test.
@@ -55,19 +45,18 @@ Design
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the
   PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
-  delays a step due before t + 4, and a commit that finds the interpreter
-  holding every earlier line holds the release of the PATTERN still being
-  decoded until its lines are in hand. ``chanpath_lone_commit`` checks this
-  with the commit of the last line swept from 4 cycles before to 30 cycles
-  after the decode, its releases walked by the decode budget. With the
-  earlier hold, which lasted until the decode had caught up, such a commit
-  held the release until the interpreter had decoded the END behind it, so
-  in that sweep the last commit that cost no cycle came between five cycles
-  before and eleven cycles after the decode. The sweep has not been run
-  with the hold that ends when the lines are in hand, because the decode
-  budget still walks the earlier one. The sweep was not run on the RTL
-  without the direct release since the hold was added.
-  ``chanpath_lone_bounds`` is the test that fails without it.
+  delays a step due before t + 4. A commit that finds the interpreter
+  holding every earlier line holds the release until the lines are in hand,
+  and a decode that has waited for words longer than its lead holds it until
+  the decode is no longer behind. ``chanpath_lone_commit`` checks this with
+  the commit of the last line swept from 4 cycles before to 30 cycles after
+  the decode, its releases walked by the decode budget. In that sweep
+  (seed 1) the first commit that costs a cycle came between four cycles
+  before and thirteen cycles after the decode, 96 sweeps took no wait up to
+  30 cycles after it, and the first wait of 187 sweeps came behind a commit
+  at the front and of 326 behind a negative lead.
+  ``chanpath_lone_bounds`` is the test that fails without the direct
+  release.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
   the SHIFT's run, whatever its length. The decode budget of the interface
@@ -252,13 +241,23 @@ Verification
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
   is the part still running is not placed.
-* The decode budget (``dv/tb/sgi_budget.svh``) ends the hold of a commit
-  at the front with the waits of steps, records, SHIFT pushes and POLLs for
-  room and with END, and takes the lines to be in hand in every such wait.
-  It does not model a wait for a line that is not committed, nor the waits
-  of an LBIST block, so a test that gives it such commits must keep to
-  programs in which neither ends the hold and the lines arrive before the
-  room waits that end it. ``chanpath_late_lines`` does.
+The decode budget (``dv/tb/sgi_budget.svh``) takes the dispatch cycle as
+  the cycle before the run start pulse, in which the channel path testbench
+  dispatches the interpreter. It counts the lead from its
+  own decode of the first step. ``chanpath_lone_commit`` gives it every
+  line's hand-over, so that this decode follows the interpreter's; its
+  decode of the last PATTERN matched the interpreter's in every run of
+  seed 1. ``chanpath_late_lines`` dispatches 60 cycles after ready, so that
+  the decode in front of the first wait for room is the same with any
+  start.
+* The budget reads from the ports that the interpreter holds three lines
+  only in a cycle in which it is offered a line and does not take it. A
+  committed line that has not been offered yet shows nothing, and only
+  ``chanpath_late_lines`` has such lines, which the interpreter always
+  takes in the cycle they are offered. A commit in the cycle of
+  ``job_start_i`` counts as a commit at the front.
+* A walk of the budget that ends in an underrun holds no release after the
+  last cycle of decode it reached.
 * ``tb_sgi_interp`` finds each commit at the front and the end of its hold
   itself, but takes the lead from the interpreter, so its random jobs do
   not check the lead's count. ``interp_release_holds`` checks the release
