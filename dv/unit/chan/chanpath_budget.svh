@@ -305,8 +305,8 @@ endfunction
 // cycle t finds the interpreter waiting for a line, which it takes in cycle
 // t + 3, with a lead that stays above zero: the PATTERN whose rule holds from
 // t is released in t + 5 and the step behind begins in t + 9. With the latest
-// start, a PATTERN decoded right behind the first step is released in the
-// cycle after dispatch, which costs nothing.
+// start and all lines in hand the lead stays at zero, so a PATTERN decoded
+// right behind the first step is released in the cycle after its decode.
 function automatic void budget_examples();
   sgi_budget budget;
   int        t;
@@ -330,7 +330,7 @@ function automatic void budget_examples();
     budget.show("commit at the front");
   end
 
-  // Released no later than the cycle after dispatch, and no wait
+  // Not held with the latest start, and no wait
   budget = new();
   budget.add_untimed();
   budget.add_step(10);
@@ -338,12 +338,13 @@ function automatic void budget_examples();
   budget.add_step(1);
   budget.add_end();
   budget.run_latest();
-  if (budget.held_by[0] != SGI_BUDGET_BY_LEAD || budget.released[2] != budget.dispatch_at + 2
+  if (budget.held_by[0] != SGI_BUDGET_FREE || budget.released[2] != budget.decoded[2] + 1
       || budget.dispatch_lead != 0 || budget.total_wait != 0) begin
     budget_errors++;
-    $error("budget example of a hold before dispatch: release in %0d, dispatch in %0d, lead %0d, %0d wait cycles",
-           budget.released[2] - 1, budget.dispatch_at, budget.dispatch_lead, budget.total_wait);
-    budget.show("hold before dispatch");
+    $error("budget example of the latest start: release in %0d, decode in %0d, dispatch in %0d, lead %0d, %0d wait cycles",
+           budget.released[2] - 1, budget.decoded[2], budget.dispatch_at, budget.dispatch_lead,
+           budget.total_wait);
+    budget.show("latest start");
   end
 endfunction
 
