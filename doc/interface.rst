@@ -1036,8 +1036,9 @@ due in cycle t + 3 or earlier to cycle t + 4. The port engine can wait at a
 boundary only once the boundary has reached it, so these rules hold only
 when the first PATTERN of the run is in time as `Delivery figures`_ gives.
 A program within the decode budget of `Delivery figures`_ waits at a
-boundary only for a release, and one that is also committed whole before
-dispatch takes no boundary wait. The last pattern of a program always
+boundary only for a release. One that is also committed whole before
+dispatch, with its lines in the interpreter by the cycles in which the
+account with the latest start decodes them, takes no boundary wait. The last pattern of a program always
 starts.
 
 Underrun
@@ -1183,7 +1184,8 @@ start moves earlier, so an earlier start can only remove waits. A program
 is within the decode budget when it is within it with the latest start,
 and it then runs the same schedule with any earlier start, with the lines
 in the interpreter by the cycles in which the account with the latest start
-decodes them. Such a decode can have a negative lead only before
+decodes them. A line is in the interpreter from the cycle after the one in
+which the interpreter takes it from the ring. Such a decode can have a negative lead only before
 dispatch, when it waited for words in the K cycles after d, and its lead is
 zero or more from the dispatch cycle on, so a release that the lead holds
 comes by the cycle after dispatch, in time for the step behind it. A hold
