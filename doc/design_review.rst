@@ -490,7 +490,8 @@ Maintenance of release 1.6
 Release 1.6 left three faults in the RTL, two assertions that fired on
 legal input, and constraints that timed less than the requirements ask.
 They are fixed as follows (R5 rows). For R5-1 to R5-3 the release 1.6
-design was run with the new tests, and they fail on it.
+design was run with the new tests, and they fail on it. R5-6 is a fault of
+the fix of R5-1, and its tests fail on the design with that fix.
 
 .. list-table::
    :header-rows: 1
@@ -560,7 +561,26 @@ design was run with the new tests, and they fail on it.
      - A PATTERN on the last word of a line has its line-count word in the
        line after the L_p lines that the release in front of it covers, so
        a late refill of that line ends the job with UNDERRUN.
-     - The interface specification advises one more line in L_p there.
-       The interpreter cannot tell where the next PATTERN word lies, so the
-       RTL is unchanged and the point is listed in the known issues.
+     - The interface specification defines L_p up to and including the
+       line that holds the next PATTERN's line-count word, or the END
+       word, so a release covers that word. The RTL is unchanged.
      - top_refill_random (moves such PATTERNs off the line end)
+   * - R5-6
+     - medium
+     - The hold of R5-1 held every release from a commit at the front until
+       the decode had caught up. A program that fits the ring dispatches
+       right behind its last commit, which often finds the interpreter
+       waiting at the front, so programs within the decode budget waited at
+       their boundaries. In the small build, with PROG_LEN 88 and the
+       burst of lines 4 and 5 answered late, the CAPTURE behind PATTERN 1
+       began two cycles after it was due (BWAIT_COUNT 2) in most of a sweep
+       of that burst's latency.
+     - Only the release of the PATTERN still being decoded is held: by a
+       commit at the front until its lines are in the interpreter, and
+       while the decode's lead over the account with the latest start is
+       negative. The interface specification gives the lead in Delivery
+       figures.
+     - top_hold_worked, top_small_hold_worked, top_hold_shapes,
+       top_small_hold_shapes, top_hold_random, top_small_hold_random,
+       interp_release_holds, chanpath_late_lines, chanpath_lone_commit,
+       chanpath_lone_bounds
