@@ -196,21 +196,20 @@ or hold slack at 3125 ps.
 Full build
 ----------
 
-One run of ``make synth`` on 4 threads took 1 min 39 s of wall time, with
-a peak memory of 1.9 GB, while other jobs used the rest of the 8-core
-machine.
+One run of ``make synth`` took about 2 min of wall time while tests used
+the rest of the 8-core machine.
 
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       752,305                  ``synth``
-Cell area                                   120,857 um2, 46% in      ``synth``
+Cells                                       759,129                  ``synth``
+Cell area                                   121,726 um2, 45% in      ``synth``
                                             registers
-Flip-flops                                  173,615                  ``synth``
+Flip-flops                                  174,240                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +3.7 ps                  ``synth``
-Worst setup slack, path report              +110.8 ps                 ``synth``
+Worst setup slack, synthesis estimate       +2.0 ps                  ``synth``
+Worst setup slack, path report              +21.3 ps                 ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. The estimate counts the
@@ -222,19 +221,17 @@ report, are these:
 =========== ==================================== ========================================= ========= =========
 Report      Start                                End                                       Slack     Target
 =========== ==================================== ========================================= ========= =========
-Estimate    ``u_wport.wpi_q[14]`` of channel 8   ``wpi_o[270]``                            +3.7 ps   ``synth``
-Estimate    ``u_sched.timer_lo_q[22]``           ``u_interp.u_issue.u_out.run_q[7]`` of    +20.5 ps  ``synth``
-                                                 channel 2
-Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[14]``                   +57.2 ps  ``synth``
-Path report ``u_interp.cfg_q[11]`` of channel 14 ``u_interp.u_issue.product_q[29]`` of the +110.8 ps  ``synth``
+Estimate    ``u_wport.wpi_q[17]`` of channel 12 ``wpi_o[401]``                            +2.0 ps   ``synth``
+Estimate    ``u_faillog.error_q``                ``u_faillog.reserved_q[31]``              +24.7 ps  ``synth``
+Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[17]``                   +151.1 ps ``synth``
+Path report ``u_interp.cfg_q[11]`` of channel 1  ``u_interp.u_issue.product_q[28]`` of the +21.3 ps  ``synth``
                                                  same channel
 =========== ==================================== ========================================= ========= =========
 
-The scheduler path runs from the timer through the timed entry compare into
-the step that the interpreter's output stage keeps as a run. The register
-path is the address decode of an APB read into the read data register, and
-the path report endpoint is the multiply of a SHIFT's count by the port
-width. The margins are small, and they have moved by tens of picoseconds
+The fail log path runs from its error flag through the ring count into the
+reserved count. The register path is the address decode of an APB read
+into the read data register, and the path report endpoint is the multiply
+of a SHIFT's count by the port width. The margins are small, and they have moved by tens of picoseconds
 between runs when unrelated RTL changed, so run ``make synth`` after every
 change of the RTL.
 
@@ -268,53 +265,50 @@ RTL:
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run on 4 threads (``JOBS=4``),
-while other jobs used the rest of the 8-core machine. The whole run, with
-the synthesis of each block, took 5 min 23 s of wall time with a peak
-memory of 2.2 GB. The layout times depend on the load of the machine.
+The figures below are of one ``make pnr`` run on 8 threads (``JOBS=8``),
+while tests used the machine as well. The whole run, with the synthesis and
+equivalence check of each block, took about 13 min of wall time. The layout
+times depend on the load of the machine.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       115,815      59,835       34,473       ``pnr``
-Worst setup slack after synthesis,          +37.8 ps     +164.4 ps    +28.4 ps      ``pnr``
+Cells after synthesis                       116,335      59,835       34,779       ``pnr``
+Worst setup slack after synthesis,          +33.0 ps     +164.4 ps    +7.2 ps       ``pnr``
 estimate
-Worst setup slack after synthesis, path     +271.5 ps    +363.8 ps    +68.0 ps      ``pnr``
+Worst setup slack after synthesis, path     +136.0 ps    +363.8 ps    +162.1 ps     ``pnr``
 report
-Standard cells placed (no fill)             163,405      96,153       50,920       ``pnr``
-Standard cell area                          21,288 um2   11,317 um2   6,655 um2    ``pnr``
+Standard cells placed (no fill)             162,813      96,153       51,297       ``pnr``
+Standard cell area                          21,298 um2   11,317 um2   6,680 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Utilization                                 48.1%        47.2%        49.7%        ``pnr``
+Utilization                                 48.0%        47.2%        49.7%        ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
 Endpoints without a setup or hold check     0            0            0            ``pnr``
 (not tied to a constant)
-Worst setup slack (WC)                      +82.0 ps     +860.5 ps    +165.2 ps    ``pnr``
-Worst hold slack (WC)                       +55.2 ps     +59.1 ps     +39.7 ps     ``pnr``
-Worst setup slack (BC)                      +295.6 ps    +1309.2 ps   +344.4 ps    ``pnr``
-Worst hold slack (BC)                       +14.6 ps     +1.5 ps      +16.1 ps     ``pnr``
+Worst setup slack (WC)                      +83.2 ps     +860.5 ps    +173.4 ps    ``pnr``
+Worst hold slack (WC)                       +56.1 ps     +59.1 ps     +41.9 ps     ``pnr``
+Worst setup slack (BC)                      +289.9 ps    +1309.2 ps   +346.2 ps    ``pnr``
+Worst hold slack (BC)                       +15.0 ps     +1.5 ps      +15.4 ps     ``pnr``
 Total negative setup and hold slack (WC)    0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     80 s         58 s         39 s         ``pnr``
+Layout time, flow alone                     123 s        101 s        79 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written
 for BC, where the worst setup and hold slacks of every block are positive.
 
-The worst setup path of the small top at WC is ``wrck_o[0]``, which must
-leave within 625 ps of the ``clk_i`` edge through the clock tree, the
-register and the port buffer. The worst hold path of the fetch block at BC
-is a write data input of a RAM macro. The channel's synthesis path report
-is negative before layout, from the ``verify_exit_i`` port through the
-interpreter into the count of its step queue, because the port carries the
-40% input budget of a port between units. After routing that path meets
-the clock at both corners. In the full build it begins in the scheduler's
-VERIFY decision, and its path report is positive everywhere.
+The worst hold path of the fetch block at BC ends at a write input of a
+RAM macro. The channel's synthesis estimate is +7.2 ps, on the path from the
+interpreter's cursor into the count of its line buffer, and its path report
+is +162.1 ps, from the ``verify_start_i`` port into the count of held
+boundaries of the interpreter's output stage. After routing both meet the
+clock at both corners.
 
 The equivalence check of the small top is split at the output of the
 reset synchronizer, because the checker's rule on glitch-free resets

@@ -46,17 +46,16 @@ Design
   step behind a boundary starts no earlier than four cycles after the
   PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
   delays a step due before t + 4. A commit that finds the interpreter
-  holding every earlier line holds the release until the lines are in hand,
-  and a decode that has waited for words longer than its lead holds it until
+  holding every earlier line holds the release of the PATTERN still being
+  decoded until the lines are in hand, and a negative lead holds it until
   the decode is no longer behind. ``chanpath_lone_commit`` checks this with
   the commit of the last line swept from 4 cycles before to 30 cycles after
   the decode, its releases walked by the decode budget. In that sweep
-  (seed 1) the first commit that costs a cycle came between four cycles
-  before and thirteen cycles after the decode, 96 sweeps took no wait up to
-  30 cycles after it, and the first wait of 187 sweeps came behind a commit
-  at the front and of 326 behind a negative lead.
-  ``chanpath_lone_bounds`` is the test that fails without the direct
-  release.
+  (seed 1) the last commit that cost no cycle came between five cycles
+  before and twelve cycles after the decode, and the first wait of a sweep
+  came behind a commit at the front in 187 sweeps and behind a negative lead
+  in 326. ``chanpath_lone_bounds`` is the test that fails without the
+  direct release.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
   the SHIFT's run, whatever its length. The decode budget of the interface
@@ -98,30 +97,30 @@ Design
   ``chanpath_late_lines`` commits only at the front, and ``chanpath_random``
   still plans the step behind a PATTERN under slowly committed lines, and
   its first record, from the cycles in which the interpreter showed them.
-* Before dispatch the lead is negative for the first K cycles from the
-  first decode of the first step, and holds the release of a PATTERN
-  decoded then until the cycle after dispatch at the latest. The PATTERNs
-  decoded behind it are released one a cycle in order behind it, so the
-  step behind a run decoded in the next cycles can wait one cycle at its
-  boundary, also in a program that the interface specification counts
-  within the decode budget and committed whole before dispatch, which it
-  says takes no boundary wait. ``chanpath_lone_bounds`` meets this with a
-  PATTERN between one-cycle steps right behind the first step.
-* The hold adds compares of the lines taken with the committed count of
-  this and the last cycle in front of the release register, and a flop fed
-  by registers and the cursor's advance. In the synthesis of the chan block
-  (the synthesis step of ``make pnr``) the worst slack went from +83.8 ps in
-  the estimate and +14.6 ps in the path report to +182.0 ps and +200.1 ps.
-  Earlier forms of the hold that read the decode's room conditions gave
-  -15.6 ps to -75.6 ps in the path report, on the count of the step queue
-  from ``verify_exit_i``, and small edits of the final form moved that path
-  between -60.4 ps and -4.2 ps, so the chan block's margin on this path
-  swings by about 100 ps with unrelated structure. The full build was not
-  synthesized with the hold, so its effect on the +11.6 ps of the full build
-  is not known. These figures are of the earlier hold, which lasted until
-  the decode had caught up. The hold now also reads the sign of the lead,
-  whose flop takes the cursor's advance and the decode's word conditions,
-  and no block was synthesized with it.
+* The hold of a commit at the front lasts until the interpreter holds its
+  lines, because the cycles a committed line takes to reach it depend on
+  the other channels' ring reads, which the lead cannot foresee. A program
+  within the decode budget whose lines are in time can therefore still wait
+  at a boundary when such a hold lasts into the fourth cycle before the step
+  behind the PATTERN is due, as the interface specification states. No test
+  places that case on purpose.
+* The lead compares the decode with the account with the latest start, not
+  with the slack of the program, so a decode that is behind that account by
+  one cycle holds the release of the PATTERN it decodes until it first waits
+  for room or stops, even where the program would have run without a wait.
+  This happens when the last line of the first fill reaches the interpreter
+  after the cycle in which the account decodes from it, which the
+  specification leaves outside the programs that take no boundary wait. A
+  cycle in which the decode lacks both the words and the room of its next
+  instruction counts as a wait for words, so the lead can also drop where
+  the account waits for room, until the next wait for room with the words
+  in hand.
+* The release path reads only registers and the compare of a commit at the
+  front, and the lead's flop takes the cursor's advance and the decode's
+  word conditions. ``make synth`` gives the full build +2.0 ps in the
+  estimate and +21.3 ps in the path report with the lead, against +3.7 ps
+  and +110.8 ps with the hold that it replaces, so the full build meets the
+  clock with a small margin.
 * Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
   path from the timer through the timed VERIFY entry and the pass exit into
   the interpreter, and by +104.5 ps in the path report (``make synth``).
@@ -162,17 +161,16 @@ Design
   counter costs 165 more (8,149 against 7,984 in the synthesis of the chan
   block).
 
-* The line count L_p of a PATTERN ends with the line that holds the next
-  PATTERN word, not its line-count word, and the interpreter cannot tell
-  where that word lies. A PATTERN on the last word of a line therefore has
-  its line-count word in a line that no release in front of it covers,
-  unless the program gives L_p one more line as the interface specification
-  advises. If the refill of that line is late, the PATTERN is not decoded
-  when its boundary is due and the job ends with UNDERRUN. The program
-  generators of the testbench and of ``dv/scripts`` keep the plain count,
-  so ``top_refill_random`` moves such PATTERNs off the last word of the
-  line with a SELECT 0. No other test places a late refill there on
-  purpose.
+* The interface specification counts L_p up to the line that holds the
+  next PATTERN's line-count word, and the interpreter takes L_p as the
+  program gives it, so a program that counts only up to the next PATTERN
+  word covers one line too few where that word ends its line. If the refill
+  of that line is late, the PATTERN is not decoded when its boundary is due
+  and the job ends with UNDERRUN. The program generators of the testbench
+  and of ``dv/scripts`` count only up to the next PATTERN word, so
+  ``top_refill_random`` moves such PATTERNs off the last word of the line
+  with a SELECT 0, and the release hold tests set every L_p again by the
+  definition. No other test places a late refill there on purpose.
 
 * The interpreter's issue side takes the exit of a job alone, not the exit
   of a pass, because the pass exit settles late behind the start time
@@ -233,10 +231,6 @@ Verification
   start decodes them, which ring reads of other channels could delay. The
   full-build tests run sixteen channels at once and saw no such delay, but no
   test forces one.
-* ``sgi_program::pack`` still sets L_p to the line of the next PATTERN word,
-  one line short of the specification's definition where that word ends its
-  line. The release hold tests set every L_p again by the definition, and the
-  other tests keep the shorter count.
 * ``top_periodic_abort`` aborts an occurrence in PREP only while the
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode

@@ -36,47 +36,6 @@ instruction runs a block of pseudo-random patterns with WRCK or at-speed
 captures from four program words, so a long logic BIST test costs no
 memory bandwidth and runs in the same job as stored top-up patterns.
 
-The maintenance of release 1.6 fixed three faults and made the sign-off
-constraints complete, keeping the release number. A PATTERN whose release
-came in the cycle in which its late lines were committed could start its
-pattern before those lines reached the decode, and the job ended with
-UNDERRUN. A commit that finds the interpreter holding every earlier line
-now holds the releases until the decode has caught up, as Pattern
-boundaries in the specification states. A periodic occurrence aborted in
-PREP or ARMED now advances START_TIME, because the scheduler keeps whether
-an occurrence is periodic from its timed entry. CRC_RESULT is no longer
-cleared when a pass ends in its entry cycle after an empty program, and
-two assertions that fired on legal input are exact. WRCK is now generated
-on its register, so `wrck_o` has output delays, the specification gives
-the budget of the WRCK loop at D = 2, and every port has a drive and a
-load and the clock an uncertainty. The specification also states END in
-the decode budget, the depth of the operation queue and ten more points
-that it left open.
-
-The maintenance of release 1.5 changed the RTL in one place, before the
-release 1.6 number was given. A run of PATTERNs with no step between
-them is now carried whole in one boundary count, whatever its length, where
-a run of more than 255 used to be split into several entries of the step
-queue and could wait at a boundary where the decode budget gives none. The
-maintenance also added top-level tests of a self-test job ended by
-UNDERRUN, RELEASE_TIMEOUT and START_MISSED in PREP, mutant rows on the
-loopback select of the port engine and on the capture sequencer, sound
-unbounded proofs for the equivalent mutants, and the facts that let the
-budget proof close in about a minute of processor time.
-
-The maintenance of release 1.2 changed four behaviours, which the later
-releases keep.
-A SHIFT or LOS capture that is late behind a pattern boundary now waits at
-the boundary, counted in BWAIT_COUNT, where it used to end the job in
-UNDERRUN. A run of PATTERNs queued on its own no longer takes the place of a
-step in the interpreter's step queue, so a program within the decode budget
-never waits for anything but a release. A fail record dropped for rate no
-longer stops the job's DATA records, so repair data survives a bit-mode scan
-on a busy write channel. A record that moves into the log as LOG_CTRL.EN
-rises takes the first place of the new log. The specification now also
-states when a PATTERN itself is late, what the decode budget assumes about
-the decode at dispatch, and when a SHIFT is near the program end.
-
 ```
               APB4                                   AXI4 (128-bit)
                |                                  AR/R |     | AW/W/B
@@ -117,7 +76,10 @@ the decode at dispatch, and when a SHIFT is near the program end.
 - One interpreter and port engine per channel: serial WSI/WSO or up to 32
   parallel lanes, WRCK divides 2 to 16, WIR opcodes from the program, and
   pattern boundaries as the only legal wait points, where a late step waits
-  instead of underrunning.
+  instead of underrunning. A pattern's release is held only while its lines
+  are still on their way from the ring or its decode is behind the decode
+  budget of the specification, so a program within that budget whose lines
+  reach the interpreter in time runs without a boundary wait.
 - At-speed capture through a four-phase OCC handshake, launch-off-shift or
   launch-off-capture, one to four pulses.
 - 64-bit MISR per channel with programmable taps and per-bit X masking, and
@@ -226,10 +188,10 @@ the make target named with it.
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Logic BIST fault coverage of the gate-level cores, core-mode block of 256 patterns | `sgi_core_alu` 99.6% (1,239 of 1,244 faults), `sgi_core_crc` 88.4% (610 of 690), `sgi_core_mac` 100% (1,120 of 1,120), `sgi_core_comp` 98.6% (2,180 of 2,210); every signature at the top level as the independent generator predicts, on the release 1.6 RTL before its interpreter and port engine were split into submodules | every fault as predicted | `make lbist-faults` |
 | Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 752,305 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +3.7 ps in the estimate and +110.8 ps in the path report | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 163,405 cells, 21,288 um2, 48.1% utilization, no macro; worst setup +82.0 ps (WC), worst hold +14.6 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 759,129 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +2.0 ps in the estimate and +21.3 ps in the path report | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 162,813 cells, 21,298 um2, 48.0% utilization, no macro; worst setup +83.2 ps (WC), worst hold +15.0 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 96,153 cells, 11,317 um2, 47.2% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +860.5 ps (WC), worst hold +1.5 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 50,920 cells, 6,655 um2, 49.7% utilization, no macro; worst setup +165.2 ps (WC), worst hold +16.1 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 51,297 cells, 6,680 um2, 49.7% utilization, no macro; worst setup +173.4 ps (WC), worst hold +15.4 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 The gate-level core fault figure (`make faults`) and the deliberate
@@ -242,11 +204,11 @@ the ports. Every other figure is of release 1.6.
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
 macros and one channel, both at full size. The full top is not laid out.
-At about 740,000 cells it is far past 40,000 cells, the size above which a
+At about 760,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. `make synth` took
-about 1.5 minutes and `make pnr` about 20 minutes on 8 threads beside
+about 2 minutes and `make pnr` about 13 minutes on 8 threads beside
 other jobs, and `make gate` then passed on the netlists
 that `make synth` and `make pnr` leave. Every port of each block has a
 minimum and a maximum delay, a drive and a load, and the WRCK loop budget
