@@ -474,10 +474,10 @@ sequencer state and the compare of ``commit_front_o``.
 ``sgi_interp_lead`` keeps the lead as a signed 8-bit count that saturates at
 −128 and 127. It is zero until the first decode cycle d of the first step,
 the first instruction that pushes a step other than a boundary (an error
-step included), and is −K at the end of d, with K from the table of the
-interface specification. The fast length check of the issue side tells, in
-cycle d, whether a first SHIFT is near the program end. Each later cycle is
-one of three kinds:
+step included), and is still zero at the end of d. It keeps K from the
+table of the interface specification, and the fast length check of the
+issue side tells, in cycle d, whether a first SHIFT is near the program
+end. Each later cycle is one of three kinds:
 
 * progress: the cursor advances, or the issue side goes on without it
   (``goes_on_o``: a SHIFT's length check while the step queue has a place,
@@ -491,7 +491,10 @@ one of three kinds:
 * a wait with the words in hand, every other cycle of the decode.
 
 Up to and including the dispatch cycle (``dispatch_i``, the channel's
-dispatch pulse) each cycle of progress adds one. After it a wait for words
+dispatch pulse), a wait for words in the K cycles after d takes one off,
+and each later cycle of progress adds one. An assertion checks that a
+running decode never dispatches before the K-th cycle after d. After the
+dispatch cycle a wait for words
 takes one off, a wait with the words in hand takes a positive lead down by
 one and sets a negative one to zero, and progress leaves the lead as it is.
 The lead holds still once the sequencer stops and is cleared at the job
@@ -639,8 +642,11 @@ interface specification at every base offset, a commit in t at the front of
 the lines that completes the start rule of the PATTERN just decoded with the
 line handed over in t + 3, whose release must come in t + 5, and a job that
 waits for words after dispatch, whose PATTERN must wait for the cycle after
-the decode first waits for room in the full step queue. The testbench gets
-both cycles from the lead's account run on the cycles it drove.
+the decode first waits for room in the full step queue. It then sweeps the
+K table of the lead: for each kind of first step, one job waits for words
+in cycle d + K and one in d + K + 1, so that a K one too small or one too
+large moves the release. The testbench gets every expected cycle from the
+lead's account run on the cycles it drove.
 
 The model expands PRPG, SHIFT with the PRPG source and LBIST from the
 program format, marks ``prpg_load`` on the first step behind each PRPG

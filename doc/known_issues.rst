@@ -255,7 +255,10 @@ The decode budget (``dv/tb/sgi_budget.svh``) takes the dispatch cycle as
 * ``tb_sgi_interp`` finds each commit at the front and the end of its hold
   itself, but takes the lead from the interpreter, so its random jobs do
   not check the lead's count. ``interp_release_holds`` checks the release
-  at two points against the lead's account run on the cycles it drove.
+  against the lead's account run on the cycles it drove, in two jobs and in
+  a sweep of the K table with a wait for words at the end of the K cycles
+  and just after them. M110 of the mutant table survived ``interp_random``,
+  whose jobs take the lead from the interpreter, and the sweep kills it.
   ``chanpath_late_lines`` checks the hold to the cycle against the decode
   budget, and ``chanpath_lone_commit`` takes the cycle in which each line
   was handed over and the first cycle of ready from what it saw at the
