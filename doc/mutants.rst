@@ -546,3 +546,26 @@ wrong channel, is caught by the fail log's own assertions in
 
 M034, which starts PC at all ones, first survived ``interp_random``. The
 testbench now checks PC in the cycle after the job start, and kills it.
+
+The eleventh draw (seed ``sweetgum-11``, rows M108 to M111) took 4 of the 55
+candidate lines that the decode lead and the new release holds added after
+the maintenance of release 1.6, with ``--since 1227d2d``, over
+``sgi_interp_lead``, ``sgi_interp_out``, ``sgi_interp`` and
+``sgi_interp_issue``. ``sgi_interp_lead`` has no random test of its own, so
+the draw named ``interp_release_holds`` for it.
+
+===== ====================== ===== ================================= =========================
+Row   Unit                   Line  Change                            Test
+===== ====================== ===== ================================= =========================
+M108  ``sgi_interp_lead``    114   K of every first step taken as 3  ``interp_release_holds``
+M109  ``sgi_interp_lead``    56    K of a POLL taken as another's    ``interp_release_holds``
+M110  ``sgi_interp_out``     288   direct release held without cause ``interp_release_holds``
+M111  ``sgi_interp``         424   sequencer taken as stopped        ``interp_random``
+===== ====================== ===== ================================= =========================
+
+The rows were run with ``run_mutants.py --id``. M108 and M109 survived the
+first form of ``interp_release_holds``, which had no first step but a
+CAPTURE, and M110 survived ``interp_random``, whose jobs take the lead from
+the interpreter. The test now sweeps the K table of the lead, and kills all
+three. M110's row names it in place of ``interp_random``. M111 is killed by
+``interp_random``, where a release comes while the testbench holds it.
