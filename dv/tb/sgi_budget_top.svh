@@ -5,6 +5,9 @@ class sgi_budget_top;
   // Budget item of each decoded step, and the steps themselves
   int        item_of_step  [$];
   sgi_step   steps         [$];
+  // First program word and word count of each budget item
+  int        item_word     [$];
+  int        item_words    [$];
   // Wait cycles expected at each boundary step; a run of PATTERNs waits at its first one
   int        boundary_wait [$];
   int        total_wait;
@@ -62,6 +65,8 @@ class sgi_budget_top;
     int pc = 0;
     budget.clear();
     item_of_step.delete();
+    item_word.delete();
+    item_words.delete();
     foreach (steps[s]) begin
       sgi_step step = steps[s];
 
@@ -69,11 +74,15 @@ class sgi_budget_top;
       while (pc < step.word_index && pc < words.size()) begin
         bit [7:0] opcode = words[pc][31:24];
         budget.add_untimed(1);
+        item_word.push_back(pc);
+        item_words.push_back(opcode == OPC_MASK ? 2 : 1);
         pc += opcode == OPC_MASK ? 2 : 1;
       end
 
       // The step itself
       item_of_step.push_back(budget.items.size());
+      item_word.push_back(step.word_index);
+      item_words.push_back(step_words(step));
       case (step.kind)
         SK_SHIFT: begin
           if (step.block >= 0) begin

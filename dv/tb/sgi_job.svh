@@ -77,6 +77,9 @@ class sgi_job;
   // A line of the job was corrected, so ECC_CORRECTED is posted with the outcome
   bit                       expect_corrected;
   bit                       skip_pins;
+  // The test judges the boundary waits itself, because the job's lines can reach the
+  // interpreter later than the decode budget takes them to be in hand
+  bit                       waits_judged_by_test;
 
   // Timing seen by the testbench
   longint                   start_cycle         = -1;

@@ -411,7 +411,7 @@ class sgi_replay;
               wait_cycles = predicted;
             end
           end
-          if (shorter) sums_hold = 0;
+          if (shorter || job.waits_judged_by_test) sums_hold = 0;
           if (sums_hold) begin
             wait_sum += wait_cycles;
             if (wait_sum < least || wait_sum > most) begin
@@ -426,7 +426,8 @@ class sgi_replay;
                                                          plan.early_sum(i)) : ""
                                ));
             end
-          end else if (shorter && wait_cycles > predicted && wait_cycles > plan.early_wait[i]) begin
+          end else if (shorter && !job.waits_judged_by_test && wait_cycles > predicted &&
+                       wait_cycles > plan.early_wait[i]) begin
             sgi_report::fail(job.name, $sformatf(
                              "pattern %0d waited %0d cycles, the decode budget gives %0d or fewer after a collect hold or an abort",
                              step.pattern,

@@ -1,6 +1,9 @@
 // Release holds of programs within the decode budget
 
 class sgi_test_hold_budget extends sgi_test_base;
+  // Cycles from the last beat of a line's burst to the first cycle in which the interpreter
+  // holds the line, as a bound
+  localparam int HAND_OVER = 10;
   localparam int FAST_LATENCY = 20;
   localparam int BURST_LINES = TB_RING_LINES < 64 ? 4 : 16;
   localparam int START_LEVEL = TB_RING_LINES < 64 ? 4 : 16;
@@ -22,6 +25,10 @@ class sgi_test_hold_budget extends sgi_test_base;
   int late_cases;
   int fill_last;
   int clean;
+  // Random jobs with every line in time for the account, and the others with their waits
+  int in_time_jobs;
+  int late_lines_jobs;
+  int late_lines_waits;
 
   function new(sgi_env env, string name);
     super.new(env, name);
@@ -93,6 +100,70 @@ class sgi_test_hold_budget extends sgi_test_base;
       if (beat.cycle > latest) latest = beat.cycle;
     end
     return latest;
+  endfunction
+
+  // Whether every word of the job was in the interpreter by the cycle in which the account
+  // with the latest start decodes it, as Delivery figures asks of a program that never waits.
+  // A beat on R in cycle b is written in b + 2 and its burst commits in b + 3, behind every
+  // earlier burst of the job. A committed line can be read from the next cycle, returns two
+  // cycles after its grant and is taken into the interpreter from the channel's line buffer,
+  // which holds it from b + 8 at the earliest. The test allows HAND_OVER cycles in all, for reads
+  // of the other channel and writes of the bank, and takes every word of a SHIFT to be needed
+  // at its decode, so a job it counts as in time is one for certain.
+  function bit lines_in_time(sgi_job job, output string late);
+    sgi_budget_top top = new();
+    bit [35:0]     first = job.base[39:4];
+    longint        burst_end[int];
+    longint        line_end[int];
+    longint        held[int];
+    longint        ready = -1;
+    int            offset = int'(job.base[3:2]);
+    top.build(job.prog.words, job.prog_len, job.pred.steps);
+    top.budget.run_latest();
+    late = "";
+
+    // Last beat of each burst, and of the burst of each line
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (beat.cycle <= job.start_cycle || beat.line < first ||
+          beat.line >= first + 36'(job.pred.num_lines)) continue;
+      if (!burst_end.exists(beat.burst) || beat.cycle > burst_end[beat.burst]) begin
+        burst_end[beat.burst] = beat.cycle;
+      end
+    end
+    foreach (env.mem.r_log[i]) begin
+      tb_rbeat_t beat = env.mem.r_log[i];
+      if (beat.cycle <= job.start_cycle || beat.line < first ||
+          beat.line >= first + 36'(job.pred.num_lines)) continue;
+      line_end[int'(beat.line - first)] = burst_end[beat.burst];
+    end
+
+    // Commits in program order: a line is held no earlier than every line in front of it
+    for (int l = 0; l < job.pred.num_lines; l++) begin
+      if (!line_end.exists(l)) begin
+        late = $sformatf("line %0d not seen on R", l);
+        return 0;
+      end
+      if (line_end[l] > ready) ready = line_end[l];
+      held[l] = ready + HAND_OVER;
+    end
+
+    // Every item the account decodes from its first step on
+    foreach (top.budget.items[i]) begin
+      longint due_at;
+      if (i >= top.budget.decoded.size() || top.budget.decoded[i] == SGI_BUDGET_NONE) continue;
+      if (top.budget.decoded[i] < top.budget.first_decode) continue;
+      due_at = job.dispatch_cycle + longint'(top.budget.decoded[i] - top.budget.dispatch_at);
+      for (int w = top.item_word[i]; w < top.item_word[i] + top.item_words[i]; w++) begin
+        int l = (offset + w) / 4;
+        if (l < job.pred.num_lines && held[l] > due_at) begin
+          late = $sformatf("line %0d held from %0d at the latest, item %0d decoded in %0d", l,
+                           held[l], i, due_at);
+          return 0;
+        end
+      end
+    end
+    return 1;
   endfunction
 
   // Lines of the job seen on R
@@ -454,6 +525,7 @@ class sgi_test_hold_budget extends sgi_test_base;
                       40'(c) * 40'h10_0000 + 40'(lines_in * 16), mode);
         job.start_level = urand(1, TB_START_LEVEL_MAX);
         job.cause_en = tb_cause_vec_t'(urand(0, 'hFFFF));
+        job.waits_judged_by_test = 1;
 
         // PRM handshakes from a few cycles to past the fill
         env.agent[c].quiesce.rise_min = chance(50) ? urand(1, 40) : urand(1, 200);
@@ -486,9 +558,11 @@ class sgi_test_hold_budget extends sgi_test_base;
     end
     env.check_log(jobs, LOG_BASE, LOG_SIZE_LOG2, 0, 1);
     result($sformatf(
-           "%0d of %0d jobs DONE without a boundary wait, %0d waited at a boundary, %0d read their last line after the PRM handshakes, %0d programs drawn again",
-           clean, jobs.size(), late_cases, fill_last, rejected));
+           "%0d of %0d jobs as expected, %0d waited at a boundary, %0d with every line in time and no wait expected, %0d with a line that may have come late (%0d wait cycles), %0d read their last line after the PRM handshakes, %0d programs drawn again",
+           clean, jobs.size(), late_cases, in_time_jobs, late_lines_jobs, late_lines_waits,
+           fill_last, rejected));
     require(env.jobs_checked == jobs.size(), "every job checked");
+    require(in_time_jobs >= jobs.size() / 4, "a quarter of the jobs with every line in time");
     require(fill_last > 0, "a job whose first fill ended after its PRM handshakes");
   endtask
 
@@ -505,11 +579,14 @@ class sgi_test_hold_budget extends sgi_test_base;
     bit        started = 0;
     bit        boundary = 0;
     bit        ok;
+    bit        in_time;
+    string     late;
     foreach (job.pred.steps[s]) begin
       if (!job.pred.steps[s].timed()) continue;
       if (job.pred.steps[s].kind != SK_IDLE) check_start_timing(job);
       break;
     end
+    in_time = lines_in_time(job, late);
     require(job.pin_cycles_checked > 0, $sformatf("%s: pins compared", job.name));
     env.underrun_expected[c] = int'(job.underrun_count);
 
@@ -539,22 +616,34 @@ class sgi_test_hold_budget extends sgi_test_base;
     sgi_report::check(job.cause() == CA_DONE && rise == 0, job.name, $sformatf(
                       "STATUS %h (cause %s), UNDERRUN_COUNT up by %0d, expected DONE",
                       job.status, cause_name(job.cause()), rise));
-    sgi_report::check(job.bwait_count == 0 && job.waits_seen == 0, job.name, $sformatf(
-                      "BWAIT_COUNT %0d and %0d wait cycles on the pins, expected none",
-                      job.bwait_count, job.waits_seen));
+    // No wait where every line was in the interpreter in time for the account; elsewhere a
+    // wait is allowed, and only the outcome and the pins are judged
+    sgi_report::check(job.bwait_count == 32'(job.waits_seen), job.name, $sformatf(
+                      "BWAIT_COUNT %0d and %0d wait cycles on the pins", job.bwait_count,
+                      job.waits_seen));
+    if (in_time) begin
+      sgi_report::check(job.bwait_count == 0 && job.waits_seen == 0, job.name, $sformatf(
+                        "BWAIT_COUNT %0d and %0d wait cycles on the pins, expected none",
+                        job.bwait_count, job.waits_seen));
+      sgi_report::check(due >= 0 && begins == due, job.name, $sformatf(
+                        "step behind the first PATTERN began in cycle %0d, due in %0d", begins,
+                        due));
+      in_time_jobs++;
+    end else begin
+      late_lines_jobs++;
+      late_lines_waits += int'(job.bwait_count);
+    end
     sgi_report::check(job.pin_mismatches == 0, job.name, $sformatf(
                       "%0d cycles off the model's schedule", job.pin_mismatches));
-    sgi_report::check(due >= 0 && begins == due, job.name, $sformatf(
-                      "step behind the first PATTERN began in cycle %0d, due in %0d", begins, due));
     if (job.bwait_count != 0 || job.waits_seen != 0) late_cases++;
-    ok = job.cause() == CA_DONE && rise == 0 && job.bwait_count == 0 && job.waits_seen == 0 &&
+    ok = job.cause() == CA_DONE && rise == 0 && job.bwait_count == 32'(job.waits_seen) &&
         job.pin_mismatches == 0 && lines == job.pred.num_lines && beat < job.dispatch_cycle &&
-        due >= 0 && begins == due;
+        (!in_time || (job.bwait_count == 0 && due >= 0 && begins == due));
     result($sformatf(
-           "%s: program %0d lines mode %0d, seed %0d, %s, late:%s, dispatch %0d, r %0d, due %0d, begin %0d, BWAIT_COUNT %0d, %s, %s",
+           "%s: program %0d lines mode %0d, seed %0d, %s, late:%s, dispatch %0d, r %0d, due %0d, begin %0d, BWAIT_COUNT %0d, lines %s, %s, %s",
            job.name, job.pred.num_lines, job.mode, seed, timing, lates, job.dispatch_cycle,
-           beat, due, begins, job.bwait_count, cause_name(job.cause()),
-           ok ? "as expected" : "FAILED"));
+           beat, due, begins, job.bwait_count, in_time ? "in time" : {"late (", late, ")"},
+           cause_name(job.cause()), ok ? "as expected" : "FAILED"));
     return ok;
   endfunction
 endclass
