@@ -473,9 +473,15 @@ hold_random         Scan programs of the generators in every resolution that
                     the one behind the first step, and for half a 4 KB
                     boundary starts a burst there. Every job must read all
                     its lines before dispatch, end as the reference model
-                    predicts with BWAIT_COUNT 0 and no wait on the pins,
-                    begin the step behind its first PATTERN on its cycle,
-                    and match the model on every pin. On the RTL of the
+                    predicts, and match the model on every pin. A job whose
+                    every word is in the interpreter by the cycle in which
+                    the account with the latest start decodes it, by a
+                    bound of ten cycles from the last beat of each line's
+                    burst taken in commit order, must also have BWAIT_COUNT
+                    0 and no wait on the pins and begin the step behind its
+                    first PATTERN on its cycle. The test judges the waits
+                    of the others itself, and needs a quarter of the jobs
+                    in time. On the RTL of the
                     earlier release hold 2, 1 and 3 of the small-build jobs
                     of seeds 1, 2 and 3 waited 1 to 3 cycles, and the
                     full-build seeds passed.
@@ -485,7 +491,8 @@ hold_shapes         The same timing with programs drawn in the form of the
                     instructions without run time, then one to three
                     PATTERNs, each followed by up to eight SELECT, DCMP,
                     MASK, PORT, PRPG or CHECK words and one to three
-                    CAPTURE, UPDATE, IDLE or SHIFT steps of a few cycles. On
+                    CAPTURE, UPDATE, IDLE or SHIFT steps of a few cycles,
+                    judged as in ``hold_random``. On
                     the RTL of the earlier release hold 18 and 26 of the 200
                     small-build jobs and 14 and 11 of the 192 full-build
                     jobs of seeds 1 and 2 waited 1 to 19 cycles, each with
@@ -1352,9 +1359,9 @@ budget            Runs of untimed instructions (PATTERN, MASK, SELECT, DCMP,
                   must come where the budget puts them. Behind one long
                   SHIFT the longest run must also match the closed form
                   that the specification gives. First the budget must give
-                  the release and step cycles of the specification's two
-                  examples of a held release, a commit at the front and a
-                  negative lead before dispatch.
+                  the release and step cycles of the specification's
+                  example of a release held by a commit at the front, and
+                  no hold at the latest start with every line in hand.
 ================= ============================================================
 
 Every program that these sets hold to the budget, committed whole, must
