@@ -482,8 +482,8 @@ hold_random         Scan programs of the generators in every resolution that
                     first PATTERN on its cycle. The test judges the waits
                     of the others itself, and needs a quarter of the jobs
                     in time. On the RTL of the
-                    earlier release hold 2, 1 and 3 of the small-build jobs
-                    of seeds 1, 2 and 3 waited 1 to 3 cycles, and the
+                    earlier release hold 4, 5 and 2 of the small-build jobs
+                    of seeds 1, 2 and 3 that were in time waited, and the
                     full-build seeds passed.
 hold_shapes         The same timing with programs drawn in the form of the
                     worked program in core resolution: a port, a MISR for
@@ -493,10 +493,9 @@ hold_shapes         The same timing with programs drawn in the form of the
                     MASK, PORT, PRPG or CHECK words and one to three
                     CAPTURE, UPDATE, IDLE or SHIFT steps of a few cycles,
                     judged as in ``hold_random``. On
-                    the RTL of the earlier release hold 18 and 26 of the 200
-                    small-build jobs and 14 and 11 of the 192 full-build
-                    jobs of seeds 1 and 2 waited 1 to 19 cycles, each with
-                    its last beat 9 to 19 cycles before dispatch.
+                    the RTL of the earlier release hold 12 and 15 of the
+                    200 small-build jobs and 13 and 6 of the 192 full-build
+                    jobs of seeds 1 and 2 failed, jobs in time that waited.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
