@@ -224,13 +224,15 @@ Verification
   test. On the RTL of the earlier hold its first case had the last beat 16
   (small build) and 28 (full build) cycles ahead of the dispatch, and the
   fill set the dispatch in 35 and 23 of its 41 cases.
-* The release hold tests rely on the sentence of Pattern boundaries that a
-  program within the decode budget and committed whole before dispatch takes
-  no boundary wait. Delivery figures gives the same result only with the
-  lines in the interpreter by the cycles in which the account with the latest
-  start decodes them, which ring reads of other channels could delay. The
-  full-build tests run sixteen channels at once and saw no such delay, but no
-  test forces one.
+* The random release hold tests cannot see when a line reaches the
+  interpreter, so they bound that cycle by ten cycles from the last beat of
+  the line's burst, in commit order, and require no boundary wait only of
+  jobs whose every word is within that bound of the cycle in which the
+  account with the latest start decodes it. Reads of the other channel and
+  writes of the bank could take a line past that bound, and a job whose
+  lines came late is held only to its outcome and the model's pins. A job
+  whose lines came just in time, but past the bound, is not required to
+  take no wait.
 * ``top_periodic_abort`` aborts an occurrence in PREP only while the
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
