@@ -45,16 +45,17 @@ Design
 * The boundary rule of the interface document is exact to the cycle: the
   step behind a boundary starts no earlier than four cycles after the
   PATTERN is released, so a PATTERN whose rule starts to hold in cycle t
-  delays a step due before t + 4, and a commit that finds the interpreter
-  holding every earlier line holds the release until the decode has caught
-  up. ``chanpath_lone_commit`` checks this with the commit of the last line
-  swept from 4 cycles before to 30 cycles after the decode, its releases
-  walked by the decode budget. Such a commit holds the release until the
-  interpreter has decoded the END behind it, so in that sweep the last
-  commit that costs no cycle came between five cycles before and eleven
-  cycles after the decode. The sweep was not run on the RTL without the
-  direct release since the hold was added. ``chanpath_lone_bounds`` is the
-  test that fails without it.
+  delays a step due before t + 4. A commit that finds the interpreter
+  holding every earlier line holds the release of the PATTERN still being
+  decoded until the lines are in hand, and a negative lead holds it until
+  the decode is no longer behind. ``chanpath_lone_commit`` checks this with
+  the commit of the last line swept from 4 cycles before to 30 cycles after
+  the decode, its releases walked by the decode budget. In that sweep
+  (seed 1) the last commit that cost no cycle came between five cycles
+  before and twelve cycles after the decode, and the first wait of a sweep
+  came behind a commit at the front in 187 sweeps and behind a negative lead
+  in 326. ``chanpath_lone_bounds`` is the test that fails without the
+  direct release.
 * The interpreter runs at most nine records ahead of the port engine, so
   behind a long SHIFT it can decode what follows only in the last part of
   the SHIFT's run, whatever its length. The decode budget of the interface
@@ -96,23 +97,30 @@ Design
   ``chanpath_late_lines`` commits only at the front, and ``chanpath_random``
   still plans the step behind a PATTERN under slowly committed lines, and
   its first record, from the cycles in which the interpreter showed them.
-* Every release that a commit at the front holds waits until the decode
-  waits for room, waits for a line that is not committed, or has stopped,
-  even where the new lines hold nothing that the pattern needs soon (an END
-  behind a long step, for example). Such a release therefore costs more
-  boundary wait cycles than the start rule alone would give.
-* The hold adds compares of the lines taken with the committed count of
-  this and the last cycle in front of the release register, and a flop fed
-  by registers and the cursor's advance. In the synthesis of the chan block
-  (the synthesis step of ``make pnr``) the worst slack went from +83.8 ps in
-  the estimate and +14.6 ps in the path report to +182.0 ps and +200.1 ps.
-  Earlier forms of the hold that read the decode's room conditions gave
-  -15.6 ps to -75.6 ps in the path report, on the count of the step queue
-  from ``verify_exit_i``, and small edits of the final form moved that path
-  between -60.4 ps and -4.2 ps, so the chan block's margin on this path
-  swings by about 100 ps with unrelated structure. The full build was not
-  synthesized with the hold, so its effect on the +11.6 ps of the full build
-  is not known.
+* The hold of a commit at the front lasts until the interpreter holds its
+  lines, because the cycles a committed line takes to reach it depend on
+  the other channels' ring reads, which the lead cannot foresee. A program
+  within the decode budget whose lines are in time can therefore still wait
+  at a boundary when such a hold lasts into the fourth cycle before the step
+  behind the PATTERN is due, as the interface specification states. No test
+  places that case on purpose.
+* The lead compares the decode with the account with the latest start, not
+  with the slack of the program, so a decode that is behind that account by
+  one cycle holds the release of the PATTERN it decodes until it first waits
+  for room or stops, even where the program would have run without a wait.
+  This happens when the last line of the first fill reaches the interpreter
+  after the cycle in which the account decodes from it, which the
+  specification leaves outside the programs that take no boundary wait. A
+  cycle in which the decode lacks both the words and the room of its next
+  instruction counts as a wait for words, so the lead can also drop where
+  the account waits for room, until the next wait for room with the words
+  in hand.
+* The release path reads only registers and the compare of a commit at the
+  front, and the lead's flop takes the cursor's advance and the decode's
+  word conditions. ``make synth`` gives the full build +2.0 ps in the
+  estimate and +21.3 ps in the path report with the lead, against +3.7 ps
+  and +110.8 ps with the hold that it replaces, so the full build meets the
+  clock with a small margin.
 * Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
   path from the timer through the timed VERIFY entry and the pass exit into
   the interpreter, and by +104.5 ps in the path report (``make synth``).
@@ -153,17 +161,16 @@ Design
   counter costs 165 more (8,149 against 7,984 in the synthesis of the chan
   block).
 
-* The line count L_p of a PATTERN ends with the line that holds the next
-  PATTERN word, not its line-count word, and the interpreter cannot tell
-  where that word lies. A PATTERN on the last word of a line therefore has
-  its line-count word in a line that no release in front of it covers,
-  unless the program gives L_p one more line as the interface specification
-  advises. If the refill of that line is late, the PATTERN is not decoded
-  when its boundary is due and the job ends with UNDERRUN. The program
-  generators of the testbench and of ``dv/scripts`` keep the plain count,
-  so ``top_refill_random`` moves such PATTERNs off the last word of the
-  line with a SELECT 0. No other test places a late refill there on
-  purpose.
+* The interface specification counts L_p up to the line that holds the
+  next PATTERN's line-count word, and the interpreter takes L_p as the
+  program gives it, so a program that counts only up to the next PATTERN
+  word covers one line too few where that word ends its line. If the refill
+  of that line is late, the PATTERN is not decoded when its boundary is due
+  and the job ends with UNDERRUN. The program generators of the testbench
+  and of ``dv/scripts`` count only up to the next PATTERN word, so
+  ``top_refill_random`` moves such PATTERNs off the last word of the line
+  with a SELECT 0, and the release hold tests set every L_p again by the
+  definition. No other test places a late refill there on purpose.
 
 * The interpreter's issue side takes the exit of a job alone, not the exit
   of a pass, because the pass exit settles late behind the start time
@@ -205,23 +212,59 @@ Verification
   first data word of its SHIFT and comes late only together with record 0,
   which the rule for the first record already covers. The full-build
   entries and ``top_small_refill_steps`` fail on that RTL.
+* The full-build rows of ``top_hold_random`` passed on the RTL of the
+  earlier hold in all 576 jobs. By reasoning from the earlier rule, the scan
+  programs of the generators queue steps and records ahead of the first
+  PATTERN behind the first step, so the decode waits for room soon after the
+  last commit and that hold ends before the release is due.
+  ``top_hold_shapes`` draws programs with few steps between the PATTERNs,
+  and its full-build rows catch the earlier hold.
+* ``hold_worked`` places its sweep from a first job whose second burst is not
+  delayed, so the range follows the PREP and fill timing of the RTL under
+  test. On the RTL of the earlier hold its first case had the last beat 16
+  (small build) and 28 (full build) cycles ahead of the dispatch, and the
+  fill set the dispatch in 35 and 23 of its 41 cases.
+* The random release hold tests cannot see when a line reaches the
+  interpreter, so they bound that cycle by ten cycles from the last beat of
+  the line's burst, in commit order, and require no boundary wait only of
+  jobs whose every word is within that bound of the cycle in which the
+  account with the latest start decodes it. Reads of the other channel and
+  writes of the bank could take a line past that bound, and a job whose
+  lines came late is held only to its outcome and the model's pins. A job
+  whose lines came just in time, but past the bound, is not required to
+  take no wait.
 * ``top_periodic_abort`` aborts an occurrence in PREP only while the
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
   is the part still running is not placed.
-* The decode budget (``dv/tb/sgi_budget.svh``) ends the hold of a commit
-  at the front with the waits of steps, records, SHIFT pushes and POLLs for
-  room and with END, and takes the lines to be in hand in every such wait.
-  It does not model a wait for a line that is not committed, nor the waits
-  of an LBIST block, so a test that gives it such commits must keep to
-  programs in which neither ends the hold and the lines arrive before the
-  room waits that end it. ``chanpath_late_lines`` does.
-* ``tb_sgi_interp`` finds each commit at the front itself and checks that
-  it starts a hold, but takes the end of the hold from the interpreter, so
-  the unit bench does not check that end. ``chanpath_late_lines`` checks it
-  to the cycle against the decode budget, and ``chanpath_lone_commit``
-  takes the cycle in which each line was handed over and the first cycle
-  of ready from what it saw at the interpreter's ports.
+The decode budget (``dv/tb/sgi_budget.svh``) takes the dispatch cycle as
+  the cycle before the run start pulse, in which the channel path testbench
+  dispatches the interpreter. It counts the lead from its
+  own decode of the first step. ``chanpath_lone_commit`` gives it every
+  line's hand-over, so that this decode follows the interpreter's; its
+  decode of the last PATTERN matched the interpreter's in every run of
+  seed 1. ``chanpath_late_lines`` dispatches 60 cycles after ready, so that
+  the decode in front of the first wait for room is the same with any
+  start.
+* The budget reads from the ports that the interpreter holds three lines
+  only in a cycle in which it is offered a line and does not take it. A
+  committed line that has not been offered yet shows nothing, and only
+  ``chanpath_late_lines`` has such lines, which the interpreter always
+  takes in the cycle they are offered. A commit in the cycle of
+  ``job_start_i`` counts as a commit at the front.
+* A walk of the budget that ends in an underrun holds no release after the
+  last cycle of decode it reached.
+* ``tb_sgi_interp`` finds each commit at the front and the end of its hold
+  itself, but takes the lead from the interpreter, so its random jobs do
+  not check the lead's count. ``interp_release_holds`` checks the release
+  against the lead's account run on the cycles it drove, in two jobs and in
+  a sweep of the K table with a wait for words at the end of the K cycles
+  and just after them. M110 of the mutant table survived ``interp_random``,
+  whose jobs take the lead from the interpreter, and the sweep kills it.
+  ``chanpath_late_lines`` checks the hold to the cycle against the decode
+  budget, and ``chanpath_lone_commit`` takes the cycle in which each line
+  was handed over and the first cycle of ready from what it saw at the
+  interpreter's ports.
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did

@@ -437,6 +437,65 @@ refill_random       Random programs at D = 2 on 1 to 32 lanes in every
                     RTL 4, 4 and 7 of the 48 jobs of seeds 1, 2 and 3
                     underran 7 to 9 cycles after a refill committed. The two
                     small-build seeds passed there.
+hold_worked         A queued program exactly at the decode budget's limit
+                    that is committed whole before dispatch: PORT W = 4
+                    parallel at D = 3, MISR, SELECT 1, PATTERN 0, CAPTURE,
+                    PATTERN 1, a PRPG whose last word opens the second read
+                    burst, three PORTs, CAPTURE and END. The small build runs
+                    it with PROG_LEN 88 and START_LEVEL 4, the full build
+                    with 48 SELECT 0 words in front of the SELECT 1 and
+                    START_LEVEL 16. Reads are answered in order 20 cycles
+                    after their address, the quiesce acknowledge comes 60
+                    cycles after its request and the isolate acknowledge 3.
+                    A first job answers the second burst like the first, and
+                    41 more delay it in steps of one cycle, from 15 cycles
+                    short of the delay that brings its last beat to the
+                    first job's dispatch cycle. Each job must dispatch after
+                    that last beat, begin the second CAPTURE exactly at
+                    START_STAMP + 4 plus the first CAPTURE's length, end
+                    DONE with the reference model's signature, BWAIT_COUNT 0
+                    and no wait on the pins, and match the model on every
+                    pin. On the RTL whose commit at the front held the
+                    release until the decode had caught up, 36 of the 42
+                    small-build cases waited, one cycle in the first and two
+                    in the rest, and 18 of the 42 full-build cases waited two
+                    cycles, in each case with the last beat 10 or 11 cycles
+                    before dispatch.
+hold_random         Scan programs of the generators in every resolution that
+                    fit the ring and are within the decode budget with the
+                    latest start, with each L_p reaching the line of the
+                    next PATTERN's line-count word, on every channel at once
+                    (200 jobs in the small build, 192 in the full build).
+                    Each round draws read latencies between 4 and 200
+                    cycles, ARREADY and R gaps, and each job its PRM
+                    acknowledges and one or two lines answered up to 300
+                    cycles late. For half of the jobs the first late line is
+                    the one behind the first step, and for half a 4 KB
+                    boundary starts a burst there. Every job must read all
+                    its lines before dispatch, end as the reference model
+                    predicts, and match the model on every pin. A job whose
+                    every word is in the interpreter by the cycle in which
+                    the account with the latest start decodes it, by a
+                    bound of ten cycles from the last beat of each line's
+                    burst taken in commit order, must also have BWAIT_COUNT
+                    0 and no wait on the pins and begin the step behind its
+                    first PATTERN on its cycle. The test judges the waits
+                    of the others itself, and needs a quarter of the jobs
+                    in time. On the RTL of the
+                    earlier release hold 4, 5 and 2 of the small-build jobs
+                    of seeds 1, 2 and 3 that were in time waited, and the
+                    full-build seeds passed.
+hold_shapes         The same timing with programs drawn in the form of the
+                    worked program in core resolution: a port, a MISR for
+                    most, up to 4 (small build) or 60 (full build)
+                    instructions without run time, then one to three
+                    PATTERNs, each followed by up to eight SELECT, DCMP,
+                    MASK, PORT, PRPG or CHECK words and one to three
+                    CAPTURE, UPDATE, IDLE or SHIFT steps of a few cycles,
+                    judged as in ``hold_random``. On
+                    the RTL of the earlier release hold 12 and 15 of the
+                    200 small-build jobs and 13 and 6 of the 192 full-build
+                    jobs of seeds 1 and 2 failed, jobs in time that waited.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
@@ -1238,11 +1297,16 @@ lone_commit       The last line of a program, which the last PATTERN needs,
                   behind one-cycle steps. The schedule is planned from the
                   release cycles of the boundary rule of the interface
                   document, computed from the committed count in every
-                  cycle, not from the design's release pulses. The test
-                  needs a commit that costs no cycle one cycle or less after
-                  the decode, and some that cost cycles. The dispatch delay
-                  and the operation queue are set, not drawn, so that the
-                  coverage build reaches the same cases.
+                  cycle, not from the design's release pulses, and moved by
+                  the holds that the decode budget walks from the lines as
+                  they were handed over and refused at the interpreter's
+                  ports. The test needs a commit that costs no cycle one
+                  cycle or less after the decode, some that cost cycles,
+                  and more than 20 sweeps whose first wait comes behind a
+                  release held by a commit at the front and 20 behind one
+                  held by a negative lead. The dispatch delay and the
+                  operation queue are set, not drawn, so that the coverage
+                  build reaches the same cases.
 queue_bounds      IDLE 60, then runs of two PATTERNs each followed by IDLE 1,
                   CAPTURE, SHIFT 1 or a mix of them, committed whole: no wait
                   up to the budget's limit and the budget's waits past it.
@@ -1293,8 +1357,16 @@ budget            Runs of untimed instructions (PATTERN, MASK, SELECT, DCMP,
                   underrun, and past it the wait cycles or the UNDERRUN
                   must come where the budget puts them. Behind one long
                   SHIFT the longest run must also match the closed form
-                  that the specification gives.
+                  that the specification gives. First the budget must give
+                  the release and step cycles of the specification's
+                  example of a release held by a commit at the front, and
+                  no hold at the latest start with every line in hand.
 ================= ============================================================
+
+Every program that these sets hold to the budget, committed whole, must
+have a lead that ends no cycle after dispatch below zero at the latest
+start, and a release that the lead holds must come no later than the
+cycle after dispatch.
 
 Every chanpath test also asserts that the step queue never holds eight
 entries before the first timed step. ``lone_bounds``, ``lone_long``,
