@@ -512,9 +512,11 @@ the fix of R5-1, and its tests fail on the design with that fix.
        and the job ended with UNDERRUN in its second period, although the
        program was within the decode budget.
      - A commit that finds the interpreter holding every earlier line
-       holds the releases until the decode has caught up with it (it waits
-       for room, for a line not yet committed, or has stopped). The
-       interface specification gives the hold in Pattern boundaries.
+       holds the release of the PATTERN still being decoded until its
+       lines are in the interpreter, and a negative lead holds it until the
+       decode is no longer behind the account with the latest start (the
+       form of R5-6). The interface specification gives both holds in
+       Pattern boundaries.
      - chanpath_late_lines, top_refill_records, top_refill_steps,
        top_refill_random, top_small_refill_steps. On the release 1.6
        design 7 of the 25 cases of top_refill_records, all 12 of
