@@ -298,31 +298,35 @@ class sgi_test_hold_budget extends sgi_test_base;
   endfunction
 
   // Scan program from the generators that fits the ring and is within the decode budget with
-  // the latest start
-  function sgi_program fitting_program(int c, string label, ref int rejected, output int mode);
+  // the latest start. With quick set its first step runs at divide 2, and the chains of the
+  // small build have four cells.
+  function sgi_program fitting_program(int c, string label, bit quick, ref int rejected,
+                                       output int mode);
     sgi_program prog;
     for (int attempt = 0; attempt < 200; attempt++) begin
       int         lanes = urand(1, TB_MAX_PORT_W);
       int         chains = lanes > 1 ? urand(1, lanes) : 1;
       sgi_gen_cfg cfg = random_cfg(urand(0, 2));
       sgi_budget  budget;
-      if (TB_RING_LINES < 64) fresh_core(c, chains, 2, 4, 131 * c + attempt);
+      if (TB_RING_LINES < 64) fresh_core(c, chains, quick ? 4 : 2, 4, 131 * c + attempt);
       else fresh_core(c, chains, 4, 16, 131 * c + attempt);
       if (chance(30)) begin
         env.agent[c].wrapper.core.add_fault(
             urand(0, env.agent[c].wrapper.core.total_bits() - 1), urand(0, 1));
       end
+      // Draw the offset here, because the coverage build's solver gives only 0 and 4
+      cfg.base_offset  = 4 * urand(0, 3);
       cfg.serial_scan  = lanes == 1 && chance(50);
       cfg.extra_lanes  = lanes - chains;
       cfg.wbr_access   = TB_RING_LINES >= 64 && chance(20);
       cfg.random_steps = chance(50);
       cfg.num_patterns = TB_RING_LINES < 64 ? urand(1, 2) : urand(2, 8);
-      if (chance(50)) cfg.divide = 2;
+      if (quick || chance(50)) cfg.divide = 2;
       if (chance(20)) cfg.bad_check_pct = 30;
       prog = scan_program(c, cfg, label);
       set_line_counts(prog);
       mode = cfg.mode;
-      if (prog.num_lines() <= TB_RING_LINES) begin
+      if (prog.num_lines() <= TB_RING_LINES && (!quick || first_divide(prog) == 2)) begin
         budget = latest_walk(prog);
         if (budget.in_budget()) return prog;
       end
@@ -397,6 +401,14 @@ class sgi_test_hold_budget extends sgi_test_base;
     return prog;
   endfunction
 
+  // Divide of the first step that takes run time
+  function int first_divide(sgi_program prog);
+    sgi_decoder decoder = new();
+    decoder.decode(prog.words, prog.length_bytes(), prog.base_offset);
+    foreach (decoder.steps[s]) if (decoder.steps[s].timed()) return decoder.steps[s].divide;
+    return -1;
+  endfunction
+
   // Line of the first word behind the first step that takes run time
   function int line_behind_first_step(sgi_program prog);
     sgi_decoder decoder = new();
@@ -414,7 +426,7 @@ class sgi_test_hold_budget extends sgi_test_base;
   task automatic test_random(bit shapes);
     sgi_job jobs[$];
     int     rejected = 0;
-    int     rounds = TB_RING_LINES < 64 ? 100 : 12;
+    int     rounds = TB_RING_LINES < 64 ? 200 : 12;
     env.watchdog_limit = 1000000;
     env.wr(A_LOG_BASE_LO, LOG_BASE[31:0]);
     env.wr(A_LOG_CTRL, 32'(LOG_SIZE_LOG2) << 8 | 32'h1);
@@ -440,39 +452,48 @@ class sgi_test_hold_budget extends sgi_test_base;
         sgi_job     job;
         int         target;
         int         lines_in = urand(0, 255);
+        bit         aimed = chance(75);
         if (shapes) begin
           fresh_core(c, urand(1, TB_MAX_PORT_W), 2, 6, 131 * c + round);
           prog = shape_program(label, rejected);
-        end else prog = fitting_program(c, label, rejected, mode);
+        end else prog = fitting_program(c, label, aimed, rejected, mode);
 
-        // For half of the jobs the line behind the first step comes late first, where the
-        // interpreter then waits at the front of its lines with a PATTERN still to decode.
-        // A 4 KB boundary in front of that line makes it start a burst.
-        target = chance(50) ? line_behind_first_step(prog) : urand(1, prog.num_lines() - 1);
-        if (chance(50)) lines_in = target % BURST_LINES == 0 ? 0 : 256 - target;
+        // Aim three jobs in four at a release due soon after the last commit: the line behind
+        // the first step comes late, so that the interpreter waits there at the front of its
+        // lines with a PATTERN still to decode, and the handshakes are short. A 4 KB boundary
+        // in front of the late line makes it start a burst, for the aimed jobs and for half of
+        // the others.
+        target = aimed ? line_behind_first_step(prog) : urand(1, prog.num_lines() - 1);
+        if (aimed || chance(50)) lines_in = target % BURST_LINES == 0 ? 0 : 256 - target;
         job = new_job(label, c, prog, 40'h38_0000_0000 + 40'(round) * 40'h100_0000 +
                       40'(c) * 40'h10_0000 + 40'(lines_in * 16), mode);
         job.start_level = urand(1, TB_START_LEVEL_MAX);
         job.cause_en = tb_cause_vec_t'(urand(0, 'hFFFF));
 
-        // PRM handshakes from a few cycles to past the fill
-        env.agent[c].quiesce.rise_min = chance(50) ? urand(1, 40) : urand(1, 200);
+        // PRM handshakes
+        env.agent[c].quiesce.rise_min = aimed ? urand(1, 40) : urand(1, 200);
         env.agent[c].quiesce.rise_max = env.agent[c].quiesce.rise_min;
         env.agent[c].isolate.rise_min = urand(1, 8);
         env.agent[c].isolate.rise_max = env.agent[c].isolate.rise_min;
 
-        // Delay one or two bursts by up to a few hundred cycles
+        // Delay one or two bursts by up to a few hundred cycles, or for an aimed job the
+        // target line alone, past every other line and the handshakes
         lates[c] = "";
-        repeat (urand(1, 2)) begin
+        repeat (aimed ? 1 : urand(1, 2)) begin
           int line = lates[c] == "" ? target : urand(0, prog.num_lines() - 1);
           int delay = env.mem.lat_min + urand(0, 300);
+          if (aimed) begin
+            delay = env.agent[c].quiesce.rise_min + 20;
+            if (delay < env.mem.lat_max) delay = env.mem.lat_max;
+            delay += urand(1, 100);
+          end
           void'(env.mem.add_late_range(job.base[39:4] + 36'(line), job.base[39:4] + 36'(line),
                                        delay));
           lates[c] = {lates[c], $sformatf(" line %0d at %0d", line, delay)};
         end
         sgi_report::info(label, $sformatf(
-                         "mode %0d, %0d lines, base %h, START_LEVEL %0d, quiesce %0d, isolate %0d, %s, late:%s",
-                         mode, prog.num_lines(), job.base, job.start_level,
+                         "mode %0d, %0d lines, %s, base %h, START_LEVEL %0d, quiesce %0d, isolate %0d, %s, late:%s",
+                         mode, prog.num_lines(), aimed ? "aimed" : "not aimed", job.base, job.start_level,
                          env.agent[c].quiesce.rise_min, env.agent[c].isolate.rise_min, timing,
                          lates[c]));
         batch.push_back(job);
