@@ -19,10 +19,10 @@ specification now lets a commit at the front of the interpreter's lines hold
 a release only until its lines have reached the interpreter, so a program
 within the decode budget that is committed whole before dispatch never waits
 at a boundary. The RTL still holds such a release until the decode has
-caught up, so these jobs wait 1 to 19 cycles at the first PATTERN behind the
-first step when their last commit sets the dispatch. The rows must come off
-the list when the RTL of the new rule is merged. ``make test`` passes every
-other test of ``dv/tests/tests.list``.
+caught up, so these jobs wait 1 to 18 cycles at a boundary when their last
+commit sets the dispatch. The rows must come off the list when the RTL of
+the new rule is merged. ``make test`` passes every other test of
+``dv/tests/tests.list``.
 
 ``dv/tests/known_failing_coverage.txt``, which lists the tests that fail in
 the coverage build only, lists no test.
@@ -234,6 +234,12 @@ Verification
   start decodes them, which ring reads of other channels could delay. The
   full-build tests run sixteen channels at once and saw no such delay, but no
   test forces one.
+* The constraint solver of the coverage build draws ``base_offset`` of
+  ``sgi_gen_cfg`` only as 0 and 4, never 8 or 12, in a probe of 2,000 draws,
+  where the simulator of ``make test`` gives all four about equally. Every
+  generator program of the coverage build therefore starts in the first
+  half of its line. ``top_hold_random`` draws the offset itself, and the
+  other tests keep the solver's draw.
 * ``sgi_program::pack`` still sets L_p to the line of the next PATTERN word,
   one line short of the specification's definition where that word ends its
   line. The release hold tests set every L_p again by the definition, and the

@@ -465,31 +465,37 @@ hold_random         Scan programs of the generators in every resolution that
                     fit the ring and are within the decode budget with the
                     latest start, with each L_p reaching the line of the
                     next PATTERN's line-count word, on every channel at once
-                    (200 jobs in the small build, 192 in the full build).
+                    (400 jobs in the small build, 192 in the full build).
                     Each round draws read latencies between 4 and 200
                     cycles, ARREADY and R gaps, and each job its PRM
                     acknowledges and one or two lines answered up to 300
-                    cycles late. For half of the jobs the first late line is
-                    the one behind the first step, and for half a 4 KB
-                    boundary starts a burst there. Every job must read all
-                    its lines before dispatch, end as the reference model
-                    predicts with BWAIT_COUNT 0 and no wait on the pins,
-                    begin the step behind its first PATTERN on its cycle,
-                    and match the model on every pin. On the RTL of the
-                    earlier release hold 2, 1 and 3 of the small-build jobs
-                    of seeds 1, 2 and 3 waited 1 to 3 cycles, and the
+                    cycles late. Three jobs in four are aimed at a release
+                    due soon after the last commit: the first step of the
+                    program runs at D = 2 (with chains of four cells in the
+                    small build), the quiesce acknowledge comes within 40
+                    cycles, and the line behind the first step alone comes
+                    late, at the start of a burst, answered after the
+                    round's longest latency and the quiesce delay. Every
+                    job must read all its lines
+                    before dispatch, end as the reference model predicts
+                    with BWAIT_COUNT 0 and no wait on the pins, begin the
+                    step behind its first PATTERN on its cycle, and match
+                    the model on every pin. On the RTL of the earlier
+                    release hold 54, 53 and 62 of the small-build jobs of
+                    seeds 1, 2 and 3 waited 1 to 4 cycles, and the
                     full-build seeds passed.
 hold_shapes         The same timing with programs drawn in the form of the
-                    worked program in core resolution: a port, a MISR for
-                    most, up to 4 (small build) or 60 (full build)
-                    instructions without run time, then one to three
-                    PATTERNs, each followed by up to eight SELECT, DCMP,
-                    MASK, PORT, PRPG or CHECK words and one to three
-                    CAPTURE, UPDATE, IDLE or SHIFT steps of a few cycles. On
-                    the RTL of the earlier release hold 18 and 26 of the 200
-                    small-build jobs and 14 and 11 of the 192 full-build
-                    jobs of seeds 1 and 2 waited 1 to 19 cycles, each with
-                    its last beat 9 to 19 cycles before dispatch.
+                    worked program in core resolution (400 jobs in the small
+                    build, 192 in the full build): a port, a MISR for most,
+                    up to 4 (small build) or 60 (full build) instructions
+                    without run time, then one to three PATTERNs, each
+                    followed by up to eight SELECT, DCMP, MASK, PORT, PRPG or
+                    CHECK words and one to three CAPTURE, UPDATE, IDLE or
+                    SHIFT steps of a few cycles. On the RTL of the earlier
+                    release hold 49 and 41 of the small-build jobs and 10 and
+                    9 of the full-build jobs of seeds 1 and 2 waited 1 to 18
+                    cycles, each with its last beat 9 to 22 cycles before
+                    dispatch.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
