@@ -407,7 +407,8 @@ class sgi_replay;
           bit shorter = job.holds_seen > 0 || cyc + run > stop_at || cyc + run > env.last_cycle();
           if (to_end) begin
             wait_cycles = int'(job.bwait_count) - job.waits_seen;
-            if (wait_cycles + wait_sum < least || wait_cycles + wait_sum > most) begin
+            if (!job.waits_judged_by_test &&
+                (wait_cycles + wait_sum < least || wait_cycles + wait_sum > most)) begin
               wait_cycles = predicted;
             end
           end
