@@ -485,7 +485,10 @@ hold_random         Scan programs of the generators in every resolution that
                     have BWAIT_COUNT 0 and no wait on the pins and begin
                     the step behind its first PATTERN on its cycle. The
                     test judges the waits of the others itself, and needs a
-                    quarter of the jobs in time. OLDRANDOM
+                    quarter of the jobs in time. On the RTL of the earlier
+                    release hold 42, 51 and 44 of the 400 small-build jobs
+                    of seeds 1, 2 and 3 failed, jobs in time that waited,
+                    and the full-build seeds passed.
 hold_shapes         The same timing with programs drawn in the form of the
                     worked program in core resolution (400 jobs in the small
                     build, 192 in the full build): a port, a MISR for most,
@@ -494,7 +497,9 @@ hold_shapes         The same timing with programs drawn in the form of the
                     followed by up to eight SELECT, DCMP, MASK, PORT, PRPG or
                     CHECK words and one to three CAPTURE, UPDATE, IDLE or
                     SHIFT steps of a few cycles, judged as in
-                    ``hold_random``. OLDSHAPES
+                    ``hold_random``. On the RTL of the earlier release hold
+                    28 and 23 of the small-build jobs and 10 and 11 of the
+                    full-build jobs of seeds 1 and 2 failed.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
