@@ -233,6 +233,12 @@ Verification
   lines came late is held only to its outcome and the model's pins. A job
   whose lines came just in time, but past the bound, is not required to
   take no wait.
+* The constraint solver of the coverage build draws ``base_offset`` of
+  ``sgi_gen_cfg`` only as 0 and 4, never 8 or 12, in a probe of 2,000 draws,
+  where the simulator of ``make test`` gives all four about equally. Every
+  generator program of the coverage build therefore starts in the first
+  half of its line. ``top_hold_random`` draws the offset itself, and the
+  other tests keep the solver's draw.
 * ``top_periodic_abort`` aborts an occurrence in PREP only while the
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
