@@ -998,9 +998,9 @@ figures`_) can be held while its pattern is still being decoded, so that
 the schedule behind it never meets a step or record that reaches the port
 engine late. From the cycle after the decode of a later PATTERN, and once
 the interpreter has stopped, every step and record of the pattern is queued
-and its release is never held. The interpreter has stopped from the cycle after the decode of
-END or of an instruction that ends the job with an error. Until then the
-release is held in two cases:
+and its release is never held. The interpreter has stopped from the cycle
+after the decode of END or of an instruction that ends the job with an
+error. Until then the release is held in two cases:
 
 * A commit holds it when it finds the interpreter at the front of its
   lines, that is, when C rises in a cycle in which the interpreter has
@@ -1152,53 +1152,52 @@ including the dispatch cycle in which it makes progress it rises by one.
 Before dispatch it is thereby a bound that takes the dispatch to come as
 early as the first step allows. A wait with the words in hand leaves it
 unchanged before dispatch, because the account with the latest start waits
-there too. After
-the dispatch cycle, each cycle in which the decode waits for words lowers
-the lead by one, and each cycle in which it waits with its words in hand lowers a
-positive lead by one and sets a negative lead to zero. Cycles of progress
-leave it unchanged. The lead is kept within −128 and 127. A decode with the
-latest start and all lines in hand keeps a lead of zero up to its dispatch
-cycle and never has a negative one. A decode that
-has waited for words for more cycles than its earlier start gained has a
-negative lead, until it waits for room with its words in hand, which it
+there too. After the dispatch cycle, each cycle in which the decode waits
+for words lowers the lead by one, and each cycle in which it waits with its
+words in hand lowers a positive lead by one and sets a negative lead to
+zero. Cycles of progress leave it unchanged. The lead is kept within −128
+and 127. A decode with the latest start and all lines in hand keeps a lead
+of zero up to its dispatch cycle and never has a negative one. A decode
+that has waited for words for more cycles than its earlier start gained has
+a negative lead, until it waits for room with its words in hand, which it
 does only once it is as far ahead as the queues allow.
 
 A program is within the decode budget when every step and record of it is
 in time by this account, with all lines in hand, the start rule of every
-PATTERN holding at its decode, and room in the operation queue for MISR
-and CHECK. The port engine then never waits for a step or a record. A
-program beyond the budget waits at a boundary or underruns, as `Pattern
+PATTERN holding at its decode, and room in the operation queue for MISR and
+CHECK. The port engine then never waits for a step or a record. A program
+beyond the budget waits at a boundary or underruns, as `Pattern
 boundaries`_ and `Underrun`_ give. The releases held by a commit at the
 front of the lines wait until its lines have reached the interpreter,
 because the cycles that a committed line takes to get there depend on the
 ring reads of other channels, and those held by a negative lead wait until
 the decode is no longer behind the account. A pattern therefore never
 underruns for a line that was committed when it was released, and the
-account holds behind a held release as with all lines in hand. The first record of a SHIFT or an LOS capture is issued in the
-cycle after its decode, so a late SHIFT behind a boundary that is decoded
-in cycle d begins in cycle d + 5 at the earliest, a cycle after its step
-alone would allow.
+account holds behind a held release as with all lines in hand. The first
+record of a SHIFT or an LOS capture is issued in the cycle after its
+decode, so a late SHIFT behind a boundary that is decoded in cycle d begins
+in cycle d + 5 at the earliest, a cycle after its step alone would allow.
 
 Every time in the account is a lower bound that moves no later when the
 start moves earlier, so an earlier start can only remove waits. A program
-is within the decode budget when it is within it with the latest start,
-and it then runs the same schedule with any earlier start, with the lines
-in the interpreter by the cycles in which the account with the latest start
+is within the decode budget when it is within it with the latest start, and
+it then runs the same schedule with any earlier start, with the lines in
+the interpreter by the cycles in which the account with the latest start
 decodes them. A line is in the interpreter from the cycle after the one in
-which the interpreter takes it from the ring. Such a decode can have a negative lead only before
-dispatch, when it waited for words in the K cycles after d, and its lead is
-zero or more from the dispatch cycle on, so a release that the lead holds
-comes by the cycle after dispatch, in time for the step behind it. A hold
-of a commit at the front of the lines is the one exception: if it still
-lasts in the fourth cycle before the step behind the PATTERN it holds is
-due, that step waits. For a program
-beyond the budget that underruns with neither start, every step begins no
-earlier than the account gives with the earliest start and no later than
-with the latest, so BWAIT_COUNT lies between the two totals. A wait for a
-release can grow with an earlier start, because the step in front of it
-then ends earlier, so only the totals and the first cycles of the steps
-are bounded in this way, not the wait at each boundary. A program that
-underruns with one start and not with the other can end either way.
+which the interpreter takes it from the ring. Such a decode can have a
+negative lead only before dispatch, when it waited for words in the K
+cycles after d, and its lead is zero or more from the dispatch cycle on, so
+a release that the lead holds comes by the cycle after dispatch, in time
+for the step behind it. A hold of a commit at the front of the lines is the
+one exception: if it still lasts in the fourth cycle before the step behind
+the PATTERN it holds is due, that step waits. For a program beyond the
+budget that underruns with neither start, every step begins no earlier than
+the account gives with the earliest start and no later than with the
+latest, so BWAIT_COUNT lies between the two totals. A wait for a release
+can grow with an earlier start, because the step in front of it then ends
+earlier, so only the totals and the first cycles of the steps are bounded
+in this way, not the wait at each boundary. A program that underruns with
+one start and not with the other can end either way.
 
 MISR and CHECK push their response operations into the channel's operation
 queue, which holds eight of them. A MISR pushes one in each of its two
