@@ -243,10 +243,10 @@ Verification
   quiesce acknowledge is held back, and in ARMED 5 to 50 cycles after
   STATUS shows ARMED. An abort in PREP while the first fill or the decode
   is the part still running is not placed.
-The decode budget (``dv/tb/sgi_budget.svh``) takes the dispatch cycle as
+* The decode budget (``dv/tb/sgi_budget.svh``) takes the dispatch cycle as
   the cycle before the run start pulse, in which the channel path testbench
-  dispatches the interpreter. It counts the lead from its
-  own decode of the first step. ``chanpath_lone_commit`` gives it every
+  dispatches the interpreter. It counts the lead from its own decode of the
+  first step. ``chanpath_lone_commit`` gives it every
   line's hand-over, so that this decode follows the interpreter's; its
   decode of the last PATTERN matched the interpreter's in every run of
   seed 1. ``chanpath_late_lines`` dispatches 60 cycles after ready, so that
