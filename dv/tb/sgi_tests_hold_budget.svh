@@ -19,7 +19,6 @@ class sgi_test_hold_budget extends sgi_test_base;
   localparam bit [39:0] LOG_BASE = 40'h0400_0000;
   localparam int LOG_SIZE_LOG2 = 12;
 
-  int seed;
   // Cases and jobs that waited at a boundary, the jobs that read their last line after the
   // PRM handshakes, and the cases and jobs that met every check
   int late_cases;
@@ -35,7 +34,6 @@ class sgi_test_hold_budget extends sgi_test_base;
   endfunction
 
   virtual task body();
-    seed = $get_initial_random_seed();
     case (name)
       "hold_worked": test_worked();
       "hold_random": test_random(0);
@@ -259,7 +257,7 @@ class sgi_test_hold_budget extends sgi_test_base;
     // Build and walk the program once
     prog = worked_program(TB_RING_LINES < 64 ? "worked_small" : "worked_full");
     check_worked_program(prog);
-    sgi_report::info(name, $sformatf("seed %0d, reads answered after %0d cycles", seed,
+    sgi_report::info(name, $sformatf("reads answered after %0d cycles",
                                      FAST_LATENCY));
 
     // Run the second burst without extra latency first. The sweep then starts SWEEP_BEFORE
@@ -362,8 +360,8 @@ class sgi_test_hold_budget extends sgi_test_base;
         job.waits_seen == 0 && job.cause() == CA_DONE && rise == 0 &&
         job.sig == job.pred.rsp.sig && job.pin_mismatches == 0;
     result($sformatf(
-           "%s: program %s, seed %0d, second burst latency %0d (+%0d), dispatch %0d, r %0d, due %0d, begin %0d, BWAIT_COUNT %0d, %s, %s",
-           job.name, job.prog.name, seed, FAST_LATENCY + extra, extra, job.dispatch_cycle, beat,
+           "%s: program %s, second burst latency %0d (+%0d), dispatch %0d, r %0d, due %0d, begin %0d, BWAIT_COUNT %0d, %s, %s",
+           job.name, job.prog.name, FAST_LATENCY + extra, extra, job.dispatch_cycle, beat,
            due, begins, job.bwait_count, cause_name(job.cause()), ok ? "as expected" : "FAILED"));
     return ok;
   endfunction
@@ -503,7 +501,7 @@ class sgi_test_hold_budget extends sgi_test_base;
     env.wr(A_LOG_CTRL, 32'(LOG_SIZE_LOG2) << 8 | 32'h1);
     env.mem.ring_base  = LOG_BASE;
     env.mem.ring_bytes = 16 * (longint'(1) << LOG_SIZE_LOG2);
-    sgi_report::info(name, $sformatf("seed %0d, %0d rounds of %0d jobs", seed, rounds, NCH));
+    sgi_report::info(name, $sformatf("%0d rounds of %0d jobs", rounds, NCH));
     for (int round = 0; round < rounds; round++) begin
       sgi_job batch[$];
       string  lates[NCH];
@@ -661,8 +659,8 @@ class sgi_test_hold_budget extends sgi_test_base;
         job.pin_mismatches == 0 && lines == job.pred.num_lines && beat < job.dispatch_cycle &&
         (!in_time || (job.bwait_count == 0 && due >= 0 && begins == due));
     result($sformatf(
-           "%s: program %0d lines mode %0d, seed %0d, %s, late:%s, dispatch %0d, r %0d, due %0d, begin %0d, BWAIT_COUNT %0d, lines %s, %s, %s",
-           job.name, job.pred.num_lines, job.mode, seed, timing, lates, job.dispatch_cycle,
+           "%s: program %0d lines mode %0d, %s, late:%s, dispatch %0d, r %0d, due %0d, begin %0d, BWAIT_COUNT %0d, lines %s, %s, %s",
+           job.name, job.pred.num_lines, job.mode, timing, lates, job.dispatch_cycle,
            beat, due, begins, job.bwait_count, in_time ? "in time" : {"late (", late, ")"},
            cause_name(job.cause()), ok ? "as expected" : "FAILED"));
     return ok;
