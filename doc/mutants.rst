@@ -569,3 +569,15 @@ CAPTURE, and M110 survived ``interp_random``, whose jobs take the lead from
 the interpreter. The test now sweeps the K table of the lead, and kills all
 three. M110's row names it in place of ``interp_random``. M111 is killed by
 ``interp_random``, where a release comes while the testbench holds it.
+
+The whole table was then run with ``make mutants`` in a run of the CI
+checks on the final RTL, and the run passed.
+
+========== ===== ================================================
+Result     Rows  Measured by ``make mutants`` (107 rows)
+========== ===== ================================================
+KILLED     99    by the named test
+EQUIVALENT 6     M006, M022, M037, M088, M090 and M103
+waived     2     M031 and M042, as above
+SURVIVED   0
+========== ===== ================================================
