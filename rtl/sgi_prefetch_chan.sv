@@ -190,10 +190,14 @@ module sgi_prefetch_chan
         beats_ok_q <= active_q;
       end
 
-      // Ask for the next burst once credit covers it and old slots are gone
+      // Ask for the next burst once credit covers it and old slots are gone.
+      // A complete first fill asks for nothing more until dispatch, although
+      // the decode ahead goes on freeing ring space, because a burst granted
+      // from the reserve must not still be outstanding in RUN.
       req_q <= active_q && beats_ok_q && (left_q != '0)
                && (credit >= (PTR_W + 1)'(beats_q)) && !list_full && !discard_busy_i
-               && (fill_i || verify_i || run_i) && !clear && !alloc_i && !stop;
+               && ((fill_i && !fill_done_q) || verify_i || run_i)
+               && !clear && !alloc_i && !stop;
       req_run_q <= run_i;
     end
   end
