@@ -79,7 +79,9 @@ memory bandwidth and runs in the same job as stored top-up patterns.
   instead of underrunning. A pattern's release is held only while its lines
   are still on their way from the ring or its decode is behind the decode
   budget of the specification, so a program within that budget whose lines
-  reach the interpreter in time runs without a boundary wait.
+  reach the interpreter in time runs without a boundary wait, apart from the
+  one case of a hold at the front of the lines that the specification gives
+  under Delivery figures.
 - At-speed capture through a four-phase OCC handshake, launch-off-shift or
   launch-off-capture, one to four pulses.
 - 64-bit MISR per channel with programmable taps and per-bit X masking, and
