@@ -247,6 +247,14 @@ The last condition keeps the first line reads after dispatch from meeting a
 bank that is busy with a neighbour's fill. A program of zero lines is filled
 two cycles after its start.
 
+Once ``first_fill_done`` is high the channel asks for no burst while its
+class is ``fill``. The interpreter goes on taking lines in PREP and ARMED,
+so the credit can cover the next burst again long before the dispatch, and
+a burst granted then would take a reserved ID that could still be busy in
+RUN. The request is therefore raised in the ``fill`` class only while
+``first_fill_done`` is low, and the channel asks again from the first cycle
+of the ``run`` class.
+
 Verify pass
 -----------
 

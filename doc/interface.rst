@@ -2020,7 +2020,11 @@ Each channel's program is fetched into its ring of RING_LINES lines.
 Bursts are the smallest of 16 beats, the lines left in the program and the
 lines up to the next 4 KB boundary. A channel may have bursts outstanding
 up to its free ring space. Returned data is committed to the ring in program
-order, whatever the return order.
+order, whatever the return order. A channel whose first fill is complete
+asks for no burst until its dispatch, although the decode ahead in PREP and
+ARMED goes on taking lines and frees ring space. It asks for the bursts
+that refill that space once it is in RUN, and so enters RUN holding no read
+ID.
 
 FILL_SLOTS of the NUM_SLOTS read IDs are a reserve for first fills and CRC
 passes. Channels in RUN are served first but never hold more than NUM_SLOTS −

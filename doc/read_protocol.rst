@@ -384,10 +384,13 @@ In RUN it then took a slot of its own kind as well and held two slots,
 one more than channels in RUN may hold.
 
 Rule: a channel whose first fill is complete asks for no burst before its
-dispatch. The RTL keeps it. Its first fill ends either when the whole
-program is fetched, or when the credit is short of the very burst that the
-channel would ask for next and the line buffer is full. A full line buffer
-takes no line in ARMED, so the credit cannot grow before the dispatch. The
+dispatch. The RTL keeps it by raising a request in the fill class only
+while the first fill is not complete. The credit alone cannot keep it,
+because the interpreter decodes ahead in PREP and ARMED and takes lines,
+so the line buffer reads the ring and the credit grows. The first fill
+itself ends either when the whole program is fetched, or when the credit
+is short of the very burst that the channel would ask for next and the
+line buffer is full. The
 assertion ``filled_no_request_a`` of ``sgi_prefetch_chan`` checks the rule
 in every simulation. A copy of the RTL whose first fill ended with credit
 left for the next burst failed it in ``fetch_random`` and ``top_main_path``.

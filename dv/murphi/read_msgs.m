@@ -188,9 +188,10 @@ begin
   return count;
 end;
 
--- Whether channel c may ask for a burst of n lines, its ID aside. The
--- model's burst size is free, so ARMED is kept from asking for a burst
--- smaller than the one that ended the first fill, which the RTL never does.
+-- Whether channel c may ask for a burst of n lines, its ID aside. ARMED
+-- stands for every cycle from a complete first fill to the dispatch, in
+-- which the channel asks for nothing although its interpreter goes on
+-- reading lines.
 function can_issue(c: Channel; n: BeatCount): boolean;
 begin
   return active(c)
