@@ -448,6 +448,12 @@ checks that:
 * ``committed`` never runs ahead of the bursts returned in order, never
   falls, and catches up within 8 cycles;
 * ``first_fill_done`` rises only as the first fill rule above allows;
+* no burst is asked for between a complete first fill and RUN. An AR
+  accepted after ``first_fill_done`` was seen must not have been shown
+  before it, and must be shown at least 2 cycles after the switch to RUN,
+  the earliest that a request in RUN reaches the bus. An AR that waited in
+  the queue was granted earlier than it was shown, so while ARREADY is low
+  the check can miss a grant made just before RUN;
 * ``bus_error`` pulses once for an error of the current job, within 8
   cycles, and never for an error of a discarded burst;
 * ``discard_busy`` is high while a discarded burst is outstanding and low

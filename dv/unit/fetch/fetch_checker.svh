@@ -6,6 +6,10 @@ class fetch_checker;
   localparam int unsigned COMMIT_LATENCY = 8;
   localparam int unsigned EMPTY_FILL_LATENCY = 4;
 
+  // Cycles from the switch to RUN to the first AR that RUN can have asked
+  // for: the request register, then the AR queue
+  localparam int unsigned RUN_TO_AR = 2;
+
   longint      cycle;
   int unsigned errors;
   fetch_job    jobs             [           $];
@@ -42,6 +46,7 @@ class fetch_checker;
   int unsigned fill_while_run_full;
   int unsigned run_pool_held;
   int unsigned pass_matches;
+  int unsigned filled_ars;
   longint      latency_max;
 
   function new();
@@ -274,6 +279,36 @@ class fetch_checker;
     end
   endfunction
 
+  // Dispatch of the current job
+  function void dispatch(int c);
+    if ((current[c] != null) && (current[c].run_cycle < 0)) current[c].run_cycle = cycle;
+  endfunction
+
+  // No burst between a complete first fill and RUN. Every burst granted
+  // before first_fill_done rose has committed by then, so a later AR was
+  // asked for later, which only RUN may do. An AR that waited in the queue
+  // behind one held by ARREADY was granted earlier than it was first shown,
+  // so a fill grant just before RUN can then be missed.
+  function void filled_ar(fetch_burst burst);
+    fetch_job job;
+    job = burst.job;
+    if (job.verify || !job.fill_done_seen) return;
+    filled_ars++;
+    if (burst.present_cycle < job.fill_done_cycle) begin
+      fail($sformatf("AR at 0x%0h of %s shown %0d cycles before its first fill was done, accepted after",
+                     {burst.line, LINE_OFF_W'(0)}, job.name(),
+                     job.fill_done_cycle - burst.present_cycle));
+    end else if (job.run_cycle < 0) begin
+      fail($sformatf("%s asked for the burst at 0x%0h %0d cycles after its first fill was done, not in RUN",
+                     job.name(), {burst.line, LINE_OFF_W'(0)},
+                     burst.present_cycle - job.fill_done_cycle));
+    end else if (burst.present_cycle < job.run_cycle + RUN_TO_AR) begin
+      fail($sformatf("%s asked for the burst at 0x%0h after its first fill was done, before RUN (AR %0d cycles after the switch)",
+                     job.name(), {burst.line, LINE_OFF_W'(0)},
+                     burst.present_cycle - job.run_cycle));
+    end
+  endfunction
+
   // Status of one channel; returns 1 on a bus error of the current job
   function bit status(int c, fetch_status_t st, bit ar_quiet);
     fetch_job    job;
@@ -332,7 +367,8 @@ class fetch_checker;
       if (job.verify) begin
       end else if (st.first_fill_done && !job.fill_done_seen) begin
         check_fill(job);
-        job.fill_done_seen = 1'b1;
+        job.fill_done_seen  = 1'b1;
+        job.fill_done_cycle = cycle;
         fill_dones++;
       end else if (!st.first_fill_done && job.fill_done_seen) begin
         fail($sformatf("first fill of %s fell", job.name()));

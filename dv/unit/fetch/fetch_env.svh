@@ -283,6 +283,7 @@ class fetch_env;
       if (burst != null) begin
         burst.present_cycle = ar_present;
         check.reserve(burst, granted_class(burst.job.channel));
+        check.filled_ar(burst);
         void'(mem.ar_box.try_put(burst));
       end
       handshake[1] = handshake[0];
@@ -440,6 +441,7 @@ class fetch_env;
 
       // Dispatch
       if (cmd_run[c]) begin
+        check.dispatch(c);
         fill_level[c] = 1'b0;
         fill_next[c]  = 1'b0;
         run_level[c]  = 1'b1;
@@ -575,7 +577,8 @@ class fetch_env;
              check.run_full_cycles, check.fill_while_run_full, check.pass_matches);
     $display("         %0d error beats, %0d page splits, longest run of writes to one bank %0d,",
              mem.errors_sent, check.page_splits, check.bank_run_max);
-    $display("         %0d runs of %0d writes to one bank,", check.bank_runs_full, NUM_SLOTS);
+    $display("         %0d runs of %0d writes to one bank, %0d ARs after a first fill checked for RUN,",
+             check.bank_runs_full, NUM_SLOTS, check.filled_ars);
     $display("         %0d waits of a consumer in RUN", check.stalls);
     ecc.report();
   endfunction

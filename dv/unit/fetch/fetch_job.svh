@@ -74,6 +74,8 @@ class fetch_job;
   longint             prefix_cycle;
   fetch_burst         bursts         [$];
   bit                 fill_done_seen;
+  longint             fill_done_cycle;
+  longint             run_cycle      = -1;
   bit                 error_sent;
   longint             error_cycle;
   bit                 bus_error_seen;
