@@ -502,6 +502,9 @@ reserve                 12 channels in RUN that want more bursts than the bus ca
                         rounds of 4 equal passes and of first fills on the other channels
 pass_bound              4, 8 and 12 passes beside busy RUN channels at latency 300, each
                         against T_PASS
+filled_decode_ahead     lines taken in PREP and ARMED for 0 to 2048 cycles after the first
+                        fill, up to every line the ring holds, then a refill in RUN and the
+                        rest of the program, on up to 6 channels at latency 20 to 300
 ======================= ====================================================================
 
 ``list_overflow`` holds the reserve with a first fill of another channel,

@@ -24,6 +24,11 @@ class fetch_consumer;
     quota       = count;
   endfunction
 
+  // Take up to count more lines in PREP and ARMED
+  function void take_ahead(int unsigned count);
+    prep_budget = count;
+  endfunction
+
   function void run_start(longint cycle);
     next_due = cycle;
   endfunction

@@ -1388,3 +1388,117 @@ class test_pass_bound extends fetch_test;
     return ok;
   endfunction
 endclass
+
+// Decode ahead in PREP and ARMED. After the first fill the consumer goes on
+// taking lines in the fill class for a swept time, up to every line the
+// ring holds, and the channel must ask for nothing until RUN. In RUN it
+// refills the ring and delivers the rest of the program.
+class test_filled_decode_ahead extends fetch_test;
+  localparam int unsigned LIMIT = 20000;
+  localparam int unsigned CHANNELS = (NUM_CHANNELS < 6) ? NUM_CHANNELS : 6;
+
+  // Cycles in the fill class after the fill; from DRAIN_TIME on the
+  // consumer has time to take every line the channel asked for
+  localparam int unsigned DRAIN_TIME = 1024;
+  int unsigned times[] = '{0, 1, 2, 3, 5, 8, 16, 32, 64, 128, 256, 512, 1024, 2048};
+
+  int unsigned rounds;
+  int unsigned drained;
+  int unsigned drain_rounds;
+  int unsigned ahead_max;
+  longint      refill_max;
+
+  function new(fetch_env env);
+    super.new(env);
+    foreach (times[i]) if (times[i] >= DRAIN_TIME) drain_rounds += CHANNELS;
+  endfunction
+
+  task one_job(int c, int unsigned filled_time);
+    fetch_job    job;
+    int unsigned lines;
+    int unsigned at_fill;
+    int unsigned ahead;
+    int unsigned waited;
+    longint      switched;
+    bit          all_taken;
+    lines = $urandom_range(RING_LINES * 6, RING_LINES * 3);
+    job   = env.new_job(lines * 4 - 3, lines * 4);
+    env.start_job(c, job);
+    env.wait_fill(job);
+
+    // Keep taking lines in the fill class
+    at_fill = job.delivered;
+    env.consumer[c].take_ahead('1);
+    env.wait_cycles(filled_time);
+    ahead     = job.delivered - at_fill;
+    all_taken = (job.delivered == job.ar_lines);
+    if (ahead > ahead_max) ahead_max = ahead;
+    if (all_taken) drained++;
+    if ((filled_time >= DRAIN_TIME) && !all_taken) begin
+      env.check.fail($sformatf("%s: %0d of the %0d lines asked for taken after %0d cycles filled",
+                     job.name(), job.delivered, job.ar_lines, filled_time));
+    end
+
+    // Switch to RUN and take nothing until the ring is full again
+    env.consumer[c].pace(0, 0, 0);
+    env.run(c);
+    switched = env.cycle;
+    waited   = 0;
+    while (((job.in_flight != 0) || ((job.ar_lines < job.nlines)
+            && (job.ar_lines - job.delivered + job.next_len() <= RING_LINES + BUFFER_LINES)))
+           && (waited < LIMIT)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (waited >= LIMIT) env.check.fail($sformatf("%s did not refill its ring in RUN", job.name()));
+    if (env.cycle - switched > refill_max) refill_max = env.cycle - switched;
+    $display("cycle %0d: channel %0d, %0d cycles filled, %0d lines taken after the fill%s, ring full %0d cycles after RUN",
+             env.cycle, c, filled_time, ahead, all_taken ? " (all)" : "", env.cycle - switched);
+
+    // Take the rest of the program
+    env.consumer[c].pace(0, 0, -1);
+    env.wait_delivered(job);
+    if (job.delivered != job.nlines) begin
+      env.check.fail($sformatf("%s ended with %0d lines delivered", job.name(), job.delivered));
+    end
+    env.flush(c);
+    rounds++;
+  endtask
+
+  virtual task body();
+    int unsigned finished;
+    env.knobs.lat_min         = 20;
+    env.knobs.lat_max         = 300;
+    env.knobs.arready_percent = 100;
+    env.knobs.prep_lines_max  = MAX_BURST_BEATS + BUFFER_LINES;
+    finished = 0;
+    for (int unsigned i = 0; i < CHANNELS; i++) begin
+      automatic int c = int'(i);
+      fork
+        begin
+          int unsigned order[$];
+          foreach (times[t]) order.push_back(times[t]);
+          order.shuffle();
+          env.wait_cycles($urandom_range(200));
+          foreach (order[t]) begin
+            one_job(c, order[t]);
+            env.wait_cycles($urandom_range(20));
+          end
+          finished++;
+        end
+      join_none
+    end
+    while (finished < CHANNELS) env.wait_cycles(1);
+    $display("%0d jobs, at most %0d lines taken after a fill, %0d rings emptied before RUN, longest refill %0d cycles",
+             rounds, ahead_max, drained, refill_max);
+  endtask
+
+  virtual function bit passed();
+    bit ok;
+    ok = super.passed();
+    ok &= require("job", rounds, CHANNELS * times.size());
+    ok &= require("ring emptied before RUN", drained, drain_rounds);
+    ok &= require("AR after a first fill", env.check.filled_ars, rounds);
+    return ok;
+  endfunction
+endclass

@@ -162,6 +162,7 @@ module tb_sgi_fetch;
     test_pass             pass;
     test_reserve          reserve;
     test_pass_bound       pass_bound;
+    test_filled_decode_ahead filled_decode_ahead;
     test_ecc_single       ecc_single;
     test_ecc_banks        ecc_banks;
     test_ecc_double       ecc_double;
@@ -249,6 +250,10 @@ module tb_sgi_fetch;
       "pass_bound": begin
         pass_bound = new(env);
         chosen     = pass_bound;
+      end
+      "filled_decode_ahead": begin
+        filled_decode_ahead = new(env);
+        chosen              = filled_decode_ahead;
       end
       "ecc_single": begin
         ecc_single = new(env);
