@@ -307,6 +307,14 @@ Verification
   AR, which assumes that a granted AR is on the bus in the next cycle with
   ARREADY high. An exit-edge grant whose AR waits for ARREADY is covered
   only by ``fetch_flush_pending_ar``.
+* The fetch checker tells that an AR after a complete first fill was asked
+  for in RUN from the cycle in which the AR is first shown. A grant in PREP
+  or ARMED whose AR waited in the queue behind one held by ARREADY is shown
+  later than it was made, so the check can miss it.
+  ``fetch_filled_decode_ahead`` keeps ARREADY high, where the check is
+  exact. No other fetch unit test reaches the case: each of them passes on
+  the RTL that still asked for bursts after a complete first fill, with and
+  without assertions.
 * The gate-level cores are faulted on their capture logic only, because the
   testbench's wrapper model shifts the chains (Top-level verification,
   Sites that are not modelled). ``make test`` runs 30 detected faults of
