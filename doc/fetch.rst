@@ -456,6 +456,12 @@ checks that:
 * ``committed`` never runs ahead of the bursts returned in order, never
   falls, and catches up within 8 cycles;
 * ``first_fill_done`` rises only as the first fill rule above allows;
+* no burst is asked for between a complete first fill and RUN. An AR
+  accepted after ``first_fill_done`` was seen must not have been shown
+  before it, and must be shown at least 2 cycles after the switch to RUN,
+  the earliest that a request in RUN reaches the bus. An AR that waited in
+  the queue was granted earlier than it was shown, so while ARREADY is low
+  the check can miss a grant made just before RUN;
 * ``bus_error`` pulses once for an error of the current job, within 8
   cycles, and never for an error of a discarded burst;
 * ``discard_busy`` is high while a discarded burst is outstanding and low
@@ -504,6 +510,9 @@ reserve                 12 channels in RUN that want more bursts than the bus ca
                         rounds of 4 equal passes and of first fills on the other channels
 pass_bound              4, 8 and 12 passes beside busy RUN channels at latency 300, each
                         against T_PASS
+filled_decode_ahead     lines taken in PREP and ARMED for 0 to 2048 cycles after the first
+                        fill, up to every line the ring holds, then a refill in RUN and the
+                        rest of the program, on up to 6 channels at latency 20 to 300
 ======================= ====================================================================
 
 ``list_overflow`` holds the reserve with a first fill of another channel,
