@@ -581,3 +581,23 @@ EQUIVALENT 6     M006, M022, M037, M088, M090 and M103
 waived     2     M031 and M042, as above
 SURVIVED   0
 ========== ===== ================================================
+
+The twelfth draw (seed ``sweetgum-12``, rows M112 and M113) was made on the
+lines of the fetch request that keeps a complete first fill from asking for
+bursts before dispatch, with ``--since 407c5d4`` over
+``sgi_prefetch_chan``. The change rewrote two lines of one statement, both
+control lines, so the draw of four took both, one fault each.
+
+===== ====================== ===== ================================= =========================
+Row   Unit                   Line  Change                            Test
+===== ====================== ===== ================================= =========================
+M112  ``sgi_prefetch_chan``  199   no request in the fill or verify  ``fetch_random``
+                                   class
+M113  ``sgi_prefetch_chan``  200   request only in a clear cycle     ``fetch_random``
+===== ====================== ===== ================================= =========================
+
+Both were run with ``run_mutants.py --id`` and killed by ``fetch_random``,
+whose checker finds the first fills not done. Neither fault removes the
+first fill flag from the request. Leaving it out gives the RTL before the
+change, on which ``fetch_filled_decode_ahead`` and
+``fetch_small_filled_decode_ahead`` fail with and without assertions.
