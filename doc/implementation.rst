@@ -197,19 +197,20 @@ Full build
 ----------
 
 One run of ``make synth`` took about 2 min of wall time while tests used
-the rest of the 8-core machine.
+the rest of the 8-core machine. The path report misses the clock, as
+described below the table.
 
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       759,129                  ``synth``
-Cell area                                   121,726 um2, 45% in      ``synth``
+Cells                                       756,433                  ``synth``
+Cell area                                   121,548 um2, 46% in      ``synth``
                                             registers
 Flip-flops                                  174,240                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +2.0 ps                  ``synth``
-Worst setup slack, path report              +21.3 ps                 ``synth``
+Worst setup slack, synthesis estimate       +1.9 ps                  ``synth``
+Worst setup slack, path report              −41.8 ps (missed)        ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. The estimate counts the
@@ -221,11 +222,11 @@ report, are these:
 =========== ==================================== ========================================= ========= =========
 Report      Start                                End                                       Slack     Target
 =========== ==================================== ========================================= ========= =========
-Estimate    ``u_wport.wpi_q[17]`` of channel 12 ``wpi_o[401]``                            +2.0 ps   ``synth``
-Estimate    ``u_faillog.error_q``                ``u_faillog.reserved_q[31]``              +24.7 ps  ``synth``
-Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[17]``                   +151.1 ps ``synth``
-Path report ``u_interp.cfg_q[11]`` of channel 1  ``u_interp.u_issue.product_q[28]`` of the +21.3 ps  ``synth``
-                                                 same channel
+Estimate    ``u_wport.wpi_q[26]`` of channel 5  ``wpi_o[186]``                            +1.9 ps   ``synth``
+Estimate    ``u_faillog.error_q``                ``u_faillog.reserved_q[31]``              +24.2 ps  ``synth``
+Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[15]``                   +42.4 ps  ``synth``
+Path report ``u_interp.cfg_q[11]`` of channel    ``u_interp.u_issue.product_q[29]`` of the −41.8 ps  ``synth``
+            11                                   same channel
 =========== ==================================== ========================================= ========= =========
 
 The fail log path runs from its error flag through the ring count into the
@@ -234,6 +235,14 @@ into the read data register, and the path report endpoint is the multiply
 of a SHIFT's count by the port width. The margins are small, and they have moved by tens of picoseconds
 between runs when unrelated RTL changed, so run ``make synth`` after every
 change of the RTL.
+
+The multiply of channel 11 misses the clock by 41.8 ps in the path report,
+on RTL of the interpreter that gave +21.3 ps on the same multiply of
+channel 1 before the burst request of the fetch path changed. The
+synthesis is repeatable: a second run from an empty folder gave the same
+cells and slacks. Only this endpoint is negative. The channel block, which
+holds the same interpreter, meets the clock after routing at both corners
+(`Layout blocks`_). The known issues list the miss.
 
 Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
 bits at WC. Adds that follow a late select are therefore restructured in the
@@ -267,37 +276,37 @@ Layout blocks
 
 The figures below are of one ``make pnr`` run on 8 threads (``JOBS=8``),
 while tests used the machine as well. The whole run, with the synthesis and
-equivalence check of each block, took about 13 min of wall time. The layout
+equivalence check of each block, took about 6 min of wall time. The layout
 times depend on the load of the machine.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       116,335      59,835       34,779       ``pnr``
-Worst setup slack after synthesis,          +33.0 ps     +164.4 ps    +7.2 ps       ``pnr``
+Cells after synthesis                       116,430      59,838       34,779       ``pnr``
+Worst setup slack after synthesis,          +30.4 ps     +174.6 ps    +7.2 ps       ``pnr``
 estimate
-Worst setup slack after synthesis, path     +136.0 ps    +363.8 ps    +162.1 ps     ``pnr``
+Worst setup slack after synthesis, path     +121.0 ps    +380.8 ps    +162.1 ps     ``pnr``
 report
-Standard cells placed (no fill)             162,813      96,153       51,297       ``pnr``
-Standard cell area                          21,298 um2   11,317 um2   6,680 um2    ``pnr``
+Standard cells placed (no fill)             162,396      97,270       51,297       ``pnr``
+Standard cell area                          21,245 um2   11,477 um2   6,680 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Utilization                                 48.0%        47.2%        49.7%        ``pnr``
+Utilization                                 47.9%        47.6%        49.7%        ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
 Endpoints without a setup or hold check     0            0            0            ``pnr``
 (not tied to a constant)
-Worst setup slack (WC)                      +83.2 ps     +860.5 ps    +173.4 ps    ``pnr``
-Worst hold slack (WC)                       +56.1 ps     +59.1 ps     +41.9 ps     ``pnr``
-Worst setup slack (BC)                      +289.9 ps    +1309.2 ps   +346.2 ps    ``pnr``
-Worst hold slack (BC)                       +15.0 ps     +1.5 ps      +15.4 ps     ``pnr``
+Worst setup slack (WC)                      +103.2 ps    +824.3 ps    +173.4 ps    ``pnr``
+Worst hold slack (WC)                       +69.7 ps     +69.2 ps     +41.9 ps     ``pnr``
+Worst setup slack (BC)                      +308.6 ps    +1315.3 ps   +346.1 ps    ``pnr``
+Worst hold slack (BC)                       +15.8 ps     +7.6 ps      +15.4 ps     ``pnr``
 Total negative setup and hold slack (WC)    0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     123 s        101 s        79 s         ``pnr``
+Layout time, flow alone                     95 s         75 s         86 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written

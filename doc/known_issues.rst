@@ -21,8 +21,21 @@ Missed targets
 ==============
 
 Every figure of the requirements is met by the figures in the README, each
-measured by the make target named with it. The full build meets the clock
-in synthesis with small margins (see Weaknesses).
+measured by the make target named with it, except one.
+
+* ``make synth`` misses 3125 ps in the path report of the full build by
+  41.8 ps, from ``u_interp.cfg_q[11]`` to ``u_interp.u_issue.product_q[29]``
+  of channel 11, the multiply of a SHIFT's count by the port width. The
+  estimate of the same run meets the clock by +1.9 ps, and no other
+  endpoint of the path report is negative. The interpreter's RTL is the
+  same as in the run that gave +21.3 ps on this multiply. The one change
+  of RTL since then is the fetch path's burst request, and synthesis of the
+  flat full build then chose another structure for one of the sixteen
+  copies of the multiply. The run is repeatable: a second run from an empty
+  folder gave the same cells and slacks. The routed channel block, which
+  holds the same interpreter, meets the clock at both corners (``make
+  pnr``). The multiply was left as it is, because this release changes
+  only the burst request.
 
 Features not built yet
 ======================
@@ -117,10 +130,10 @@ Design
   in hand.
 * The release path reads only registers and the compare of a commit at the
   front, and the lead's flop takes the cursor's advance and the decode's
-  word conditions. ``make synth`` gives the full build +2.0 ps in the
+  word conditions. ``make synth`` gave the full build +2.0 ps in the
   estimate and +21.3 ps in the path report with the lead, against +3.7 ps
-  and +110.8 ps with the hold that it replaces, so the full build meets the
-  clock with a small margin.
+  and +110.8 ps with the hold that it replaces. The current figures are
+  under Missed targets.
 * Release 1.3 met 3125 ps in synthesis by +14.2 ps in the estimate, on a
   path from the timer through the timed VERIFY entry and the pass exit into
   the interpreter, and by +104.5 ps in the path report (``make synth``).
