@@ -23,8 +23,9 @@ type
   EntryCount: 0..LIST_DEPTH;
   QueueIndex: 0..AR_QUEUE_DEPTH - 1;
   QueueCount: 0..AR_QUEUE_DEPTH;
-  -- PREP stands for PREP and ARMED, which the read path treats alike, and
-  -- EXIT for END, any abort and START_MISSED.
+  -- PREP stands for PREP and ARMED (PREP with the first fill flag set),
+  -- which the read path treats alike, and EXIT for END, any abort and
+  -- START_MISSED.
   Phase: enum { IDLE, VERIFY, PREP, RUN };
   Response: enum { OKAY, SLVERR };
   InputKind: enum { NO_INPUT, R_BEAT, AR_READY, START, DISPATCH, EXIT,
@@ -57,6 +58,7 @@ type
     used: EntryCount;
     bus_error: boolean;
     stopped: boolean;
+    filled: boolean;
     list: array [EntryIndex] of ListEntry;
     ring: array [RingLine] of LineData;
   end;
@@ -254,13 +256,16 @@ begin
     & (lines_left(c) = 0 | credit(c) < next_burst);
 end;
 
--- Whether channel c may ask for a burst of n lines, its ID aside. The
--- model's burst size is free, so a complete first fill is kept from asking
--- for a burst smaller than the one that ended it, which the RTL never does.
+-- Whether channel c may ask for a burst of n lines, its ID aside. A channel
+-- in PREP asks for nothing once its first fill flag is set. The fill
+-- condition itself also blocks the request in the cycle before the flag is
+-- set, because the model's burst size is free and it could otherwise ask for
+-- a burst smaller than the one that ended the fill, which the RTL never does.
 function can_issue(accepted: boolean; c: Channel; n: BeatCount): boolean;
 begin
   return active(c)
-    & !(now.channels[c].phase = PREP & fill_complete(c))
+    & !(now.channels[c].phase = PREP
+        & (now.channels[c].filled | fill_complete(c)))
     & !now.channels[c].stopped
     & (now.queued < AR_QUEUE_DEPTH | accepted)
     & now.channels[c].used < LIST_DEPTH
@@ -323,7 +328,7 @@ function event_allowed(kind: EventKind; c: Channel): boolean;
 begin
   switch kind
   case DISPATCH_EVENT:
-    return now.channels[c].phase = PREP & fill_complete(c);
+    return now.channels[c].phase = PREP & now.channels[c].filled;
   case EXIT_EVENT:
     return active(c)
       & (chaos | now.channels[c].bus_error | now.channels[c].stopped
@@ -374,6 +379,7 @@ begin
   d.channels[c].used := 0;
   d.channels[c].bus_error := false;
   d.channels[c].stopped := false;
+  d.channels[c].filled := false;
 end;
 
 procedure free_slot(var d: Design; s: SlotId);
@@ -405,9 +411,10 @@ end;
 --     discard.
 --   - An exit marks discard a slot granted on its own edge.
 --   - The AR queue takes a grant on the edge its head is accepted.
---   - An exit resets the channel's ring pointers and in-order list, and
---     that reset wins over a commit, a done bit set, a list push, a
---     BUS_ERROR and an interpreter read on the same edge.
+--   - An exit resets the channel's ring pointers, in-order list and first
+--     fill flag, and that reset wins over a commit, a done bit set, a list
+--     push, a BUS_ERROR, an interpreter read and the setting of the flag on
+--     the same edge.
 procedure clock(i: Input; issue: boolean; x: Issue);
 var
   prev: Design;
@@ -421,6 +428,13 @@ var
 begin
   prev := now;
   accepted := i.kind = AR_READY;
+
+  -- Set the first fill flag, held until the exit, from the cycle's state
+  for k: Channel do
+    if prev.channels[k].phase = PREP & fill_complete(k) then
+      now.channels[k].filled := true;
+    endif;
+  endfor;
 
   -- Write stage
   if prev.write.valid then
@@ -658,6 +672,9 @@ begin
     now.channels[c].phase := i.check ? VERIFY : PREP;
     now.channels[c].length := i.length;
   case DISPATCH:
+    assert !exists t: SlotId do
+             prev.slots[t].busy & prev.slots[t].chan = c
+           endexists "channel dispatched with a burst outstanding";
     now.channels[c].phase := RUN;
   case MATCH:
     -- Fetch the program again from its start
