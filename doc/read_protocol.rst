@@ -205,8 +205,9 @@ The read manager checks:
   twice or outside the list, and an error of an ended job's burst;
 * slots: every busy slot is owed a beat by the bus, at most FILL_SLOTS
   slots are of the reserved kind, channels in RUN hold at most NUM_SLOTS −
-  FILL_SLOTS slots of either kind, and a fill or pass that waits for a slot
-  finds every reserved slot held by a fill, a pass or a discarded burst;
+  FILL_SLOTS slots of either kind, a fill or pass that waits for a slot
+  finds every reserved slot held by a fill, a pass or a discarded burst,
+  and (pipeline model) a channel is dispatched holding no slot;
 * deadlock: every job, pass and ECC stop can end and every slot is freed.
 
 Starts, exits and error responses happen only while a flag of the model is
@@ -241,6 +242,18 @@ kind, RUN first, choosing the channel and the burst size freely within a
 kind. PREP and ARMED are one phase, and END, every abort and START_MISSED
 are one exit, because the read path treats them alike.
 
+Each channel of the pipeline model keeps a first fill flag, as the RTL
+does. The flag is set on the edge after the fill condition holds in PREP
+(every requested burst committed, and either the whole program fetched
+or the credit short of the next burst), and it is cleared by a start, an
+exit or a pass that matches. While the flag is set, the channel asks for no
+burst, and it can be dispatched on any later edge, whatever its credit is
+by then. The interpreter goes on reading lines in the meantime, so the
+credit can cover a burst again before the dispatch. In the cycle in which
+the fill condition holds, before the flag is set, the condition itself
+also keeps the channel from asking. The RTL's condition also waits for the
+line buffer to top up, which the model leaves out.
+
 ======================= ============= ==============
 Size                    read_msgs     read_pipe
 ======================= ============= ==============
@@ -252,15 +265,15 @@ ring lines              3             2
 program lines           1 to 4        1 to 3
 burst lines             1 or 2        1 or 2
 in-order list entries   2             2
-states                  2,376,996     896,584
-rules fired             15,665,417    4,052,730
-run time                29 to 55 s    13 to 71 s
+states                  2,376,996     851,004
+rules fired             15,665,417    3,880,317
+run time                26 to 36 s    11 to 17 s
 ======================= ============= ==============
 
 The states, rules and run times were measured by two runs of ``make
-model`` on a machine with 8 cores, with other jobs running. On the same machine under
-a load average of about 75, the earlier, larger message model ran out of
-its time. Each run is limited to 300 s, and a run out of time fails. The
+model`` on a machine with 8 cores, with other jobs running (a load average
+of 4 to 11). On the same machine under a load average of about 75, the
+earlier, larger message model ran out of its time. Each run is limited to 300 s, and a run out of time fails. The
 verifier uses as many threads as the machine that generates it has, so a
 machine with fewer cores takes longer.
 
@@ -268,10 +281,13 @@ What the models leave out
 -------------------------
 
 * The burst size is chosen freely as 1 or 2 lines within the lines left,
-  which stands for the 4 KB split. Because of this, the models need the
-  rule that a complete first fill asks for no burst (counterexample 5),
-  which the RTL keeps by ending the fill on the size of the burst it would
-  ask for next.
+  which stands for the 4 KB split. A complete first fill could therefore
+  ask for a burst smaller than the one that ended it, and in both models
+  the interpreter reads lines in PREP and ARMED, so the credit grows again
+  before the dispatch. The models need the rule that a complete first fill
+  asks for no burst (counterexample 5) for both reasons. The RTL keeps the
+  rule by raising a request in the fill class only while its first fill is
+  not complete.
 * DRAIN, RELEASE and WAIT are not modelled. A job's exit returns the channel
   to IDLE at once, and the next start may follow at once. A pass that
   matches goes on to PREP at once.
@@ -434,8 +450,9 @@ earlier sizes, and was not run again.
      - no error after 636 s and 15.7 million states, stopped unfinished
 
 The second table was run on copies of the models as they are now, at the
-sizes above. Each copy was generated and run as ``make model`` does, with
-two threads.
+sizes above, except that the pipeline model's rows before its last two
+were run before it kept a first fill flag. Each copy was generated and run
+as ``make model`` does, with two threads.
 
 .. list-table::
    :header-rows: 1
@@ -471,6 +488,10 @@ two threads.
      - "uncorrectable line taken into the line buffer"
    * - Pipeline model: no exit follows an uncorrectable line
      - deadlock, with the stopped channel's job never ended
+   * - Pipeline model: the channel is dispatched on its first fill flag, but asks again in PREP and ARMED once its credit covers a burst (the request rule before the RTL was mended)
+     - "channel dispatched with a burst outstanding", after a fill of two lines of a three-line program, one line read and the third line asked for in ARMED, and with that check removed, invariant "fill or pass waits only behind bursts outside RUN"
+   * - Pipeline model: only the first fill flag keeps the channel from asking, and the fill condition does not in its own cycle
+     - no error, complete run, with the same 851,004 states and 3,880,317 rules as the model, so at these sizes no fill ends with credit left for a smaller burst
 
 A done bit that outlives the reset is harmless, because a list push clears
 its entry's done bit before the entry can be committed. The rule that a new
