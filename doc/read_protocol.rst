@@ -491,7 +491,7 @@ as ``make model`` does, with two threads.
      - "uncorrectable line taken into the line buffer"
    * - Pipeline model: no exit follows an uncorrectable line
      - deadlock, with the stopped channel's job never ended
-   * - Pipeline model: the channel is dispatched on its first fill flag, but asks again in PREP and ARMED once its credit covers a burst (the request rule before the RTL was mended)
+   * - Pipeline model: the channel is dispatched on its first fill flag, but asks again in PREP and ARMED once its credit covers a burst
      - "channel dispatched with a burst outstanding", after a fill of two lines of a three-line program, one line read and the third line asked for in ARMED, and with that check removed, invariant "fill or pass waits only behind bursts outside RUN"
    * - Pipeline model: only the first fill flag keeps the channel from asking, and the fill condition does not in its own cycle
      - no error, complete run, with the same 851,004 states and 3,880,317 rules as the model, so at these sizes no fill ends with credit left for a smaller burst

@@ -189,7 +189,7 @@ the make target named with it.
 | Mutants killed | 99 of 107, 6 proved equivalent (M006, M022, M037, M088, M090, M103) by unbounded proofs, 2 waived with their reasons (M031, M042), none surviving; the twelve rows drawn from the lines of release 1.6 and the four drawn from the lines of the release holds all killed or proved; M002, M008, M015 and M030 left the table when their lines were removed | all killed or proved, at most 2 waived | `make mutants` |
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Logic BIST fault coverage of the gate-level cores, core-mode block of 256 patterns | `sgi_core_alu` 99.6% (1,239 of 1,244 faults), `sgi_core_crc` 88.4% (610 of 690), `sgi_core_mac` 100% (1,120 of 1,120), `sgi_core_comp` 98.6% (2,180 of 2,210); every signature at the top level as the independent generator predicts, on the release 1.6 RTL before its interpreter and port engine were split into submodules | every fault as predicted | `make lbist-faults` |
-| Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 896,584 states | no error | `make model` |
+| Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 851,004 states | no error | `make model` |
 | Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 756,433 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +1.9 ps in the estimate; **missed** in the path report by 41.8 ps, on the multiply of a SHIFT's count by the port width in channel 11 (see the known issues) | no negative slack | `make synth` |
 | Layout of the small top (`top`: two channels of four lanes), both corners | 162,396 cells, 21,245 um2, 47.9% utilization, no macro; worst setup +103.2 ps (WC), worst hold +15.8 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Layout of the fetch path at full size (`fetch`), both corners | 97,270 cells, 11,477 um2, 47.6% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +824.3 ps (WC), worst hold +7.6 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
