@@ -591,9 +591,9 @@ control lines, so the draw of four took both, one fault each.
 ===== ====================== ===== ================================= =========================
 Row   Unit                   Line  Change                            Test
 ===== ====================== ===== ================================= =========================
-M112  ``sgi_prefetch_chan``  199   no request in the fill or verify  ``fetch_random``
+M112  ``sgi_prefetch_chan``  200   no request in the fill or verify  ``fetch_random``
                                    class
-M113  ``sgi_prefetch_chan``  200   request only in a clear cycle     ``fetch_random``
+M113  ``sgi_prefetch_chan``  201   request only in a clear cycle     ``fetch_random``
 ===== ====================== ===== ================================= =========================
 
 Both were run with ``run_mutants.py --id`` and killed by ``fetch_random``,

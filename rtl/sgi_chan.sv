@@ -180,19 +180,20 @@ module sgi_chan
 
   // Flush the interpreter as a pass ends too, so that a pass cut short never
   // posts its value to CRC_RESULT
-  assign interp_run_flush   = job_exit && !end_seen_q;
-  assign interp_flush       = interp_run_flush || verify_exit_i;
+  assign interp_run_flush        = job_exit && !end_seen_q;
+  assign interp_flush            = interp_run_flush || verify_exit_i;
 
-  assign job_start_o        = job_start;
-  assign fetch_ctl_o.start  = job_start || verify_start_i;
-  assign fetch_ctl_o.flush  = job_exit || verify_exit_i;
-  assign fetch_ctl_o.run    = (state_o == CH_RUN);
-  assign fetch_ctl_o.fill   = (state_o == CH_PREP) || (state_o == CH_ARMED);
-  assign fetch_ctl_o.verify = verify_i;
+  assign job_start_o             = job_start;
+  assign fetch_ctl_o.start       = job_start || verify_start_i;
+  assign fetch_ctl_o.flush       = job_exit || verify_exit_i;
+  assign fetch_ctl_o.run         = (state_o == CH_RUN);
+  assign fetch_ctl_o.fill        = (state_o == CH_PREP) || (state_o == CH_ARMED);
+  assign fetch_ctl_o.verify      = verify_i;
+  assign fetch_ctl_o.decode_wait = (state_o == CH_PREP) && !interp_ready;
 
   // Report read errors and uncorrectable lines of the pass to the scheduler, which ends the job
-  assign pass_error_o       = verify_i && fetch_status_i.bus_error;
-  assign pass_ecc_error_o   = verify_i && fetch_status_i.ecc_error;
+  assign pass_error_o            = verify_i && fetch_status_i.bus_error;
+  assign pass_ecc_error_o        = verify_i && fetch_status_i.ecc_error;
 
   sgi_interp u_interp (
       .clk_i            (clk_i),

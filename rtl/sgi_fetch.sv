@@ -156,6 +156,7 @@ module sgi_fetch
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ctl_check
     `SGI_ASSERT_KNOWN(ctl_known_a, ctl_i[c])
     `SGI_ASSERT(ctl_class_a, $onehot0({ctl_i[c].run, ctl_i[c].fill, ctl_i[c].verify}))
+    `SGI_ASSERT(ctl_decode_wait_a, ctl_i[c].decode_wait |-> ctl_i[c].fill)
     `SGI_ASSERT(error_once_a, status_o[c].bus_error |=> !status_o[c].bus_error)
     `SGI_ASSERT(ecc_error_once_a, status_o[c].ecc_error |=> !status_o[c].ecc_error)
     `SGI_ASSERT(ecc_pulse_one_a, !(status_o[c].ecc_error && status_o[c].ecc_corrected))

@@ -493,6 +493,7 @@ package sgi_pkg;
     logic run;  // channel is in RUN (read priority)
     logic fill;  // channel is in PREP or ARMED
     logic verify;  // channel is in VERIFY
+    logic decode_wait;  // PREP with the decode ahead not yet ready
   } fetch_ctl_t;
 
   // Fetch progress for one channel

@@ -119,6 +119,7 @@ module sgi_prefetch
         .run_i               (ctl_i[c].run),
         .fill_i              (ctl_i[c].fill),
         .verify_i            (ctl_i[c].verify),
+        .decode_wait_i       (ctl_i[c].decode_wait),
         .req_o               (req_o[c]),
         .req_run_o           (req_run_o[c]),
         .req_line_o          (req_line_o[c]),

@@ -24,6 +24,7 @@ module sgi_prefetch_chan
     input logic                  run_i,
     input logic                  fill_i,
     input logic                  verify_i,
+    input logic                  decode_wait_i,
 
     // Burst requests to the read manager
     output logic                   req_o,
@@ -331,9 +332,12 @@ module sgi_prefetch_chan
   // First fill: all requested bursts committed and no room for the next.
   // It also waits for the line buffer to top up, so that the first line
   // reads after dispatch do not meet a bank busy with another fill.
+  // It waits for the decode ahead as well, because no burst is asked for
+  // once it is complete, and a first step beyond the lines of one ring
+  // would then never be reached.
   assign buf_settled = (buf_count_q == BUF_COUNT_W'(BUFFER_LINES))
                        || ((commit_q == read_q) && !issue_q && !return_q);
-  assign fill_cond   = active_q && list_empty && buf_settled
+  assign fill_cond   = active_q && list_empty && buf_settled && !decode_wait_i
                        && ((left_q == '0) || (beats_ok_q && (credit < (PTR_W + 1)'(beats_q))));
 
   // Status, with one bus error per job
