@@ -491,9 +491,12 @@ In PREP three things run at once.
 * The PRM handshakes: quiesce, then isolate (see `Handshakes`_). WRSTN is
   released in the cycle after the isolate acknowledge is seen high.
 * The first fill of the channel's ring from memory. It is complete when
-  every burst requested has returned and the ring has no room for the next
-  burst, or when the whole program is in the ring, and the line buffer in
-  front of the interpreter is full or holds every committed line.
+  the decode ahead below is done, every burst requested has returned, the
+  ring has no room for the next burst or holds the whole program, and the
+  line buffer in front of the interpreter is full or holds every committed
+  line. Until the decode ahead is done the channel goes on asking for
+  bursts as lines are taken, so a first timed step that lies beyond the
+  lines of one ring is reached in PREP.
 * The interpreter decodes ahead until the first timed step and its data are
   queued.
 

@@ -252,7 +252,11 @@ by then. The interpreter goes on reading lines in the meantime, so the
 credit can cover a burst again before the dispatch. In the cycle in which
 the fill condition holds, before the flag is set, the condition itself
 also keeps the channel from asking. The RTL's condition also waits for the
-line buffer to top up, which the model leaves out.
+line buffer to top up and for the decode ahead to hold the first timed
+step, so its fill can end many edges after the ring is first full. The
+pipeline model leaves both out and sets the flag on the first edge it can.
+The message model's fill ends on any step at which its condition holds,
+so it covers a fill that ends late.
 
 ======================= ============= ==============
 Size                    read_msgs     read_pipe
@@ -406,7 +410,8 @@ because the interpreter decodes ahead in PREP and ARMED and takes lines,
 so the line buffer reads the ring and the credit grows. The first fill
 itself ends either when the whole program is fetched, or when the credit
 is short of the very burst that the channel would ask for next and the
-line buffer is full. The
+line buffer is full, in either case only once the decode ahead holds the
+first timed step. The
 assertion ``filled_no_request_a`` of ``sgi_prefetch_chan`` checks the rule
 in every simulation. A copy of the RTL whose first fill ended with credit
 left for the next burst failed it in ``fetch_random`` and ``top_main_path``.
