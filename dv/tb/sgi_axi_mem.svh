@@ -60,6 +60,8 @@ class sgi_axi_mem;
   int                        arready_pct                      = 80;
   int                        rgap_pct                         = 5;
   int                        interleave_pct                   = 40;
+  // Answer only the oldest outstanding burst, so that reads return in the order accepted
+  bit                        in_order;
   // No R beat on the bus from rd_stall_first to rd_stall_last
   longint                    rd_stall_first                   = -1;
   longint                    rd_stall_last                    = -1;
@@ -283,6 +285,7 @@ class sgi_axi_mem;
       sgi_rd_burst pick;
       foreach (rd_pending[i]) begin
         bit older_same_id = 0;
+        if (in_order && i > 0) break;
         for (int j = 0; j < i; j++) if (rd_pending[j].id == rd_pending[i].id) older_same_id = 1;
         if (!older_same_id && rd_pending[i].ready_cycle <= n + 1 && !held(rd_pending[i], n + 1))
           candidates.push_back(rd_pending[i]);
