@@ -6,6 +6,7 @@
 `include "sgi_tests_selftest_causes.svh"
 `include "sgi_tests_lbist.svh"
 `include "sgi_tests_exits.svh"
+`include "sgi_tests_first_fill.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -116,6 +117,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "periodic_abort", "crc_entry_exit", "lbist_window_sweep": begin
       sgi_test_exits test = new(env, name);
+      return test;
+    end
+    "fill_hold_prep", "fill_hold_armed": begin
+      sgi_test_first_fill test = new(env, name);
       return test;
     end
     default: begin
