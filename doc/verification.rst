@@ -500,6 +500,44 @@ hold_shapes         The same timing with programs drawn in the form of the
                     ``hold_random``. On the RTL of the earlier release hold
                     28 and 23 of the small-build jobs and 10 and 11 of the
                     full-build jobs of seeds 1 and 2 failed.
+fill_hold_prep      Queued jobs, one at a time, of a program three times the
+                    ring: PORT W = 4 parallel at D = 2, SELECT 1, PATTERN 0,
+                    CAPTURE, IDLE 968, 762 SELECT 0 words, PATTERN 1,
+                    SELECT 1, CAPTURE and END (PROG_LEN 3092 in 194 lines,
+                    START_LEVEL 48), so that the decode runs far ahead of the
+                    dispatch. Reads are answered in order 40 cycles after
+                    their address, one beat per cycle, and the isolate
+                    acknowledge comes 3 cycles after its request. The quiesce
+                    acknowledge comes 600 cycles after its request in the
+                    first job, then 150 to 750 cycles in steps of 30. Every
+                    burst asked for before the dispatch must return its last
+                    beat before the dispatch cycle, and no burst may be asked
+                    for in the dispatch cycle, the one cycle of a queued job
+                    in ARMED. The bursts must read every line once and in
+                    order, each of the size that the interface specification
+                    gives. Each job must begin its first step at
+                    START_STAMP + 4 and end DONE with the reference model's
+                    verdict and signature, no UNDERRUN and BWAIT_COUNT 0. The
+                    small build runs 306 SELECT 0 words (80 lines), IDLE 600
+                    and START_LEVEL 4, with quiesce delays of 150 and of 20 to
+                    340 in steps of 7. Its reads are answered after 2 cycles,
+                    because with 3 to 20 cycles a 40-line version read its
+                    whole program before ARMED and passed on the earlier RTL.
+                    On the RTL whose channel kept asking for bursts after its
+                    first fill was complete, 14 of the 22 full-build jobs and
+                    14 of the 47 small-build jobs failed with the assertions
+                    left out (SGI_NO_SVA), and ``filled_no_request_a``
+                    stopped both runs with them in.
+fill_hold_armed     Timed jobs of the same programs with PREP_LEAD 1000 and
+                    START_TIME 700, 1100 and 1600 cycles after the TIMED_EN
+                    write, the PRM acknowledges coming 3 and 4 cycles after
+                    their requests. STATUS is read back to back from the
+                    start, and no burst may be asked for from the first read
+                    that shows ARMED to the dispatch, which must come at
+                    START_TIME. The other checks are those of
+                    ``fill_hold_prep``. On the same earlier RTL with the
+                    assertions left out, every job asked for bursts in ARMED,
+                    8 in each full-build job and 14 in each small-build job.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
