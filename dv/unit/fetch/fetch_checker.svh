@@ -10,6 +10,14 @@ class fetch_checker;
   // for: the request register, then the AR queue
   localparam int unsigned RUN_TO_AR = 2;
 
+  // Cycles a channel in a decode wait may go without a request while its
+  // credit covers the next burst. The request register follows the credit
+  // by one cycle, and a grant takes the request down for two cycles while
+  // the next burst is sized, in which the granted AR can be on its way to
+  // the bus and not yet counted here. A start takes two cycles to load the
+  // job and size its first burst. One cycle is left spare.
+  localparam int unsigned REQUEST_LATENCY = 3;
+
   longint      cycle;
   int unsigned errors;
   fetch_job    jobs             [           $];
@@ -20,6 +28,8 @@ class fetch_checker;
   int unsigned stale_outstanding[NUM_CHANNELS];
   int unsigned newest_fetching  [NUM_CHANNELS];
   bit          newest_valid     [NUM_CHANNELS];
+  bit          decode_wait      [NUM_CHANNELS];
+  int unsigned request_wait     [NUM_CHANNELS];
 
   // What was checked
   int unsigned lines;
@@ -47,6 +57,9 @@ class fetch_checker;
   int unsigned run_pool_held;
   int unsigned pass_matches;
   int unsigned filled_ars;
+  int unsigned wait_credit_cycles;
+  int unsigned request_wait_max;
+  int unsigned wait_fills;
   longint      latency_max;
 
   function new();
@@ -94,6 +107,8 @@ class fetch_checker;
       current[c]           = null;
       stale_outstanding[c] = 0;
       newest_valid[c]      = 1'b0;
+      decode_wait[c]       = 1'b0;
+      request_wait[c]      = 0;
       last_flush[c]        = cycle;
     end
   endfunction
@@ -255,12 +270,18 @@ class fetch_checker;
     lines++;
   endfunction
 
-  // First fill: nothing outstanding, and the ring had no room for the next
-  // burst. The lines held are in the ring or in the full line buffer, less
-  // one line if the channel took one in the cycle before.
+  // First fill: the decode wait low, nothing outstanding, and the ring had
+  // no room for the next burst. The lines held are in the ring or in the
+  // full line buffer, less one line if the channel took one in the cycle
+  // before.
   function void check_fill(fetch_job job);
     int unsigned held;
     int unsigned in_ring;
+    if (decode_wait[job.channel]) begin
+      fail($sformatf("first fill of %s done in a decode wait, %0d lines taken, %0d asked for",
+                     job.name(), job.delivered, job.ar_lines));
+    end
+    if (job.wait_fall_cycle >= 0) wait_fills++;
     if (job.outstanding() != 0) begin
       fail($sformatf(
            "first fill of %s done with %0d bursts outstanding", job.name(), job.outstanding()));
@@ -306,6 +327,37 @@ class fetch_checker;
       fail($sformatf("%s asked for the burst at 0x%0h after its first fill was done, before RUN (AR %0d cycles after the switch)",
                      job.name(), {burst.line, LINE_OFF_W'(0)},
                      burst.present_cycle - job.run_cycle));
+    end
+  endfunction
+
+  // No stall in a decode wait: while the channel waits for its decode, has
+  // lines left and surely has credit for its next burst, it asks for a burst
+  // within REQUEST_LATENCY cycles. The credit counted here is never above
+  // the channel's own, because a line is read from the ring before it is
+  // taken and a burst is allocated before its AR is accepted. An AR held by
+  // ARREADY can hide a grant of the channel behind it in the queue, and
+  // discarded slots hold every request back, so those cycles start the
+  // count again.
+  function void request(int c, bit req, bit discard_busy, bit ar_waiting);
+    fetch_job job;
+    job = current[c];
+    if ((job == null) || !decode_wait[c] || (job.ar_lines >= job.nlines) || ar_waiting
+        || discard_busy || job.ecc_bad || job.ecc_error_seen
+        || (RING_LINES + job.delivered < job.ar_lines + job.next_len())) begin
+      request_wait[c] = 0;
+      return;
+    end
+    wait_credit_cycles++;
+    if (req) begin
+      request_wait[c] = 0;
+      return;
+    end
+    request_wait[c]++;
+    if (request_wait[c] > request_wait_max) request_wait_max = request_wait[c];
+    if (request_wait[c] == REQUEST_LATENCY + 1) begin
+      fail($sformatf(
+           "%s asks for no burst in its decode wait, %0d cycles with credit for %0d lines: %0d taken, %0d asked for",
+           job.name(), request_wait[c], job.next_len(), job.delivered, job.ar_lines));
     end
   endfunction
 
@@ -374,7 +426,9 @@ class fetch_checker;
         fail($sformatf("first fill of %s fell", job.name()));
       end
       if ((job.nlines == 0) && !job.fill_done_seen && !job.verify
-          && (cycle > job.start_cycle + EMPTY_FILL_LATENCY)) begin
+          && !(job.decode_waits() && (job.wait_fall_cycle < 0))
+          && (cycle > job.start_cycle + EMPTY_FILL_LATENCY)
+          && (cycle > job.wait_fall_cycle + EMPTY_FILL_LATENCY)) begin
         fail($sformatf("empty %s not filled at once", job.name()));
         job.fill_done_seen = 1'b1;
       end

@@ -5,14 +5,16 @@ class fetch_consumer;
   int unsigned period;
   int unsigned fixed_period;
   int unsigned prep_budget;
+  int unsigned wait_percent;
   int          quota        = -1;
   longint      next_due;
 
   // Take a few lines ahead in PREP, like the decoder does
-  function void new_job(fetch_knobs knobs);
+  function void new_job(fetch_knobs knobs, fetch_job job);
     ready_percent = knobs.ready_percent;
     period        = (fixed_period != 0) ? fixed_period : knobs.period;
     prep_budget   = $urandom_range(knobs.prep_lines_max);
+    wait_percent  = job.wait_take_percent;
     quota         = -1;
   endfunction
 
@@ -38,21 +40,23 @@ class fetch_consumer;
     return (period != 0) && (quota != 0) && (cycle >= next_due);
   endfunction
 
-  function bit ready(longint cycle, bit fill, bit run);
+  function bit ready(longint cycle, bit fill, bit run, bit waiting);
     if (run) begin
       if (quota == 0) return 1'b0;
       if (period != 0) return due(cycle);
       return $urandom_range(99) < ready_percent;
     end
+    if (fill && waiting) return $urandom_range(99) < wait_percent;
     if (fill) return (prep_budget != 0) && ($urandom_range(1) == 1);
     return $urandom_range(1) == 1;
   endfunction
 
-  function void taken(bit run);
+  // Lines taken in a decode wait leave the budget alone
+  function void taken(bit run, bit waiting);
     if (run && (quota > 0)) quota--;
     if (run && (period != 0)) begin
       next_due += period;
-    end else if (!run && (prep_budget != 0)) begin
+    end else if (!run && !waiting && (prep_budget != 0)) begin
       prep_budget--;
     end
   endfunction

@@ -22,6 +22,7 @@ class fetch_env;
   bit                               fill_level    [NUM_CHANNELS];
   bit                               run_level     [NUM_CHANNELS];
   bit                               verify_level  [NUM_CHANNELS];
+  bit                               wait_level    [NUM_CHANNELS];
   bit                               fill_class    [NUM_CHANNELS];
   bit                               fill_next     [NUM_CHANNELS];
   bit                               drop_next     [NUM_CHANNELS];
@@ -103,6 +104,18 @@ class fetch_env;
     end
     job.place(next_page);
     next_page += job.pages() + 1 + $urandom_range(3);
+
+    // A decode wait by time, or by lines, which the consumer then takes at
+    // no less than a tenth of the cycles
+    if ((knobs.decode_wait_percent != 0) && ($urandom_range(99) < knobs.decode_wait_percent)) begin
+      if ($urandom_range(1)) begin
+        job.decode_wait_cycles = $urandom_range(knobs.decode_wait_max, 1);
+        job.wait_take_percent  = $urandom_range(100);
+      end else begin
+        job.decode_wait_lines = $urandom_range(job.nlines + MAX_BURST_BEATS, 1);
+        job.wait_take_percent = $urandom_range(100, 10);
+      end
+    end
     return job;
   endfunction
 
@@ -123,6 +136,7 @@ class fetch_env;
     watch_ar();
     drive_r();
     drive_lines();
+    foreach (consumer[c]) check.request(c, vif.burst_req[c], vif.status[c].discard_busy, ar_waiting);
     foreach (fill_class[c]) fill_class[c] = fill_level[c] || verify_level[c];
     check.fill_share(fill_class);
     check.run_pool(mem.by_id);
@@ -229,6 +243,7 @@ class fetch_env;
         cmd_leave[c]  = 1'b0;
         verify_level[c] = 1'b0;
         fill_level[c] = 1'b0;
+        wait_level[c] = 1'b0;
         run_level[c]  = 1'b0;
         fill_next[c]  = 1'b0;
         drop_next[c]  = 1'b0;
@@ -339,7 +354,8 @@ class fetch_env;
     bit       ready;
     foreach (consumer[c]) begin
       job   = check.current[c];
-      ready = verify_level[c] || consumer[c].ready(cycle, fill_level[c], run_level[c]);
+      ready = verify_level[c] || consumer[c].ready(cycle, fill_level[c], run_level[c],
+                                                   wait_level[c]);
       if (run_level[c] && consumer[c].due(
               cycle
           ) && !vif.line_valid[c] && (job != null) && job.fill_done_seen &&
@@ -357,7 +373,7 @@ class fetch_env;
       vif.line_ready[c] = ready;
       if (vif.line_valid[c] && ready) begin
         check.line(c, vif.line_data[c]);
-        consumer[c].taken(run_level[c]);
+        consumer[c].taken(run_level[c], wait_level[c]);
       end
     end
   endfunction
@@ -420,7 +436,7 @@ class fetch_env;
         vif.chan_cfg[c].prog_base = cmd_job[c].base;
         vif.chan_cfg[c].prog_len  = PROG_LEN_W'(cmd_job[c].len_bytes());
         check.start(c, cmd_job[c]);
-        consumer[c].new_job(knobs);
+        consumer[c].new_job(knobs, cmd_job[c]);
         drop_next[c] = 1'b0;
         run_level[c] = 1'b0;
         cmd_job[c].verify = cmd_verify[c];
@@ -449,10 +465,15 @@ class fetch_env;
         cmd_run[c] = 1'b0;
       end
 
-      ctl.fill   = fill_level[c];
-      ctl.run    = run_level[c];
-      ctl.verify = verify_level[c];
-      vif.ctl[c] = ctl;
+      // Decode wait, only in the fill class
+      wait_level[c]        = fill_level[c] && decode_wait(check.current[c]);
+      check.decode_wait[c] = wait_level[c];
+
+      ctl.fill        = fill_level[c];
+      ctl.run         = run_level[c];
+      ctl.verify      = verify_level[c];
+      ctl.decode_wait = wait_level[c];
+      vif.ctl[c]      = ctl;
 
       // Note when the request class changes
       now = run_level[c] ? 1 : ((fill_level[c] || verify_level[c] || fill_next[c]) ? 2 : 0);
@@ -461,6 +482,24 @@ class fetch_env;
         class_since[c] = cycle;
       end
     end
+  endfunction
+
+  // Decode wait of a job: from its start for its cycles, or until its lines
+  // are taken, and low for good once it has fallen
+  function bit decode_wait(fetch_job job);
+    int unsigned lines;
+    if ((job == null) || job.verify || !job.decode_waits() || (job.wait_fall_cycle >= 0)) begin
+      return 1'b0;
+    end
+    lines = (job.decode_wait_lines < job.nlines) ? job.decode_wait_lines : job.nlines;
+    if ((cycle < job.start_cycle + longint'(job.decode_wait_cycles)) || (job.delivered < lines)) begin
+      if ((job.bursts.size() != 0) && (job.in_flight == 0)) job.wait_drained = 1'b1;
+      return 1'b1;
+    end
+    job.wait_fall_cycle     = cycle;
+    job.wait_fall_delivered = job.delivered;
+    job.wait_fall_requested = job.ar_lines;
+    return 1'b0;
   endfunction
 
   // Test side: commands take effect in the next cycle
@@ -579,7 +618,11 @@ class fetch_env;
              mem.errors_sent, check.page_splits, check.bank_run_max);
     $display("         %0d runs of %0d writes to one bank, %0d ARs after a first fill checked for RUN,",
              check.bank_runs_full, NUM_SLOTS, check.filled_ars);
-    $display("         %0d waits of a consumer in RUN", check.stalls);
+    $display("         %0d waits of a consumer in RUN, %0d decode wait cycles with credit for a",
+             check.stalls, check.wait_credit_cycles);
+    $display("         burst (at most %0d in a row without a request), %0d first fills after a",
+             check.request_wait_max, check.wait_fills);
+    $display("         decode wait");
     ecc.report();
   endfunction
 endclass

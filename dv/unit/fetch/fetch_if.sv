@@ -15,6 +15,9 @@ interface fetch_if (
   logic          [NUM_CHANNELS-1:0][AXI_DATA_W-1:0] line_data;
   logic          [NUM_CHANNELS-1:0]                 line_ready;
 
+  // Burst requests to the read manager, watched only
+  logic          [NUM_CHANNELS-1:0]                 burst_req;
+
   // Ring ECC
   ecc_inject_t                                      ecc_inject;
   logic                                             ecc_inject_applied;

@@ -19,6 +19,9 @@ class fetch_knobs;
   int unsigned arm_max            = 20;
   int unsigned idle_max           = 30;
   bit          ar_block           = 1'b0;
+  // Jobs given a decode wait at random, and its longest time in cycles
+  int unsigned decode_wait_percent = 0;
+  int unsigned decode_wait_max     = 2000;
   // Levels drop in the exit cycle (0), the cycle after (1), or either (-1)
   int          exit_drop          = -1;
 endclass
@@ -85,6 +88,10 @@ class fetch_job;
   int unsigned        ecc_bad_index;
   bit                 ecc_error_seen;
   longint             ecc_error_cycle;
+  longint             wait_fall_cycle     = -1;
+  int unsigned        wait_fall_delivered;
+  int unsigned        wait_fall_requested;
+  bit                 wait_drained;
 
   // Directives for the memory
   bit                 hold_bursts;
@@ -93,6 +100,13 @@ class fetch_job;
   bit                 error_last;
   bit                 error_first;
   bit                 abort_late;
+
+  // Decode wait in the fill class from the start, for a number of cycles or
+  // until the consumer has taken a number of lines, with the consumer taking
+  // lines at random meanwhile
+  int unsigned        decode_wait_cycles;
+  int unsigned        decode_wait_lines;
+  int unsigned        wait_take_percent   = 50;
 
   constraint c_range {
     word_offset < 4;
@@ -141,6 +155,10 @@ class fetch_job;
       count++;
     end
     return count;
+  endfunction
+
+  function bit decode_waits();
+    return (decode_wait_cycles != 0) || (decode_wait_lines != 0);
   endfunction
 
   function int unsigned len_bytes();

@@ -654,6 +654,7 @@ class test_random extends fetch_test;
     env.knobs.error_permille  = 15;
     env.knobs.abort_percent   = 20;
     env.knobs.ready_percent   = 50;
+    env.knobs.decode_wait_percent = 30;
     on_channels(0, NUM_CHANNELS, 4, 0, 1500);
   endtask
 endclass

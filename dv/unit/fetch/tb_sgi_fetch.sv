@@ -38,6 +38,9 @@ module tb_sgi_fetch;
       .ecc_event_o         (vif.ecc_event)
   );
 
+  // Watch the channels' burst requests for the decode wait check
+  assign vif.burst_req = dut.req;
+
   fetch_env  env;
   fetch_test test;
 
