@@ -1503,3 +1503,255 @@ class test_filled_decode_ahead extends fetch_test;
     return ok;
   endfunction
 endclass
+
+// Decode wait in PREP. The consumer takes lines in the fill class while the
+// wait holds, up to several rings' worth or the whole program, and the
+// channel must keep asking for bursts. Once the wait falls the first fill
+// completes, the consumer takes more lines in the fill class with no burst
+// asked for, and RUN delivers the rest. A sweep on channel 0 alone holds
+// back the last beat of the fill and moves the fall across the cycle in
+// which the ring becomes full.
+class test_fill_decode_wait extends fetch_test;
+  localparam int unsigned LIMIT = 20000;
+  localparam int unsigned CHANNELS = (NUM_CHANNELS < 4) ? NUM_CHANNELS : 4;
+  localparam int unsigned RING_HELD = RING_LINES + BUFFER_LINES;
+  localparam int OFFSET_MIN = -4;
+  localparam int OFFSET_MAX = 8;
+
+  int unsigned rounds;
+  int unsigned before_full;
+  int unsigned edge_before;
+  int unsigned edge_at;
+  int unsigned edge_after;
+  int unsigned after_rings;
+  int unsigned after_last;
+  int unsigned taken_filled;
+
+  function new(fetch_env env);
+    super.new(env);
+  endfunction
+
+  // Take lines in the fill class for a while, then run and take the rest
+  task finish_job(int c, fetch_job job);
+    int unsigned at_fill;
+    at_fill = job.delivered;
+    env.consumer[c].take_ahead('1);
+    env.wait_cycles($urandom_range(400, 50));
+    if (job.delivered > at_fill) taken_filled++;
+    env.consumer[c].take_ahead(0);
+    env.run(c);
+    env.wait_delivered(job);
+    if (job.delivered != job.nlines) begin
+      env.check.fail($sformatf("%s ended with %0d lines delivered", job.name(), job.delivered));
+    end
+    env.flush(c);
+    rounds++;
+  endtask
+
+  // Let every burst of the fill return but the last one the channel asks
+  // for. Returned bursts free ring space only once the line buffer reads
+  // them, so each pass releases all held bursts but the newest and waits
+  // for the channel to settle.
+  task hold_last_burst(fetch_job job, output fetch_burst last);
+    fetch_burst  held[$];
+    int unsigned count;
+    int unsigned quiet;
+    int unsigned waited;
+    last   = null;
+    waited = 0;
+    forever begin
+      quiet = 0;
+      count = job.bursts.size();
+      while ((quiet < 40) && (waited < LIMIT)) begin
+        env.wait_cycles(1);
+        waited++;
+        quiet++;
+        held.delete();
+        foreach (job.bursts[i]) if (job.bursts[i].hold) held.push_back(job.bursts[i]);
+        if ((job.bursts.size() != count) || (job.in_flight != held.size())
+            || (job.committed_seen != job.prefix_lines)) begin
+          count = job.bursts.size();
+          quiet = 0;
+        end
+      end
+      if ((held.size() <= 1) || (waited >= LIMIT)) break;
+      for (int i = 0; i < held.size() - 1; i++) release_burst(held[i], env.cycle);
+    end
+    if (held.size() != 1) begin
+      env.check.fail($sformatf("%s holds %0d bursts at the end of its fill, 1 wanted", job.name(),
+                     held.size()));
+    end else begin
+      last = held[0];
+    end
+  endtask
+
+  // The fall of the wait offset cycles after the last RLAST of the fill
+  task edge_job(int offset);
+    fetch_job    job;
+    fetch_burst  last;
+    longint      rlast;
+    longint      full;
+    longint      expected;
+    int unsigned waited;
+    job = env.new_job(RING_HELD * 16, RING_HELD * 16, 0, 0, 0, 0);
+    job.decode_wait_cycles = LIMIT * 4;
+    job.wait_take_percent  = 0;
+    job.hold_bursts        = 1'b1;
+    env.start_job(0, job);
+    env.consumer[0].take_ahead(0);
+    hold_last_burst(job, last);
+    job.hold_bursts = 1'b0;
+    if (last == null) begin
+      job.decode_wait_cycles = 1;
+      foreach (job.bursts[i]) if (job.bursts[i].hold) release_burst(job.bursts[i], env.cycle);
+      env.wait_fill(job);
+      finish_job(0, job);
+      return;
+    end
+
+    // Return all of the last burst but its RLAST, which is on the bus in rlast
+    last.hold_last = 1'b1;
+    release_burst(last, env.cycle);
+    waited = 0;
+    while ((last.beat < last.len - 1) && (waited < LIMIT)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    rlast                  = env.cycle + 8;
+    last.last_release      = rlast;
+    last.hold_last         = 1'b0;
+    env.mem.urgent         = last;
+    job.decode_wait_cycles = int'(rlast + offset - job.start_cycle);
+
+    // Note the cycle that shows every line committed, in which the ring is full
+    full   = -1;
+    waited = 0;
+    while (!job.fill_done_seen && (waited < LIMIT)) begin
+      env.wait_cycles(1);
+      waited++;
+      if ((full < 0) && (job.in_flight == 0) && (job.committed_seen == job.ar_lines)) begin
+        full = env.cycle;
+      end
+    end
+    if (!job.fill_done_seen || (full < 0)) begin
+      env.check.fail($sformatf("%s: no first fill after its last RLAST", job.name()));
+    end else begin
+      expected = (job.wait_fall_cycle > full) ? job.wait_fall_cycle + 1 : full + 1;
+      if (job.wait_fall_cycle < full) edge_before++;
+      else if (job.wait_fall_cycle == full) edge_at++;
+      else edge_after++;
+      $display("cycle %0d: RLAST in %0d, ring full in %0d, decode wait fell in %0d, first fill done in %0d",
+               env.cycle, rlast, full, job.wait_fall_cycle, job.fill_done_cycle);
+      if (job.fill_done_cycle != expected) begin
+        env.check.fail($sformatf("first fill of %s done in %0d, expected in %0d", job.name(),
+                       job.fill_done_cycle, expected));
+      end
+    end
+    finish_job(0, job);
+  endtask
+
+  // A job whose wait ends after some cycles or some lines taken
+  task wait_job(int c, int unsigned cycles, int lines, int unsigned percent);
+    fetch_job    job;
+    int unsigned nlines;
+    int unsigned waited;
+    string       fell;
+    nlines = $urandom_range(RING_HELD * 8, RING_HELD * 6);
+    job = env.new_job(nlines * 4 - 3, nlines * 4, 0, PAGE_LINES - 1, 0, 3);
+    job.decode_wait_cycles = cycles;
+    job.decode_wait_lines  = (lines < 0) ? job.nlines + $urandom_range(MAX_BURST_BEATS) : lines;
+    job.wait_take_percent  = percent;
+    env.start_job(c, job);
+    waited = 0;
+    while ((job.wait_fall_cycle < 0) && (waited < LIMIT * 4)) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (job.wait_fall_cycle < 0) begin
+      env.check.fail($sformatf("decode wait of %s never fell", job.name()));
+      return;
+    end
+
+    // Sort the fall by the ring's state
+    fell = "";
+    if (!job.wait_drained) begin
+      before_full++;
+      fell = ", before the ring was full";
+    end
+    if (job.wait_fall_delivered == job.nlines) begin
+      after_last++;
+      fell = {fell, ", after the last line"};
+    end else if (job.wait_fall_delivered >= 2 * RING_HELD) begin
+      after_rings++;
+      fell = {fell, ", after several rings"};
+    end
+
+    // The fill completes at once when every line was taken
+    env.wait_fill(job);
+    if ((job.wait_fall_delivered == job.nlines) && job.fill_done_seen
+        && (job.fill_done_cycle != job.wait_fall_cycle + 1)) begin
+      env.check.fail($sformatf("first fill of %s done in %0d, the wait fell in %0d with every line taken",
+                     job.name(), job.fill_done_cycle, job.wait_fall_cycle));
+    end
+    $display("cycle %0d: channel %0d, decode wait of %0d cycles or %0d lines fell in %0d with %0d of %0d lines taken and %0d asked for%s, first fill in %0d",
+             env.cycle, c, cycles, job.decode_wait_lines, job.wait_fall_cycle - job.start_cycle,
+             job.wait_fall_delivered, job.nlines, job.wait_fall_requested, fell,
+             job.fill_done_cycle - job.start_cycle);
+    finish_job(c, job);
+  endtask
+
+  virtual task body();
+    int unsigned finished;
+    env.knobs.lat_min         = 20;
+    env.knobs.lat_max         = 150;
+    env.knobs.arready_percent = 100;
+    env.knobs.prep_lines_max  = MAX_BURST_BEATS;
+
+    // Fall across the cycle the ring becomes full, on one channel alone
+    for (int offset = OFFSET_MIN; offset <= OFFSET_MAX; offset++) edge_job(offset);
+
+    // Falls by time and by lines on several channels at once
+    finished = 0;
+    for (int unsigned i = 0; i < CHANNELS; i++) begin
+      automatic int c = int'(i);
+      fork
+        begin
+          int unsigned cycles [$] = '{1, 3, 8, 24, 0, 0, 0, 0, 0, 0, 150, 500, 1500};
+          int          lines  [$] = '{0, 0, 0, 0, MAX_BURST_BEATS, RING_HELD, 2 * RING_HELD,
+                                      3 * RING_HELD, 5 * RING_HELD, -1, 0, 0, 0};
+          int unsigned order  [$];
+          foreach (cycles[k]) order.push_back(k);
+          order.shuffle();
+          env.wait_cycles($urandom_range(100));
+          foreach (order[k]) begin
+            wait_job(c, cycles[order[k]], lines[order[k]], $urandom_range(100, 25));
+            env.wait_cycles($urandom_range(20));
+          end
+          finished++;
+        end
+      join_none
+    end
+    while (finished < CHANNELS) env.wait_cycles(1);
+    $display("%0d jobs: decode wait fell before the ring was full in %0d, after several rings in %0d, after the last line in %0d;",
+             rounds, before_full, after_rings, after_last);
+    $display("at the ring's last commit: %0d falls before it, %0d in its cycle, %0d after; lines taken after the fill in %0d",
+             edge_before, edge_at, edge_after, taken_filled);
+  endtask
+
+  virtual function bit passed();
+    bit ok;
+    ok = super.passed();
+    ok &= require("job", rounds, (OFFSET_MAX - OFFSET_MIN + 1) + 13 * CHANNELS);
+    ok &= require("fall before the ring was full", before_full, 4 * CHANNELS);
+    ok &= require("fall before the ring's last commit", edge_before, 1);
+    ok &= require("fall in the cycle of the ring's last commit", edge_at, 1);
+    ok &= require("fall after the ring's last commit", edge_after, 1);
+    ok &= require("fall after several rings", after_rings, 3 * CHANNELS);
+    ok &= require("fall after the last line", after_last, CHANNELS);
+    ok &= require("first fill after a decode wait", env.check.wait_fills, rounds);
+    ok &= require("decode wait cycle with credit", env.check.wait_credit_cycles, 1000);
+    ok &= require("lines taken in the fill class after the fill", taken_filled, rounds / 2);
+    ok &= require("AR after a first fill", env.check.filled_ars, CHANNELS);
+    return ok;
+  endfunction
+endclass

@@ -166,6 +166,7 @@ module tb_sgi_fetch;
     test_reserve          reserve;
     test_pass_bound       pass_bound;
     test_filled_decode_ahead filled_decode_ahead;
+    test_fill_decode_wait fill_decode_wait;
     test_ecc_single       ecc_single;
     test_ecc_banks        ecc_banks;
     test_ecc_double       ecc_double;
@@ -257,6 +258,10 @@ module tb_sgi_fetch;
       "filled_decode_ahead": begin
         filled_decode_ahead = new(env);
         chosen              = filled_decode_ahead;
+      end
+      "fill_decode_wait": begin
+        fill_decode_wait = new(env);
+        chosen           = fill_decode_wait;
       end
       "ecc_single": begin
         ecc_single = new(env);
