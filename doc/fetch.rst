@@ -43,6 +43,8 @@ ctl_i[c].flush       in    one-cycle pulse: the job exits (END, any abort, START
 ctl_i[c].run         in    level: the channel is in RUN
 ctl_i[c].fill        in    level: the channel is in PREP or ARMED
 ctl_i[c].verify      in    level: the channel is in VERIFY
+ctl_i[c].decode_wait in    level: the channel is in PREP and its interpreter is not yet ready,
+                           so only with ``fill``
 status_o[c]          out   ``first_fill_done``, ``committed``, ``bus_error``, ``discard_busy``,
                            ``ecc_error``, ``ecc_corrected``
 ecc_inject_i         in    the ECC_INJECT register (``ecc_inject_t``)
@@ -241,11 +243,23 @@ next exit or start:
 * every burst requested by the job has committed;
 * the ring has no room for the next burst (its credit is below the next
   burst's size), or no line of the program is left to request;
-* the line buffer is full, or every committed line has been read into it.
+* the line buffer is full, or every committed line has been read into it;
+* ``decode_wait`` is low.
 
-The last condition keeps the first line reads after dispatch from meeting a
-bank that is busy with a neighbour's fill. A program of zero lines is filled
-two cycles after its start.
+The flag is registered, so it rises in the cycle after these conditions
+first hold together. The buffer condition keeps the first line reads after
+dispatch from meeting a bank that is busy with a neighbour's fill. A program
+of zero lines is filled two cycles after its start, or once its decode wait
+has fallen.
+
+The decode wait keeps the fill open while the channel is in PREP and its
+interpreter is not yet ready. The interpreter decodes ahead in PREP and can
+need lines beyond those of one ring before it is ready, for example when
+its first timed step lies further on. No burst is asked for once the fill
+is complete, so a fill that completed on a full ring would leave the
+interpreter waiting for lines that are never fetched. Until the wait falls, the channel asks
+for a burst whenever its credit covers the next one, however many rings'
+worth of lines the interpreter takes.
 
 Once ``first_fill_done`` is high the channel asks for no burst while its
 class is ``fill``. The interpreter goes on taking lines in PREP and ARMED,
@@ -427,7 +441,8 @@ The RTL carries concurrent assertions on:
   no burst asked for between a complete first fill and RUN;
 * a pass: every offered line taken in the cycle it is offered, and a flush
   after the last line discarding nothing;
-* at most one of ``run``, ``fill`` and ``verify`` high;
+* at most one of ``run``, ``fill`` and ``verify`` high, and ``decode_wait``
+  only with ``fill``;
 * known read data out of every bank and one access per bank and cycle;
 * no line read before the beat that fills it was written in the current
   job;
@@ -443,8 +458,10 @@ The unit testbench ``dv/unit/fetch/tb_sgi_fetch.sv`` drives ``sgi_fetch``
 alone. Its classes are an AXI memory model (latency 100 to 300 cycles by
 default, reordering across IDs, beat interleaving at random or in lockstep,
 error injection, held bursts), a line consumer per channel (random, or one
-line every N cycles), and a checker whose expected values come from the
-memory contents: every line holds its own address and a hash of it, and
+line every N cycles), a decode wait per job (held from the start for a
+number of cycles or until the consumer has taken a number of lines, while
+the consumer takes lines at a set rate), and a checker whose expected
+values come from the memory contents: every line holds its own address and a hash of it, and
 every job sits at its own address, so a stale or misplaced line never
 matches. The checker follows each job through its ARs, beats and lines and
 checks that:
@@ -455,7 +472,21 @@ checks that:
   is offered without a job;
 * ``committed`` never runs ahead of the bursts returned in order, never
   falls, and catches up within 8 cycles;
-* ``first_fill_done`` rises only as the first fill rule above allows;
+* ``first_fill_done`` rises only as the first fill rule above allows, and
+  never in a cycle after one with the decode wait high;
+* a channel in its decode wait asks for bursts as its credit allows. While
+  the wait is high, the job has lines left and its credit surely covers the
+  next burst, the channel's request to the read manager must be high within
+  3 cycles. The checker counts the credit from the ARs accepted and the
+  lines taken, which never puts it above the channel's own. The request
+  register follows the credit by one cycle, and a grant takes the request
+  down for two cycles while the next burst is sized, in which the granted
+  AR may not yet be accepted. A start also takes two cycles to load the job
+  and size its first burst, so 3 cycles leave one to spare. Cycles in which
+  an AR waits for ARREADY, which can hide a grant behind it, or in which
+  discarded slots are outstanding start the count again. The request is the
+  only signal inside ``sgi_fetch`` that the checker reads, besides the RAM
+  ports;
 * no burst is asked for between a complete first fill and RUN. An AR
   accepted after ``first_fill_done`` was seen must not have been shown
   before it, and must be shown at least 2 cycles after the switch to RUN,
@@ -513,7 +544,23 @@ pass_bound              4, 8 and 12 passes beside busy RUN channels at latency 3
 filled_decode_ahead     lines taken in PREP and ARMED for 0 to 2048 cycles after the first
                         fill, up to every line the ring holds, then a refill in RUN and the
                         rest of the program, on up to 6 channels at latency 20 to 300
+fill_decode_wait        lines taken in a decode wait, which falls before the ring is first
+                        full, in the cycle it becomes full, after several rings or after
+                        the last line. The fill then completes, more lines are taken in
+                        the fill class, and RUN takes the rest
 ======================= ====================================================================
+
+``fill_decode_wait`` first holds back the last beat of a fill on channel 0
+alone and moves the fall of the wait from 4 cycles before that RLAST to 8
+cycles after it. The ring becomes full when the last commit shows, 4 cycles
+after the RLAST, and the test checks that ``first_fill_done`` rises in the
+cycle after the later of that commit and the fall. Then 4 channels (2 in
+the small build) each run 13 jobs whose wait ends after 1 to 1500 cycles,
+or once the consumer has taken a burst's worth of lines, one, two, three or
+five rings' worth (with the line buffer), or the whole program. A wait that
+ends with the last line must see the fill complete in the next cycle. In
+``random`` 30% of the jobs draw a decode wait of up to 2000 cycles or up
+to the whole program.
 
 ``list_overflow`` holds the reserve with a first fill of another channel,
 because RUN can no longer hold every ID, and ``worst_bank_run`` adds one

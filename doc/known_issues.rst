@@ -328,6 +328,15 @@ Verification
   exact. No other fetch unit test reaches the case: each of them passes on
   the RTL that still asked for bursts after a complete first fill, with and
   without assertions.
+* The fetch checker's rule that a channel in its decode wait keeps asking
+  for bursts starts its count again in every cycle in which an AR waits for
+  ARREADY, because the queue can then hide a grant of the channel. In
+  ``fetch_random``, where ARREADY is low at random, a stall is therefore
+  caught only when it outlasts a run of cycles with ARREADY high.
+  ``fetch_fill_decode_wait`` keeps ARREADY high, where every cycle counts.
+  The fetch unit tests drive ``decode_wait`` themselves, so they do not
+  check that ``sgi_chan`` raises it in PREP exactly while the interpreter
+  is not ready.
 * The gate-level cores are faulted on their capture logic only, because the
   testbench's wrapper model shifts the chains (Top-level verification,
   Sites that are not modelled). ``make test`` runs 30 detected faults of
