@@ -203,14 +203,14 @@ described below the table.
 =========================================== ======================== =========
 Figure                                      Value                    Target
 =========================================== ======================== =========
-Cells                                       756,433                  ``synth``
-Cell area                                   121,548 um2, 46% in      ``synth``
+Cells                                       755,540                  ``synth``
+Cell area                                   121,549 um2, 46% in      ``synth``
                                             registers
 Flip-flops                                  174,240                  ``synth``
 RAM macros (``fakeram_256x128``)            4                        ``synth``
 RAM macros (``fakeram7_256x32``)            4                        ``synth``
-Worst setup slack, synthesis estimate       +1.9 ps                  ``synth``
-Worst setup slack, path report              −41.8 ps (missed)        ``synth``
+Worst setup slack, synthesis estimate       +2.7 ps                  ``synth``
+Worst setup slack, path report              −110.8 ps (missed)       ``synth``
 =========================================== ======================== =========
 
 The path report estimates wires from the area. The estimate counts the
@@ -219,30 +219,33 @@ wrapper outputs, which must leave within 625 ps of the ``clk_i`` edge, are
 its worst paths. Its worst paths, and the worst endpoint of the path
 report, are these:
 
-=========== ==================================== ========================================= ========= =========
-Report      Start                                End                                       Slack     Target
-=========== ==================================== ========================================= ========= =========
-Estimate    ``u_wport.wpi_q[26]`` of channel 5  ``wpi_o[186]``                            +1.9 ps   ``synth``
-Estimate    ``u_faillog.error_q``                ``u_faillog.reserved_q[31]``              +24.2 ps  ``synth``
-Estimate    ``paddr_i[2]``                       ``u_regs.prdata_q[15]``                   +42.4 ps  ``synth``
-Path report ``u_interp.cfg_q[11]`` of channel    ``u_interp.u_issue.product_q[29]`` of the −41.8 ps  ``synth``
-            11                                   same channel
-=========== ==================================== ========================================= ========= =========
+=========== ================================== ================================================= ========= =========
+Report      Start                              End                                               Slack     Target
+=========== ================================== ================================================= ========= =========
+Estimate    ``u_wport.wpi_q[31]`` of channel 0 ``wpi_o[31]``                                     +2.7 ps   ``synth``
+Estimate    ``u_interp.u_intake.cursor_q[6]``  ``u_interp.u_issue.u_out.u_step_fifo.count_q[3]`` +16.4 ps  ``synth``
+            of channel 0                       of the same channel
+Estimate    ``paddr_i[2]``                     ``u_regs.prdata_q[17]``                           +42.2 ps  ``synth``
+Path report ``u_interp.u_intake.cursor_q[6]``  ``u_interp.u_issue.u_out.run_q[5]``               −110.8 ps ``synth``
+            of channel 9                       of the same channel
+=========== ================================== ================================================= ========= =========
 
-The fail log path runs from its error flag through the ring count into the
-reserved count. The register path is the address decode of an APB read
-into the read data register, and the path report endpoint is the multiply
-of a SHIFT's count by the port width. The margins are small, and they have moved by tens of picoseconds
+The second path runs from the interpreter's cursor into the count of its
+step queue. The register path is the address decode of an APB read into
+the read data register, and the path report endpoint is the count of
+PATTERN marks that the interpreter's output stage holds back. The margins are small, and they have moved by tens of picoseconds
 between runs when unrelated RTL changed, so run ``make synth`` after every
 change of the RTL.
 
-The multiply of channel 11 misses the clock by 41.8 ps in the path report,
-on RTL of the interpreter that gave +21.3 ps on the same multiply of
-channel 1 before the burst request of the fetch path changed. The
-synthesis is repeatable: a second run from an empty folder gave the same
-cells and slacks. Only this endpoint is negative. The channel block, which
-holds the same interpreter, meets the clock after routing at both corners
-(`Layout blocks`_). The known issues list the miss.
+The path report misses the clock by up to 110.8 ps on 45 endpoints of
+channel 9, the count of held PATTERN marks, fed from the cursor. The
+interpreter's RTL is the one that gave +21.3 ps before the fetch path's
+first fill changed, and the full build is synthesized flat, so each of the
+sixteen channels is mapped on its own. The synthesis is repeatable: a
+second run of the same RTL from an empty folder gave the same cells and
+slacks. The channel block, which holds the same interpreter, meets the
+clock after routing at both corners (`Layout blocks`_). The known issues
+list the miss.
 
 Synthesis maps a plain add to a ripple chain, which takes about 2 ns for 32
 bits at WC. Adds that follow a late select are therefore restructured in the
@@ -276,46 +279,46 @@ Layout blocks
 
 The figures below are of one ``make pnr`` run on 8 threads (``JOBS=8``),
 while tests used the machine as well. The whole run, with the synthesis and
-equivalence check of each block, took about 6 min of wall time. The layout
+equivalence check of each block, took about 8 min of wall time. The layout
 times depend on the load of the machine.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
 =========================================== ============ ============ ============ =========
-Cells after synthesis                       116,430      59,838       34,779       ``pnr``
-Worst setup slack after synthesis,          +30.4 ps     +174.6 ps    +7.2 ps       ``pnr``
+Cells after synthesis                       116,469      59,844       34,942       ``pnr``
+Worst setup slack after synthesis,          +33.7 ps     +259.7 ps    +23.2 ps      ``pnr``
 estimate
-Worst setup slack after synthesis, path     +121.0 ps    +380.8 ps    +162.1 ps     ``pnr``
+Worst setup slack after synthesis, path     +148.1 ps    +505.3 ps    +115.5 ps     ``pnr``
 report
-Standard cells placed (no fill)             162,396      97,270       51,297       ``pnr``
-Standard cell area                          21,245 um2   11,477 um2   6,680 um2    ``pnr``
+Standard cells placed (no fill)             162,952      95,785       51,190       ``pnr``
+Standard cell area                          21,314 um2   11,289 um2   6,670 um2    ``pnr``
 RAM macros placed (``fakeram_256x128``)     0            4            0            ``pnr``
 RAM macros placed (``fakeram7_256x32``)     0            4            0            ``pnr``
 Macro area                                  0            7,022 um2    0            ``pnr``
 Cells inside a macro halo                   0            0            0            ``pnr``
-Utilization                                 47.9%        47.6%        49.7%        ``pnr``
+Utilization                                 48.0%        47.1%        49.6%        ``pnr``
 Nets of two or more pins left unrouted      0            0            0            ``pnr``
 Router DRC violations                       0            0            0            ``pnr``
 Endpoints without a setup or hold check     0            0            0            ``pnr``
 (not tied to a constant)
-Worst setup slack (WC)                      +103.2 ps    +824.3 ps    +173.4 ps    ``pnr``
-Worst hold slack (WC)                       +69.7 ps     +69.2 ps     +41.9 ps     ``pnr``
-Worst setup slack (BC)                      +308.6 ps    +1315.3 ps   +346.1 ps    ``pnr``
-Worst hold slack (BC)                       +15.8 ps     +7.6 ps      +15.4 ps     ``pnr``
+Worst setup slack (WC)                      +86.6 ps     +799.1 ps    +185.1 ps    ``pnr``
+Worst hold slack (WC)                       +58.1 ps     +42.9 ps     +43.7 ps     ``pnr``
+Worst setup slack (BC)                      +296.2 ps    +1339.7 ps   +348.9 ps    ``pnr``
+Worst hold slack (BC)                       +16.0 ps     +7.9 ps      +11.0 ps     ``pnr``
 Total negative setup and hold slack (WC)    0            0            0            ``pnr``
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     95 s         75 s         86 s         ``pnr``
+Layout time, flow alone                     123 s        82 s         147 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written
 for BC, where the worst setup and hold slacks of every block are positive.
 
 The worst hold path of the fetch block at BC ends at a write input of a
-RAM macro. The channel's synthesis estimate is +7.2 ps, on the path from the
-interpreter's cursor into the count of its line buffer, and its path report
-is +162.1 ps, from the ``verify_start_i`` port into the count of held
+RAM macro. The channel's synthesis estimate is +23.2 ps, on the path from the
+interpreter's cursor into the line index of its intake, and its path report
+is +115.5 ps, from the ``fetch_status_i`` port into the count of held
 boundaries of the interpreter's output stage. After routing both meet the
 clock at both corners.
 

@@ -601,3 +601,25 @@ whose checker finds the first fills not done. Neither fault removes the
 first fill flag from the request. Leaving it out gives the RTL before the
 change, on which ``fetch_filled_decode_ahead`` and
 ``fetch_small_filled_decode_ahead`` fail with and without assertions.
+
+The thirteenth draw (seed ``sweetgum-13``, rows M114 and M115) was made on
+the lines that keep the first fill open until the decode ahead is ready,
+with ``--since e98e907`` over ``sgi_prefetch_chan`` and ``sgi_chan``. Each
+file has one such line, one of control and one of data, so the draw of two
+took both.
+
+===== ====================== ===== ================================= =========================
+Row   Unit                   Line  Change                            Test
+===== ====================== ===== ================================= =========================
+M114  ``sgi_chan``           192   decode wait raised once the       ``top_random_programs``
+                                   interpreter is ready
+M115  ``sgi_prefetch_chan``  340   first fill done whenever the      ``fetch_random``
+                                   decode wait is low
+===== ====================== ===== ================================= =========================
+
+Both were run with ``run_mutants.py --id``. M114 is killed by the cycle
+watchdog of ``top_random_programs``, because a job whose interpreter is
+ready before its fill ends never leaves PREP, and M115 by the fetch
+checker, which sees a first fill done without a job. Leaving the decode
+wait out of the first fill is caught by ``fetch_fill_decode_wait`` and by
+``top_fill_decode_beyond``.

@@ -190,10 +190,10 @@ the make target named with it.
 | Gate-level core faults, every fault kyupy detects, bit mode, the compressed core among them | 4240 of 4240 report the failing patterns, shift positions and lanes that kyupy predicts, on the RTL of release 1.5 | every detected fault | `make faults` |
 | Logic BIST fault coverage of the gate-level cores, core-mode block of 256 patterns | `sgi_core_alu` 99.6% (1,239 of 1,244 faults), `sgi_core_crc` 88.4% (610 of 690), `sgi_core_mac` 100% (1,120 of 1,120), `sgi_core_comp` 98.6% (2,180 of 2,210); every signature at the top level as the independent generator predicts, on the release 1.6 RTL before its interpreter and port engine were split into submodules | every fault as predicted | `make lbist-faults` |
 | Read protocol models (the message model and the pipeline model, with the read-ID reserve, the commit after the last beat's RAM write and the stop at an uncorrectable line) | no error in either model, 2,376,996 and 851,004 states | no error | `make model` |
-| Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 756,433 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +1.9 ps in the estimate; **missed** in the path report by 41.8 ps, on the multiply of a SHIFT's count by the port width in channel 11 (see the known issues) | no negative slack | `make synth` |
-| Layout of the small top (`top`: two channels of four lanes), both corners | 162,396 cells, 21,245 um2, 47.9% utilization, no macro; worst setup +103.2 ps (WC), worst hold +15.8 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of the fetch path at full size (`fetch`), both corners | 97,270 cells, 11,477 um2, 47.6% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +824.3 ps (WC), worst hold +7.6 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
-| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 51,297 cells, 6,680 um2, 49.7% utilization, no macro; worst setup +173.4 ps (WC), worst hold +15.4 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Synthesis of the full build at 3125 ps, slow corner, with 80 ps setup uncertainty and the port delays, drives and loads of the SDC | 755,540 cells, 8 RAM macros (4 data, 4 check-bit); worst slack +2.7 ps in the estimate; **missed** in the path report by 110.8 ps, on the interpreter's count of held PATTERN marks in channel 9 (see the known issues) | no negative slack | `make synth` |
+| Layout of the small top (`top`: two channels of four lanes), both corners | 162,952 cells, 21,314 um2, 48.0% utilization, no macro; worst setup +86.6 ps (WC), worst hold +16.0 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of the fetch path at full size (`fetch`), both corners | 95,785 cells, 11,289 um2, 47.1% utilization, 8 RAM macros (4 data, 4 check-bit) placed with their halos and on the power grid; worst setup +799.1 ps (WC), worst hold +7.9 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
+| Layout of one full-size channel (`chan`: channel 5, 32 lanes), both corners | 51,190 cells, 6,670 um2, 49.6% utilization, no macro; worst setup +185.1 ps (WC), worst hold +11.0 ps (BC); every net routed, no router DRC violation, every endpoint not tied to a constant timed at min and max; routed netlist equivalent to the RTL | no negative slack, equivalent | `make pnr` |
 | Synthesized netlists from unknown state | every control output known in reset and after it, in the full build and in each layout block, the fetch path's ECC pulses and event flags among them; `main_path` passes on the full build's netlist | known, passes | `make gate` |
 
 The gate-level core fault figure (`make faults`) and the deliberate
@@ -210,7 +210,7 @@ At about 760,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. `make synth` took
-about 2 minutes and `make pnr` about 6 minutes on 8 threads beside
+about 2 minutes and `make pnr` about 8 minutes on 8 threads beside
 other jobs, and `make gate` then passed on the netlists
 that `make synth` and `make pnr` leave. Every port of each block has a
 minimum and a maximum delay, a drive and a load, and the WRCK loop budget
