@@ -24,18 +24,21 @@ Every figure of the requirements is met by the figures in the README, each
 measured by the make target named with it, except one.
 
 * ``make synth`` misses 3125 ps in the path report of the full build by
-  41.8 ps, from ``u_interp.cfg_q[11]`` to ``u_interp.u_issue.product_q[29]``
-  of channel 11, the multiply of a SHIFT's count by the port width. The
-  estimate of the same run meets the clock by +1.9 ps, and no other
-  endpoint of the path report is negative. The interpreter's RTL is the
-  same as in the run that gave +21.3 ps on this multiply. The one change
-  of RTL since then is the fetch path's burst request, and synthesis of the
-  flat full build then chose another structure for one of the sixteen
-  copies of the multiply. The run is repeatable: a second run from an empty
-  folder gave the same cells and slacks. The routed channel block, which
-  holds the same interpreter, meets the clock at both corners (``make
-  pnr``). The multiply was left as it is, because this release changes
-  only the burst request.
+  110.8 ps, from ``u_interp.u_intake.cursor_q[6]`` to
+  ``u_interp.u_issue.u_out.run_q[5]`` of channel 9, the count of PATTERN
+  marks that the output stage holds back. The estimate of the same run
+  meets the clock by +2.7 ps. The interpreter's RTL is the one that gave
+  +21.3 ps in the path report before the first fill changed, and only the
+  fetch path and the fetch control changed since. The full build is
+  synthesized flat, so each of the sixteen channels is mapped on its own,
+  and a small change elsewhere moved the worst copy. Two designs were
+  synthesized: with the request change alone the path report missed by
+  41.8 ps, on the multiply of a SHIFT's count by the port width in channel
+  11, and with the decode wait added it misses by 110.8 ps. Each run is
+  repeatable from an empty folder. The routed channel block, which holds
+  the same interpreter, meets the clock at both corners (``make pnr``).
+  The interpreter was left as it is, because this release changes only the
+  first fill.
 
 Features not built yet
 ======================
@@ -193,7 +196,7 @@ Design
   every run. Only PREP and ARMED read it.
 * After a pass of a program of no words ends, the fetch path's first-fill
   flag can rise in IDLE and stay until the next start. It is read only in
-  PREP, where the interpreter's ready is still clear, so it has no effect.
+  PREP and ARMED, and the job's start clears it, so it has no effect.
   This was found by reading the RTL, and no test checks it.
 
 Verification
@@ -716,12 +719,23 @@ These points are left open by the program CRC check of release 1.3.
   then falls on the edge of the RAM write and the model reads the ring
   RAM without latency.
 * Counterexample 5 of the read protocol models, a dispatch with a fill
-  burst outstanding, is kept out of the RTL by its first-fill condition.
-  The assertion ``filled_no_request_a`` of ``sgi_prefetch_chan`` checks in
-  every simulation that a channel asks for no burst between a complete
-  first fill and RUN, but no directed test aims at the case of the
-  counterexample, a fill that ends one line of credit short of the next
-  burst, and no proof covers it.
+  burst outstanding, is kept out of the RTL by the burst request, which in
+  the fill class reads the first-fill flag. The assertion
+  ``filled_no_request_a`` of ``sgi_prefetch_chan`` checks in every
+  simulation that a channel asks for no burst between a complete first
+  fill and RUN. The tests ``top_fill_hold_prep``, ``top_fill_hold_armed``
+  and ``fetch_filled_decode_ahead`` aim at a decode that frees ring space
+  in PREP and ARMED, but none aims at the counterexample's own case, a
+  fill that ends one line of credit short of the next burst, and no proof
+  covers the rule.
+* The top-level checks of the first-fill rule see only the ports and
+  STATUS. For a queued job, a burst asked for in PREP after the first fill
+  is complete that also returns before the dispatch is seen only by
+  ``filled_no_request_a``. The tests read STATUS every 4 to 8 cycles, so
+  the first few cycles of ARMED before the first read that shows it go
+  unchecked for ARs. In the small build the request shows at the ports only
+  with reads answered within a few cycles, so ``top_small_fill_hold_prep``
+  answers its reads after 2 cycles.
 
 Ring ECC
 --------
