@@ -82,7 +82,8 @@ one cycle later, so a channel can issue one burst every three cycles. With
 ARREADY high, the first AR of a job is on the bus 4 cycles after the start
 cycle. A channel asks for a burst only when all of these hold:
 
-* its job has started and the channel is in PREP, ARMED, VERIFY or RUN;
+* its job has started and the channel is in VERIFY or RUN, or in PREP or
+  ARMED while ``first_fill_done`` is low;
 * its credit, the unallocated ring space, covers the burst;
 * its in-order list has a free entry;
 * none of its discarded slots is still outstanding.
@@ -102,8 +103,10 @@ than FILL_SLOTS, and however busy RUN is, a fill or a pass always finds the
 reserve's IDs returning to it. A grant takes the lowest free ID of its pool
 at once, and the AR waits in a two-entry queue for ARREADY. A request that
 waits there already owns its slot, so a job exit reaches it like any burst
-in flight. A burst keeps the pool it was granted from until its RLAST, even
-if its channel moves from ARMED to RUN in between.
+in flight. A burst keeps the pool it was granted from until its RLAST.
+Every burst granted in PREP has returned before ``first_fill_done`` rises,
+and none is granted after it, so no reserved ID is still held when the
+channel enters RUN.
 
 ======================= =================================================
 Slot field              Use
