@@ -6,6 +6,7 @@
 `include "sgi_tests_selftest_causes.svh"
 `include "sgi_tests_lbist.svh"
 `include "sgi_tests_exits.svh"
+`include "sgi_tests_fill_decode.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -116,6 +117,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "periodic_abort", "crc_entry_exit", "lbist_window_sweep": begin
       sgi_test_exits test = new(env, name);
+      return test;
+    end
+    "fill_decode_beyond", "fill_decode_timed": begin
+      sgi_test_fill_decode test = new(env, name);
       return test;
     end
     default: begin
