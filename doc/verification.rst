@@ -500,6 +500,44 @@ hold_shapes         The same timing with programs drawn in the form of the
                     ``hold_random``. On the RTL of the earlier release hold
                     28 and 23 of the small-build jobs and 10 and 11 of the
                     full-build jobs of seeds 1 and 2 failed.
+fill_decode_beyond  Queued jobs whose first timed step lies beyond the lines
+                    of one ring, behind SELECT 0 words over 64, 70, 100, 150
+                    or 300 lines (8, 9, 12, 19 or 38 in the small build,
+                    ``top_small_fill_decode_beyond``), the first of them
+                    ending exactly at the ring's end. The first step is a
+                    CAPTURE, an IDLE, a POLL or a SHIFT with streamed stimulus
+                    and expected data in bit mode, with or without a PATTERN
+                    in front, and is followed by a long IDLE, 20 lines (6 in
+                    the small build) of SELECT 0 words and a CAPTURE, or ends
+                    a program of 130 lines (17). Reads are answered in 40
+                    cycles or in 100 to 300, and the quiesce acknowledge comes
+                    1 to 8 or 600 cycles after its request (24 jobs). The
+                    small build answers the fast reads in 2 cycles, so that
+                    its ring of eight lines can complete a first fill ahead of
+                    the decode. Each job must end as the reference model
+                    predicts, DONE with its verdict, signature and fail
+                    records, begin its first step at START_STAMP + 4, and have
+                    every burst it asked for before the dispatch back, last
+                    beat included, before the dispatch cycle. A job still
+                    running after a cycle limit fails and is aborted. On the
+                    RTL whose first fill could complete before the decode had
+                    queued the first step, 5 of the full-build jobs and 4 of
+                    the small-build jobs stayed in PREP, and with small-build
+                    reads of 3 or 4 cycles none did. On the RTL before that,
+                    which asked for bursts after a complete first fill, the
+                    assertion ``filled_no_request_a`` failed in both builds.
+                    With assertions left out, 2 full-build jobs had a burst
+                    still outstanding at the dispatch, and the small build
+                    passed.
+fill_decode_timed   The same jobs as timed jobs, with START_TIME and PREP_LEAD
+                    a quarter above the longer of the quiesce acknowledge and
+                    an estimate of the fill, four cycles a line or a ring per
+                    read latency (``top_small_fill_decode_timed`` in the small
+                    build). Each job must also dispatch with START_STAMP equal
+                    to START_TIME. On the RTL whose first fill could complete
+                    early, 9 of the full-build jobs and 4 of the small-build
+                    jobs ended MISSED with START_MISSED. On the RTL before
+                    that, with assertions left out, every job passed.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at
