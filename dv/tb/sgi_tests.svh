@@ -7,6 +7,7 @@
 `include "sgi_tests_lbist.svh"
 `include "sgi_tests_exits.svh"
 `include "sgi_tests_first_fill.svh"
+`include "sgi_tests_fill_decode.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -121,6 +122,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "fill_hold_prep", "fill_hold_armed": begin
       sgi_test_first_fill test = new(env, name);
+      return test;
+    end
+    "fill_decode_beyond", "fill_decode_timed": begin
+      sgi_test_fill_decode test = new(env, name);
       return test;
     end
     default: begin
