@@ -736,6 +736,14 @@ These points are left open by the program CRC check of release 1.3.
   unchecked for ARs. In the small build the request shows at the ports only
   with reads answered within a few cycles, so ``top_small_fill_hold_prep``
   answers its reads after 2 cycles.
+* ``top_fill_decode_beyond`` and its timed and small-build forms check the
+  bursts from the addresses that memory accepted, so a burst asked for
+  before the dispatch but accepted after it is not checked. Their memory
+  with latencies of 100 to 300 cycles accepts an address in 80% of cycles.
+  On the RTL whose first fill ended on a full ring ahead of the decode, the
+  small-build jobs stayed in PREP only with reads answered in 1 or 2
+  cycles, so the small-build forms answer their fast reads after 2 cycles
+  and would miss such a hang at other latencies.
 
 Ring ECC
 --------
