@@ -111,6 +111,34 @@ Each model also checks the protocol it sees:
   isolate request and its acknowledge were both high in the cycle before,
   and every output is low in reset.
 
+At the end of every test the environment checks the program reads against
+the dispatches (``dv/tb/sgi_fill_check.svh``). It learns each dispatch cycle
+from the START_STAMP reads of the test, and sees ARMED in the STATUS reads
+that show it. No port shows the entry into ARMED, which waits for the first
+fill and the decode after WRSTN is released in PREP, so a channel is seen in
+ARMED only in the cycles in which a test reads its STATUS. The check holds
+these rules:
+
+* every AR of a channel that is on the bus up to a dispatch cycle of that
+  channel has returned its last beat before that cycle, so no channel enters
+  RUN holding a read ID of the reserve;
+* an AR that starts a program again comes only after every earlier read of
+  its channel has returned, discarded reads included;
+* from a STATUS read that shows ARMED to the dispatch, no AR of the channel
+  is issued, and none issued before the read is still outstanding at it.
+  The read counts only when WRSTN stays released from it to the dispatch, so
+  that both belong to one job, which leaves self-test jobs out.
+
+An AR belongs to the channel whose armed program holds its lines. Where the
+programs of several channels hold them, as when two channels run one image
+at one address, a channel whose job has posted its outcome is dropped. Each
+channel reads its program in order from its first line, and a job without
+CRC_EN or PERIODIC starts it once, so a channel is then kept only if the AR
+continues its last read, may start its program, or follows a read that may
+have been its own. An AR that is still undecided, or that lies in no armed
+program, is counted and left out of the check. A ``RESULT`` line of each
+test gives the bursts checked and these counts.
+
 A cycle watchdog ends every test. A test prints ``TEST PASSED`` only when it
 found no error and every check that it promises has run.
 

@@ -42,11 +42,15 @@ typedef struct {
   int        burst;
 } tb_rbeat_t;
 
+// One AR: accepted in cycle, first valid on the bus in issue, RLAST taken in last_beat (-1
+// until then)
 typedef struct {
   longint    cycle;
   bit [39:0] addr;
   int        len;
   int        id;
+  longint    issue;
+  longint    last_beat;
 } tb_ar_t;
 
 class sgi_axi_mem;
@@ -103,6 +107,7 @@ class sgi_axi_mem;
   // Previous cycle, for stability checks
   bit                        prev_ar_wait;
   bit                [ 60:0] prev_ar;
+  longint                    ar_issue;
   bit                        prev_aw_wait;
   bit                [ 60:0] prev_aw;
   bit                        prev_w_wait;
@@ -188,7 +193,7 @@ class sgi_axi_mem;
     if (prev_ar_wait) begin
       if (vif.arvalid !== 1'b1) sgi_report::fail(name, "ARVALID dropped before ARREADY");
       else if (fields !== prev_ar) sgi_report::fail(name, "AR fields changed before ARREADY");
-    end
+    end else if (vif.arvalid === 1'b1) ar_issue = n;
     prev_ar_wait = vif.arvalid === 1'b1 && vif.arready !== 1'b1;
     prev_ar = fields;
     if (vif.arvalid === 1'bx) sgi_report::fail(name, "ARVALID unknown");
@@ -219,7 +224,7 @@ class sgi_axi_mem;
         end
       end
       rd_pending.push_back(burst);
-      ar_log.push_back('{n, burst.addr, burst.len, burst.id});
+      ar_log.push_back('{n, burst.addr, burst.len, burst.id, ar_issue, -1});
       if (rd_pending.size() > outstanding_rd_max) outstanding_rd_max = rd_pending.size();
     end
   endfunction
@@ -264,6 +269,7 @@ class sgi_axi_mem;
         burst.beat++;
         rd_current_valid = 0;
         if (burst.beat > burst.len) begin
+          ar_log[burst.index].last_beat = n;
           foreach (rd_pending[i]) begin
             if (rd_pending[i] == burst) begin
               rd_pending.delete(i);

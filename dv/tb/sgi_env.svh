@@ -47,6 +47,7 @@ class sgi_env;
     mem = new(axi_vif);
     replayer = new(this);
     coverage = new();
+    sgi_fill_check::env = this;
     foreach (last_post[c]) last_post[c] = -1;
     void'($value$plusargs("DEBUG_CYCLES=%d", debug_cycles));
   endfunction
@@ -234,6 +235,7 @@ class sgi_env;
   // Reset: assert mid-cycle, release mid-cycle
   task reset_block(int cycles);
     @(negedge apb_vif.clk);
+    sgi_fill_check::note_reset(now_cycle());
     rst_low = 1;
     log_rptr_written = 0;
     reset_from_cycle = now_cycle();
@@ -281,12 +283,14 @@ class sgi_env;
     apb.transfer(1'b0, addr, 0, 4'h0, data, err, last);
     sgi_report::check(err == expect_err, "apb", $sformatf(
                       "read %h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+    if (!err) sgi_fill_check::note_read(addr, data, last - 1);
   endtask
 
   task automatic read_at(bit [12:0] addr, output bit [31:0] data, output longint last);
     bit err;
     apb.transfer(1'b0, addr, 0, 4'h0, data, err, last);
     sgi_report::check(!err, "apb", $sformatf("read %h refused", addr));
+    if (!err) sgi_fill_check::note_read(addr, data, last - 1);
   endtask
 
   task automatic expect_reg(bit [12:0] addr, bit [31:0] expected, string what);
@@ -366,6 +370,7 @@ class sgi_env;
     job.wrapper_at_start = agent[c].wrapper.clone();
     job.log_rptr_at_arm = log_rptr_written;
     agent[c].relaxed = 0;
+    sgi_fill_check::note_job(job);
   endfunction
 
   task automatic start_job(sgi_job job);

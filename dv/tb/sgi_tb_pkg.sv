@@ -17,6 +17,7 @@ package sgi_tb_pkg;
   `include "sgi_budget_top.svh"
   `include "sgi_replay.svh"
   `include "sgi_coverage.svh"
+  `include "sgi_fill_check.svh"
   `include "sgi_env.svh"
   `include "sgi_test_base.svh"
   `include "sgi_tests_regs.svh"

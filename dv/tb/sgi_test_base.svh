@@ -51,6 +51,7 @@ class sgi_test_base;
       $display("RESULT %s: first strobe at START_STAMP + %0d to + %0d over %0d jobs (target + 4)",
                name, low, high, start_offsets.size());
     end
+    sgi_fill_check::check(name);
     if (env.worst_abort_latency >= 0) begin
       $display("RESULT %s: worst abort latency %0d cycles (requirement 64)", name,
                env.worst_abort_latency);
