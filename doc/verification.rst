@@ -137,7 +137,8 @@ CRC_EN or PERIODIC starts it once, so a channel is then kept only if the AR
 continues its last read, may start its program, or follows a read that may
 have been its own. An AR that is still undecided, or that lies in no armed
 program, is counted and left out of the check. A ``RESULT`` line of each
-test gives the bursts checked and these counts.
+test gives the bursts checked and these counts. In the top-level list only
+``fill_random``, which runs some jobs on another job's image, has such ARs.
 
 A cycle watchdog ends every test. A test prints ``TEST PASSED`` only when it
 found no error and every check that it promises has run.
@@ -528,6 +529,36 @@ hold_shapes         The same timing with programs drawn in the form of the
                     ``hold_random``. On the RTL of the earlier release hold
                     28 and 23 of the small-build jobs and 10 and 11 of the
                     full-build jobs of seeds 1 and 2 failed.
+fill_random         Scan programs of the generator in every resolution,
+                    longer than the ring. In front of the first generated
+                    PATTERN each program has an IDLE and a run of one to
+                    four PATTERNs that holds 384 to 768 SELECT, PORT and
+                    DCMP words (160 to 320 in the small build) and no step,
+                    and half of the generated patterns begin with an IDLE
+                    and such words, MASKs among them, within START_LEVEL.
+                    Each added word sets again what is already set, so the
+                    generator's signatures hold. Three rounds of two to five
+                    jobs (eight rounds of two in the small build) alternate
+                    between a fast memory, with latencies of 2 to 60 cycles
+                    (2 to 6 in the small build) that fill the ring while the
+                    decode still runs through the untimed words, and a slow
+                    one of 40 to 400 cycles, with ARREADY and R gaps drawn.
+                    Queued jobs mostly get their quiesce acknowledge while
+                    the decode runs, some after up to 1,500 cycles (300 in
+                    the small build). Timed jobs, most of them in the fast
+                    rounds, get a PREP_LEAD above the round's fill time and
+                    wait in ARMED while the test reads their STATUS every 4
+                    to 40 cycles. In half of the slow rounds the second job
+                    runs the first job's image at its address. Every job
+                    must end as the reference model predicts, a timed job
+                    with START_STAMP equal to START_TIME, and the read check
+                    of the environment must hold. Also run with seed 2 and
+                    in the small build (``top_small_fill_random``). On the
+                    RTL that still asked for bursts after a complete first
+                    fill, built with SGI_NO_SVA, both seeds of both builds
+                    failed on the read check alone, on four channels in each
+                    full-build seed and on both channels in each small-build
+                    seed.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at

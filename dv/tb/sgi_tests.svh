@@ -6,6 +6,7 @@
 `include "sgi_tests_selftest_causes.svh"
 `include "sgi_tests_lbist.svh"
 `include "sgi_tests_exits.svh"
+`include "sgi_tests_fill_random.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -116,6 +117,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "periodic_abort", "crc_entry_exit", "lbist_window_sweep": begin
       sgi_test_exits test = new(env, name);
+      return test;
+    end
+    "fill_random": begin
+      sgi_test_fill_random test = new(env, name);
       return test;
     end
     default: begin
