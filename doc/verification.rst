@@ -111,6 +111,35 @@ Each model also checks the protocol it sees:
   isolate request and its acknowledge were both high in the cycle before,
   and every output is low in reset.
 
+At the end of every test the environment checks the program reads against
+the dispatches (``dv/tb/sgi_fill_check.svh``). It learns each dispatch cycle
+from the START_STAMP reads of the test, and sees ARMED in the STATUS reads
+that show it. No port shows the entry into ARMED, which waits for the first
+fill and the decode after WRSTN is released in PREP, so a channel is seen in
+ARMED only in the cycles in which a test reads its STATUS. The check holds
+these rules:
+
+* every AR of a channel that is on the bus up to a dispatch cycle of that
+  channel has returned its last beat before that cycle, so no channel enters
+  RUN holding a read ID of the reserve;
+* an AR that starts a program again comes only after every earlier read of
+  its channel has returned, discarded reads included;
+* from a STATUS read that shows ARMED to the dispatch, no AR of the channel
+  is issued, and none issued before the read is still outstanding at it.
+  The read counts only when WRSTN stays released from it to the dispatch, so
+  that both belong to one job, which leaves self-test jobs out.
+
+An AR belongs to the channel whose armed program holds its lines. Where the
+programs of several channels hold them, as when two channels run one image
+at one address, a channel whose job has posted its outcome is dropped. Each
+channel reads its program in order from its first line, and a job without
+CRC_EN or PERIODIC starts it once, so a channel is then kept only if the AR
+continues its last read, may start its program, or follows a read that may
+have been its own. An AR that is still undecided, or that lies in no armed
+program, is counted and left out of the check. A ``RESULT`` line of each
+test gives the bursts checked and these counts. In the top-level list only
+``fill_random``, which runs some jobs on another job's image, has such ARs.
+
 A cycle watchdog ends every test. A test prints ``TEST PASSED`` only when it
 found no error and every check that it promises has run.
 
@@ -576,6 +605,36 @@ fill_decode_timed   The same jobs as timed jobs, with START_TIME and PREP_LEAD
                     early, 9 of the full-build jobs and 4 of the small-build
                     jobs ended MISSED with START_MISSED. On the RTL before
                     that, with assertions left out, every job passed.
+fill_random         Scan programs of the generator in every resolution,
+                    longer than the ring. In front of the first generated
+                    PATTERN each program has an IDLE and a run of one to
+                    four PATTERNs that holds 384 to 768 SELECT, PORT and
+                    DCMP words (160 to 320 in the small build) and no step,
+                    and half of the generated patterns begin with an IDLE
+                    and such words, MASKs among them, within START_LEVEL.
+                    Each added word sets again what is already set, so the
+                    generator's signatures hold. Three rounds of two to five
+                    jobs (eight rounds of two in the small build) alternate
+                    between a fast memory, with latencies of 2 to 60 cycles
+                    (2 to 6 in the small build) that fill the ring while the
+                    decode still runs through the untimed words, and a slow
+                    one of 40 to 400 cycles, with ARREADY and R gaps drawn.
+                    Queued jobs mostly get their quiesce acknowledge while
+                    the decode runs, some after up to 1,500 cycles (300 in
+                    the small build). Timed jobs, most of them in the fast
+                    rounds, get a PREP_LEAD above the round's fill time and
+                    wait in ARMED while the test reads their STATUS every 4
+                    to 40 cycles. In half of the slow rounds the second job
+                    runs the first job's image at its address. Every job
+                    must end as the reference model predicts, a timed job
+                    with START_STAMP equal to START_TIME, and the read check
+                    of the environment must hold. Also run with seed 2 and
+                    in the small build (``top_small_fill_random``). On the
+                    RTL that still asked for bursts after a complete first
+                    fill, built with SGI_NO_SVA, both seeds of both builds
+                    failed on the read check alone, on four channels in each
+                    full-build seed and on both channels in each small-build
+                    seed.
 dcmp_follow         Capture-follow over a WRCK CAPTURE, an LOC and an LOS
                     capture at D = 2 and D = 16: ``dcmp_o`` at LEVEL | FOLLOW
                     at each capture edge and OCC request, at the level at

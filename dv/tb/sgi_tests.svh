@@ -8,6 +8,7 @@
 `include "sgi_tests_exits.svh"
 `include "sgi_tests_first_fill.svh"
 `include "sgi_tests_fill_decode.svh"
+`include "sgi_tests_fill_random.svh"
 
 function automatic sgi_test_base make_test(sgi_env env, string name);
   env.coverage.attach(env);
@@ -126,6 +127,10 @@ function automatic sgi_test_base make_test(sgi_env env, string name);
     end
     "fill_decode_beyond", "fill_decode_timed": begin
       sgi_test_fill_decode test = new(env, name);
+      return test;
+    end
+    "fill_random": begin
+      sgi_test_fill_random test = new(env, name);
       return test;
     end
     default: begin
