@@ -2210,8 +2210,8 @@ fill a ring of 16 or more.
 Status
 ======
 
-Every top-level test passes (``make test TESTS='^top_'``). The logic BIST tests measured the figures below on the
-merged release 1.6 RTL (``make test TESTS='^top_(lbist|prpg)_'``):
+Every top-level test passes (``make test TESTS='^top_'``). The logic BIST tests measured the figures below
+(``make test TESTS='^top_(lbist|prpg)_'``):
 
 =========================== =================================================
 Figure                      Measured
@@ -2223,10 +2223,10 @@ Delivery beside LBIST       100% of the programmed shift cycles over 20,000
 Block length                (K + 1) × L × D + K × C exactly for all twelve
                             blocks of ``top_lbist_timing``, 6 cycles for the
                             shortest (K = 1, L = 1, D = 2)
-Collecting block under a    572 cycles of sequence plus 452 held cycles,
-600-cycle WREADY stall      HOLD_COUNT 452, all 120 DATA records logged
+Collecting block under a    572 cycles of sequence plus 451 held cycles,
+600-cycle WREADY stall      HOLD_COUNT 451, all 120 DATA records logged
                             (``top_lbist_collect_hold``)
-PRPG_LO and PRPG_HI pairs   331 pairs, 323 of them across a step of the high
+PRPG_LO and PRPG_HI pairs   333 pairs, 323 of them across a step of the high
                             half, each one state of the sequence
                             (``top_prpg_torn_read``)
 Abort inside a block        WRSTN low 1 cycle after the ABORT write

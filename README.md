@@ -173,16 +173,16 @@ the make target named with it.
 | Delivery of the eight channels of `top_delivery` beside four channels verifying long programs | 100%, no pause inside a pattern | at least 95% | `make test` (`top_crc_delivery`) |
 | Uncorrectable ring line in RUN to WRSTN asserted | 4 cycles after the line's RAM read, no shift period of that line at the pins | at most 64 cycles (abort latency) | `make test` (`top_ecc_double`) |
 | Single-bit errors in random stored lines of running jobs | pins, verdict, signature and fail log as without errors; every corrected line counted | corrected, counted | `make test` (`top_ecc_single`, `top_ecc_banks`) |
-| Two periodic weight-8 jobs under a budget of 10, one verifying a 525-line program each period | both ran at every START_TIME in 3 periods, the pass ending 1,402 to 1,804 cycles inside its bound | every occurrence runs | `make test` (`top_crc_budget`) |
-| First fill and pass beside twelve channels running above the bus rate | fill 559 cycles (bound 1,550), pass of 614 lines 3,372 cycles (bound 8,803); running channels held at most 12 read IDs | within the specification's bound | `make test` (`top_crc_reserve`) |
+| Two periodic weight-8 jobs under a budget of 10, one verifying a 562-line program each period | both ran at every START_TIME in 3 periods, the pass ending 1,493 to 1,750 cycles inside its bound | every occurrence runs | `make test` (`top_crc_budget`) |
+| First fill and pass beside twelve channels running above the bus rate | fill 666 cycles (bound 1,601), pass of 647 lines 3,629 cycles (bound 9,527); running channels held at most 12 read IDs | within the specification's bound | `make test` (`top_crc_reserve`) |
 | Start timing | first strobe at START_STAMP + 4 in every job and seed | fixed, T_START = 4 | `make test` (every `top_` test) |
 | Abort latency, ABORT write or timeout to WRSTN asserted | 1 cycle, worst seen | at most 64 cycles | `make test` |
-| Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 811 to 816 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
+| Repair data of four 4,096-bit registers collected together at 32 lanes and WRCK = clk/2, beside a failing bit-mode scan, with the log's write channel held back | every register in memory exactly as the engine model's, no DATA record lost; the collect hold held WRCK for 805 to 811 cycles per channel, equal to HOLD_COUNT | no record lost | `make test` (`top_bist_collect_load`) |
 | Delivery of the seven channels of `top_delivery` beside one channel running logic BIST blocks | 100% on each of the seven channels over 20,000 cycles, every shift cycle of the blocks on the eighth | at least 95% | `make test` (`top_lbist_delivery`) |
 | Length of LBIST blocks without COLLECT, WRCK and at-speed LOC captures, D = 2, 3, 4, 5, 7 and 16 | (K + 1) × L × D + K × C cycles exactly in every block, 6 cycles for the shortest (K = 1, L = 1, D = 2) with no gap | exactly the cycles of its sequence | `make test` (`top_lbist_timing`, `chanpath_lbist`) |
-| Collecting LBIST block under a 600-cycle WREADY stall | 572 cycles of sequence plus 452 held cycles, HOLD_COUNT 452, all 120 DATA records logged | no record lost, hold counted | `make test` (`top_lbist_collect_hold`) |
-| PRPG_LO then PRPG_HI read while the PRPG steps | 331 pairs, each one state of the PRPG sequence | one state per pair | `make test` (`top_prpg_torn_read`) |
-| Tests | 445 of the 445 tests of the list pass, among them the 54 unit and top-level tests of the logic BIST (27 at the top level, 8 of them on the gate-level cores), the 38 of the compare self-test, the 56 of the ring ECC and the 13 of the release holds | all | `make test` |
+| Collecting LBIST block under a 600-cycle WREADY stall | 572 cycles of sequence plus 451 held cycles, HOLD_COUNT 451, all 120 DATA records logged | no record lost, hold counted | `make test` (`top_lbist_collect_hold`) |
+| PRPG_LO then PRPG_HI read while the PRPG steps | 333 pairs, each one state of the PRPG sequence | one state per pair | `make test` (`top_prpg_torn_read`) |
+| Tests | 461 of the 461 tests of the list pass, among them the 54 unit and top-level tests of the logic BIST (27 at the top level, 8 of them on the gate-level cores), the 38 of the compare self-test, the 56 of the ring ECC, the 13 of the release holds and the 16 of the first fill against the dispatch; every top-level test also checks that every burst asked for before a dispatch has returned by then | all | `make test` |
 | Deliberate faults of the compare datapath (a compare lane stuck at match, mask bits stuck at masked and at unmasked, MISR taps stuck at 0 and at 1, dropped bit and PATTERN records), each applied to a copy of the design | all 7 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
 | RTL line and branch coverage | 100% of 2,974 lines and 100% of 895 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins, the self-test bins and the 24 logic BIST bins among them; every one of the 445 tests passes in the coverage build | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
