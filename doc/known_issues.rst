@@ -198,6 +198,12 @@ Design
   flag can rise in IDLE and stay until the next start. It is read only in
   PREP and ARMED, and the job's start clears it, so it has no effect.
   This was found by reading the RTL, and no test checks it.
+* The first fill of a program of no words completes two cycles after its
+  start, even while discarded bursts of its channel's earlier job are
+  still outstanding, so such a job can enter RUN, where LENGTH_ERROR ends
+  it, with reserved IDs still busy. Those bursts belong to no job and are
+  counted as discards, so the IDs of RUN are not exceeded. This was found
+  by reading the RTL, and no test places the case.
 
 Verification
 ------------
