@@ -623,3 +623,15 @@ ready before its fill ends never leaves PREP, and M115 by the fetch
 checker, which sees a first fill done without a job. Leaving the decode
 wait out of the first fill is caught by ``fetch_fill_decode_wait`` and by
 ``top_fill_decode_beyond``.
+
+The whole table was then run with ``make mutants`` in a run of the CI
+checks on the final RTL, and the run passed.
+
+========== ===== ================================================
+Result     Rows  Measured by ``make mutants`` (111 rows)
+========== ===== ================================================
+KILLED     103   by the named test
+EQUIVALENT 6     M006, M022, M037, M088, M090 and M103
+waived     2     M031 and M042, as above
+SURVIVED   0
+========== ===== ================================================
