@@ -53,8 +53,8 @@ file, scheduler and fail log) are laid out only as part of the small top.
 The flow repairs hold to a slack of 20 ps (``HOLD_SLACK_MARGIN``), because
 its last repair runs on global-route wires and the detailed route makes
 some short paths faster. The macros of the fetch block are placed by the
-flow's macro placer with a halo of 2 um (``MACRO_PLACE_HALO``). The power grid reaches them on M4 and
-M5. After the grid is built, ``syn/check_pdn.tcl`` checks that every shape
+flow's macro placer with a halo of 2 um (``MACRO_PLACE_HALO``). The power
+grid reaches them on M4 and M5. After the grid is built, ``syn/check_pdn.tcl`` checks that every shape
 of both supply nets is connected, and it stops the flow otherwise. At the
 end, ``syn/report_final.tcl`` writes the worst setup and hold slack of each
 corner, counts the cells that reach into a macro halo, and lists every
@@ -70,7 +70,8 @@ Running the flow
 You need ``FLOW_HOME`` set to the OpenROAD-flow-scripts ``flow`` folder.
 Each target stops with an error when its check fails. A netlist is
 synthesized again only after a change of the RTL, a file list, the
-constraints, the layout settings or the files of ``tools/``.
+constraints, the layout settings or the make include files and Tcl hooks
+of ``tools/``.
 
 ============ ================================================================
 Target       What it does
@@ -214,8 +215,8 @@ or hold slack at 3125 ps.
 Full build
 ----------
 
-One run of ``make synth`` took about 2 min of wall time while tests used
-the rest of the 8-core machine. It meets the clock in both reports.
+One run of ``make synth`` from a clean checkout took about 3 min of wall
+time beside a coverage run of 4 jobs. It meets the clock in both reports.
 
 =========================================== ======================== =========
 Figure                                      Value                    Target
@@ -274,8 +275,8 @@ RTL:
   new cursor, and subtracts them from the low three bits only.
 * The fail log adds the overflow of a cycle to the low two bits of each
   overflow count, and the carry selects the upper bits plus one, which a
-  register keeps ready. A mask made from the count, the earlier form, was
-  turned back into a chain behind the carry.
+  register keeps ready. A mask made from the count would be turned back
+  into a chain behind the carry.
 * The fail log's ring count takes four candidates, each subtracted in a
   parallel-prefix adder from registers, and the reservation of the cycle
   only selects one. Its reserved count flips bits through carries taken
@@ -288,7 +289,7 @@ RTL:
   only selects a result, so the decode reaches the step queue sooner.
 * The output stage keeps a copy of the step input of every cycle and takes
   it as the held PATTERN mark a cycle after a mark push, so the late push
-  no longer enables the whole mark register. A flush of a held run reads
+  does not enable the whole mark register. A flush of a held run reads
   the copy in that cycle and the mark register after it.
 * The data length check of a SHIFT multiplies its count by the port width
   in carry-save form and adds the two rows with the carries of a
@@ -297,10 +298,10 @@ RTL:
 Layout blocks
 -------------
 
-The figures below are of one ``make pnr`` run on 8 threads (``JOBS=8``),
-while other jobs used the machine as well. The whole run, with the
-synthesis and equivalence check of each block, took about 13 min of wall
-time. The layout times depend on the load of the machine.
+The figures below are of one ``make pnr`` run from a clean checkout on 8
+threads (``JOBS=8``), beside a coverage run of 4 jobs. The whole run, with
+the synthesis and equivalence check of each block, took about 15 min of
+wall time. The layout times depend on the load of the machine.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
@@ -332,7 +333,7 @@ Total negative setup and hold slack (WC)    0            0            0         
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time, flow alone                     187 s        173 s        87 s         ``pnr``
+Layout time                                 308 s        289 s        144 s        ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written
@@ -342,9 +343,8 @@ The worst hold path of the fetch block at BC ends at a write input of a
 check-bit RAM macro, from a register of the read manager. The inputs
 between units of the fetch and channel blocks have a minimum input delay of
 0, so the hold repair puts buffers on their paths, and the worst setup
-paths of both blocks now start at such an input. The channel's synthesis
-estimate is +89.6 ps and its path report +67.7 ps. After routing both
-blocks meet the clock at both corners.
+paths of both blocks start at such an input. After routing both blocks
+meet the clock at both corners.
 
 The equivalence check of the small top is split at the output of the
 reset synchronizer, because the checker's rule on glitch-free resets

@@ -113,8 +113,8 @@ Design
 * The release path reads only registers and the compare of a commit at the
   front, and the lead's flop takes the cursor's advance and the decode's
   word conditions.
-* Synthesis maps a plain add or multiply to a ripple chain, and it was seen
-  to turn a carry-selected increment back into one. The start time advance,
+* Synthesis maps a plain add or multiply to a ripple chain, and it can
+  turn a carry-selected increment back into one. The start time advance,
   the fail log's ring and reserved counts and the SHIFT's width product
   therefore rely on adders written as parallel-prefix trees and masks, and
   the fail log's overflow counts keep their upper bits plus one in a
@@ -141,11 +141,11 @@ Design
   array also keeps one DATA bit per place (512 flip-flops), so that a DATA
   record lost to a write error ends its channel's log.
 * The step queue of each interpreter has a ninth place for the one
-  boundary entry it can hold, which costs about 119 flip-flops per channel
-  (a synthesis of one channel gave 7,745 against 7,626). The 21-bit count
-  of PATTERNs in every step queue entry, the held step and the credit
-  counter costs 165 more (8,149 against 7,984 in the synthesis of the chan
-  block).
+  boundary entry it can hold, which costs about 119 flip-flops per channel.
+  The 21-bit count of PATTERNs in every step queue entry, the held step and
+  the credit counter costs about 165 more. Both costs were measured by
+  synthesizing the chan block of an earlier RTL with and without the
+  part, outside the make targets, and were not measured again.
 
 * The interface specification counts L_p up to the line that holds the
   next PATTERN's line-count word, and the interpreter takes L_p as the
@@ -266,9 +266,8 @@ Verification
 * ``make faults`` and ``make selftest-faults`` were last run on the RTL of
   release 1.5, and ``make lbist-faults`` on the release 1.6 RTL before its
   interpreter and port engine were split into submodules. Release 1.6 did
-  not change the compare unit or the MISR, and the split was checked to
-  keep every cycle at the ports, but these runs were not repeated on the
-  final RTL.
+  not change the compare unit or the MISR, and every test passes on the
+  split RTL, but these runs were not repeated on the current RTL.
 * ``top_worst_bank_run`` reaches runs of twelve writes to one bank at the
   top level, the most that channels in RUN can make since release 1.3
   reserves FILL_SLOTS read IDs for first fills and passes. Runs of sixteen
@@ -442,14 +441,12 @@ Verification
 * The mutant table was run once before it was first committed. The rows
   were not changed by that run, except that two were then marked
   equivalent, which the runner proves again on every run.
-* The runner's equivalence proof used eqy's ``sat`` strategy on every
-  partition until release 1.5, and that strategy passes any partition that
-  holds a flop without checking it (see the mutation testing guide). It
-  reported the change of M075 as equivalent, although ``capseq_selftest``
-  kills it. The runner now gives such partitions to ABC's ``pdr`` engine,
-  and M006, M022 and M037 were proved again with it. The reasons of the
-  waivers of M031 and M042 quote eqy results of the old strategy, which
-  were not run again.
+* eqy's ``sat`` strategy passes any partition that holds a flop without
+  checking it (see the mutation testing guide), so the runner gives such
+  partitions to ABC's ``pdr`` engine, and every row marked equivalent is
+  proved with it on every run. The reasons of the waivers of M031 and M042
+  quote results of the ``sat`` strategy, which were not run again with
+  ``pdr``.
 * eqy compares a partition only where the gold output is not X, and a
   gold flop inside a partition starts at X. A flop without reset is
   therefore compared only once it has been loaded.
@@ -475,18 +472,10 @@ Verification
   UpdateWR are low is skipped after a host ABORT, like its other protocol
   checks. The replay still requires zero from the cycle after the abort
   cycle.
-* The run time of the formal proofs depends on the machine's load. Before
-  the budget proof asserted the scheduler facts that make it inductive, it
-  took 543 to 1,113 s in three runs of ``.ci/run`` of release 1.5, and in
-  one ``.ci/run`` with five more simulation and model jobs on the machine
-  (load average about 45 on 8 cores) it ran out of time. It now needs
-  about 55 s of processor time and took 228 s in ``make formal`` at a load
-  of 41 (see Formal proofs, Results). In release 1.6, with its PRPG check,
-  the order proof took 419 s in ``make formal`` at a load average of about
-  29 on 8 cores, and a first form of that check, which stepped the
-  harness's PRPG at the WRCK rise instead of at the launch, had not
-  finished after 30 minutes. ``make formal`` limits each proof to 2400 s,
-  and a proof that runs out of time fails.
+* The run time of the formal proofs depends on the machine's load (see
+  Formal proofs, Results, for the times of ``make formal``). ``make formal``
+  limits each proof to 2400 s, and a proof that runs out of time fails, so
+  a heavily loaded machine can fail CI without a fault in the design.
 * The channel's check that POLL responses never reach the compare unit
   (``beat_account_a`` of ``sgi_chan``) compares the beats of a job with the
   sampled shift cycles of the steps the port engine has taken. The engine
@@ -585,8 +574,16 @@ Implementation
 * The inputs between units of the fetch and channel blocks have a minimum
   input delay of 0, but the reset input keeps 5% (156 ps), the delay that
   is assumed for the reset tree of the whole design behind the
-  synchronizer. With 0 on the reset too, the removal checks of the fetch
-  block missed by 4.4 ps at BC.
+  synchronizer. A trial with 0 on the reset too (not part of
+  ``make pnr``) missed the removal checks of the fetch block by 4.4 ps at
+  BC.
+* The reset tree of the full build, which reaches its 52,003 flip-flops
+  with an asynchronous reset (``make synth``), is never built or timed.
+  ``make synth`` times register data pins and outputs only, and the
+  layouts build the reset trees of the small top, one fetch path and one
+  channel. The fetch and channel blocks assume
+  that the reset arrives between 5% and 40% of the period after the edge.
+  The integration must build and time that tree.
 * The layout check tests that every port has a minimum and a maximum
   delay, not their values. A renamed wrapper port is caught by the check of
   the port groups in the constraints, which covers ``sgi_top`` and
@@ -622,8 +619,9 @@ Implementation
 * The wrapper inputs have a minimum input delay of 0, although a response
   can change only after WRCK has left the controller through its own clock
   tree. The hold repair therefore puts a chain of buffers on each
-  ``wso_i`` and ``wpo_i`` path (about 330 ps at WC in the routed channel),
-  which the 1000 ps input part of the loop still covers.
+  ``wso_i`` and ``wpo_i`` path: the shortest ``wpo_i`` path of the routed
+  channel arrives at 419 ps at WC, about 300 ps of it in hold buffers
+  (``make pnr``), which the 1000 ps input part of the loop still covers.
 * The port drives and loads are estimates of an integration (the SoC's
   drivers, and the first repeated segment of each route to a core), not
   figures of a real floorplan.

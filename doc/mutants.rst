@@ -39,8 +39,10 @@ status    ``active``, ``equivalent: reason`` or ``waived: reason``
 ========= ==============================================================
 
 Rows are only ever appended, and afterwards only their status changes,
-except that a row whose line moves to another file when a unit is split
-takes the new unit, file and line, with its text unchanged. A row leaves
+except that a row whose line moves keeps its text and takes the line that
+now does the same job: in another file, with its unit, when a unit is
+split, or in the same file when lines added above it would leave another
+copy of its text nearest to its old number. A row leaves
 the table only when its mutant no longer builds or its line is gone from
 the RTL, and the commit that removes it says which and why. A later draw
 adds rows with new numbers and a new seed.
@@ -493,7 +495,7 @@ M096  ``sgi_interp``         432   LBIST error exit never taken      ``interp_lb
 M097  ``sgi_interp``         277   every instruction a PRPG          ``interp_prpg_handoff``
 M098  ``sgi_wport``          314   PRPG loaded whenever RUN is high  ``port_prpg_random``
 M099  ``sgi_interp_issue``   508   PRPG flag of a SEED never taken   ``interp_prpg_handoff``
-M100  ``sgi_interp_issue``   505   PRPG load pending after a clear   ``interp_prpg_handoff``
+M100  ``sgi_interp_issue``   558   PRPG load pending after a clear   ``interp_prpg_handoff``
 M101  ``sgi_lbist``          173   block loaded at its last pattern  ``lbist_random``
 M102  ``sgi_interp_issue``   512   PRPG load never pending           ``interp_prpg_handoff``
 M103  ``sgi_prpg``           46    taps cleared to all ones          ``prpg_random``
@@ -577,7 +579,7 @@ three. M110's row names it in place of ``interp_random``. M111 is killed by
 ``interp_random``, where a release comes while the testbench holds it.
 
 The whole table was then run with ``make mutants`` in a run of the CI
-checks on the final RTL, and the run passed.
+checks on the current RTL, and the run passed.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants`` (107 rows)
@@ -631,7 +633,7 @@ wait out of the first fill is caught by ``fetch_fill_decode_wait`` and by
 ``top_fill_decode_beyond``.
 
 The whole table was then run with ``make mutants`` in a run of the CI
-checks on the final RTL, and the run passed.
+checks on the current RTL, and the run passed.
 
 ========== ===== ================================================
 Result     Rows  Measured by ``make mutants`` (111 rows)

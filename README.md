@@ -157,10 +157,11 @@ make selftest-faults    # deliberate compare faults against the self-test's answ
 
 `make test` runs every test of `dv/tests/tests.list` in parallel and ends
 with a line `N passed, N failed`. CI (`.ci/run`) runs the six checks of the
-first line, with `make formal` started beside the other five. The commands of the simulator, the
-synthesis and layout tools and the equivalence checker live in
-[tools/](tools/README.rst), which also gives their versions. `make synth`, `make pnr` and `make gate` need `FLOW_HOME` set to the
-`flow` folder of OpenROAD-flow-scripts.
+first line, with `make formal` started beside the other five. The commands
+of the simulator, the synthesis and layout tools and the equivalence
+checker live in [tools/](tools/README.rst), which also gives their
+versions. `make synth`, `make pnr` and `make gate` need `FLOW_HOME` set to
+the `flow` folder of OpenROAD-flow-scripts.
 
 ## Measured results
 
@@ -200,9 +201,9 @@ the make target named with it.
 The gate-level core fault figure (`make faults`) and the deliberate
 compare faults (`make selftest-faults`) were measured on the RTL of release
 1.5, and the logic BIST fault coverage before the interpreter and the port
-engine were split into submodules, a change that a sequential equivalence
-check of the old and new modules and the tests show keeps every cycle at
-the ports. Every other figure is of release 1.6.
+engine were split into submodules, a change meant to keep every cycle at
+the ports and after which every test passes. Every other figure is of the
+current RTL of release 1.6.
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
@@ -212,10 +213,10 @@ design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. Every unit of the
 design is in the small top, and the fetch path and the channel are also
-laid out whole at full size. `make synth` took about 2 minutes and
-`make pnr` about 13 minutes on 8 threads beside other jobs, and `make gate`
-then passed on the netlists that `make synth` and `make pnr` leave. Each
-target fails when a figure misses its target. Every port of each block has
+laid out whole at full size. From a clean checkout, `make synth` took
+about 3 minutes and `make pnr` about 15 minutes on 8 threads beside other
+jobs, and `make gate` then passed on the netlists that `make synth` and
+`make pnr` leave. Each target fails when a figure misses its target. Every port of each block has
 a minimum and a maximum delay, a drive and a load, and the WRCK loop budget
 of the interface specification, as the implementation document lists. The
 ports between units are timed only against per-port budgets, as the known
