@@ -54,9 +54,10 @@ The flow repairs hold to a slack of 20 ps (``HOLD_SLACK_MARGIN``), because
 its last repair runs on global-route wires and the detailed route makes
 some short paths faster. The macros of the fetch block are placed by the
 flow's macro placer with a halo of 2 um (``MACRO_PLACE_HALO``). The power
-grid reaches them on M4 and M5. After the grid is built, ``syn/check_pdn.tcl`` checks that every shape
-of both supply nets is connected, and it stops the flow otherwise. At the
-end, ``syn/report_final.tcl`` writes the worst setup and hold slack of each
+grid reaches them on M4 and M5. After the grid is built,
+``syn/check_pdn.tcl`` checks that every shape of both supply nets is
+connected, and it stops the flow otherwise. At the end,
+``syn/report_final.tcl`` writes the worst setup and hold slack of each
 corner, counts the cells that reach into a macro halo, and lists every
 timing endpoint (register data and asynchronous pins, outputs) that has no
 setup or no hold check. Endpoints driven by a tie cell have no path and are
