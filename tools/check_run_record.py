@@ -26,6 +26,8 @@ def judge(record, status, step, required_words):
     faults = []
     if record.get("schema") != "run-record/0":
         return [f"unknown record schema {record.get('schema')!r}"]
+    if status != 0:
+        faults.append(f"the run ended with exit status {status}")
     if record.get("exit_code") != status:
         faults.append(f"record says exit code {record.get('exit_code')}, the run gave {status}")
     if record.get("step") != step:

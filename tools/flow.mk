@@ -65,6 +65,10 @@ SYNTH_WORST_SLACK = function take(slack, line) { \
   END { if (!paths) { print "synth: no path in " report; exit 1 } \
     print "synth: worst path of " report ": " worst_line; exit (bad || worst < 0) }
 SYNTH_CHECK = status=0; \
+  awk -v period='$(CLOCK_PERIOD_PS)' '/^Module [^ ]*: period / { found = 1; value = $$4; sub(/,$$/, "", value); \
+      if (period == "" || value + 0 != period + 0) { print "synth: the estimate is timed at " value " ps, not at the period of clk_i (" period " ps)"; bad = 1 } } \
+    END { if (!found) { print "synth: no clock period in the estimate" } exit (bad || !found) }' \
+    $(1)/synth_estimate.txt || status=1; \
   awk -v report="the estimate" '$(SYNTH_WORST_SLACK) \
     /^Path |slack/ { if ($$(NF - 1) == "slack") take($$NF, $$0); \
       else { print "synth: unparsed path of the estimate: " $$0; bad = 1 } }' \
@@ -76,7 +80,7 @@ SYNTH_CHECK = status=0; \
     /slack \(/ && $$2 == "slack" { take($$1, endpoint " (" $$1 " " $$2 " " $$3 ")"); next } \
     /slack/ { print "synth: unparsed line of synth_paths.txt: " $$0; bad = 1 }' \
     $(1)/synth_paths.txt || status=1; \
-  test $$status -eq 0 || { echo "synth: negative slack, an unparsed slack or no report in $(1)" >&2; exit 1; }
+  test $$status -eq 0 || { echo "synth: negative slack, an unparsed slack, another clock period or no report in $(1)" >&2; exit 1; }
 
 # Folders of the full synthesis and of each layout block: $(call LAYOUT_..,block)
 SYNTH_DIR           = $(abspath $(BUILD)/synth)
