@@ -108,6 +108,9 @@ $(PNR_DIR)/%/synth/1_2_yosys.v: $(SYNTH_INPUTS)
 
 LAYOUT_NETLISTS = $(foreach block,$(LAYOUT_BLOCKS),$(call LAYOUT_NETLIST,$(block)))
 
+# Period of clk_i that synthesis and layout must meet: 320 MHz in the reference flow
+CLOCK_PERIOD_PS = 3125
+
 # RAM macros of the full build, as name:count
 SYNTH_MACROS ?= fakeram_256x128:4 fakeram7_256x32:4
 
@@ -183,7 +186,8 @@ pnr-block: $(call LAYOUT_NETLIST,$(LAYOUT_BLOCK))
 	$(PYTHON) syn/check_layout.py --block $(LAYOUT_BLOCK) --flow-status $$flow_status \
 	  --equivalence $$equivalence --reports $(call LAYOUT_REPORTS,$(LAYOUT_BLOCK)) \
 	  --logs $(call LAYOUT_LOGS,$(LAYOUT_BLOCK)) --results $(call LAYOUT_RESULTS,$(LAYOUT_BLOCK)) \
-	  --macros $(LAYOUT_MACROS_$(LAYOUT_BLOCK)) --summary $(PNR_DIR)/$(LAYOUT_BLOCK)/result.txt
+	  --macros $(LAYOUT_MACROS_$(LAYOUT_BLOCK)) --period $(CLOCK_PERIOD_PS) \
+	  --summary $(PNR_DIR)/$(LAYOUT_BLOCK)/result.txt
 
 # RAM macros that each block must place
 LAYOUT_MACROS_top   = 0

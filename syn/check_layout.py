@@ -1,22 +1,35 @@
 #!/usr/bin/env python3
 """Check a finished layout: routing, router DRC, macros, slack at both corners, untimed endpoints,
-port delays and clocks."""
+port delays, clocks and their periods."""
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
 EQUIVALENCE = ("pass", "fail", "not-run")
+NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
+# Only the fastest WRCK divide is timed
+WRCK_DIVIDE = 2
 
 
 def metric(metrics, name, faults):
+    """A metric of the flow, as a finite number; a fault when it is absent or no number."""
     if name not in metrics:
         faults.append(f"metric {name} is missing")
         return None
-    return metrics[name]
+    value = metrics[name]
+    try:
+        number = float(value)
+    except (TypeError, ValueError):
+        number = math.nan
+    if isinstance(value, bool) or not math.isfinite(number):
+        faults.append(f"metric {name} is no number ({value!r})")
+        return None
+    return number
 
 
 def check_metrics(logs, faults, figures):
@@ -32,22 +45,25 @@ def check_metrics(logs, faults, figures):
         value = metric(finish, name, faults)
         if value is not None:
             print(f"{name} = {value} ps")
-            if float(value) < 0:
+            if value < 0:
                 faults.append(f"{name} is negative ({value} ps)")
     for name in ("finish__timing__setup__tns", "finish__timing__hold__tns",
                  "finish__timing__drv__setup_violation_count",
                  "finish__timing__drv__hold_violation_count"):
         value = metric(finish, name, faults)
-        if value is not None and float(value) != 0:
+        if value is not None and value != 0:
             faults.append(f"{name} is {value}")
 
-    # Router DRC
+    # Router DRC, counted and not counted
     value = metric(route, "detailedroute__route__drc_errors", faults)
     if value is not None:
-        print(f"detailedroute__route__drc_errors = {value}")
+        print(f"detailedroute__route__drc_errors = {value:.0f}")
         figures["drc"] = int(value)
-        if int(value) != 0:
-            faults.append(f"{value} router DRC violations")
+        if value != 0:
+            faults.append(f"{value:.0f} router DRC violations")
+    value = metric(route, "detailedroute__route__drc_errors_not_counted", faults)
+    if value is not None and value != 0:
+        faults.append(f"{value:.0f} router DRC violations not counted in the total")
 
     # Size of the layout
     for key, name in (("cells", "finish__design__instance__count__stdcell"),
@@ -58,7 +74,20 @@ def check_metrics(logs, faults, figures):
         value = metric(finish, name, faults)
         if value is not None:
             print(f"{name} = {value}")
-            figures[key] = float(value)
+            figures[key] = value
+
+
+def check_drc_report(reports, faults):
+    """The router's violation report is written at the end of detailed routing and
+    stays empty when no violation is left."""
+    path = reports / "5_route_drc.rpt"
+    if not path.exists():
+        faults.append(f"{path} is missing")
+        return
+    lines = [line for line in path.read_text(errors="replace").splitlines() if line.strip()]
+    print(f"router violation report: {len(lines)} lines")
+    if lines:
+        faults.append(f"{path.name} is not empty ({len(lines)} lines), first {lines[0].strip()!r}")
 
 
 def finish_sections(text):
@@ -110,9 +139,12 @@ def check_corners(reports, faults, figures):
         faults.append(f"{path} is missing")
     else:
         for line in path.read_text(errors="replace").splitlines():
-            match = re.match(r"^(\w+) (setup|hold): .*?(-?\d+(?:\.\d+)?(?:e-?\d+)?)\s*$", line)
+            match = re.match(rf"^(\w+) (setup|hold): (?:.*\s)?({NUMBER})\s*$", line)
             if match:
-                found[(match.group(1), match.group(2))] = float(match.group(3))
+                key = (match.group(1), match.group(2))
+                if key in found:
+                    faults.append(f"{path.name} gives the {key[1]} slack of {key[0]} twice")
+                found[key] = min(float(match.group(3)), found.get(key, math.inf))
             elif line.strip():
                 faults.append(f"unparsed line in {path.name}: {line.strip()}")
         for corner in CORNERS:
@@ -201,6 +233,41 @@ def check_port_delays(reports, faults):
     if lacking:
         faults.append(f"{len(lacking)} ports without a min or a max delay, first {lacking[:5]}")
     return ports["output"]
+
+
+def check_clock_constraints(reports, period, faults):
+    """The clocks in force: clk_i at the given period on its port, and every
+    generated clock divided from the clk_i port by the fastest WRCK divide."""
+    path = reports / "6_constraints.sdc"
+    if not path.exists():
+        faults.append(f"{path} is missing")
+        return
+    primary = []
+    generated = 0
+    for line in path.read_text(errors="replace").splitlines():
+        if line.startswith("create_clock "):
+            match = re.match(rf"^create_clock -name (\S+) -period ({NUMBER}) "
+                             r"\[get_ports \{?clk_i\}?\]\s*$", line)
+            if not match:
+                faults.append(f"clock not understood in {path.name}: {line}")
+                continue
+            primary.append(match.group(1))
+            print(f"clock {match.group(1)}: period {float(match.group(2)):.1f} ps")
+            if match.group(1) != "clk_i" or abs(float(match.group(2)) - period) > 1e-6:
+                faults.append(f"clock {match.group(1)} has a period of {match.group(2)} ps, "
+                              f"the clock is clk_i at {period} ps")
+        elif line.startswith("create_generated_clock "):
+            generated += 1
+            match = re.match(r"^create_generated_clock -name \S+ -source \[get_ports \{?clk_i\}?\] "
+                             r"-divide_by (\d+) \[get_pins \S+\]\s*$", line)
+            if not match:
+                faults.append(f"generated clock not understood in {path.name}: {line}")
+            elif int(match.group(1)) != WRCK_DIVIDE:
+                faults.append(f"generated clock divides clk_i by {match.group(1)}, "
+                              f"not by {WRCK_DIVIDE}: {line}")
+    print(f"clock constraints: {len(primary)} primary, {generated} generated")
+    if primary != ["clk_i"]:
+        faults.append(f"{path.name} creates the primary clocks {primary}, not clk_i alone")
 
 
 def check_clocks(reports, outputs, faults):
@@ -312,6 +379,8 @@ def main():
     parser.add_argument("--equivalence", choices=EQUIVALENCE, required=True)
     parser.add_argument("--macros", type=int, required=True,
                         help="RAM macros that the block must place")
+    parser.add_argument("--period", type=float, required=True,
+                        help="period of clk_i that the layout must meet, in ps")
     parser.add_argument("--summary", help="file for the one-line result")
     args = parser.parse_args()
 
@@ -320,10 +389,12 @@ def main():
     if args.flow_status != 0:
         faults.append(f"the flow ended with status {args.flow_status}")
     check_metrics(Path(args.logs), faults, figures)
+    check_drc_report(Path(args.reports), faults)
     check_corners(Path(args.reports), faults, figures)
     check_untimed(Path(args.reports), faults, figures)
     outputs = check_port_delays(Path(args.reports), faults)
     check_clocks(Path(args.reports), outputs, faults)
+    check_clock_constraints(Path(args.reports), args.period, faults)
     check_routed(Path(args.results), faults, figures)
     check_macros(Path(args.reports), Path(args.results), args.macros, faults)
     if args.equivalence != "pass":

@@ -60,8 +60,9 @@ foreach clock [all_clocks] {
 close $clock_file
 puts "report_final: [llength [all_clocks]] clocks"
 
-# Collect the port delays of the constraints in force, as write_sdc gives
-# them, by port, edge and min or max
+# Collect the port delays on clk_i of the constraints in force, as write_sdc
+# gives them, by port, edge and min or max. A delay given without -min or
+# -max sets both to one value, so it counts as neither.
 set constraints_name $::env(REPORTS_DIR)/6_constraints.sdc
 write_sdc -no_timestamp $constraints_name
 set port_delays [dict create]
@@ -76,14 +77,22 @@ while {[gets $constraints_file line] >= 0} {
     lappend unparsed $line
     continue
   }
+  if {![regexp {\-clock \[get_clocks \{([^\}]+)\}\]} $options -> clock]
+      && ![regexp {\-clock \[get_clocks (\S+)\]} $options -> clock]} {
+    lappend unparsed $line
+    continue
+  }
+  if {$clock ne "clk_i"} {
+    continue
+  }
   set edges {rise fall}
-  set bounds {min max}
+  set bounds {}
   foreach word [regexp -all -inline {\S+} $options] {
     switch -- $word {
       -rise { set edges rise }
       -fall { set edges fall }
-      -min { set bounds min }
-      -max { set bounds max }
+      -min { lappend bounds min }
+      -max { lappend bounds max }
     }
   }
   foreach name $names {
