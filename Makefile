@@ -201,13 +201,14 @@ ifneq ($(filter pnr-block,$(MAKECMDGOALS)),)
   endif
 endif
 
-# One gate-level run, judged by its exit status and its last line:
+# One gate-level run, judged by its exit status and its result lines:
 # $(call GATE_RUN,name,file list,netlist,top,plusargs)
 GATE_DIR = $(BUILD)/gate
 GATE_RUN = echo "gate: $(1) on $(3)"; status=0; \
   $(call GATE_CMD,$(2),$(3),$(4),$(5)) > $(GATE_DIR)/$(1).log 2>&1 || status=$$?; \
   grep -E '^(gate:|ERROR|RESULT|TEST)|checks' $(GATE_DIR)/$(1).log || true; \
-  test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_DIR)/$(1).log
+  test $$status -eq 0 && grep -q '^TEST PASSED' $(GATE_DIR)/$(1).log && \
+  ! grep -q -E '^(TEST FAILED|ERROR)' $(GATE_DIR)/$(1).log
 
 # Testbench file list and top of each block's reset check
 GATE_F_full   = $(GATE_F)
