@@ -81,8 +81,10 @@ Target       What it does
              takes the worst slack over every path of the synthesis
              estimate and of the path report (``synth_paths.txt``), and it
              fails on a negative slack, on a slack that is not a number, on
-             a report without a path, or when the netlist lacks one of its
-             eight RAM macros.
+             a report without a path, on an estimate timed at another period
+             than the 3125 ps of ``CLOCK_PERIOD_PS``, when the synthesis
+             exits with a non-zero status, or when the netlist lacks one of
+             its eight RAM macros.
 ``pnr``      For each block of ``LAYOUT_BLOCKS``, synthesizes the block into
              ``build/pnr/BLOCK/synth`` and prints its synthesis slack, runs
              the flow to the end in ``build/pnr/BLOCK/flow``, proves the
@@ -96,6 +98,8 @@ Target       What it does
              with every register unknown at the start. The reset check
              runs on the full build and on each layout block, then the
              top-level test named by ``GATE_TEST`` runs on the full build.
+             A run passes when it exits with status 0, reports
+             ``TEST PASSED`` and has no ``TEST FAILED`` or ``ERROR`` line.
 ============ ================================================================
 
 ``pnr`` and ``gate`` stop at once when ``LAYOUT_BLOCKS`` is empty or
@@ -103,7 +107,8 @@ names a block that the layout settings do not lay out. A block passes
 ``make pnr`` only if all of these hold:
 
 * every net with two or more pins is routed, and the router reports no
-  DRC violation;
+  DRC violation, counted or not counted, and leaves its violation report
+  empty;
 * the worst setup and hold slack is not negative at either corner, no
   setup or hold violation is left, and the worst paths of the flow's own
   final report name only the WC and BC corners and agree with the worst
@@ -111,9 +116,14 @@ names a block that the layout settings do not lay out. A block passes
 * every endpoint that is not tied to a constant has a setup and a hold
   check;
 * every input but the clock has a minimum and a maximum input delay, and
-  every output a minimum and a maximum output delay, on both edges, in the
-  constraints in force at the end of the flow;
-* each ``wrck_o`` port has a generated WRCK clock of its own;
+  every output a minimum and a maximum output delay, each on ``clk_i``,
+  given with ``-min`` and ``-max`` on both edges, in the constraints in
+  force at the end of the flow;
+* ``clk_i`` is the only primary clock, at the 3125 ps of
+  ``CLOCK_PERIOD_PS``, and each ``wrck_o`` port has a generated WRCK clock
+  of its own, divided by 2 from the ``clk_i`` port;
+* every figure the check reads from the flow's metrics is a finite number,
+  and the corner report gives each slack once;
 * the block places exactly its RAM macros (eight in ``fetch``, none in the
   others), with no cell inside a macro halo;
 * the routed netlist is proved equal to the RTL, within the checker's time

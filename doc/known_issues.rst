@@ -585,9 +585,14 @@ Implementation
   that the reset arrives between 5% and 40% of the period after the edge.
   The integration must build and time that tree.
 * The layout check tests that every port has a minimum and a maximum
-  delay, not their values. A renamed wrapper port is caught by the check of
-  the port groups in the constraints, which covers ``sgi_top`` and
-  ``sgi_chan`` only.
+  delay on ``clk_i``, not their values, and the clocks' periods, not their
+  uncertainties. A renamed wrapper port is caught by the check of the port
+  groups in the constraints, which covers ``sgi_top`` and ``sgi_chan``
+  only.
+* The layout check counts a net with two or more pins as routed when the
+  final DEF gives it routed wires. It does not trace each net's wires from
+  pin to pin, so a net routed only in part would be found only by the
+  router's own violation count and report, and by nothing else.
 * The fetch path has 59,844 cells after synthesis (``make pnr``), past
   40,000, and is laid out whole as one unit.
 * Only channel 5 is laid out. Another channel number changes only a
