@@ -227,7 +227,7 @@ Full build
 ----------
 
 One run of ``make synth`` from a clean checkout took about 3 min of wall
-time beside a coverage run of 4 jobs. It meets the clock in both reports.
+time. It meets the clock in both reports.
 
 =========================================== ======================== =========
 Figure                                      Value                    Target
@@ -310,9 +310,9 @@ Layout blocks
 -------------
 
 The figures below are of one ``make pnr`` run from a clean checkout on 8
-threads (``JOBS=8``), beside a coverage run of 4 jobs. The whole run, with
-the synthesis and equivalence check of each block, took about 15 min of
-wall time. The layout times depend on the load of the machine.
+threads (``JOBS=8``) with no other heavy job on the machine. The whole
+run, with the synthesis and equivalence check of each block, took about
+9 min of wall time. The layout times depend on the load of the machine.
 
 =========================================== ============ ============ ============ =========
 Figure                                      ``top``      ``fetch``    ``chan``     Target
@@ -344,7 +344,7 @@ Total negative setup and hold slack (WC)    0            0            0         
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time                                 308 s        289 s        144 s        ``pnr``
+Layout time                                 173 s        164 s        82 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written

@@ -214,8 +214,8 @@ synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. Every unit of the
 design is in the small top, and the fetch path and the channel are also
 laid out whole at full size. From a clean checkout, `make synth` took
-about 3 minutes and `make pnr` about 15 minutes on 8 threads beside other
-jobs, and `make gate` then passed on the netlists that `make synth` and
+about 3 minutes and `make pnr` about 9 minutes on 8 threads, and
+`make gate` then passed on the netlists that `make synth` and
 `make pnr` leave. Each target fails when a figure misses its target. Every port of each block has
 a minimum and a maximum delay, a drive and a load, and the WRCK loop budget
 of the interface specification, as the implementation document lists. The
