@@ -207,17 +207,17 @@ current RTL of release 1.6.
 
 `make pnr` lays out three blocks from one layout configuration and one SDC
 file: the small top at reduced size, and the fetch path with its eight RAM
-macros and one channel, both at full size. The full top is not laid out.
-At about 770,000 cells it is far past 40,000 cells, the size above which a
+macros and one channel, both at full size. The full top is not laid out. At
+about 770,000 cells it is far past 40,000 cells, the size above which a
 design is laid out at reduced size or unit by unit, and `make synth`
 synthesizes and times it instead. The register file, scheduler and fail log
 are therefore laid out only at the small build's size. Every unit of the
 design is in the small top, and the fetch path and the channel are also
-laid out whole at full size. From a clean checkout, `make synth` took
-about 3 minutes and `make pnr` about 9 minutes on 8 threads, and
-`make gate` then passed on the netlists that `make synth` and
-`make pnr` leave. Each target fails when a figure misses its target. Every port of each block has
-a minimum and a maximum delay, a drive and a load, and the WRCK loop budget
+laid out whole at full size. From a clean checkout, `make synth` took about
+3 minutes and `make pnr` about 9 minutes on 8 threads, and `make gate` then
+passed on the netlists that `make synth` and `make pnr` leave. Each target
+fails when a figure misses its target. Every port of each block has a
+minimum and a maximum delay, a drive and a load, and the WRCK loop budget
 of the interface specification, as the implementation document lists. The
 ports between units are timed only against per-port budgets, as the known
 issues describe.
