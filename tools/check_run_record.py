@@ -19,10 +19,11 @@ STRUCTURAL_CODES = {
     "WIR-004": "open input",
     "LINT-001": "latch",
     "LINT-002": "driver or loop fault",
+    "SDC-002": "error in the constraints",
 }
 
 
-def judge(record, status, step, required_words):
+def judge(record, status, step, required_words, required_checks):
     faults = []
     if record.get("schema") != "run-record/0":
         return [f"unknown record schema {record.get('schema')!r}"]
@@ -38,9 +39,14 @@ def judge(record, status, step, required_words):
             faults.append(f"the run lacked the option {word}")
     if record.get("end") != "pass":
         faults.append(f"run ended {record.get('end')!r} (cause {record.get('cause')!r})")
+    states = {}
     for check in record.get("checks", []):
+        states[check.get("name")] = check.get("state")
         if check.get("state") not in ("pass", "off"):
             faults.append(f"check {check.get('name')} is {check.get('state')}")
+    for name in required_checks:
+        if states.get(name) != "pass":
+            faults.append(f"check {name} is {states.get(name, 'not in the record')}, not pass")
     counts = record.get("counts", {})
     if counts.get("errors", 1) != 0:
         faults.append(f"{counts.get('errors')} errors")
@@ -62,13 +68,15 @@ def main():
     parser.add_argument("--log", help="log to show when the run fails")
     parser.add_argument("--require", action="append", default=[],
                         help="a word that the command line must hold")
+    parser.add_argument("--check", action="append", default=[],
+                        help="a check that the record must give as passed")
     parser.add_argument("--name", default="run")
     args = parser.parse_args()
 
     try:
         status = int(args.status)
         record = json.loads(Path(args.record).read_text())
-        faults = judge(record, status, args.step, args.require)
+        faults = judge(record, status, args.step, args.require, args.check)
     except (OSError, ValueError, AttributeError, TypeError) as error:
         faults = [f"no readable run record: {error}"]
         record = {}

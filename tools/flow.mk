@@ -33,7 +33,8 @@ ELAB_CMD = mkdir -p $(2) && rm -f $(2)/record.json && status=0 && \
     --ours $(MACRO_MODELS) $(addprefix --blackbox ,$(MACROS)) -F $(1) \
     > $(2)/lint.log 2>&1 || status=$$?; \
   $(PYTHON) tools/check_run_record.py --name "elab $(1)" --step lint --record $(2)/record.json \
-    --status $$status --require chip --require=--no-latches --log $(2)/lint.log
+    --status $$status --require chip --require=--no-latches --check ran --check lint_rules \
+    --log $(2)/lint.log
 
 # Flow of OpenROAD-flow-scripts on one block of syn/config.mk: $(call FLOW_MAKE,block,folder)
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -52,7 +53,7 @@ SYNTH_CMD = test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; 
     $(GATESYN) --run-record $(2)/synth.run.json --orfs ) \
     > $(2)/synth.log 2>&1 || status=$$?; \
   $(PYTHON) tools/check_run_record.py --name "synth $(1)" --step 1_2_yosys --record $(2)/synth.run.json \
-    --status $$status --log $(2)/synth.log && \
+    --status $$status --check netlist_written --log $(2)/synth.log && \
   grep -v '^generated-by' $(2)/synth_stat.txt | tail -4
 
 # Worst slack of a synthesis over every path of the estimate and of the path
@@ -118,7 +119,7 @@ EQ_SYNC_RESET    = {rst_ni: 0}
 EQ_BLOCK_RESET   = {rst_ni: 0}
 # Blocks that hold the reset synchronizer, proved in two jobs (below)
 EQ_SPLIT_BLOCKS  = top
-# Memory of one proof. The largest block took about 1.2 GB. A proof that
+# Memory of one proof. The largest block took about 1.3 GB. A proof that
 # runs over ends with eqcheck's exit 2 (no answer), which fails.
 EQ_BUDGET_RSS_GB = 8
 
