@@ -41,10 +41,13 @@ KYUPY           ?= kyupy==0.0.5
 FAULTS_DIR      ?= $(BUILD)/faults
 FAULT_SLICES    ?= 16
 FAULT_TIMEOUT   ?= 1800
-LAYOUT_CONFIG   ?= syn/config.mk
-# Blocks of syn/config.mk that make pnr lays out: the full build is far past
-# 40,000 cells, so the small top, the fetch path and one channel instead
-LAYOUT_BLOCKS   ?= top fetch chan
+# Layout settings, and the blocks of them that make pnr lays out: the full
+# build is far past 40,000 cells, so the small top, the fetch path and one
+# channel instead. Neither is taken from the environment or the command
+# line, so that make pnr always covers every block; make pnr-block lays out
+# one of them.
+override LAYOUT_CONFIG := syn/config.mk
+override LAYOUT_BLOCKS := top fetch chan
 GATE_F          ?= dv/gate/gate.f
 GATE_TEST       ?= main_path
 
@@ -108,11 +111,32 @@ $(PNR_DIR)/%/synth/1_2_yosys.v: $(SYNTH_INPUTS)
 
 LAYOUT_NETLISTS = $(foreach block,$(LAYOUT_BLOCKS),$(call LAYOUT_NETLIST,$(block)))
 
-# Period of clk_i that synthesis and layout must meet: 320 MHz in the reference flow
+# Period of clk_i that synthesis and layout must meet, 320 MHz in the
+# reference flow, and the uncertainties that syn/sgi.sdc gives every clock
 CLOCK_PERIOD_PS = 3125
+CLOCK_SETUP_UNCERTAINTY_PS = 80
+CLOCK_HOLD_UNCERTAINTY_PS = 40
+
+empty :=
+space := $(empty) $(empty)
+
+# Commands that relax or cut timing, none of which the constraints may hold
+TIMING_EXCEPTIONS = set_false_path set_multicycle_path set_max_delay set_min_delay \
+  set_disable_timing set_case_analysis set_clock_groups set_timing_derate set_clock_latency \
+  set_clock_transition set_max_time_borrow set_sense set_clock_sense set_data_check \
+  set_clock_gating_check set_ideal_network set_ideal_latency set_ideal_transition \
+  set_annotated_delay set_annotated_check set_logic_zero set_logic_one set_logic_dc \
+  set_resistance set_load_unit read_sdf
+
+# Stop when the constraints that a synthesis read hold a timing exception:
+# $(call SYNTH_SDC_CHECK,folder)
+SYNTH_SDC_CHECK = test -s $(1)/1_synth.sdc || { echo "synth: no constraints $(1)/1_synth.sdc" >&2; exit 1; }; \
+  if grep -n -w -E '$(subst $(space),|,$(strip $(TIMING_EXCEPTIONS)))' $(1)/1_synth.sdc | grep -v -E '^[0-9]+: *\#'; \
+  then echo "synth: the constraints hold a timing exception" >&2; exit 1; \
+  else echo "synth: no timing exception in the constraints"; fi
 
 # RAM macros of the full build, as name:count
-SYNTH_MACROS ?= fakeram_256x128:4 fakeram7_256x32:4
+override SYNTH_MACROS := fakeram_256x128:4 fakeram7_256x32:4
 
 # Count the macros of a synthesis in its cell list: $(call SYNTH_MACRO_CHECK,folder)
 SYNTH_MACRO_CHECK = status=0; \
@@ -131,6 +155,7 @@ synth: $(SYNTH_NETLIST)
 	@status=0; \
 	( $(call SYNTH_CHECK,$(SYNTH_DIR)) ) || status=1; \
 	( $(call SYNTH_MACRO_CHECK,$(SYNTH_DIR)) ) || status=1; \
+	( $(call SYNTH_SDC_CHECK,$(SYNTH_DIR)) ) || status=1; \
 	exit $$status
 
 # Stop unless a list of blocks is given and every block is one that
@@ -187,6 +212,7 @@ pnr-block: $(call LAYOUT_NETLIST,$(LAYOUT_BLOCK))
 	  --equivalence $$equivalence --reports $(call LAYOUT_REPORTS,$(LAYOUT_BLOCK)) \
 	  --logs $(call LAYOUT_LOGS,$(LAYOUT_BLOCK)) --results $(call LAYOUT_RESULTS,$(LAYOUT_BLOCK)) \
 	  --macros $(LAYOUT_MACROS_$(LAYOUT_BLOCK)) --period $(CLOCK_PERIOD_PS) \
+	  --setup-uncertainty $(CLOCK_SETUP_UNCERTAINTY_PS) --hold-uncertainty $(CLOCK_HOLD_UNCERTAINTY_PS) \
 	  --summary $(PNR_DIR)/$(LAYOUT_BLOCK)/result.txt
 
 # RAM macros that each block must place

@@ -58,12 +58,13 @@ grid reaches them on M4 and M5. After the grid is built,
 ``syn/check_pdn.tcl`` checks that every shape of both supply nets is
 connected, and it stops the flow otherwise. At the end,
 ``syn/report_final.tcl`` writes the worst setup and hold slack of each
-corner, counts the cells that reach into a macro halo, and lists every
-timing endpoint (register data and asynchronous pins, outputs) that has no
-setup or no hold check. Endpoints driven by a tie cell have no path and are
-only counted. It also writes the worst minimum and maximum paths of
-``wrck_o``, of the wrapper responses and of the other wrapper outputs at
-each corner into ``6_wrapper_paths.rpt``.
+corner and the libraries that each corner was read with, counts the cells
+that reach into a macro halo, and lists every timing endpoint (register
+data and asynchronous pins, outputs) that has no setup or no hold check.
+Endpoints driven by a tie cell have no path and are only counted. It also
+writes the worst minimum and maximum paths of ``wrck_o``, of the wrapper
+responses and of the other wrapper outputs at each corner into
+``6_wrapper_paths.rpt``.
 
 Running the flow
 ================
@@ -83,9 +84,11 @@ Target       What it does
              fails on a negative slack, on a slack that is not a number, on
              a report without a path, on an estimate timed at another period
              than the 3125 ps of ``CLOCK_PERIOD_PS``, when the synthesis
-             exits with a non-zero status, or when the netlist lacks one of
-             its eight RAM macros.
-``pnr``      For each block of ``LAYOUT_BLOCKS``, synthesizes the block into
+             exits with a non-zero status, when the netlist lacks one of
+             its eight RAM macros, or when the constraints that it read
+             hold a timing exception, derate, clock latency or case
+             analysis (``TIMING_EXCEPTIONS`` of the Makefile).
+``pnr``      For each of the three blocks, synthesizes the block into
              ``build/pnr/BLOCK/synth`` and prints its synthesis slack, runs
              the flow to the end in ``build/pnr/BLOCK/flow``, proves the
              routed netlist equal to the RTL in ``build/pnr/BLOCK/eq`` and
@@ -102,17 +105,25 @@ Target       What it does
              ``TEST PASSED`` and has no ``TEST FAILED`` or ``ERROR`` line.
 ============ ================================================================
 
-``pnr`` and ``gate`` stop at once when ``LAYOUT_BLOCKS`` is empty or
-names a block that the layout settings do not lay out. A block passes
-``make pnr`` only if all of these hold:
+The blocks of ``pnr`` and ``gate`` (``LAYOUT_BLOCKS``) and the layout
+settings (``LAYOUT_CONFIG``) are fixed in the Makefile and taken neither
+from the environment nor from the command line, so that ``make pnr``
+always lays out every block; ``make pnr-block`` lays out one. Both targets
+stop at once when a block is not one that the layout settings lay out. A
+block passes ``make pnr`` only if all of these hold:
 
 * every net with two or more pins is routed, and the router reports no
   DRC violation, counted or not counted, and leaves its violation report
   empty;
 * the worst setup and hold slack is not negative at either corner, no
-  setup or hold violation is left, and the worst paths of the flow's own
-  final report name only the WC and BC corners and agree with the worst
-  slacks of the corners;
+  setup or hold violation is left, the corner report names no other
+  corner, and the worst paths of the flow's own final report name only the
+  WC and BC corners, both of them, and agree with the worst slacks of the
+  corners;
+* the layout is timed at the corners WC and BC alone, WC with the slow
+  (SS) cell libraries and BC with the fast (FF) ones, of the same kinds,
+  and with the same macro libraries, as ``syn/report_final.tcl`` writes
+  them from the corner settings of the flow;
 * every endpoint that is not tied to a constant has a setup and a hold
   check;
 * every input but the clock has a minimum and a maximum input delay, and
@@ -122,6 +133,12 @@ names a block that the layout settings do not lay out. A block passes
 * ``clk_i`` is the only primary clock, at the 3125 ps of
   ``CLOCK_PERIOD_PS``, and each ``wrck_o`` port has a generated WRCK clock
   of its own, divided by 2 from the ``clk_i`` port;
+* every clock has a setup uncertainty of 80 ps and a hold uncertainty of
+  40 ps (``CLOCK_SETUP_UNCERTAINTY_PS``, ``CLOCK_HOLD_UNCERTAINTY_PS``);
+* the constraints in force hold no command other than those of clocks,
+  clock uncertainty, propagated clocks, port delays, drives, input
+  transitions and loads, so no timing exception, derate, latency or case
+  analysis;
 * every figure the check reads from the flow's metrics is a finite number,
   and the corner report gives each slack once;
 * the block places exactly its RAM macros (eight in ``fetch``, none in the
@@ -141,7 +158,6 @@ You can change these make variables:
 ================= ======================== ================================
 Variable          Default                  Use
 ================= ======================== ================================
-``LAYOUT_BLOCKS`` ``top fetch chan``       Blocks that ``pnr`` lays out
 ``LAYOUT_BLOCK``  ``top``                  Block of ``make pnr-block``,
                                            which lays out one block
 ``GATE_F``        ``dv/gate/gate.f``       Testbench file list of the
@@ -220,8 +236,8 @@ Results
 =======
 
 The figures below were measured with the targets named in the last
-column. The slack targets are those of the requirements: no negative setup
-or hold slack at 3125 ps.
+column. The slack targets are the specification's: no negative setup or
+hold slack at 3125 ps.
 
 Full build
 ----------

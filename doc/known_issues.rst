@@ -585,10 +585,19 @@ Implementation
   that the reset arrives between 5% and 40% of the period after the edge.
   The integration must build and time that tree.
 * The layout check tests that every port has a minimum and a maximum
-  delay on ``clk_i``, not their values, and the clocks' periods, not their
-  uncertainties. A renamed wrapper port is caught by the check of the port
-  groups in the constraints, which covers ``sgi_top`` and ``sgi_chan``
-  only.
+  delay on ``clk_i``, not their values. A renamed wrapper port is caught by
+  the check of the port groups in the constraints, which covers
+  ``sgi_top`` and ``sgi_chan`` only.
+* ``make synth`` checks the period of its estimate and that the
+  constraints it read hold no timing exception, but not the clock
+  uncertainties, which its reports do not give. The layouts check both.
+* The libraries of each corner are checked as the flow's corner settings
+  name them at the end of the layout, not read back from the timer.
+* The fast libraries of the ``XOR2`` and ``XNOR2`` cells hold one arc from
+  input A to the output without a condition that the slow libraries, to
+  which the netlist is linked, lack. The timer passes that arc by at BC
+  and times these cells there by their conditional arcs of both senses,
+  which both libraries hold.
 * The layout check counts a net with two or more pins as routed when the
   final DEF gives it routed wires. It does not trace each net's wires from
   pin to pin, so a net routed only in part would be found only by the

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Check a finished layout: routing, router DRC, macros, slack at both corners, untimed endpoints,
-port delays, clocks and their periods."""
+"""Check a finished layout: routing, router DRC, macros, slack at both corners and their
+libraries, untimed endpoints, port delays, clocks, their periods and uncertainties, and the
+constraint commands in force."""
 
 import argparse
 import json
@@ -14,6 +15,17 @@ EQUIVALENCE = ("pass", "fail", "not-run")
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 # Only the fastest WRCK divide is timed
 WRCK_DIVIDE = 2
+# Library of each corner: the slow process corner at WC, the fast one at BC
+CORNER_PROCESS = {"WC": "_SS_", "BC": "_FF_"}
+STDCELL_LIBRARY = re.compile(r"^asap7sc7p5t_")
+# Commands that may stand in the constraints in force at the end of the flow.
+# Anything else, a timing exception, derate, latency or case analysis among
+# them, fails the layout.
+CONSTRAINT_COMMANDS = {
+    "current_design", "create_clock", "create_generated_clock", "set_clock_uncertainty",
+    "set_propagated_clock", "set_input_delay", "set_output_delay", "set_driving_cell",
+    "set_input_transition", "set_load",
+}
 
 
 def metric(metrics, name, faults):
@@ -147,6 +159,9 @@ def check_corners(reports, faults, figures):
                 found[key] = min(float(match.group(3)), found.get(key, math.inf))
             elif line.strip():
                 faults.append(f"unparsed line in {path.name}: {line.strip()}")
+        unknown = sorted({corner for corner, _ in found} - set(CORNERS))
+        if unknown:
+            faults.append(f"{path.name} gives slacks of unknown corners {unknown}")
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 if (corner, check) not in found:
@@ -164,10 +179,58 @@ def check_corners(reports, faults, figures):
     if not path.exists():
         faults.append(f"{path} is missing")
         return
-    violated = len(re.findall(r"slack \(VIOLATED\)", path.read_text(errors="replace")))
+    text = path.read_text(errors="replace")
+    for corner in CORNERS:
+        if f"Corner: {corner}" not in text:
+            faults.append(f"no timing report for corner {corner} in {path.name}")
+    violated = len(re.findall(r"slack \(VIOLATED\)", text))
     if violated:
         faults.append(f"{violated} violated paths in {path.name}")
     check_finish_paths(path, found, faults)
+
+
+def check_corner_libraries(reports, faults):
+    """Each corner must be timed with the cell libraries of its own process corner,
+    as syn/report_final.tcl writes them from the flow's corner settings."""
+    path = reports / "6_corner_libs.rpt"
+    if not path.exists():
+        faults.append(f"{path} is missing")
+        return
+    corners = None
+    libraries = {}
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"^(\w+): ?(.*)$", line)
+        if not match:
+            if line.strip():
+                faults.append(f"unparsed line in {path.name}: {line.strip()}")
+            continue
+        if match.group(1) == "corners":
+            corners = match.group(2).split()
+        elif match.group(1) in libraries:
+            faults.append(f"{path.name} gives the libraries of {match.group(1)} twice")
+        else:
+            libraries[match.group(1)] = match.group(2).split()
+    if corners != list(CORNERS):
+        faults.append(f"the layout is timed at the corners {corners}, not at {' '.join(CORNERS)}")
+    if set(libraries) != set(CORNERS):
+        faults.append(f"{path.name} gives libraries for {sorted(libraries)}, "
+                      f"not for {' '.join(CORNERS)}")
+        return
+    kinds = {}
+    for corner in CORNERS:
+        cells = [name for name in libraries[corner] if STDCELL_LIBRARY.match(name)]
+        wrong = [name for name in cells if CORNER_PROCESS[corner] not in name]
+        print(f"corner {corner}: {len(cells)} cell libraries, "
+              f"{len(libraries[corner]) - len(cells)} others")
+        if not cells:
+            faults.append(f"no cell library at corner {corner}")
+        if wrong:
+            faults.append(f"corner {corner} reads cell libraries of another process corner: {wrong}")
+        kinds[corner] = sorted(
+            re.sub(r"_(SS|FF|TT)_|_\d{6}", "_", name) for name in cells) + sorted(
+            name for name in libraries[corner] if not STDCELL_LIBRARY.match(name))
+    if len({tuple(kind) for kind in kinds.values()}) != 1:
+        faults.append(f"the corners read different sets of libraries: {kinds}")
 
 
 def check_untimed(reports, faults, figures):
@@ -235,39 +298,79 @@ def check_port_delays(reports, faults):
     return ports["output"]
 
 
-def check_clock_constraints(reports, period, faults):
-    """The clocks in force: clk_i at the given period on its port, and every
-    generated clock divided from the clk_i port by the fastest WRCK divide."""
+def clock_name(text):
+    """A clock name as write_sdc gives it: bare, in braces or in get_clocks."""
+    match = re.match(r"^\[get_clocks (.+)\]$", text)
+    if match:
+        text = match.group(1)
+    return text[1:-1] if text.startswith("{") and text.endswith("}") else text
+
+
+def check_clock_constraints(reports, period, uncertainty, faults):
+    """The constraints in force: only the commands of CONSTRAINT_COMMANDS; clk_i
+    at the given period on its port; every generated clock divided from the
+    clk_i port by the fastest WRCK divide; and each clock with the given setup
+    and hold uncertainty."""
     path = reports / "6_constraints.sdc"
     if not path.exists():
         faults.append(f"{path} is missing")
         return
     primary = []
     generated = 0
+    clocks = []
+    uncertainties = {}
     for line in path.read_text(errors="replace").splitlines():
-        if line.startswith("create_clock "):
+        command = line.split()[0] if line.strip() and not line.lstrip().startswith("#") else None
+        if command is not None and command not in CONSTRAINT_COMMANDS:
+            faults.append(f"constraint command {command} in {path.name}: {line.strip()}")
+        if line.startswith("set_clock_uncertainty "):
+            match = re.match(rf"^set_clock_uncertainty -(setup|hold) ({NUMBER}) "
+                             r"(\[get_clocks \{[^}]*\}\]|\[get_clocks \S+\]|\S+)\s*$", line)
+            if not match:
+                faults.append(f"clock uncertainty not understood in {path.name}: {line}")
+                continue
+            key = (clock_name(match.group(3)), match.group(1))
+            if key in uncertainties:
+                faults.append(f"{path.name} sets the {key[1]} uncertainty of {key[0]} twice")
+            uncertainties[key] = float(match.group(2))
+        elif line.startswith("create_clock "):
             match = re.match(rf"^create_clock -name (\S+) -period ({NUMBER}) "
                              r"\[get_ports \{?clk_i\}?\]\s*$", line)
             if not match:
                 faults.append(f"clock not understood in {path.name}: {line}")
                 continue
             primary.append(match.group(1))
+            clocks.append(clock_name(match.group(1)))
             print(f"clock {match.group(1)}: period {float(match.group(2)):.1f} ps")
             if match.group(1) != "clk_i" or abs(float(match.group(2)) - period) > 1e-6:
                 faults.append(f"clock {match.group(1)} has a period of {match.group(2)} ps, "
                               f"the clock is clk_i at {period} ps")
         elif line.startswith("create_generated_clock "):
             generated += 1
-            match = re.match(r"^create_generated_clock -name \S+ -source \[get_ports \{?clk_i\}?\] "
+            match = re.match(r"^create_generated_clock -name (\S+) -source \[get_ports \{?clk_i\}?\] "
                              r"-divide_by (\d+) \[get_pins \S+\]\s*$", line)
             if not match:
                 faults.append(f"generated clock not understood in {path.name}: {line}")
-            elif int(match.group(1)) != WRCK_DIVIDE:
-                faults.append(f"generated clock divides clk_i by {match.group(1)}, "
+                continue
+            clocks.append(clock_name(match.group(1)))
+            if int(match.group(2)) != WRCK_DIVIDE:
+                faults.append(f"generated clock divides clk_i by {match.group(2)}, "
                               f"not by {WRCK_DIVIDE}: {line}")
     print(f"clock constraints: {len(primary)} primary, {generated} generated")
     if primary != ["clk_i"]:
         faults.append(f"{path.name} creates the primary clocks {primary}, not clk_i alone")
+    for name in sorted(set(uncertainties) - {(clock, check) for clock in clocks
+                                             for check in uncertainty}):
+        faults.append(f"{path.name} sets an uncertainty of {name[0]}, which it creates no clock for")
+    for clock in clocks:
+        for check, expected in uncertainty.items():
+            value = uncertainties.get((clock, check))
+            if value is None:
+                faults.append(f"clock {clock} has no {check} uncertainty")
+            elif abs(value - expected) > 1e-6:
+                faults.append(f"clock {clock} has a {check} uncertainty of {value} ps, "
+                              f"not {expected} ps")
+    print(f"clock uncertainties: {len(uncertainties)} for {len(clocks)} clocks")
 
 
 def check_clocks(reports, outputs, faults):
@@ -313,7 +416,7 @@ def check_routed(results, faults, figures):
         if len(words) < 2 or words[0] != "-":
             continue
         pins = len(re.findall(r"\(\s*\S+\s+\S+\s*\)", net))
-        if pins >= 2 and "ROUTED" not in net:
+        if pins >= 2 and not re.search(r"\+\s*ROUTED\b", net):
             unrouted.append(words[1])
     print(f"nets: {match.group(1)}, unrouted with two or more pins: {len(unrouted)}")
     figures["unrouted"] = len(unrouted)
@@ -381,6 +484,10 @@ def main():
                         help="RAM macros that the block must place")
     parser.add_argument("--period", type=float, required=True,
                         help="period of clk_i that the layout must meet, in ps")
+    parser.add_argument("--setup-uncertainty", type=float, required=True,
+                        help="setup uncertainty that every clock must have, in ps")
+    parser.add_argument("--hold-uncertainty", type=float, required=True,
+                        help="hold uncertainty that every clock must have, in ps")
     parser.add_argument("--summary", help="file for the one-line result")
     args = parser.parse_args()
 
@@ -391,10 +498,13 @@ def main():
     check_metrics(Path(args.logs), faults, figures)
     check_drc_report(Path(args.reports), faults)
     check_corners(Path(args.reports), faults, figures)
+    check_corner_libraries(Path(args.reports), faults)
     check_untimed(Path(args.reports), faults, figures)
     outputs = check_port_delays(Path(args.reports), faults)
     check_clocks(Path(args.reports), outputs, faults)
-    check_clock_constraints(Path(args.reports), args.period, faults)
+    check_clock_constraints(Path(args.reports), args.period,
+                            {"setup": args.setup_uncertainty, "hold": args.hold_uncertainty},
+                            faults)
     check_routed(Path(args.results), faults, figures)
     check_macros(Path(args.reports), Path(args.results), args.macros, faults)
     if args.equivalence != "pass":

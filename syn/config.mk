@@ -11,15 +11,15 @@ export DESIGN_NICKNAME = $(SGI_BLOCK)
 
 ifeq ($(SGI_BLOCK),full)
   export DESIGN_NAME = sgi_top
-  SGI_FILE_LIST ?= $(SGI_ROOT)/rtl/sgi.f
+  SGI_FILE_LIST = $(SGI_ROOT)/rtl/sgi.f
 else ifeq ($(SGI_BLOCK),top)
   export DESIGN_NAME = sgi_top
-  SGI_FILE_LIST ?= $(SGI_ROOT)/rtl/sgi_small.f
+  SGI_FILE_LIST = $(SGI_ROOT)/rtl/sgi_small.f
   export CORE_UTILIZATION = 40
   export PLACE_DENSITY = 0.55
 else ifeq ($(SGI_BLOCK),fetch)
   export DESIGN_NAME = sgi_fetch
-  SGI_FILE_LIST ?= $(SGI_ROOT)/rtl/sgi.f
+  SGI_FILE_LIST = $(SGI_ROOT)/rtl/sgi.f
   export CORE_UTILIZATION = 40
   export PLACE_DENSITY = 0.55
 else ifeq ($(SGI_BLOCK),chan)
@@ -27,7 +27,7 @@ else ifeq ($(SGI_BLOCK),chan)
   # instance to its index, so that the fail records carry a real channel number
   export DESIGN_NAME = sgi_chan
   export VERILOG_TOP_PARAMS = CHANNEL 5
-  SGI_FILE_LIST ?= $(SGI_ROOT)/rtl/sgi.f
+  SGI_FILE_LIST = $(SGI_ROOT)/rtl/sgi.f
   export CORE_UTILIZATION = 40
   export PLACE_DENSITY = 0.55
 else

@@ -14,6 +14,19 @@ foreach corner $::env(CORNERS) {
 }
 close $slack_file
 
+# Write the libraries that each corner was read with, from the same corner
+# settings as the flow's read_liberty
+set libs_file [open $::env(REPORTS_DIR)/6_corner_libs.rpt w]
+puts $libs_file "corners: $::env(CORNERS)"
+foreach corner $::env(CORNERS) {
+  set names {}
+  foreach lib_file $::env([string toupper $corner]_LIB_FILES) {
+    lappend names [file tail $lib_file]
+  }
+  puts $libs_file "$corner: [join $names]"
+}
+close $libs_file
+
 # Count the endpoints that no check reaches, other than pins of a constant
 set untimed {}
 set tied 0

@@ -184,7 +184,7 @@ the make target named with it.
 | Length of LBIST blocks without COLLECT, WRCK and at-speed LOC captures, D = 2, 3, 4, 5, 7 and 16 | (K + 1) × L × D + K × C cycles exactly in every block, 6 cycles for the shortest (K = 1, L = 1, D = 2) with no gap | exactly the cycles of its sequence | `make test` (`top_lbist_timing`, `chanpath_lbist`) |
 | Collecting LBIST block under a 600-cycle WREADY stall | 572 cycles of sequence plus 451 held cycles, HOLD_COUNT 451, all 120 DATA records logged | no record lost, hold counted | `make test` (`top_lbist_collect_hold`) |
 | PRPG_LO then PRPG_HI read while the PRPG steps | 333 pairs, each one state of the PRPG sequence | one state per pair | `make test` (`top_prpg_torn_read`) |
-| Tests | 461 of the 461 tests of the list pass, among them the 54 unit and top-level tests of the logic BIST (27 at the top level, 8 of them on the gate-level cores), the 38 of the compare self-test, the 56 of the ring ECC, the 13 of the release holds and the 16 of the first fill against the dispatch; every top-level test also checks that every burst asked for before a dispatch has returned by then | all | `make test` |
+| Tests | 461 of the 461 tests of the list pass, among them the 59 unit and top-level tests of the logic BIST (32 at the top level, 8 of them on the gate-level cores), the 38 of the compare self-test, the 56 of the ring ECC, the 13 of the release holds and the 16 of the first fill against the dispatch; every top-level test also checks that every burst asked for before a dispatch has returned by then | all | `make test` |
 | Deliberate faults of the compare datapath (a compare lane stuck at match, mask bits stuck at masked and at unmasked, MISR taps stuck at 0 and at 1, dropped bit and PATTERN records), each applied to a copy of the design | all 7 change the known answer of `top_selftest_known_answer` (records, signature or FAIL_COUNT) | every fault shows | `make selftest-faults` |
 | RTL line and branch coverage | 100% of 2,999 lines and 100% of 905 branches after 13 listed exclusions (8 of them functions that run only at elaboration, in the CRC unit and the ECC encoder); every cover bin hit, the five corner cases of the requirements, the decompressor control bins, the POLL, collect hold and record pair bins, the VERIFY entries, exits and same-cycle pairs, the ring ECC bins, the self-test bins and the 24 logic BIST bins among them; every one of the 461 tests passes in the coverage build | 90%, every bin | `make coverage` |
 | Invariants proved on the small build | 3 of 3, unbounded (4 proofs) | 3 | `make formal` |
