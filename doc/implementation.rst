@@ -360,7 +360,7 @@ Total negative setup and hold slack (WC)    0            0            0         
 Equivalence of the routed netlist           Equivalent   Equivalent   Equivalent   ``pnr``
                                             (both
                                             proofs)
-Layout time                                 173 s        164 s        82 s         ``pnr``
+Layout time                                 158 s        169 s        79 s         ``pnr``
 =========================================== ============ ============ ============ =========
 
 The flow reports the total negative slack at WC only. No figure is written
@@ -404,7 +404,7 @@ Reset from unknown state, channel           Passed, 1,371 checks, as ``gate``
 (``tb_sgi_chan_gate``)                      above, IDLE, WRSTN
                                             asserted and no request
                                             in reset
-Top-level test ``main_path`` on the full    Passed, 617 checks, no   ``gate``
+Top-level test ``main_path`` on the full    Passed, 628 checks, no   ``gate``
 build's netlist                             error
 =========================================== ======================== =========
 
