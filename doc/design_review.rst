@@ -488,7 +488,7 @@ Maintenance of release 1.6
 ==========================
 
 Release 1.6 left three faults in the RTL, two assertions that fired on
-legal input, and constraints that timed less than the requirements ask.
+legal input, and constraints that timed less than the specification asks.
 They are fixed as follows (R5 rows). For R5-1 to R5-3 the release 1.6
 design was run with the new tests, and they fail on it. R5-6 is a fault of
 the fix of R5-1, and its tests fail on the design with that fix.

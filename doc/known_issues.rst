@@ -20,8 +20,8 @@ the coverage build only, lists no test.
 Missed targets
 ==============
 
-Every figure of the requirements is met by the figures in the README, each
-measured by the make target named with it.
+Every target of the README is met, each measured by the make target named
+with it.
 
 Features not built yet
 ======================
