@@ -41,6 +41,8 @@ def judge(record, status, step, required_words, required_checks):
         faults.append(f"run ended {record.get('end')!r} (cause {record.get('cause')!r})")
     states = {}
     for check in record.get("checks", []):
+        if check.get("name") in states:
+            faults.append(f"check {check.get('name')} is given twice")
         states[check.get("name")] = check.get("state")
         if check.get("state") not in ("pass", "off"):
             faults.append(f"check {check.get('name')} is {check.get('state')}")
