@@ -113,26 +113,34 @@ LAYOUT_NETLISTS = $(foreach block,$(LAYOUT_BLOCKS),$(call LAYOUT_NETLIST,$(block
 
 # Period of clk_i that synthesis and layout must meet, 320 MHz in the
 # reference flow, and the uncertainties that syn/sgi.sdc gives every clock
-CLOCK_PERIOD_PS = 3125
-CLOCK_SETUP_UNCERTAINTY_PS = 80
-CLOCK_HOLD_UNCERTAINTY_PS = 40
+override CLOCK_PERIOD_PS := 3125
+override CLOCK_SETUP_UNCERTAINTY_PS := 80
+override CLOCK_HOLD_UNCERTAINTY_PS := 40
 
 empty :=
 space := $(empty) $(empty)
 
-# Commands that relax or cut timing, none of which the constraints may hold
-TIMING_EXCEPTIONS = set_false_path set_multicycle_path set_max_delay set_min_delay \
+# Commands that relax or cut timing, none of which the constraints may hold,
+# and the Tcl commands that would run constraints from elsewhere
+override TIMING_EXCEPTIONS := set_false_path set_multicycle_path set_max_delay set_min_delay \
   set_disable_timing set_case_analysis set_clock_groups set_timing_derate set_clock_latency \
   set_clock_transition set_max_time_borrow set_sense set_clock_sense set_data_check \
   set_clock_gating_check set_ideal_network set_ideal_latency set_ideal_transition \
   set_annotated_delay set_annotated_check set_logic_zero set_logic_one set_logic_dc \
   set_resistance set_load_unit read_sdf
+override SDC_INDIRECTIONS := source read_sdc eval uplevel
 
-# Stop when the constraints that a synthesis read hold a timing exception:
-# $(call SYNTH_SDC_CHECK,folder)
-SYNTH_SDC_CHECK = test -s $(1)/1_synth.sdc || { echo "synth: no constraints $(1)/1_synth.sdc" >&2; exit 1; }; \
-  if grep -n -w -E '$(subst $(space),|,$(strip $(TIMING_EXCEPTIONS)))' $(1)/1_synth.sdc | grep -v -E '^[0-9]+: *\#'; \
-  then echo "synth: the constraints hold a timing exception" >&2; exit 1; \
+# Stop when the constraints that a synthesis read hold a timing exception or
+# read constraints from elsewhere: $(call SYNTH_SDC_CHECK,folder)
+SYNTH_SDC_CHECK = sdc=$(1)/1_synth.sdc; \
+  test -f $$sdc && test -s $$sdc || { echo "synth: no constraints $$sdc" >&2; exit 1; }; \
+  status=0; exceptions=$$(grep -a -n -w -E '$(subst $(space),|,$(strip $(TIMING_EXCEPTIONS)))' $$sdc) || status=$$?; \
+  test $$status -le 1 || { echo "synth: cannot read $$sdc" >&2; exit 1; }; \
+  status=0; indirections=$$(grep -a -n -E '(^|[;[{])[[:space:]]*(::)?($(subst $(space),|,$(strip $(SDC_INDIRECTIONS))))([[:space:]]|$$)' $$sdc) || status=$$?; \
+  test $$status -le 1 || { echo "synth: cannot read $$sdc" >&2; exit 1; }; \
+  found=$$(printf '%s\n%s\n' "$$exceptions" "$$indirections" | grep -v -E '^([0-9]+:[[:space:]]*\#|$$)' || true); \
+  if test -n "$$found"; then printf '%s\n' "$$found"; \
+    echo "synth: the constraints hold a timing exception or read other constraints" >&2; exit 1; \
   else echo "synth: no timing exception in the constraints"; fi
 
 # RAM macros of the full build, as name:count
@@ -216,9 +224,9 @@ pnr-block: $(call LAYOUT_NETLIST,$(LAYOUT_BLOCK))
 	  --summary $(PNR_DIR)/$(LAYOUT_BLOCK)/result.txt
 
 # RAM macros that each block must place
-LAYOUT_MACROS_top   = 0
-LAYOUT_MACROS_fetch = 8
-LAYOUT_MACROS_chan  = 0
+override LAYOUT_MACROS_top   := 0
+override LAYOUT_MACROS_fetch := 8
+override LAYOUT_MACROS_chan  := 0
 
 # Check the block of pnr-block before anything of it is synthesized
 ifneq ($(filter pnr-block,$(MAKECMDGOALS)),)

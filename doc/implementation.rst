@@ -87,7 +87,9 @@ Target       What it does
              exits with a non-zero status, when the netlist lacks one of
              its eight RAM macros, or when the constraints that it read
              hold a timing exception, derate, clock latency or case
-             analysis (``TIMING_EXCEPTIONS`` of the Makefile).
+             analysis (``TIMING_EXCEPTIONS`` of the Makefile) or run
+             constraints from elsewhere (``source``, ``read_sdc``,
+             ``eval``, ``uplevel``).
 ``pnr``      For each of the three blocks, synthesizes the block into
              ``build/pnr/BLOCK/synth`` and prints its synthesis slack, runs
              the flow to the end in ``build/pnr/BLOCK/flow``, proves the
@@ -105,10 +107,12 @@ Target       What it does
              ``TEST PASSED`` and has no ``TEST FAILED`` or ``ERROR`` line.
 ============ ================================================================
 
-The blocks of ``pnr`` and ``gate`` (``LAYOUT_BLOCKS``) and the layout
-settings (``LAYOUT_CONFIG``) are fixed in the Makefile and taken neither
-from the environment nor from the command line, so that ``make pnr``
-always lays out every block; ``make pnr-block`` lays out one. Both targets
+The blocks of ``pnr`` and ``gate`` (``LAYOUT_BLOCKS``), the layout
+settings (``LAYOUT_CONFIG``), the macro counts, the clock period and
+uncertainties that the checks expect, and the list of timing exceptions
+are fixed in the Makefile and taken neither from the environment nor
+from the command line, so that ``make pnr`` always lays out and judges
+every block alike; ``make pnr-block`` lays out one. Both targets
 stop at once when a block is not one that the layout settings lay out. A
 block passes ``make pnr`` only if all of these hold:
 
@@ -117,9 +121,9 @@ block passes ``make pnr`` only if all of these hold:
   empty;
 * the worst setup and hold slack is not negative at either corner, no
   setup or hold violation is left, the corner report names no other
-  corner, and the worst paths of the flow's own final report name only the
-  WC and BC corners, both of them, and agree with the worst slacks of the
-  corners;
+  corner, the flow's own final report names both corners, and its worst
+  paths name only the WC and BC corners and agree with the worst slacks of
+  the corners;
 * the layout is timed at the corners WC and BC alone, WC with the slow
   (SS) cell libraries and BC with the fast (FF) ones, of the same kinds,
   and with the same macro libraries, as ``syn/report_final.tcl`` writes

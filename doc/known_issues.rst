@@ -585,9 +585,10 @@ Implementation
   that the reset arrives between 5% and 40% of the period after the edge.
   The integration must build and time that tree.
 * The layout check tests that every port has a minimum and a maximum
-  delay on ``clk_i``, not their values. A renamed wrapper port is caught by
-  the check of the port groups in the constraints, which covers
-  ``sgi_top`` and ``sgi_chan`` only.
+  delay on ``clk_i``, not their values, and it does not test the loads,
+  driving cells and input transitions of the ports. A renamed wrapper port
+  is caught by the check of the port groups in the constraints, which
+  covers ``sgi_top`` and ``sgi_chan`` only.
 * ``make synth`` checks the period of its estimate and that the
   constraints it read hold no timing exception, but not the clock
   uncertainties, which its reports do not give. The layouts check both.
